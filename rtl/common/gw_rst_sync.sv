@@ -1,0 +1,27 @@
+// ============================================================================
+// gw_rst_sync.sv : asynchronous reset synchronizer wrapper
+// ============================================================================
+
+module gw_rst_sync #(
+  parameter int unsigned STAGES = 2
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  // Asserts at once and releases after STAGES rising edges. A technology
+  // synchronizer cell would replace this chain.
+  logic [STAGES-1:0] chain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_q <= '0;
+    end else begin
+      chain_q <= {chain_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = chain_q[STAGES-1];
+
+endmodule

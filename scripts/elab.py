@@ -1,0 +1,59 @@
+#!/usr/bin/env python3
+# ============================================================================
+# elab.py : Yosys elaboration check of one build
+# ============================================================================
+
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def main():
+    build = sys.argv[1]
+    out = ROOT / "build" / "elab" / build
+    out.mkdir(parents=True, exist_ok=True)
+    script = f"""
+read_slang -D SYNTHESIS -f rtl/gw_{build}.f --top gw_top
+hierarchy -check -top gw_top
+proc
+opt_clean
+check
+select -list t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+tee -o {out}/stat.txt stat
+"""
+    (out / "elab.ys").write_text(script)
+    result = subprocess.run(["yosys", "-q", "-l", str(out / "elab.log"), "-s", str(out / "elab.ys")],
+                            cwd=ROOT, capture_output=True, text=True)
+    log = (out / "elab.log").read_text() if (out / "elab.log").exists() else ""
+    if result.returncode != 0:
+        print(result.stdout[-3000:] + result.stderr[-3000:])
+        print(f"elab {build}: yosys failed")
+        return 1
+
+    findings = []
+    for line in log.splitlines():
+        if re.search(r"Warning: .*(found logic loop|multiple conflicting drivers|is used but has no driver|"
+                     r"Latch inferred|Replacing memory .* with list of registers)", line):
+            findings.append(line.strip())
+        if re.search(r"^\s*Warning:.*(undriven|combinatorial loop|logic loop)", line, re.I):
+            findings.append(line.strip())
+    latches = [l for l in log.splitlines() if re.search(r"\$(ad)?dlatch|\$sr\b", l) and "/" in l]
+    findings += [f"latch: {l.strip()}" for l in latches]
+    found = re.search(r"Found and reported (\d+) problems", log)
+    if found is None:
+        findings.append("check summary line not found in the Yosys log")
+    elif int(found.group(1)) != 0:
+        findings.append(f"check reported {found.group(1)} problems")
+
+    findings = sorted(set(findings))
+    for finding in findings:
+        print(f"elab {build}: {finding}")
+    print(f"elab {build}: {'clean' if not findings else f'{len(findings)} findings'}")
+    return 1 if findings else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
