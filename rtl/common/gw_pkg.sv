@@ -42,7 +42,7 @@ package gw_pkg;
   localparam int unsigned JOB_ID_W      = 16;
   localparam int unsigned RING_IDX_W    = 16;
   localparam int unsigned TAG_GEN_W     = 8;
-  localparam int unsigned CYCLES_W      = 18;
+  localparam int unsigned CYCLES_W      = 16;
 
   localparam int unsigned NUM_RINGS     = 4;
   localparam int unsigned NUM_TAGS      = 16;
@@ -183,11 +183,12 @@ package gw_pkg;
   } desc_t;
 
   typedef struct packed {
-    logic [15:0]               rsvd_w7;
+    logic [15:0]               cycles2;
     logic [GAP_W-1:0]          gap2;
     logic [11:0]               rsvd_w6;
     logic [PM_ABS_W-1:0]       metric2;
-    logic [20:0]               rsvd_w5;
+    logic [15:0]               cycles;
+    logic [4:0]                rsvd_w5;
     logic [A_W-1:0]            a_len;
     logic [15:0]               rsvd_w4;
     logic [GAP_W-1:0]          gap;
@@ -485,6 +486,7 @@ package gw_pkg;
     logic [RING_IDX_W-1:0]     desc_index;
     logic [ADDR_W-1:0]         result_addr;
     logic [A_W-1:0]            a_len;
+    logic [CYCLES_W-1:0]       cycles;
     logic [CYCLE_W-1:0]        predicted_finish;
   } res_job_t;
 
