@@ -668,6 +668,7 @@ package gw_pkg;
     logic [CYCLES_W-1:0] rows;
     logic [CYCLES_W-1:0] per_segment;
     rows        = CYCLES_W'((1 << params.n_log2) >> 6);
+    if (rows == '0) rows = CYCLES_W'(1);
     per_segment = CYCLES_W'(ENC_SETUP)
                 + ((CYCLES_W'(params.a_seg) + CYCLES_W'(31)) >> 5)
                 + rows
