@@ -500,6 +500,36 @@ package gw_pkg;
   } res_events_t;
 
   // --------------------------------------------------------------------------
+  // Decoder core internal events
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    DEC_FROZEN = 2'd0,
+    DEC_PC     = 2'd1,
+    DEC_RATE0  = 2'd2,
+    DEC_FORK   = 2'd3
+  } dec_kind_e;
+
+  localparam int unsigned LEAF_W = $clog2(NMAX);
+
+  // one leaf or node operation from the walker to the path manager
+  typedef struct packed {
+    dec_kind_e                 kind;
+    logic                      crc;
+    logic                      node_first;
+    logic                      node_last;
+    logic [2:0]                stage;
+    logic [6:0]                rotate;
+    logic [LEAF_W-1:0]         leaf;
+  } dec_evt_t;
+
+  // survivor map entry of one slot
+  typedef struct packed {
+    logic [2:0]                parent;
+    logic                      bit_value;
+  } surv_t;
+
+  // --------------------------------------------------------------------------
   // Functions
   // --------------------------------------------------------------------------
 
