@@ -30,6 +30,9 @@ def load_tests(selection):
             test.setdefault("args", [])
             test.setdefault("prep", [])
             test.setdefault("timeout", 900)
+            test.setdefault("build", "handset")
+            test.setdefault("top", "")
+            test.setdefault("filelists", [])
             test["manifest"] = str(manifest.relative_to(ROOT))
             if not selection or any(pattern in test["name"] for pattern in selection):
                 tests.append(test)
@@ -37,11 +40,15 @@ def load_tests(selection):
 
 
 def image_key(test):
+    if test.get("kind") == "script":
+        return ("script", "", ())
     return (test["build"], test["top"], tuple(test["filelists"]))
 
 
 def compile_image(key, jobs):
     build, top, filelists = key
+    if build == "script":
+        return "script", ""
     digest = hashlib.sha1(" ".join(filelists).encode()).hexdigest()[:8]
     mdir = BUILD / build / f"{top}_{digest}"
     cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(mdir),
@@ -72,8 +79,11 @@ def run_test(test, binary):
                 return False, "case generation failed"
         args = [a.format(build=test["build"], name=test["name"]) for a in test["args"]]
         seed = str(test.get("seed", 1))
-        sim = subprocess.run([str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *args],
-                             cwd=ROOT, capture_output=True, text=True, env=env, timeout=test["timeout"])
+        if binary == "script":
+            command = ["/bin/sh", "-c", test["command"].format(build=test["build"], name=test["name"])]
+        else:
+            command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *args]
+        sim = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, env=env, timeout=test["timeout"])
         text += sim.stdout + sim.stderr
     except subprocess.TimeoutExpired:
         log.write_text(text + "\nwall-clock time-out\n")
