@@ -134,7 +134,7 @@ write burst in progress.
 Requests are granted per channel in round-robin order. Once a write burst
 is granted on AW, its W beats follow without beats of any other burst.
 A response of SLVERR or DECERR is a memory error for the requester that
-issued the burst (section 8).
+issued the burst (section 7).
 
 2.3 LLR stream
 --------------
@@ -153,7 +153,7 @@ comparisons are modulo 2^32: time a is later than time b when
 (a - b) mod 2^32 is between 1 and 2^31 - 1. A deadline must lie less than
 2^30 cycles after the cycle at which its descriptor enters the pending pool.
 The slot strobe advances the slot counter register and flushes interrupt
-coalescing (section 7.3).
+coalescing (section 6.6).
 
 3. Decoding rules
 =================
@@ -430,3 +430,616 @@ The encoder's compute time is, per segment, 8 + ceil(A_seg / 32) + R +
 n R + ceil(E_seg / 64) cycles with R = max(1, N / 64) rows, doubled for two
 segments, plus 4. The functions ``op_cost`` and ``enc_cycles`` of ``gw_pkg``
 hold these formulas.
+
+4. Registers
+============
+
+4.1 Access
+----------
+
+All registers are 32 bits wide at the byte offsets below. Writes honour
+WSTRB per byte. An access to an offset that is not in the map returns
+SLVERR, with read data 0. Writes to read-only registers are ignored and
+answered OKAY. The port takes one write (AW and W in either order) and one
+read at a time. Reset values are zero except where stated.
+
+4.2 Register map
+----------------
+
+The following table lists the registers. Ring r (r = 0 to 3) sits at
+0x100 + 16 r and tag t (t = 0 to 15) at 0x200 + 16 t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x47575343
+   * - 0x004
+     - BUILD
+     - RO
+     - Build configuration (4.3)
+   * - 0x008
+     - CTRL
+     - RW
+     - Enable, shortcut enables, ring enables (4.3)
+   * - 0x00C
+     - STATUS
+     - RO
+     - Ring halt bits, idle, pool occupancy (4.3)
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - [0] completion, [1] error
+   * - 0x014
+     - IRQ_MASK
+     - RW
+     - Same bits, 1 enables the cause
+   * - 0x018
+     - IRQ_COALESCE
+     - RW
+     - [7:0] completion threshold, 0 acts as 1
+   * - 0x01C
+     - ERR_STATUS
+     - W1C
+     - Sticky error bits (section 7)
+   * - 0x020
+     - ERR_DESC
+     - RO
+     - Address of the last descriptor whose fetch failed
+   * - 0x024
+     - ERR_RESULT
+     - RO
+     - Address of the last record whose write failed
+   * - 0x028
+     - ERR_TAG
+     - RO
+     - [3:0] tag of the last tag error
+   * - 0x02C
+     - POOL
+     - RO
+     - [4:0] pending pool occupancy
+   * - 0x040
+     - CNT_DONE
+     - RC
+     - Records with status OK or CRC_FAIL
+   * - 0x044
+     - CNT_CRC_FAIL
+     - RC
+     - Records with status CRC_FAIL
+   * - 0x048
+     - CNT_REJECT
+     - RC
+     - Records with status INVALID, DEADLINE, LLR_FETCH, LLR_TAG or MEM_ERR
+   * - 0x04C
+     - CNT_DEADLINE
+     - RC
+     - Records with status DEADLINE
+   * - 0x050
+     - CNT_MISS
+     - RC
+     - Jobs whose actual finish differed from the predicted finish
+   * - 0x054
+     - CNT_BUSY0
+     - RC
+     - Cycles with core 0 busy
+   * - 0x058
+     - CNT_BUSY1
+     - RC
+     - Cycles with core 1 busy
+   * - 0x05C
+     - CNT_SLOT
+     - RC
+     - Slot strobes
+   * - 0x100 + 16 r
+     - RING_ADDR
+     - RW
+     - Ring base address, 64-byte aligned
+   * - 0x104 + 16 r
+     - RING_SIZE
+     - RW
+     - Entries, a power of two from 2 to 4096
+   * - 0x108 + 16 r
+     - RING_PROD
+     - RW
+     - Next entry the host will fill
+   * - 0x10C + 16 r
+     - RING_CONS
+     - RO
+     - Next entry the block will fetch
+   * - 0x180
+     - CPL_ADDR
+     - RW
+     - Completion ring base, 16-byte aligned
+   * - 0x184
+     - CPL_SIZE
+     - RW
+     - Entries, a power of two from 2 to 4096
+   * - 0x188
+     - CPL_PROD
+     - RO
+     - Next entry the block will write
+   * - 0x18C
+     - CPL_CONS
+     - RW
+     - Next entry the host will read
+   * - 0x200 + 16 t
+     - TAG_ADDR
+     - RW
+     - LLR buffer address, 16-byte aligned
+   * - 0x204 + 16 t
+     - TAG_LEN
+     - RW
+     - LLRs per segment, 1 to 8192
+   * - 0x208 + 16 t
+     - TAG_CFG
+     - RW
+     - [0] accumulate mode, [31] arm (write 1)
+   * - 0x20C + 16 t
+     - TAG_STATE
+     - RO
+     - Tag state (4.3)
+
+RC counters are 32 bits, wrap around, and are cleared by a write of any
+value.
+
+4.3 Fields
+----------
+
+The multi-field registers are laid out as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - BUILD
+     - [3:0], [7:4], [11:8], [15:12], [19:16], [27:20]
+     - Build (1 handset, 2 small-cell), log2 of the largest decode N,
+       log2 of the largest encode N, cores, list size limit, lanes
+   * - CTRL
+     - [0]
+     - Enable. Descriptor fetch and admission run only while it is set.
+   * - CTRL
+     - [1], [2], [3]
+     - Rate-0, Rate-1 and repetition shortcut enables, taken by jobs
+       constructed after the write
+   * - CTRL
+     - [11:8]
+     - Ring enables, bit 8 + r for ring r
+   * - STATUS
+     - [3:0], [4], [12:8]
+     - Ring r halted, idle (pool empty and no job in a core, the encoder
+       or the result writer), pool occupancy
+   * - TAG_STATE
+     - [7:0], [8], [9], [10], [20:16]
+     - Generation, armed, writing, error, readers
+
+5. Host memory formats
+======================
+
+Structures are little-endian. Word w of a structure is at byte offset 4 w
+and beat b at byte offset 16 b. Reserved fields must be written as zero
+and read as zero.
+
+5.1 Descriptor
+--------------
+
+A descriptor is 64 bytes. The fields are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - [3:0]
+     - type
+     - Job type (5.2)
+   * - 0
+     - [7:4]
+     - list
+     - List size L, 1 to 8 (decode jobs)
+   * - 0
+     - [8]
+     - tag_en
+     - The job waits for an LLR tag generation
+   * - 0
+     - [12:9]
+     - tag
+     - LLR tag
+   * - 0
+     - [23:16]
+     - gen
+     - Tag generation that holds the job's LLRs
+   * - 0
+     - [26:24]
+     - shift
+     - LLR scale, arithmetic right shift 0 to 7
+   * - 1
+     - [10:0]
+     - A
+     - Payload bits
+   * - 1
+     - [29:16]
+     - E
+     - Coded bits (rate-matched length), at most 8192
+   * - 2
+     - [15:0]
+     - job_id
+     - Host's identifier, returned in the record and completion
+   * - 2
+     - [18:16]
+     - rnti_count
+     - RNTI list length, 1 to 4 (DCI decode)
+   * - 3
+     - [31:0]
+     - deadline
+     - Latest finish cycle
+   * - 4
+     - [31:0]
+     - in_addr
+     - LLRs (decode, one signed byte per LLR) or payload (encode),
+       16-byte aligned
+   * - 5
+     - [31:0]
+     - result_addr
+     - Result record, 16-byte aligned
+   * - 6
+     - [31:0]
+     - out_addr
+     - Coded bits (encode), 16-byte aligned
+   * - 8
+     - [15:0], [31:16]
+     - rnti0, rnti1
+     - RNTI list (DCI decode), or the RNTI mask in rnti0 (DCI encode)
+   * - 9
+     - [15:0], [31:16]
+     - rnti2, rnti3
+     - RNTI list
+
+Payloads and coded bits are packed bit i at byte i / 8, bit i mod 8. A
+decode job's E LLRs are stored at in_addr, one byte each, in the order of
+the received coded bits e_0 to e_(E-1). For a segmented UCI job the
+LLRs of segment 2 follow those of segment 1 directly, at in_addr + E_r.
+
+5.2 Job types
+-------------
+
+The job type field takes the following values. A type that the build does
+not carry is rejected with INVALID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Job
+     - Build
+   * - 0
+     - Decode DCI (PDCCH candidate)
+     - handset
+   * - 1
+     - Decode PBCH
+     - handset
+   * - 2
+     - Decode UCI (PUCCH, PUSCH)
+     - small-cell
+   * - 4
+     - Encode DCI
+     - small-cell
+   * - 5
+     - Encode PBCH
+     - small-cell
+   * - 6
+     - Encode UCI
+     - handset
+
+5.3 Result record
+-----------------
+
+Every job gets one 32-byte record at result_addr. A decode job's payload
+follows at result_addr + 32 in ceil(A / 128) beats, with unused bits zero.
+A rejected job gets a record with predicted and actual finish 0 and no
+payload. An encode job writes its ceil(E / 128) beats of coded bits at
+out_addr and a record without payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [3:0], [7:4], [8], [10:9], [11], [13:12], [31:16]
+     - status, type, core, RNTI index, segmented, ring, job_id
+   * - 1
+     - [31:0]
+     - Predicted finish cycle
+   * - 2
+     - [31:0]
+     - Actual finish cycle
+   * - 3
+     - [19:0]
+     - Absolute metric of the chosen path (segment 1)
+   * - 4
+     - [15:0]
+     - Gap to the best other path, two's complement (segment 1)
+   * - 5
+     - [10:0], [31:16]
+     - A, decode cycle count D (segment 1) or encoder cycle count
+   * - 6
+     - [19:0]
+     - Absolute metric, segment 2
+   * - 7
+     - [15:0], [31:16]
+     - Gap and decode cycle count, segment 2
+
+For a segmented UCI job the record covers both segments. Its status is OK
+only when both pass, its finish cycles are those of the later segment, and
+its payload is segment 1 without the filler bit followed by segment 2.
+
+5.4 Completion entry
+--------------------
+
+The block writes a 16-byte completion entry for every record, after all
+writes of the record and its payload have been acknowledged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0], [19:16], [23:20], [25:24]
+     - job_id, status, type, ring
+   * - 1
+     - [15:0]
+     - Ring index of the descriptor
+   * - 2
+     - [31:0]
+     - result_addr
+   * - 3
+     - [31:0]
+     - Actual finish cycle
+
+5.5 Status codes
+----------------
+
+The status field takes the following values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Decoded with a passing CRC, or encoded
+   * - 1
+     - CRC_FAIL
+     - No path passed; the best-metric path is reported
+   * - 2
+     - INVALID
+     - A descriptor field is out of range or the type is not in the build
+   * - 3
+     - DEADLINE
+     - The job could not finish by its deadline and never ran
+   * - 4
+     - LLR_FETCH
+     - A memory error hit the recovery of the job's LLRs
+   * - 5
+     - LLR_TAG
+     - The tag generation has passed, or the tag is in error
+   * - 6
+     - MEM_ERR
+     - A memory error hit the encoder's payload fetch or output write
+
+6. Job flow
+===========
+
+6.1 Descriptor rings
+--------------------
+
+Ring 0 has the highest priority. The ring is empty when RING_CONS equals
+RING_PROD, and the host keeps one entry unused. While CTRL.enable and the
+ring's enable bit are set, the block fetches entry RING_CONS from
+RING_ADDR + 64 RING_CONS whenever the ring is not empty and the pending pool
+has room for that ring, serving rings with work in priority order. RING_CONS
+advances when the descriptor has entered the pool.
+
+6.2 Pending pool
+----------------
+
+The pool holds 16 jobs. Each ring is guaranteed two entries and the other
+eight are shared, so waiting jobs on one ring cannot lock out another.
+
+On entry the code parameters are derived (section 3.1). A descriptor with a
+field out of range, or with a deadline 2^30 cycles or more after the current
+cycle, is rejected with INVALID. Every job in the pool, in every cycle,
+is compared with the current cycle plus 8 (the admission latency) plus the
+shortest decode time of its N, 2 op(n) + 10 cycles (or the encoder's compute
+time for an encode job). A job that can no longer finish by its deadline is
+rejected with DEADLINE at once, whether it has just arrived or has waited
+for its tag.
+
+6.3 LLR tags and generations
+----------------------------
+
+The intake keeps 16 tags. Each tag has a buffer address, a length, a mode,
+an 8-bit generation and the flags armed, writing and error. A stream
+segment on an armed tag is written to the tag's buffer (overwrite mode) or
+added to it with saturation to -128 to 127 (accumulate mode). The first beat
+of a segment is accepted only when no earlier segment of the tag has writes
+without responses and no pool job is a reader of the tag. When the first
+beat is accepted the tag becomes writing and its current generation is
+retired. When every write of the segment has its OKAY response, the
+generation advances by one and writing clears.
+
+A decode descriptor with tag_en names a tag t and a generation g. Let
+d = (g - generation of t) mod 256, read as a signed 8-bit number. The job
+is eligible when d = 0 and the tag is armed, not writing and not in error.
+It waits while d > 0 or the tag is not armed. It is rejected with LLR_TAG
+when d < 0, when d = 0 and the tag is writing, or when the tag is in error.
+A job without tag_en is eligible at once.
+
+The readers of tag t are the pool jobs on t with d = 0 that have not yet
+finished rate recovery. TAG_STATE shows their number. Arming a tag that
+has readers or a segment in progress is refused.
+
+6.4 Selection, recovery sharing and job slots
+---------------------------------------------
+
+Among the eligible jobs the scheduler picks the lowest ring number, then the
+earliest deadline, then the oldest. The job's recovery key is its LLR
+address, tag, generation, E, N, rate-matching mode, channel-interleaver flag
+and LLR shift. Each core has two recovered-LLR buffer halves, each free,
+loading, full or in error, with a count of sharers. A job whose key matches
+a loading or full half joins it and runs on that core. Otherwise the core
+whose queue frees first takes a free half and rate recovery fills it. A half
+becomes free again after its last sharer has finished or been rejected and
+its load is complete.
+
+Each core has two job slots. Code construction fills a slot with the job's
+node map, information table and parameters and returns the decode cycle
+count D (section 3.8).
+
+6.5 Prediction and admission
+----------------------------
+
+A job is admitted when its half is full, its slot is constructed and a
+result slot is reserved for it. Its predicted start S is the later of the
+current cycle plus 8 and the predicted finish of the previous job admitted
+on the same core plus 4. The previous finish counts only while that job has
+not finished. The predicted finish is F = S + D. A job with F later than
+its deadline is rejected with DEADLINE and never runs. Otherwise the core
+starts the job in the cycle in which cycle_count_i equals S, and selection
+completes in the cycle in which cycle_count_i equals F. That cycle is the
+job's actual finish. The traceback of the chosen path and the result writes
+come after it and are not part of the timed decode.
+
+The two segments of a segmented UCI job are admitted in one decision, when
+both are ready. The later of their predicted finishes is checked against
+the deadline, and both are admitted or both are rejected with one record.
+
+An encode job's payload is fetched and its frozen set constructed before
+admission. S is the later of the current cycle plus 8 and the previous
+encode finish plus 4, and F = S plus the encoder's compute time (section
+3.8). The coded bits are written after F.
+
+6.6 Interrupts
+--------------
+
+IRQ_STATUS[0] sets when IRQ_COALESCE completion entries have been written
+since it last set, or at a slot strobe when at least one has. IRQ_STATUS[1]
+sets when any bit of ERR_STATUS sets. irq_o is high while any bit of
+IRQ_STATUS AND IRQ_MASK is set.
+
+7. Errors
+=========
+
+The following table gives the effect of every error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Effect
+     - ERR_STATUS bit
+   * - Invalid descriptor field or job type
+     - Record with INVALID
+     - none
+   * - Deadline unreachable at pool entry, while waiting or at admission
+     - Record with DEADLINE
+     - none
+   * - Memory error on a descriptor fetch
+     - Ring halted, ERR_DESC holds the address, error interrupt. Clearing
+       the ring enable clears the halt, and enabling it retries the entry.
+     - 0
+   * - Memory error on an LLR fetch
+     - Outstanding beats drained and discarded, the owner and every sharer
+       of the half get LLR_FETCH, the half frees after the last of them
+     - 1
+   * - Tag length mismatch, segment on an unarmed tag
+     - Tag in error, jobs on it get LLR_TAG, rest of the segment dropped
+     - 2
+   * - Intake memory error
+     - Tag in error, jobs on it get LLR_TAG
+     - 3
+   * - Arming a tag with readers or a segment in progress
+     - Write refused, ERR_TAG holds the tag
+     - 4
+   * - Memory error on a record, payload or completion write
+     - ERR_RESULT holds the address, record dropped
+     - 5
+   * - Memory error on an encoder fetch or write
+     - Record with MEM_ERR
+     - 6
+   * - Ring or completion-ring ADDR or SIZE write while enabled
+     - Write ignored
+     - 7
+   * - All paths fail CRC
+     - Record with CRC_FAIL and the best-metric payload
+     - none
+
+A full completion ring stalls the result writer, which holds its result
+slots and so stops admission. Nothing is dropped.
+
+8. Reset
+========
+
+rst_ni resets the whole block: every unit returns to idle, every queue
+empties, tags become unarmed with generation 0, and all registers return to
+their reset values. rst_ni is also the reset of the three AXI interfaces, so
+the host's register port, the memory and its interconnect, and the stream
+source must be reset with the block, as the AXI protocol requires. The block
+has one reset domain, so no part of it can be reset alone.
+
+While rst_ni is low and for two cycles after it rises, the register port,
+the memory port and the stream accept nothing and issue nothing (all READY
+and VALID outputs low). The first transfer offered after that is accepted
+normally.
+
+9. Concurrent requests
+======================
+
+The following table gives the outcome where two requests meet on one
+register, tag or resource in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - RING_PROD written while the block decides a fetch from that ring
+     - The fetch decision uses the old value and the new one counts from
+       the next cycle. The order is free.
+   * - RING_ADDR or RING_SIZE written while the ring is enabled
+     - Ignored, ERR_STATUS bit 7
+   * - Tag armed while it has readers or a segment in progress
+     - Refused, ERR_STATUS bit 4
+   * - First beat of a segment while the tag has readers
+     - Beat held (TREADY low) until the readers finish recovery
+   * - Segment finishing while a descriptor naming the new generation enters
+       the pool
+     - The job becomes eligible in the cycle after the generation advances
+   * - Two jobs with the same recovery key
+     - They share one half and one recovery. The order of their decodes
+       follows selection.
+   * - Completion ring full
+     - The result writer waits, nothing is dropped
+   * - Memory error on a shared recovery
+     - Every sharer gets LLR_FETCH, other halves are not affected
+   * - Two requesters on one memory channel
+     - Round robin per channel. The order is free.
+   * - W1C write to IRQ_STATUS or ERR_STATUS in the cycle a bit sets
+     - The new event wins and the bit stays set

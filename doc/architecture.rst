@@ -1,0 +1,219 @@
+==========================================
+Guwahati-SCL Polar Codec: Architecture
+==========================================
+
+1. Block design
+===============
+
+The block is built around two identical decoder cores. Everything else
+exists to keep them busy on jobs whose decode time is known before they
+start. A job is admitted to a core only after its recovered LLRs sit in
+that core's own buffer and its code tables sit in one of the core's job
+slots, so a decode never waits on memory and its cycle count is a function
+of the code alone. The scheduler computes that count, adds it to the
+predicted start and rejects the job if the result is past the deadline.
+
+The following figure shows the units and the main data paths.
+
+::
+
+   LLR stream --> gw_intake ----------+                 +--> gw_core 0 --+
+                    (tags, combining) |                 |   (scl, path,  |
+                                      v                 |    select)     |
+   host memory <==> gw_host arbiter <==> gw_recovery ---+                +--> gw_result --> host memory
+                    (rings, regs)     |                 |                |   (records,
+                         |            |   gw_construct -+--> gw_core 1 --+    completions,
+                         v            |                 |                |    interrupt)
+                     gw_sched --------+                 +--> gw_enc -----+
+                    (pool, halves,
+                     prediction)
+
+The ten units and their functions are listed in the following table. Each
+unit is a directory under rtl/ with its own tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Function
+   * - Registers and host ports
+     - gw_host
+     - AXI4-Lite register file, four descriptor rings and their fetch
+       engine, memory-port arbiter, status and error registers
+   * - Exact-time scheduler
+     - gw_sched
+     - Pending pool, tag eligibility, selection, recovery sharing, core
+       and buffer allocation, cycle prediction, deadline admission
+   * - LLR intake and soft combiner
+     - gw_intake
+     - Stream to memory by tag, overwrite or saturating accumulate, tag
+       generations and reader hold
+   * - Rate recovery
+     - gw_recovery
+     - LLR fetch, channel deinterleaving, circular-buffer de-mapping,
+       repetition combining, puncture and shortening fill, sub-block
+       deinterleaving, writes into a core buffer half
+   * - Frozen-set and node-schedule generator
+     - gw_construct
+     - N and rate-matching mode, frozen and PC sets, node-type map,
+       information table with CRC columns, decode cycle count
+   * - SCL datapath
+     - gw_scl
+     - 64 F/G lanes for each of 8 paths, LLR memories and pointers,
+       partial sums, node units, tree walker
+   * - Path manager
+     - gw_path
+     - Candidate metrics, 16-to-8 sorter, normalization, survivor map,
+       PC registers, path memory
+   * - CRC and selection
+     - gw_select
+     - Per-path CRC syndromes, RNTI check, best-path choice, reliability
+       figure, traceback
+   * - Encoder and rate matcher
+     - gw_enc
+     - CRC attach with RNTI mask, input interleaver, PC bits,
+       segmentation, polar transform, sub-block interleaver, bit
+       selection, channel interleaver
+   * - Result writer and interrupts
+     - gw_result
+     - Result records, payloads, completion ring, interrupt causes and
+       coalescing
+
+A decoder core (gw_core) contains one gw_scl, one gw_path and one
+gw_select. Shared types live in gw_pkg and the build values in gw_cfg_pkg,
+of which each build compiles its own copy. Memories are instantiated through
+gw_ram_1p and gw_ram_1r1w, and the reset passes through gw_rst_sync.
+
+2. Job flow
+===========
+
+A decode job moves through the following steps. Every hand-off between
+units is a valid/ready interface, and nothing after admission can stall.
+
+1. The fetch engine copies a descriptor from one of four rings into the
+   16-entry pending pool, where each ring is guaranteed two entries.
+2. The job becomes eligible when its LLR tag reaches the generation it
+   names. Among eligible jobs the scheduler picks by ring priority, then
+   deadline, then age, in one parallel comparison.
+3. The recovery key decides whether the job shares a buffer half that is
+   already loading or full on some core. Otherwise the core whose queue
+   frees first gives a free half to rate recovery.
+4. Code construction fills a free job slot of that core and returns the
+   decode cycle count.
+5. With the half full, the slot built and a result slot reserved, the
+   scheduler predicts start and finish and either admits the job or rejects
+   it with DEADLINE.
+6. The core starts on the predicted cycle and ends selection on the
+   predicted finish cycle. The traceback runs from the job's own path-memory
+   bank while the next job decodes in the other bank, and the result writer
+   writes the record, the payload and the completion entry.
+
+Segmented UCI jobs become two decode jobs that are admitted together and
+merged into one record. Encode jobs take the same rings and pool. The
+encoder fetches the whole payload before admission, so its compute time
+also depends on the parameters alone.
+
+3. Decoder core
+===============
+
+3.1 Walk and node operations
+----------------------------
+
+The walker reads the job's node map and visits the tree in SC order. F and
+G run on 64 lanes per path. Their operands come from the channel buffer
+(stage n), from single-port SRAM (stages 7 to n - 1) or from registers
+(stages 0 to 6), and an operation is charged the read latency of the
+storage it reads. Rate-0, Rate-1 and repetition nodes of at most 64 leaves
+are handled as single node operations. Larger special nodes are walked,
+which gives the same list because their halves are special nodes again.
+Node operations use the hardware-friendly metric, and each fork ranks 2L
+candidates in a sorter that compares all pairs and then selects by rank, so
+forks repeat every 3 cycles.
+
+3.2 Slots and pointers
+----------------------
+
+The core always holds 8 path slots, each index exactly once. The survivor
+map of a fork names the parent and the decided bit of every slot, and every
+per-path state holder applies it in the same cycle. LLR pages follow
+copy-on-write: a fork copies pointers, not vectors, and a slot writes only
+its own pages. Because all slots write a stage in the same cycles, no page
+that a live slot still needs is overwritten. In simulation every page is
+tagged with the node it holds and every read is checked against it.
+
+The SRAM stages are split by stage parity, so the stage being read and the
+stage being written are never in one macro, and into upper and lower banks,
+so every F or G output row is one whole-word write. One word holds the same
+row of every slot's page, and a crossbar per slot after the read picks the
+slot's page.
+
+3.3 Partial sums, PC, CRC and path memory
+-----------------------------------------
+
+Partial sums of the left children on the current branch are held per slot
+and copied with the survivor map. Each slot has a 5-bit PC register, a CRC
+syndrome and a metric. The syndrome is updated with one column of the job's
+information table per decided bit, which makes the downlink input
+interleaver and the uplink natural order look the same to the core. The
+path memory has one row per decision node and two banks, one per job slot.
+Traceback reads the finished job's bank in reverse after selection.
+
+4. Front end and code construction
+==================================
+
+The intake writes each stream segment to the tag's buffer, or adds it to
+the old contents, and advances the tag's generation when every write has
+been acknowledged. It holds a new segment at its first beat while any pool
+job still needs the current data. Rate recovery reads E LLRs in bursts
+with several reads outstanding, at a budget of 8 LLRs per cycle, which is its
+guaranteed share of the read channel when the intake also reads. It undoes
+the channel interleaver, the circular buffer and the sub-block interleaver
+and writes 8-LLR groups into the core buffer half. Construction streams the
+stored reliability sequence for the job's N at 8 entries per cycle, applies
+the pre-frozen set, marks information and PC positions, classifies the
+tree bottom-up one stage per cycle while summing the cost table, and writes
+the node map, the information table and the parameters.
+
+5. Memories
+===========
+
+The following table gives the memories per core in the small-cell build.
+Arrays over 4,096 bits map to ASAP7 macros in the layout flow and smaller
+ones to flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Size
+   * - Recovered LLR buffer
+     - 2 halves, paired rows of 128 LLRs
+     - 2 x 1024 x 6 bits
+   * - Stage LLR SRAM
+     - 2 parities x 2 banks, word = 8 slots x 64 LLRs
+     - 7 rows x 8 slots x 128 x 8 bits
+   * - Small-stage registers
+     - per slot, stages 0 to 6
+     - 8 x 127 x 8 bits
+   * - Node map
+     - 2 job slots, 2 bits per tree node
+     - 2 x 2047 x 2 bits
+   * - Information table
+     - 2 job slots, one 40-bit entry per decided bit
+     - 2 x 1024 x 40 bits
+   * - Path memory
+     - 2 banks, one row per decision node
+     - unit design
+
+6. Budgets
+==========
+
+The decode cycle count follows the cost table of the interface
+specification, section 3.8. The architecture plan estimated about 1,000
+cycles for N = 512 with K = 164 at L = 8 and about 2,400 for N = 1,024 with
+K = 512, against the targets of 48 decodes on two cores in 48,000 cycles
+(handset) and 3,500 cycles for the N = 1,024 rate-1/2 decode (small-cell).
+Measured figures are given in the README with the make target that
+produced them.
