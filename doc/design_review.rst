@@ -1,0 +1,153 @@
+==========================================
+Guwahati-SCL Polar Codec: Design Review
+==========================================
+
+1. Findings
+===========
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan, and a second set of cases was worked
+through the plan later. Each finding below was shown with a concrete failing
+case. The fix is in the specification and the RTL, and the last column
+names the test or run that covers it. A test marked "not yet written" does
+not exist in the repository yet.
+
+The findings of the first review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - high
+     - A Rate-1 shortcut and the full tree keep different paths when metrics
+       tie. L = 1 with node LLRs (0, -3) gives x = (0, 1) in one walk and
+       (1, 1) in the other, both at metric 0. L = 2 with (3, 3) keeps
+       (0, 1) or (1, 0) at the tie.
+     - Equivalence is claimed only where no tie meets a list decision. The
+       model checks it at wide widths on continuous LLRs and counts the ties.
+       One tie rule (interface specification, section 3.5) is followed by
+       model and RTL in both walks.
+     - not yet written
+   * - DR-2
+     - high
+     - Traceback shares the path memory with the next job, so a long job
+       followed by a short one on the same core corrupts the payload or
+       stalls the core.
+     - Two path-memory banks per core, one per job slot. Traceback runs
+       after selection from the finished job's bank and frees the slot.
+     - not yet written
+   * - DR-3
+     - high
+     - A PBCH job waiting on SS block 1 reads a buffer that SS block 2 is
+       accumulating into, or a later job shares a recovery of the wrong
+       data.
+     - Tag generations in the descriptor and the recovery key, LLR_TAG for
+       a passed generation, a reader count that holds the next segment, and
+       refusal of a re-arm with readers.
+     - not yet written
+   * - DR-4
+     - high
+     - An LLR fetch error freed a shared half, so later jobs decoded another
+       job's LLRs or waited forever, and stale beats could reach a later
+       buffer.
+     - Half states free, loading, full and error with a sharer count.
+       Recovery drains its outstanding beats, every sharer gets LLR_FETCH
+       and the half frees after the last one.
+     - not yet written
+   * - DR-5
+     - medium
+     - A reset in the middle of a burst leaves the memory expecting beats
+       that never come, or delivers stale data to a requester that reuses
+       its ID.
+     - rst_ni is the reset of all three AXI interfaces and their peers. No
+       port accepts a transfer during reset (interface specification,
+       section 8).
+     - not yet written
+   * - DR-6
+     - medium
+     - Jobs waiting for LLRs fill the pool, so a ready job of another ring
+       cannot enter, and a job whose tag never arrives holds its entry
+       forever.
+     - Two pool entries reserved per ring and eight shared. Every entry is
+       checked against its deadline in every cycle.
+     - not yet written
+   * - DR-7
+     - medium
+     - Construction streaming 1,024 reliability entries and writing one CRC
+       column per cycle is slower than short uplink decodes on two cores.
+     - One stored sequence per N, 8 entries per cycle, 4 columns per cycle.
+       Heavy repetition stays bound by recovery at 8 LLRs per cycle.
+     - not yet written
+   * - DR-8
+     - medium
+     - The channel buffer's read latency was missing from the cost table, so
+       N = 64 jobs finished later than predicted.
+     - Costs are charged by where operands are stored. Every read of the
+       channel buffer pays its latency.
+     - not yet written
+   * - DR-9
+     - low
+     - Downlink recovery at 16 LLRs per cycle gets only half the read
+       channel while PBCH accumulation also reads.
+     - Recovery is budgeted at 8 LLRs per cycle, its guaranteed share.
+     - not yet written
+
+The cases of the second review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-1
+     - high
+     - The handset build must encode UCI that needs N = 1,024 (A = 200,
+       E = 1,000 gives K = 211 and N = 1,024), but its largest mother code
+       was 512.
+     - The largest N is set per job type. The handset build encodes and
+       constructs up to N = 1,024 and decodes up to 512.
+     - not yet written
+   * - SR-2
+     - high
+     - A descriptor naming generation g enters the pool after the next
+       segment of its tag has started to overwrite the buffer, and reads a
+       mixture of old and new LLRs.
+     - The current generation is retired when the first beat of a new
+       segment is accepted. Jobs naming it get LLR_TAG and arming is refused
+       until the segment completes.
+     - not yet written
+   * - SR-3
+     - high
+     - A segment starts before the previous segment of its tag has all its
+       write responses, so the job waiting for the previous generation reads
+       a buffer being overwritten, and accumulation can read unacknowledged
+       data.
+     - A new segment is held at its first beat until the previous one has
+       every response, its generation has advanced and the jobs bound to it
+       are counted as readers.
+     - not yet written
+   * - SR-4
+     - medium
+     - After a core idles for more than 2^31 cycles, its old predicted
+       finish looks like a time in the future and every new job on it is
+       rejected with DEADLINE.
+     - The previous finish counts only while the core has an admitted job
+       that has not finished. Deadlines must lie within 2^30 cycles.
+     - not yet written
+   * - SR-5
+     - medium
+     - The two segments of a UCI job were admitted one at a time, so the
+       first could run although the second could not meet the deadline.
+     - Both segments are admitted in one decision against the later
+       predicted finish, or rejected together.
+     - not yet written
