@@ -426,10 +426,15 @@ data. The operands of the channel stage always pay the read latency, so N =
 32 and N = 64 pay it at the root. Consecutive jobs on a core start at least
 4 cycles apart (the turnaround).
 
-The encoder's compute time is, per segment, 8 + ceil(A_seg / 32) + R +
-n R + ceil(E_seg / 64) cycles with R = max(1, N / 64) rows, doubled for two
-segments, plus 4. The functions ``op_cost`` and ``enc_cycles`` of ``gw_pkg``
-hold these formulas.
+The encoder's compute time, from its start to its finish, is 3 cycles plus,
+for each segment,
+
+  1 + floor(A_seg / 32) + (A_seg mod 32) + L_crc + I + R + 1 + X + 1 + O
+
+cycles, where I is 21 for DCI and PBCH and 0 for UCI, R = max(1, N / 64),
+X = max(1, n - 5), and O is ceil(E_seg / 64) for DCI and PBCH and E_seg for
+UCI (the channel interleaver delivers one bit per cycle). The functions
+``op_cost`` and ``enc_cycles`` of ``gw_pkg`` hold these formulas.
 
 4. Registers
 ============

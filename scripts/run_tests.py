@@ -23,7 +23,7 @@ VERILATOR_FLAGS = [
 ]
 
 
-def load_tests(selection):
+def load_tests(selection, exact=False):
     tests = []
     for manifest in sorted(ROOT.glob("dv/**/tests.toml")):
         for test in tomllib.loads(manifest.read_text())["test"]:
@@ -34,7 +34,11 @@ def load_tests(selection):
             test.setdefault("top", "")
             test.setdefault("filelists", [])
             test["manifest"] = str(manifest.relative_to(ROOT))
-            if not selection or any(pattern in test["name"] for pattern in selection):
+            if exact:
+                chosen = test["name"] in selection
+            else:
+                chosen = not selection or any(pattern in test["name"] for pattern in selection)
+            if chosen:
                 tests.append(test)
     return tests
 
@@ -102,9 +106,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="substrings of test names")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--exact", action="store_true", help="match whole test names")
     opts = parser.parse_args()
 
-    tests = load_tests(opts.select)
+    tests = load_tests(opts.select, opts.exact)
     if not tests:
         print("no test matched")
         return 1

@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# ============================================================================
+"""Deliberate test bugs. Each row of dv/mutants/table.tsv is a one-line fault
+applied to a copy of the tree and run against its catching test. A mutant is
+killed only when that test fails in simulation (a check or the testbench's
+cycle watchdog). A build error or a wall-clock time-out is not a kill."""
+
+import argparse
+import csv
+import os
+import pathlib
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "state"]
+
+# fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge_to_gt", r">=", ">"),
+    ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus_to_plus", r"(?<![-])-(?![-:>])", "+"),
+    ("drop_not", r"!(?!=)", ""),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("xor_to_or", r"\^(?!\{)", "|"),
+]
+
+CONTROL_HINTS = re.compile(r"state|phase|valid|ready|done|start|count|_q\s*<=|if\s*\(|case|last|free|busy")
+
+
+def rtl_lines(units):
+    candidates = []
+    for unit in units:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            text = path.read_text().splitlines()
+            for number, line in enumerate(text, start=1):
+                stripped = line.strip()
+                if not stripped or stripped.startswith("//") or stripped.startswith("`"):
+                    continue
+                if re.match(r"^(input|output|logic|localparam|parameter|typedef|import|module|endmodule|end|begin)\b",
+                            stripped):
+                    continue
+                if any(re.search(op[1], line.split("//")[0]) for op in OPERATORS):
+                    kind = "control" if CONTROL_HINTS.search(line) else "datapath"
+                    candidates.append((unit, str(path.relative_to(ROOT)), number, kind, line))
+    return candidates
+
+
+def draw(opts):
+    rows = load()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    candidates = [c for c in rtl_lines(opts.units.split(",")) if (c[1], c[2]) not in taken]
+    # the draw order comes from shuf with a fixed random source, as the flow prescribes
+    listing = "\n".join(f"{i}" for i in range(len(candidates)))
+    seed_file = ROOT / "build" / "mutants" / "seed"
+    seed_file.parent.mkdir(parents=True, exist_ok=True)
+    seed_file.write_bytes((str(opts.seed) * 4096).encode())
+    order = subprocess.run(["shuf", f"--random-source={seed_file}"], input=listing, capture_output=True,
+                           text=True, check=True).stdout.split()
+    control = [candidates[int(i)] for i in order if candidates[int(i)][3] == "control"]
+    datapath = [candidates[int(i)] for i in order if candidates[int(i)][3] == "datapath"]
+    chooser = random.Random(opts.seed)
+    picked = control[: (opts.count + 1) // 2] + datapath[: opts.count // 2]
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    for unit, file, number, kind, line in picked:
+        code = line.split("//")[0]
+        usable = [op for op in OPERATORS if re.search(op[1], code)]
+        name, pattern, replacement = chooser.choice(usable)
+        matches = list(re.finditer(pattern, code))
+        match = chooser.choice(matches)
+        new = line[: match.start()] + replacement + line[match.end():]
+        rows.append({"id": str(next_id), "unit": unit, "file": file, "line": str(number), "kind": kind,
+                     "old": line.strip(), "new": new.strip(), "test": opts.test_for.get(unit, ""),
+                     "state": "drawn"})
+        next_id += 1
+    save(rows)
+    print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def load():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def save(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_one(row, workdir):
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    workdir.mkdir(parents=True)
+    for part in ["rtl", "dv", "model", "scripts", "lint"]:
+        shutil.copytree(ROOT / part, workdir / part)
+    target = workdir / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    env = dict(os.environ, GW_BUILD_DIR=str(workdir / "build"))
+    result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2", "--exact", row["test"]],
+                            cwd=workdir, capture_output=True, text=True, env=env)
+    out = result.stdout
+    if "compile failed" in out:
+        return "does not build"
+    if "wall-clock time-out" in out:
+        return "survived (time-out)"
+    if re.search(r"^0 passed, 1 failed", out, re.M):
+        return "killed"
+    if re.search(r"^1 passed, 0 failed", out, re.M):
+        return "survived"
+    return "no result"
+
+
+def run(opts):
+    rows = load()
+    if not rows:
+        print("no mutant table")
+        return 1
+    units = set(opts.units.split(",")) if opts.units else None
+    selected = [row for row in rows if (units is None or row["unit"] in units) and row["test"]]
+    if not selected:
+        print("no mutant selected")
+        return 1
+    killed = survived = 0
+    for row in selected:
+        state = run_one(row, ROOT / "build" / "mutants" / row["id"])
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {state}: {row['file']}:{row['line']}")
+        if state == "killed":
+            killed += 1
+        else:
+            survived += 1
+    print(f"mutants: {killed} killed, {survived} not killed")
+    print(f"{killed} passed, {survived} failed")
+    return 0 if survived == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--units", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--tests", default="", help="unit=test,...")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", default="")
+    opts = parser.parse_args()
+    if opts.command == "draw":
+        opts.test_for = dict(item.split("=") for item in opts.tests.split(",") if item)
+        return draw(opts)
+    return run(opts)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
