@@ -209,8 +209,10 @@ N follows TS 38.212 section 5.3.1.2 with n_min = 5. Repetition is used when
 E >= N, puncturing when E < N and 16 K <= 7 E, and shortening otherwise. The
 pre-frozen positions for puncturing and shortening follow section 5.4.1.1.
 
-The function ``code_params`` of ``gw_pkg`` holds these derivations for the
-RTL. A field out of the ranges above gives status INVALID.
+E_r must be at least K plus the number of PC bits, because no frozen set
+exists below that. The function ``code_params`` of ``gw_pkg`` holds these
+derivations for the RTL. A field out of the ranges above gives status
+INVALID.
 
 3.2 Fixed point
 ---------------
@@ -246,7 +248,8 @@ saturated to -31 to 31.
 
 Rate recovery inverts the encoder's bit selection of TS 38.212 section
 5.4.1.2 and the channel interleaver of section 5.4.1.3 (UCI only).
-Repeated LLRs are summed with saturation to -31 to 31 in order of arrival.
+Repeated LLRs are summed with saturation to -31 to 31 in the order in which
+they are stored in memory.
 Punctured positions get LLR 0 and shortened positions get +31. The sub-block
 deinterleaver then gives the channel LLRs y_0 to y_(N-1) in the order of the
 polar code bits.
@@ -276,7 +279,9 @@ decision HD(x) is 1 when x < 0 and 0 otherwise.
    * - Combine
      - beta(i) = beta_l(i) XOR beta_r(i) and beta(i + 2^(s-1)) = beta_r(i)
 
-Node types are set per job by code construction. A leaf is frozen,
+Node types are set per job by code construction. Every node of the map is
+classified on its own, including nodes below a shortcut node, and entry 0
+(there is no node 0) is 0. A leaf is frozen,
 information or PC. An inner node is Rate-0 when all its leaves are frozen,
 Rate-1 when all its leaves are information bits, repetition when all its
 leaves but the last are frozen and the last is an information bit, and
@@ -364,7 +369,8 @@ received word is the XOR of col(k) over its ones. Bit i of a column is the
 coefficient of x^i.
 
 The information table of a job has one entry per decided bit in decode
-order. For an information leaf or a repetition node, the entry's column is
+order. An entry is the 39-bit ``info_entry_t`` of ``gw_pkg`` in the low bits of
+its 40-bit field. Entries of CRC bits have payload 0 and payload index 0. For an information leaf or a repetition node, the entry's column is
 col(k) of the CRC input bit k that the leaf carries, after the input
 interleaver (DCI and PBCH). For the m information leaves of a Rate-1
 shortcut, entry j carries the column of code bit x_j, the XOR of col(k) over
@@ -380,11 +386,14 @@ After the last node:
   A slot passes for RNTI list entry r when its syndrome XOR S_1 has zero in
   bits 23 to 16 and equals RNTI r in bits 15 to 0.
 
-The chosen slot is the lowest-numbered finite slot that passes, and for DCI
-the first RNTI entry that it passes for. When no slot passes the status is
-CRC_FAIL and slot 0 is reported. The gap is the metric of the best other
-finite slot minus the metric of the chosen slot, as a 16-bit two's
-complement value, and 32767 when no other finite slot exists.
+The chosen slot is the passing finite slot with the lowest metric, ties
+going to the lower slot number, and for DCI the first RNTI entry that it
+passes for. Note that frozen leaves after the last fork can change the
+metric order of the slots. When no slot passes, the status is CRC_FAIL and
+the finite slot with the lowest metric is reported, with RNTI index 0. The
+gap is the lowest metric among the other finite slots minus the metric of
+the chosen slot, as a 16-bit two's complement value, and 32767 when no other
+finite slot exists. The absolute metric saturates at 2^20 - 1.
 
 The payload is the first A bits of the chosen path's CRC input bits in
 transmit order, which undoes the input interleaver.

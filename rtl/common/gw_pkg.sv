@@ -72,8 +72,7 @@ package gw_pkg;
   localparam int unsigned COST_SELECT     = 6;
   localparam int unsigned COST_TURNAROUND = 4;
   localparam int unsigned ADMIT_LATENCY   = 8;
-  localparam int unsigned ENC_SETUP       = 8;
-  localparam int unsigned ENC_TAIL        = 4;
+  localparam int unsigned ENC_ILV_CYCLES  = 21;
 
   // --------------------------------------------------------------------------
   // Enumerations
@@ -656,7 +655,10 @@ package gw_pkg;
       end
     endcase
 
-    if ((desc.e_len > E_W'(EMAX)) || ((E_W + 1)'(params.e_seg) < (E_W + 1)'(params.k))) ok = 1'b0;
+    if ((desc.e_len > E_W'(EMAX)) ||
+        ((E_W + 1)'(params.e_seg) < (E_W + 1)'(params.k) + (E_W + 1)'(params.n_pc))) begin
+      ok = 1'b0;
+    end
     if ((K_W + 1)'(params.k) > ((K_W + 1)'(1) << params.n_log2)) ok = 1'b0;
     if ((desc.in_addr[3:0] != 4'd0) || (desc.result_addr[3:0] != 4'd0)) ok = 1'b0;
     if (!decode && (desc.out_addr[3:0] != 4'd0)) ok = 1'b0;
@@ -696,15 +698,22 @@ package gw_pkg;
   // encoder compute cycles from start to finish, both segments included
   function automatic logic [CYCLES_W-1:0] enc_cycles(input code_params_t params);
     logic [CYCLES_W-1:0] rows;
+    logic [CYCLES_W-1:0] transform;
+    logic [CYCLES_W-1:0] output_len;
     logic [CYCLES_W-1:0] per_segment;
-    rows        = CYCLES_W'((1 << params.n_log2) >> 6);
-    if (rows == '0) rows = CYCLES_W'(1);
-    per_segment = CYCLES_W'(ENC_SETUP)
-                + ((CYCLES_W'(params.a_seg) + CYCLES_W'(31)) >> 5)
-                + rows
-                + CYCLES_W'(params.n_log2) * rows
-                + ((CYCLES_W'(params.e_seg) + CYCLES_W'(63)) >> 6);
-    return (params.segmented ? per_segment << 1 : per_segment) + CYCLES_W'(ENC_TAIL);
+    rows        = (params.n_log2 <= NLOG_W'(6)) ? CYCLES_W'(1) : CYCLES_W'((1 << params.n_log2) >> 6);
+    transform   = (params.n_log2 > NLOG_W'(6)) ? CYCLES_W'(params.n_log2) - CYCLES_W'(5) : CYCLES_W'(1);
+    output_len  = params.uplink ? CYCLES_W'(params.e_seg) : ((CYCLES_W'(params.e_seg) + CYCLES_W'(63)) >> 6);
+    per_segment = CYCLES_W'(1)
+                + CYCLES_W'(params.a_seg >> 5)
+                + CYCLES_W'(params.a_seg[4:0])
+                + CYCLES_W'(crc_length(params.crc_type))
+                + (params.uplink ? '0 : CYCLES_W'(ENC_ILV_CYCLES))
+                + rows + CYCLES_W'(1)
+                + transform
+                + CYCLES_W'(1)
+                + output_len;
+    return CYCLES_W'(3) + (params.segmented ? per_segment << 1 : per_segment);
   endfunction
 
   // wrap-around comparison of cycle counts: true when a is later than b

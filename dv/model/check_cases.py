@@ -1,0 +1,297 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_cases.py : reads generated case files back and re-derives them
+# ============================================================================
+
+import pathlib
+import subprocess
+import sys
+import tempfile
+import types
+
+import numpy as np
+
+from gwmodel import construct as con
+from gwmodel import encoder
+from gwmodel import params as prm
+from gwmodel import scl
+
+failures = []
+
+
+def check(condition, text):
+    if not condition:
+        failures.append(text)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def field(word, low, width):
+    return (word >> low) & ((1 << width) - 1)
+
+
+def blocks(path, first):
+    block = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        words = line.split()
+        if words[0] == first:
+            block = [words]
+        elif words[0] == "end":
+            yield block
+        else:
+            block.append(words)
+
+
+# ----------------------------------------------------------------------------
+# Slot words back to a code
+# ----------------------------------------------------------------------------
+
+def unpack_params(word):
+    names = [name for name, _ in prm.CODE_PARAMS_FIELDS]
+    widths = [width for _, width in prm.CODE_PARAMS_FIELDS]
+    values = {}
+    position = 4
+    for name, width in reversed(list(zip(names, widths))):
+        values[name] = field(word, position, width)
+        position += width
+    values["job_type"] = field(word, 0, 4)
+    values["has_pc"] = field(word, position, 1)
+    values["last_pc"] = field(word, position + 1, 11)
+    values["info_count"] = field(word, position + 12, 11)
+    values["crc_expected"] = field(word, position + 23, 24)
+    check(word >> (position + 47) == 0, "params word has bits above slot_params_t")
+    return values
+
+
+def walk_order(node, n_size, n_log2):
+    """Decided leaves in decode order and the decode cycle count from the map alone."""
+    leaves = []
+
+    def op(stage):
+        if stage == n_log2 or stage > 6:
+            return max(1, (1 << (stage - 1)) // 64) + 2
+        return 1
+
+    def visit(v, stage):
+        size = 1 << stage
+        first = v * size - n_size
+        kind = node[v]
+        if v >= n_size:
+            if kind == con.LEAF_INFO:
+                leaves.append(first)
+                return 3
+            return 1
+        if kind == con.NODE_RATE0:
+            return 2
+        if kind == con.NODE_REP:
+            leaves.append(first + size - 1)
+            return 5
+        if kind == con.NODE_RATE1:
+            leaves.extend(range(first, first + size))
+            return 3 * size + 1
+        return 2 * op(stage) + visit(2 * v, stage - 1) + visit(2 * v + 1, stage - 1)
+
+    return leaves, visit(1, n_log2) + 6
+
+
+def code_from_writes(writes):
+    nodemap = [data for mem, address, data in sorted(writes) if mem == 0]
+    infos = [data for mem, address, data in sorted(writes) if mem == 1]
+    params_words = [data for mem, address, data in writes if mem == 2]
+    check(len(params_words) == 1, "one params word")
+    p = unpack_params(params_words[0])
+    n_size = len(nodemap) * 32
+    n_log2 = n_size.bit_length() - 1
+    check(n_log2 == p["n_log2"], "node map size against n_log2")
+
+    node = np.array([field(nodemap[v // 64], 2 * (v % 64), 2) for v in range(2 * n_size)])
+    entries = []
+    for index in range(p["info_count"]):
+        word = field(infos[index // 4], 40 * (index % 4), 40)
+        check(word >> 39 == 0 and field(word, 37, 2) == 0, "info entry reserved bits")
+        entries.append({"column": field(word, 0, 24), "payload_idx": field(word, 24, 12),
+                        "payload": field(word, 36, 1)})
+    leaves, cycles = walk_order(node, n_size, n_log2)
+    check(len(leaves) == len(entries) == p["k"], "decided bits {} entries {} K {}".format(
+        len(leaves), len(entries), p["k"]))
+    code = types.SimpleNamespace(
+        n_size=n_size, n_log2=n_log2, node=node, leaf=node[n_size:], job_type=p["job_type"],
+        crc_expected=p["crc_expected"], a_seg=p["a_seg"], cycles=cycles, info_table=entries,
+        entry_column=np.array([entry["column"] for entry in entries]), entry_leaf=np.array(leaves))
+    return code, p
+
+
+def check_node_rules(code, p, flags, label):
+    """Every shortcut mark follows the rules and no eligible node is left ordinary."""
+    n_size = code.n_size
+    leaf = code.leaf
+    pcs = np.flatnonzero(leaf == con.LEAF_PC)
+    check(bool(len(pcs)) == bool(p["has_pc"]), label + " has_pc")
+    if len(pcs):
+        check(pcs[-1] == p["last_pc"], label + " last_pc")
+    for v in range(2, n_size):
+        stage = n_size.bit_length() - 1 - (v.bit_length() - 1)
+        size = 1 << stage
+        first = v * size - n_size
+        span = leaf[first:first + size]
+        after_pc = not len(pcs) or first > pcs[-1]
+        wanted = con.NODE_ORD
+        if stage <= 6:
+            if flags[0] and (span == con.LEAF_FROZEN).all():
+                wanted = con.NODE_RATE0
+            elif flags[1] and after_pc and (span == con.LEAF_INFO).all():
+                wanted = con.NODE_RATE1
+            elif (flags[2] and after_pc and (span[:-1] == con.LEAF_FROZEN).all()
+                  and span[-1] == con.LEAF_INFO):
+                wanted = con.NODE_REP
+        if code.node[v] != wanted:
+            check(False, "{} node {} is {} not {}".format(label, v, code.node[v], wanted))
+            return
+    check(code.node[1] == con.NODE_ORD, label + " root")
+
+
+def check_columns(code, p, job_type, a, e, rng, label):
+    """Syndrome of a real codeword through the table is the expected residue."""
+    payload = rng.integers(0, 2, a)
+    rnti = int(rng.integers(0, 1 << 16)) if job_type == prm.DEC_DCI else 0
+    model = con.build(job_type, a, e)
+    pieces = encoder.split_payload(payload, model.params, a)
+    u = encoder.place_bits(model, encoder.attach_crc(job_type, pieces[0], model.crc_type, rnti))
+    syndrome = 0
+    for column, leaf in zip(code.entry_column, code.entry_leaf):
+        if decided_bit(code, u, leaf):
+            syndrome ^= int(column)
+    expected = (p["crc_expected"] ^ rnti) if job_type == prm.DEC_DCI else 0
+    check(syndrome == expected, label + " CRC columns")
+    for entry, leaf in zip(code.info_table, code.entry_leaf):
+        if entry["payload"]:
+            check(pieces[0][entry["payload_idx"]] == u[leaf], label + " payload index")
+
+
+def decided_bit(code, u, leaf):
+    """Code bit x_j for a Rate-1 entry, else the u bit."""
+    v = leaf + code.n_size
+    stage = 0
+    while v > 1 and code.node[v // 2] == con.NODE_RATE1 and stage < 6 and v // 2 != 1:
+        v //= 2
+        stage += 1
+    if stage == 0:
+        return u[leaf]
+    size = 1 << stage
+    first = v * size - code.n_size
+    x = encoder.polar_transform(u[first:first + size])
+    return x[leaf - first]
+
+
+# ----------------------------------------------------------------------------
+# Generators
+# ----------------------------------------------------------------------------
+
+root = pathlib.Path(tempfile.mkdtemp(prefix="gwcases"))
+runs = [
+    ("core", "handset", "all", 30), ("core", "handset", "none", 12), ("core", "smallcell", "random", 30),
+    ("construct", "handset", "random", 40), ("construct", "smallcell", "random", 40),
+    ("recovery", "handset", "all", 30), ("recovery", "smallcell", "all", 30),
+]
+rng = np.random.default_rng(3)
+for kind, build, shortcuts, count in runs:
+    out = root / "{}_{}_{}".format(kind, build, shortcuts)
+    command = [sys.executable, "-m", "gwmodel.cases", kind, "--build", build, "--count", str(count),
+               "--seed", "9", "--shortcuts", shortcuts, "--out", str(out)]
+    done = subprocess.run(command, capture_output=True, text=True)
+    check(done.returncode == 0, "generator {} failed: {}".format(" ".join(command[3:]), done.stderr[-500:]))
+    path = out / "{}.txt".format(kind)
+    seen = 0
+
+    if kind == "core":
+        for block in blocks(path, "job"):
+            seen += 1
+            label = "{} job {}".format(path.name, block[0][1])
+            writes = [(int(w[1]), int(w[2]), int(w[3], 16)) for w in block if w[0] == "wr"]
+            code, p = code_from_writes(writes)
+            head = block[1]
+            list_size = int(head[5])
+            rntis = tuple(int(value, 16) for value in head[8:8 + int(head[7])])
+            groups = [w for w in block if w[0] == "llr"]
+            check(len(groups) == code.n_size // 8, label + " group count")
+            y = np.zeros(code.n_size, dtype=np.int64)
+            for w in groups:
+                word = int(w[2], 16)
+                for lane in range(8):
+                    y[8 * int(w[1]) + lane] = signed(field(word, 6 * lane, 6), 6)
+            check(np.abs(y).max() <= 31, label + " channel range")
+            decoder = scl.ListDecoder(code, list_size, scl.FIXED).run(y)
+            result = decoder.select(rntis)
+            expect = [w for w in block if w[0] == "expect"][0]
+            got = [result["status"], result["rnti_idx"], result["metric"], result["gap"] & 0xFFFF,
+                   code.cycles, code.a_seg]
+            want = [int(expect[1]), int(expect[2]), int(expect[3], 16), int(expect[4], 16),
+                    int(expect[5]), int(expect[6])]
+            check(got == want, "{} expect {} re-derived {}".format(label, want, got))
+            payload = int([w for w in block if w[0] == "payload"][0][1], 16)
+            check(payload == sum(int(bit) << i for i, bit in enumerate(result["payload"])), label + " payload")
+
+    elif kind == "construct":
+        for block in blocks(path, "case"):
+            seen += 1
+            label = "{} case {}".format(path.name, block[0][1])
+            req = [int(value) for value in block[1][1:]]
+            job_type, a, e = req[2], req[3], req[4]
+            flags = tuple(bool(flag) for flag in req[5:8])
+            writes = [(int(w[1]), int(w[2]), int(w[3], 16)) for w in block if w[0] == "wr"]
+            code, p = code_from_writes(writes)
+            expected_params = prm.code_params(job_type, a, e)
+            check(all(p[name] == expected_params[name] for name, _ in prm.CODE_PARAMS_FIELDS),
+                  label + " code params")
+            check(p["job_type"] == job_type, label + " job type")
+            check(int([w for w in block if w[0] == "cycles"][0][1]) == code.cycles, label + " cycles")
+            check_node_rules(code, p, flags, label)
+            check_columns(code, p, job_type, a, e, rng, label)
+            n_info = int((code.leaf != con.LEAF_FROZEN).sum())
+            check(n_info == p["k"] + p["n_pc"], label + " information set size")
+
+    else:
+        for block in blocks(path, "case"):
+            seen += 1
+            label = "{} case {}".format(path.name, block[0][1])
+            req = block[1]
+            address, e_len, n_log2 = int(req[3], 16), int(req[4]), int(req[5])
+            rm_mode, ibil, shift = int(req[6]), int(req[7]), int(req[8])
+            image = {}
+            for w in block:
+                if w[0] == "mem":
+                    beat = int(w[1], 16)
+                    check(beat % 16 == 0, label + " beat alignment")
+                    word = int(w[2], 16)
+                    for byte in range(16):
+                        image[beat + byte] = field(word, 8 * byte, 8)
+            memory = np.array([signed(image[address + i], 8) for i in range(e_len)])
+
+            # forward map from memory position to code bit, folded in memory order
+            n_size = 1 << n_log2
+            source = encoder.bit_selection(np.arange(n_size), e_len, rm_mode)
+            if ibil:
+                source = source[encoder.channel_interleaver(e_len)]
+            y = np.zeros(n_size, dtype=np.int64)
+            if e_len < n_size and rm_mode == prm.RM_SHORTEN:
+                missing = np.setdiff1d(np.arange(n_size), source)
+                y[missing] = 31
+            for position, bit in enumerate(source):
+                value = min(max(memory[position] >> shift, -31), 31)
+                y[bit] = min(max(y[bit] + value, -31), 31)
+            expects = [w for w in block if w[0] == "expect"]
+            check(len(expects) == n_size // 8, label + " group count")
+            for w in expects:
+                word = int(w[2], 16)
+                lanes = [signed(field(word, 6 * lane, 6), 6) for lane in range(8)]
+                check(lanes == list(y[8 * int(w[1]):8 * int(w[1]) + 8]), "{} group {}".format(label, w[1]))
+
+    check(seen == count, "{} holds {} of {} cases".format(path, seen, count))
+    print("{} {} {}: {} cases read back".format(kind, build, shortcuts, seen))
+
+for text in failures[:40]:
+    print("failure:", text)
+print("TEST FAILED" if failures else "TEST PASSED")
+sys.exit(1 if failures else 0)

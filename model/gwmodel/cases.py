@@ -1,0 +1,338 @@
+# ============================================================================
+# cases.py : case files for the core, construction and recovery testbenches
+# ============================================================================
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+from . import construct as con
+from . import decoder
+from . import encoder
+from . import params as prm
+from . import ratematch
+from . import scl
+from . import tables
+
+BUILDS = {
+    "handset":   {"types": (prm.DEC_DCI, prm.DEC_PBCH), "n_log2": (5, 6, 7, 8, 9)},
+    "smallcell": {"types": (prm.DEC_UCI,), "n_log2": (5, 6, 7, 8, 9, 10)},
+}
+
+SHORTCUT_MODES = ("none", "all", "random")
+
+
+# ----------------------------------------------------------------------------
+# Formatting
+# ----------------------------------------------------------------------------
+
+def hex_width(value, bits):
+    mask = (1 << bits) - 1
+    return format(int(value) & mask, "0{}x".format(-(-bits // 4)))
+
+
+def bits_hex(bits):
+    value = 0
+    for index, bit in enumerate(bits):
+        value |= int(bit) << index
+    return hex_width(value, max(4, len(bits))) if len(bits) else "0"
+
+
+def pack_group(values, width=6):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (width * index)
+    return word
+
+
+# ----------------------------------------------------------------------------
+# Random jobs
+# ----------------------------------------------------------------------------
+
+def random_job(rng, build, n_choices, tries=4000):
+    """(job_type, a, e) of a valid decode job whose N is one of n_choices."""
+    types = BUILDS[build]["types"]
+    for _ in range(tries):
+        n_log2 = int(rng.choice(n_choices))
+        job_type = int(rng.choice(types))
+        if job_type == prm.DEC_PBCH:
+            a, e = 32, 864
+        elif job_type == prm.DEC_DCI:
+            a = int(rng.integers(12, 141))
+            e = int(rng.integers(a + 24, max(a + 25, 4 << n_log2)))
+        else:
+            top = min(1706, (1 << n_log2) - 3)
+            a = int(np.exp(rng.uniform(np.log(12), np.log(max(13, top)))))
+            e = int(rng.integers(a, (6 << n_log2) if rng.random() < 0.2 else (2 << n_log2) + 1))
+        e = min(e, prm.E_MAX)
+        if not prm.fields_ok(job_type, a, e, build=build):
+            continue
+        if prm.code_params(job_type, a, e)["n_log2"] == n_log2:
+            return job_type, a, e
+    return None
+
+
+def shortcut_flags(rng, mode):
+    if mode == "none":
+        return con.SHORTCUTS_NONE
+    if mode == "all":
+        return con.SHORTCUTS_ALL
+    return tuple(bool(flag) for flag in rng.integers(0, 2, 3))
+
+
+def channel_memory(rng, coded, snr_db, scale):
+    """BPSK over AWGN, LLRs scaled and rounded into signed bytes."""
+    sigma = 10.0 ** (-snr_db / 20.0) / np.sqrt(2.0)
+    received = 1.0 - 2.0 * coded + sigma * rng.standard_normal(len(coded))
+    llr = 2.0 * received / (sigma * sigma)
+    return np.clip(np.round(llr * scale), -128, 127).astype(np.int64)
+
+
+# ----------------------------------------------------------------------------
+# Core cases
+# ----------------------------------------------------------------------------
+
+def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None):
+    choice = random_job(rng, build, n_choices)
+    if choice is None:
+        return None
+    job_type, a, e = choice
+    flags = shortcut_flags(rng, shortcut_mode)
+    list_size = int(rng.choice(list_sizes))
+    params = prm.code_params(job_type, a, e)
+    code = con.build(job_type, a, e, flags)
+
+    # RNTI list, the transmitted one sometimes absent
+    rntis = ()
+    rnti = 0
+    if job_type == prm.DEC_DCI:
+        count = int(rng.integers(1, 5))
+        rntis = tuple(int(value) for value in rng.integers(0, 1 << 16, count))
+        rnti = rntis[int(rng.integers(0, count))] if rng.random() < 0.8 else int(rng.integers(0, 1 << 16))
+
+    payload = rng.integers(0, 2, a)
+    coded = encoder.encode(job_type, payload, e, rnti)
+    segment = int(rng.integers(0, 2)) if params["segmented"] else 0
+    e_seg = params["e_seg"]
+    coded = coded[segment * e_seg:(segment + 1) * e_seg]
+
+    shift = int(rng.integers(0, 3))
+    if directed == "zero":
+        memory = np.zeros(e_seg, dtype=np.int64)
+    elif directed == "saturated":
+        memory = np.where(coded == 1, -128, 127) * np.where(rng.random(e_seg) < 0.1, -1, 1)
+    elif directed == "ties":
+        memory = rng.integers(-1, 2, e_seg) << shift
+    else:
+        rate = params["k"] / e_seg
+        snr_db = 10 * np.log10(rate) + rng.uniform(0.0, 5.0)
+        memory = channel_memory(rng, coded, snr_db, rng.uniform(1.0, 4.0) * (1 << shift))
+
+    y = decoder.recover_segment(params, memory, shift)
+    result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
+    return {
+        "code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
+        "directed": directed,
+    }
+
+
+def tie_jobs(build, list_sizes):
+    """Two-leaf Rate-1 node over leaves 2 and 3 entered with the DR-1 alphas.
+
+    The leaf pattern is not a 3GPP one: leaves 0 and 1 are frozen and 2 and 3
+    carry information, so node N/2 + 1 is a Rate-1 node that holds payload
+    bits. Node N/4 then sees the F of each residue class mod 4 of y, which
+    sets alpha of the Rate-1 node to (0, -3) or (3, 3).
+    """
+    job_type, a, n_log2 = (prm.DEC_DCI, 12, 6) if build == "handset" else (prm.DEC_UCI, 20, 6)
+    n_size = 1 << n_log2
+    params = prm.code_params(job_type, a, n_size)
+    usable = [index for index in tables.reliability(n_size) if index >= 4]
+    leaf = np.full(n_size, con.LEAF_FROZEN, dtype=np.int64)
+    leaf[usable[len(usable) - (params["k"] - 2):]] = con.LEAF_INFO
+    leaf[2:4] = con.LEAF_INFO
+    rntis = (0x0001,) if job_type == prm.DEC_DCI else ()
+    residue = np.arange(n_size) % 4
+
+    jobs = []
+    for list_size in (1, 2):
+        if list_size not in list_sizes:
+            continue
+        y = np.zeros(n_size, dtype=np.int64)
+        if list_size == 1:
+            y[residue == 1] = 3
+            y[1] = -3
+        else:
+            y[residue <= 1] = 3
+        for flags in (con.SHORTCUTS_ALL, con.SHORTCUTS_NONE):
+            code = con.Code(job_type, a, n_size, flags, leaf)
+            result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
+            jobs.append({"code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
+                         "directed": "dr1"})
+    return jobs
+
+
+def write_core(handle, index, job, rng):
+    code = job["code"]
+    result = job["result"]
+    rntis = list(job["rntis"]) + [0] * (4 - len(job["rntis"]))
+    lines = [
+        "job {}".format(index),
+        "slot {} half {} list {} rnti {} {}".format(
+            index % 2, int(rng.integers(0, 2)), job["list"], len(job["rntis"]),
+            " ".join(hex_width(value, 16) for value in rntis)),
+    ]
+    for mem, address, data in code.slot_writes():
+        lines.append("wr {} {} {}".format(mem, address, hex_width(data, con.SLOT_WR_BITS)))
+    for group in range(code.n_size // 8):
+        lines.append("llr {} {}".format(group, hex_width(pack_group(job["y"][8 * group:8 * group + 8]), 48)))
+    lines.append("expect {} {} {} {} {} {}".format(
+        result["status"], result["rnti_idx"], hex_width(result["metric"], 20),
+        hex_width(result["gap"], 16), result["cycles"], code.a_seg))
+    lines.append("payload {}".format(bits_hex(result["payload"])))
+    lines.append("end")
+    handle.write("\n".join(lines) + "\n")
+
+
+def generate_core(opts, rng, handle):
+    count = 0
+    if opts.count >= 16 and 6 in opts.n_log2:
+        for job in tie_jobs(opts.build, opts.list_sizes):
+            write_core(handle, count, job, rng)
+            count += 1
+    directed = ["zero", "saturated", "ties", "ties"]
+    attempts = 0
+    while count < opts.count and attempts < 20 * opts.count + 20:
+        attempts += 1
+        kind = directed[attempts - 1] if opts.count >= 8 and attempts <= len(directed) else None
+        job = core_job(rng, opts.build, opts.n_log2, opts.list_sizes, opts.shortcuts, kind)
+        if job is None:
+            continue
+        write_core(handle, count, job, rng)
+        count += 1
+    return count
+
+
+# ----------------------------------------------------------------------------
+# Construction cases
+# ----------------------------------------------------------------------------
+
+def generate_construct(opts, rng, handle):
+    count = 0
+    attempts = 0
+    while count < opts.count and attempts < 20 * opts.count + 20:
+        attempts += 1
+        choice = random_job(rng, opts.build, opts.n_log2)
+        if choice is None:
+            continue
+        job_type, a, e = choice
+        flags = shortcut_flags(rng, opts.shortcuts)
+        code = con.build(job_type, a, e, flags)
+        lines = ["case {}".format(count),
+                 "req {} {} {} {} {} {} {} {}".format(
+                     int(rng.integers(0, 2)), int(rng.integers(0, 2)), job_type, a, e,
+                     int(flags[0]), int(flags[1]), int(flags[2]))]
+        for mem, address, data in code.slot_writes():
+            lines.append("wr {} {} {}".format(mem, address, hex_width(data, con.SLOT_WR_BITS)))
+        lines.append("cycles {}".format(code.cycles))
+        lines.append("end")
+        handle.write("\n".join(lines) + "\n")
+        count += 1
+    return count
+
+
+# ----------------------------------------------------------------------------
+# Recovery cases
+# ----------------------------------------------------------------------------
+
+def generate_recovery(opts, rng, handle):
+    count = 0
+    attempts = 0
+    while count < opts.count and attempts < 20 * opts.count + 20:
+        attempts += 1
+        choice = random_job(rng, opts.build, opts.n_log2)
+        if choice is None:
+            continue
+        job_type, a, e = choice
+        params = prm.code_params(job_type, a, e)
+        e_seg = params["e_seg"]
+        shift = int(rng.integers(0, 8))
+        base = int(rng.integers(0x100, 0x10000)) * 16
+
+        # second segment starts E_r bytes into the buffer
+        address = base + e_seg if params["segmented"] and rng.random() < 0.5 else base
+        if rng.random() < 0.5:
+            memory = rng.integers(-128, 128, e_seg)
+        else:
+            memory = rng.integers(-40, 41, e_seg) << int(rng.integers(0, 3))
+            memory = np.clip(memory, -128, 127)
+
+        y = ratematch.recover(memory, params["n_log2"], params["rm_mode"], params["uplink"], shift)
+        lines = ["case {}".format(count),
+                 "req {} {} {} {} {} {} {} {}".format(
+                     int(rng.integers(0, 2)), int(rng.integers(0, 2)), format(address, "08x"), e_seg,
+                     params["n_log2"], params["rm_mode"], params["uplink"], shift)]
+        first = address & ~15
+        last = (address + e_seg + 15) & ~15
+        image = rng.integers(0, 256, last - first)
+        image[address - first:address - first + e_seg] = memory & 0xFF
+        for beat in range(first, last, 16):
+            word = 0
+            for byte in range(16):
+                word |= int(image[beat - first + byte]) << (8 * byte)
+            lines.append("mem {} {}".format(format(beat, "08x"), hex_width(word, 128)))
+        for group in range(len(y) // 8):
+            lines.append("expect {} {}".format(group, hex_width(pack_group(y[8 * group:8 * group + 8]), 48)))
+        lines.append("end")
+        handle.write("\n".join(lines) + "\n")
+        count += 1
+    return count
+
+
+# ----------------------------------------------------------------------------
+# Command line
+# ----------------------------------------------------------------------------
+
+GENERATORS = {"core": generate_core, "construct": generate_construct, "recovery": generate_recovery}
+
+
+def int_list(text):
+    return tuple(int(item) for item in text.split(",") if item)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m gwmodel.cases")
+    parser.add_argument("kind", choices=sorted(GENERATORS))
+    parser.add_argument("--build", choices=sorted(BUILDS), default="handset")
+    parser.add_argument("--count", type=int, default=20)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--shortcuts", choices=SHORTCUT_MODES, default="all")
+    parser.add_argument("--n-log2", type=int_list, default=None)
+    parser.add_argument("--list-sizes", type=int_list, default=(1, 2, 4, 8))
+    parser.add_argument("--out", required=True)
+    opts = parser.parse_args(argv)
+
+    allowed = BUILDS[opts.build]["n_log2"]
+    opts.n_log2 = tuple(n for n in (opts.n_log2 or allowed) if n in allowed)
+    if not opts.n_log2:
+        parser.error("no mother code size of the build selected")
+    if any(not 1 <= size <= prm.LIST_MAX for size in opts.list_sizes):
+        parser.error("list sizes are 1 to 8")
+
+    folder = pathlib.Path(opts.out)
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / "{}.txt".format(opts.kind)
+    rng = np.random.default_rng(opts.seed)
+    with open(path, "w") as handle:
+        written = GENERATORS[opts.kind](opts, rng, handle)
+    print("{}: {} cases".format(path, written))
+    if written < opts.count:
+        print("only {} of {} cases could be drawn for n_log2 {}".format(written, opts.count, opts.n_log2))
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,311 @@
+# ============================================================================
+# construct.py : frozen set, node map, info table and cost
+# ============================================================================
+
+import functools
+
+import numpy as np
+
+from . import params as prm
+from . import tables
+
+# ----------------------------------------------------------------------------
+# Node and leaf codes as gw_pkg::node_e and gw_pkg::leaf_e
+# ----------------------------------------------------------------------------
+
+NODE_ORD   = 0
+NODE_RATE0 = 1
+NODE_RATE1 = 2
+NODE_REP   = 3
+
+LEAF_FROZEN = 0
+LEAF_INFO   = 1
+LEAF_PC     = 2
+
+LANES        = 64
+LANES_LOG2   = 6
+SHORTCUT_MAX = 6
+
+COST_READ_LAT   = 2
+COST_LEAF       = 1
+COST_INFO       = 3
+COST_RATE0      = 2
+COST_REP        = 5
+COST_FORK       = 3
+COST_RATE1_TAIL = 1
+COST_SELECT     = 6
+
+SLOT_WR_BITS = 160
+NODES_PER_WR = 64
+INFO_PER_WR  = 4
+INFO_ENTRY_W = 40
+A_W          = 11
+K_W          = 11
+
+SHORTCUTS_ALL  = (True, True, True)
+SHORTCUTS_NONE = (False, False, False)
+
+
+# ----------------------------------------------------------------------------
+# Frozen, information and PC positions
+# ----------------------------------------------------------------------------
+
+def leaf_types(params):
+    """Leaf type per bit index u_0 .. u_(N-1) and the ordered info positions."""
+    n_size = 1 << params["n_log2"]
+    e_seg = params["e_seg"]
+    k = params["k"]
+    n_pc = params["n_pc"]
+    n_pc_wm = params["n_pc_wm"]
+    order = tables.reliability(n_size)
+    pattern = tables.subblock_pattern(n_size)
+
+    # pre-frozen positions, TS 38.212 5.4.1.1
+    prefrozen = np.zeros(n_size, dtype=bool)
+    if e_seg < n_size:
+        if params["rm_mode"] == prm.RM_PUNCT:
+            prefrozen[pattern[:n_size - e_seg]] = True
+            if 4 * e_seg >= 3 * n_size:
+                limit = -(-(3 * n_size - 2 * e_seg) // 4)
+            else:
+                limit = -(-(9 * n_size - 4 * e_seg) // 16)
+            prefrozen[:limit] = True
+        else:
+            prefrozen[pattern[e_seg:]] = True
+
+    # most reliable K + n_PC of the rest
+    usable = order[~prefrozen[order]]
+    if len(usable) < k + n_pc:
+        raise ValueError("{} positions left for K + n_PC = {}".format(len(usable), k + n_pc))
+    info_set = usable[len(usable) - (k + n_pc):]
+
+    types = np.full(n_size, LEAF_FROZEN, dtype=np.int64)
+    types[info_set] = LEAF_INFO
+
+    # PC positions, TS 38.212 5.3.1.2
+    if n_pc:
+        plain = n_pc - n_pc_wm
+        pc_positions = list(info_set[:plain])
+        if n_pc_wm:
+            candidates = info_set[n_pc:]
+            weights = np.array([bin(int(index)).count("1") for index in candidates])
+            lightest = candidates[weights == weights.min()]
+            pc_positions += list(lightest[len(lightest) - n_pc_wm:])
+        types[pc_positions] = LEAF_PC
+    return types
+
+
+# ----------------------------------------------------------------------------
+# Code of one segment
+# ----------------------------------------------------------------------------
+
+class Code:
+    """Everything construction writes for one job slot."""
+
+    def __init__(self, job_type, a, e, shortcuts=SHORTCUTS_ALL, leaf=None):
+        self.job_type = job_type
+        self.a = a
+        self.e = e
+        self.params = prm.code_params(job_type, a, e)
+        p = self.params
+        self.n_log2 = p["n_log2"]
+        self.k = p["k"]
+        self.a_seg = p["a_seg"]
+        self.crc_type = p["crc_type"]
+        self.downlink = not p["uplink"]
+        self._finish(leaf_types(p) if leaf is None else np.asarray(leaf, dtype=np.int64), shortcuts)
+
+    @classmethod
+    def custom(cls, leaf, shortcuts=SHORTCUTS_ALL):
+        """Uplink-style code on a given leaf pattern, for directed decoder cases."""
+        code = cls.__new__(cls)
+        leaf = np.asarray(leaf, dtype=np.int64)
+        code.job_type = prm.DEC_UCI
+        code.k = int((leaf == LEAF_INFO).sum())
+        code.a = code.a_seg = code.k
+        code.e = len(leaf)
+        code.n_log2 = len(leaf).bit_length() - 1
+        code.crc_type = tables.CRC_6
+        code.downlink = False
+        code.params = None
+        code._finish(leaf, shortcuts)
+        return code
+
+    def _finish(self, leaf, shortcuts):
+        self.shortcuts = tuple(bool(flag) for flag in shortcuts)
+        self.n_size = 1 << self.n_log2
+        self.leaf = leaf
+        self.info_positions = np.flatnonzero(self.leaf == LEAF_INFO)
+        self.pc_positions = np.flatnonzero(self.leaf == LEAF_PC)
+        self.has_pc = len(self.pc_positions) > 0
+        self.last_pc = int(self.pc_positions[-1]) if self.has_pc else 0
+
+        # CRC input bit carried by each information leaf
+        if self.downlink:
+            self.crc_index = np.array(tables.input_interleaver(self.k))
+        else:
+            self.crc_index = np.arange(self.k)
+        self.leaf_crc = np.full(self.n_size, -1, dtype=np.int64)
+        self.leaf_crc[self.info_positions] = self.crc_index
+        self.columns = tables.crc_columns(self.k, self.crc_type)
+        self.crc_expected = tables.dci_expected(self.k) if base_type_dci(self.job_type) else 0
+
+        self._classify()
+        self._schedule()
+
+    # ------------------------------------------------------------------------
+    # Node classification
+    # ------------------------------------------------------------------------
+
+    def _classify(self):
+        n_size = self.n_size
+        node = np.zeros(2 * n_size, dtype=np.int64)
+        node[n_size:] = self.leaf
+        kind = np.zeros(2 * n_size, dtype=np.int64)
+        frozen = np.zeros(2 * n_size, dtype=np.int64)
+        info = np.zeros(2 * n_size, dtype=np.int64)
+        frozen[n_size:] = self.leaf == LEAF_FROZEN
+        info[n_size:] = self.leaf == LEAF_INFO
+        rate0_on, rate1_on, rep_on = self.shortcuts
+
+        for stage in range(1, self.n_log2 + 1):
+            size = 1 << stage
+            first_node = n_size >> stage
+            for v in range(first_node, 2 * first_node):
+                frozen[v] = frozen[2 * v] + frozen[2 * v + 1]
+                info[v] = info[2 * v] + info[2 * v + 1]
+                first_leaf = (v - first_node) * size
+                last_leaf = first_leaf + size - 1
+                if frozen[v] == size:
+                    kind[v] = NODE_RATE0
+                elif info[v] == size:
+                    kind[v] = NODE_RATE1
+                elif frozen[v] == size - 1 and self.leaf[last_leaf] == LEAF_INFO:
+                    kind[v] = NODE_REP
+                else:
+                    kind[v] = NODE_ORD
+
+                # shortcut rules
+                after_pc = not self.has_pc or first_leaf > self.last_pc
+                allowed = stage <= SHORTCUT_MAX and v != 1
+                if kind[v] == NODE_RATE0 and allowed and rate0_on:
+                    node[v] = NODE_RATE0
+                elif kind[v] == NODE_RATE1 and allowed and rate1_on and after_pc:
+                    node[v] = NODE_RATE1
+                elif kind[v] == NODE_REP and allowed and rep_on and after_pc:
+                    node[v] = NODE_REP
+                else:
+                    node[v] = NODE_ORD
+        self.node = node
+        self.node_class = kind
+
+    # ------------------------------------------------------------------------
+    # Decode order, info table and cycle count
+    # ------------------------------------------------------------------------
+
+    def op_cost(self, stage):
+        if stage == self.n_log2 or stage > LANES_LOG2:
+            return max(1, (1 << (stage - 1)) // LANES) + COST_READ_LAT
+        return 1
+
+    def _schedule(self):
+        entries = []
+        self.entry_leaf = []
+
+        def visit(v, stage):
+            first_leaf = v * (1 << stage) - self.n_size
+            if v >= self.n_size:
+                if self.leaf[first_leaf] == LEAF_INFO:
+                    entries.append(self._entry(first_leaf, self.columns[self.leaf_crc[first_leaf]]))
+                    return COST_INFO
+                return COST_LEAF
+            size = 1 << stage
+            kind = self.node[v]
+            if kind == NODE_RATE0:
+                return COST_RATE0
+            if kind == NODE_REP:
+                last = first_leaf + size - 1
+                entries.append(self._entry(last, self.columns[self.leaf_crc[last]]))
+                return COST_REP
+            if kind == NODE_RATE1:
+                for j in range(size):
+                    column = 0
+                    for i in range(size):
+                        if i & j == i:
+                            column ^= int(self.columns[self.leaf_crc[first_leaf + i]])
+                    entries.append(self._entry(first_leaf + j, column))
+                return COST_FORK * size + COST_RATE1_TAIL
+            op = self.op_cost(stage)
+            return op + visit(2 * v, stage - 1) + op + visit(2 * v + 1, stage - 1)
+
+        self.root_cost = visit(1, self.n_log2)
+        self.cycles = self.root_cost + COST_SELECT
+        self.info_table = entries
+        self.entry_leaf = np.array([entry["leaf"] for entry in entries], dtype=np.int64)
+        self.entry_column = np.array([entry["column"] for entry in entries], dtype=np.int64)
+
+    def _entry(self, leaf, column):
+        crc_bit = int(self.leaf_crc[leaf])
+        payload = crc_bit < self.a_seg
+        return {
+            "leaf":        leaf,
+            "column":      int(column),
+            "payload":     int(payload),
+            "payload_idx": crc_bit if payload else 0,
+        }
+
+    # ------------------------------------------------------------------------
+    # Slot memory words
+    # ------------------------------------------------------------------------
+
+    def nodemap_words(self):
+        words = []
+        for address in range(2 * self.n_size // NODES_PER_WR):
+            word = 0
+            for j in range(NODES_PER_WR):
+                word |= int(self.node[address * NODES_PER_WR + j]) << (2 * j)
+            words.append(word)
+        return words
+
+    def info_words(self):
+        words = []
+        for address in range(-(-len(self.info_table) // INFO_PER_WR)):
+            word = 0
+            for j, entry in enumerate(self.info_table[address * INFO_PER_WR:(address + 1) * INFO_PER_WR]):
+                word |= pack_info_entry(entry) << (INFO_ENTRY_W * j)
+            words.append(word)
+        return words
+
+    def params_word(self):
+        word = self.crc_expected
+        word = (word << K_W) | len(self.info_table)
+        word = (word << K_W) | self.last_pc
+        word = (word << 1) | int(self.has_pc)
+        word = (word << prm.CODE_PARAMS_BITS) | prm.pack_code_params(self.params)
+        word = (word << 4) | self.job_type
+        return word
+
+    def slot_writes(self):
+        """(mem, addr, data) in the order node map, info table, params."""
+        writes = [(0, address, word) for address, word in enumerate(self.nodemap_words())]
+        writes += [(1, address, word) for address, word in enumerate(self.info_words())]
+        writes.append((2, 0, self.params_word()))
+        return writes
+
+
+def base_type_dci(job_type):
+    return prm.base_type(job_type) == prm.DEC_DCI
+
+
+def pack_info_entry(entry):
+    """gw_pkg::info_entry_t in the low 39 bits of its 40-bit field."""
+    word = 0
+    word = (word << 1) | entry["payload"]
+    word = (word << (A_W + 1)) | entry["payload_idx"]
+    word = (word << 24) | entry["column"]
+    return word
+
+
+@functools.lru_cache(maxsize=256)
+def build(job_type, a, e, shortcuts=SHORTCUTS_ALL):
+    return Code(job_type, a, e, tuple(shortcuts))

@@ -1,0 +1,59 @@
+# ============================================================================
+# decoder.py : decode job as the block runs it
+# ============================================================================
+
+import numpy as np
+
+from . import construct
+from . import params as prm
+from . import ratematch
+from . import scl
+
+
+def segment_llrs(job_type, llr_mem, a, e):
+    params = prm.code_params(job_type, a, e)
+    llr_mem = np.asarray(llr_mem, dtype=np.int64)
+    e_seg = params["e_seg"]
+    if params["segmented"]:
+        return params, [llr_mem[:e_seg], llr_mem[e_seg:2 * e_seg]]
+    return params, [llr_mem[:e]]
+
+
+def recover_segment(params, llr_mem, llr_shift=0, arrival="memory"):
+    return ratematch.recover(llr_mem, params["n_log2"], params["rm_mode"], params["uplink"],
+                             llr_shift, arrival=arrival)
+
+
+def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
+           shortcuts=construct.SHORTCUTS_ALL, widths=scl.FIXED):
+    params, pieces = segment_llrs(job_type, llr_mem, a, e)
+    code = construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts))
+
+    results = []
+    for piece in pieces:
+        y = recover_segment(params, piece, llr_shift)
+        result, _ = scl.decode_segment(code, y, list_size, tuple(rntis), widths)
+        results.append(result)
+
+    first = results[0]
+    out = {
+        "status":   first["status"],
+        "rnti_idx": first["rnti_idx"],
+        "metric":   first["metric"],
+        "gap":      first["gap"],
+        "cycles":   first["cycles"],
+        "payload":  first["payload"],
+        "segments": results,
+    }
+    if params["segmented"]:
+        second = results[1]
+        out["status"] = prm.ST_OK if all(r["status"] == prm.ST_OK for r in results) else prm.ST_CRC_FAIL
+        out["payload"] = np.concatenate([first["payload"][params["filler"]:], second["payload"]])
+        out["metric2"] = second["metric"]
+        out["gap2"] = second["gap"]
+        out["cycles2"] = second["cycles"]
+    return out
+
+
+def decode_cycles(job_type, a, e, shortcuts=construct.SHORTCUTS_ALL):
+    return construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts)).cycles

@@ -1,0 +1,310 @@
+# ============================================================================
+# scl.py : list decoder, fixed point and floating point
+# ============================================================================
+
+import numpy as np
+
+from . import construct as con
+from . import encoder
+from . import params as prm
+
+# ----------------------------------------------------------------------------
+# Number formats
+# ----------------------------------------------------------------------------
+
+class Widths:
+    """Saturation limits of one number format, None for floating point."""
+
+    def __init__(self, channel, internal, metric, absolute=20, f_rule="minsum"):
+        self.channel = channel
+        self.internal = internal
+        self.metric = metric
+        self.floating = channel is None
+        self.f_rule = f_rule
+        if self.floating:
+            self.llr_max = None
+            self.pm_max = None
+            self.abs_max = None
+        else:
+            self.channel_max = (1 << (channel - 1)) - 1
+            self.llr_max = (1 << (internal - 1)) - 1
+            self.pm_max = (1 << metric) - 1
+            self.abs_max = (1 << absolute) - 1
+
+
+FIXED = Widths(6, 8, 12)
+WIDE = Widths(24, 40, 56, absolute=62)
+FLOAT = Widths(None, None, None)
+FLOAT_EXACT = Widths(None, None, None, f_rule="exact")
+
+
+# ----------------------------------------------------------------------------
+# List decoder of one segment
+# ----------------------------------------------------------------------------
+
+class ListDecoder:
+
+    def __init__(self, code, list_size, widths=FIXED):
+        self.code = code
+        self.size = list_size
+        self.widths = widths
+        self.dtype = np.float64 if widths.floating else np.int64
+
+        self.pm = np.zeros(list_size, dtype=self.dtype)
+        self.inf = np.ones(list_size, dtype=bool)
+        self.inf[0] = False
+        self.offset = self.dtype(0)
+        self.pc = np.zeros(list_size, dtype=np.int64)
+        self.syndrome = np.zeros(list_size, dtype=np.int64)
+        self.u = np.zeros((list_size, code.n_size), dtype=np.int8)
+        self.entry = 0
+        self.forks = 0
+        self.ties = 0
+
+    # ------------------------------------------------------------------------
+    # Arithmetic
+    # ------------------------------------------------------------------------
+
+    def f_op(self, a, b):
+        if self.widths.f_rule == "exact":
+            total = a + b
+            diff = a - b
+            magnitude = np.minimum(np.abs(a), np.abs(b))
+            value = np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
+            return value + np.log1p(np.exp(-np.abs(total))) - np.log1p(np.exp(-np.abs(diff)))
+        magnitude = np.minimum(np.abs(a), np.abs(b))
+        return np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
+
+    def g_op(self, a, b, beta):
+        value = np.where(beta.astype(bool), b - a, b + a)
+        if self.widths.llr_max is not None:
+            value = np.clip(value, -self.widths.llr_max, self.widths.llr_max)
+        return value
+
+    def sat_penalty(self, penalty):
+        if self.widths.pm_max is not None:
+            return np.minimum(penalty, self.widths.pm_max)
+        return penalty
+
+    def sat_metric(self, metric):
+        if self.widths.pm_max is not None:
+            return np.minimum(metric, self.widths.pm_max)
+        return metric
+
+    # ------------------------------------------------------------------------
+    # Path bookkeeping
+    # ------------------------------------------------------------------------
+
+    def charge(self, penalty):
+        penalty = self.sat_penalty(penalty)
+        self.pm = np.where(self.inf, self.pm, self.sat_metric(self.pm + penalty))
+
+    def fork(self, pen0, pen1):
+        """Returns parent slot and decided bit of every slot."""
+        size = self.size
+        candidates = np.empty(2 * size, dtype=self.dtype)
+        candidates[0::2] = self.sat_metric(self.pm + self.sat_penalty(pen0))
+        candidates[1::2] = self.sat_metric(self.pm + self.sat_penalty(pen1))
+        infinite = np.repeat(self.inf, 2)
+
+        # (infinite flag, metric, candidate index), lexsort is stable
+        ranked = np.lexsort((candidates, infinite))
+        order = ranked[:size]
+        finite = 2 * (size - int(self.inf.sum()))
+        ordered = candidates[ranked[:finite]]
+        if (ordered[1:] == ordered[:-1]).any():
+            self.ties += 1
+        self.forks += 1
+        parent = order >> 1
+        bit = order & 1
+
+        self.pm = candidates[order]
+        self.inf = infinite[order]
+        self.pc = self.pc[parent]
+        self.syndrome = self.syndrome[parent]
+        self.u = self.u[parent]
+
+        # normalization to slot 0
+        best = self.pm[0]
+        self.pm = np.where(self.inf, self.pm, self.pm - best)
+        self.offset = self.offset + best
+        if self.widths.abs_max is not None:
+            self.offset = min(self.offset, self.widths.abs_max)
+        return parent, bit
+
+    def decided(self, bit):
+        column = self.code.entry_column[self.entry]
+        self.syndrome = self.syndrome ^ np.where(bit.astype(bool), column, 0)
+        self.entry += 1
+
+    def rotate(self, count=1):
+        for _ in range(count % 5):
+            self.pc = (self.pc >> 1) | ((self.pc & 1) << 4)
+
+    # ------------------------------------------------------------------------
+    # Tree walk
+    # ------------------------------------------------------------------------
+
+    def walk(self, v, stage, alpha):
+        """Returns beta of every slot and the slot each came from at entry."""
+        code = self.code
+        size = 1 << stage
+        first_leaf = v * size - code.n_size
+        identity = np.arange(self.size)
+
+        if v >= code.n_size:
+            return self.leaf(first_leaf, alpha[:, 0])
+
+        kind = code.node[v]
+        if kind == con.NODE_RATE0:
+            self.rotate(size)
+            self.charge(np.where(alpha < 0, np.abs(alpha), 0).sum(axis=1))
+            return np.zeros((self.size, size), dtype=np.int8), identity
+
+        if kind == con.NODE_REP:
+            magnitude = np.abs(alpha)
+            negative = alpha < 0
+            pen0 = np.where(negative, magnitude, 0).sum(axis=1)
+            pen1 = np.where(negative, 0, magnitude).sum(axis=1)
+            parent, bit = self.fork(pen0, pen1)
+            self.rotate(size)
+            self.pc ^= bit
+            self.decided(bit)
+            self.u[:, first_leaf + size - 1] = bit
+            return np.repeat(bit[:, None], size, axis=1).astype(np.int8), parent
+
+        if kind == con.NODE_RATE1:
+            return self.rate1(first_leaf, size, alpha)
+
+        half = size // 2
+        left_in = alpha[:, :half]
+        right_in = alpha[:, half:]
+        beta_left, ancestor_left = self.walk(2 * v, stage - 1, self.f_op(left_in, right_in))
+        left_in = left_in[ancestor_left]
+        right_in = right_in[ancestor_left]
+        beta_right, ancestor_right = self.walk(2 * v + 1, stage - 1, self.g_op(left_in, right_in, beta_left))
+        beta_left = beta_left[ancestor_right]
+        beta = np.concatenate([beta_left ^ beta_right, beta_right], axis=1)
+        return beta, ancestor_left[ancestor_right]
+
+    def leaf(self, index, alpha):
+        code = self.code
+        identity = np.arange(self.size)
+        self.rotate()
+        kind = code.leaf[index]
+        magnitude = np.abs(alpha)
+        hard = alpha < 0
+
+        if kind == con.LEAF_FROZEN:
+            self.charge(np.where(hard, magnitude, 0))
+            return np.zeros((self.size, 1), dtype=np.int8), identity
+
+        if kind == con.LEAF_PC:
+            bit = self.pc & 1
+            self.charge(np.where(bit.astype(bool) != hard, magnitude, 0))
+            self.u[:, index] = bit
+            return bit[:, None].astype(np.int8), identity
+
+        parent, bit = self.fork(np.where(hard, magnitude, 0), np.where(hard, 0, magnitude))
+        self.pc ^= bit
+        self.decided(bit)
+        self.u[:, index] = bit
+        return bit[:, None].astype(np.int8), parent
+
+    def rate1(self, first_leaf, size, alpha):
+        ancestor = np.arange(self.size)
+        x = np.zeros((self.size, size), dtype=np.int8)
+        for j in range(size):
+            column = alpha[:, j]
+            hard = column < 0
+            magnitude = np.abs(column)
+            parent, bit = self.fork(np.where(hard, magnitude, 0), np.where(hard, 0, magnitude))
+            alpha = alpha[parent]
+            x = x[parent]
+            x[:, j] = bit
+            ancestor = ancestor[parent]
+            self.decided(bit)
+
+        # the PC register is dead after the last PC position
+        self.u[:, first_leaf:first_leaf + size] = polar_rows(x)
+        self.rotate(size)
+        return x, ancestor
+
+    # ------------------------------------------------------------------------
+    # Decode and selection
+    # ------------------------------------------------------------------------
+
+    def run(self, y):
+        alpha = np.asarray(y, dtype=self.dtype)[None, :].repeat(self.size, axis=0)
+        self.walk(1, self.code.n_log2, alpha)
+        return self
+
+    def absolute(self, slot):
+        value = self.pm[slot] + self.offset
+        if self.widths.abs_max is not None:
+            value = min(value, self.widths.abs_max)
+        return value
+
+    def select(self, rntis=()):
+        code = self.code
+        passes = []
+        for slot in range(self.size):
+            if self.inf[slot]:
+                continue
+            syndrome = int(self.syndrome[slot])
+            if prm.base_type(code.job_type) == prm.DEC_DCI:
+                residue = syndrome ^ code.crc_expected
+                if residue >> 16 == 0:
+                    for index, rnti in enumerate(rntis):
+                        if residue & 0xFFFF == rnti:
+                            passes.append((slot, index))
+                            break
+            elif syndrome == 0:
+                passes.append((slot, 0))
+
+        # lowest metric wins, ties go to the lower slot
+        finite = [slot for slot in range(self.size) if not self.inf[slot]]
+        if passes:
+            chosen, rnti_idx = min(passes, key=lambda item: (self.pm[item[0]], item[0]))
+            status = prm.ST_OK
+        else:
+            chosen = min(finite, key=lambda slot: (self.pm[slot], slot))
+            rnti_idx = 0
+            status = prm.ST_CRC_FAIL
+
+        others = [self.pm[slot] for slot in range(self.size) if slot != chosen and not self.inf[slot]]
+        if others:
+            gap = min(others) - self.pm[chosen]
+        else:
+            gap = 32767
+
+        return {
+            "status":   status,
+            "rnti_idx": rnti_idx,
+            "slot":     chosen,
+            "metric":   self.absolute(chosen),
+            "gap":      gap,
+            "payload":  self.payload(chosen),
+            "cycles":   code.cycles,
+        }
+
+    def payload(self, slot):
+        code = self.code
+        bits = np.zeros(code.a_seg, dtype=np.int64)
+        for entry, leaf in zip(code.info_table, code.entry_leaf):
+            if entry["payload"]:
+                bits[entry["payload_idx"]] = self.u[slot, leaf]
+        return bits
+
+
+def polar_rows(x):
+    """u = x G_m per row."""
+    return encoder.polar_transform(x).astype(np.int8)
+
+
+def decode_segment(code, y, list_size, rntis=(), widths=FIXED):
+    decoder = ListDecoder(code, list_size, widths).run(y)
+    result = decoder.select(rntis)
+    result["ties"] = decoder.ties
+    result["forks"] = decoder.forks
+    return result, decoder

@@ -1,0 +1,225 @@
+# Guwahati-SCL Reference Model
+
+## 1. Model
+
+The package `gwmodel` is the transaction-level reference model of the
+decoder and encoder. It is written from the interface specification
+(sections 3.1 to 3.8 and 5) and from 3GPP TS 38.212 as py3gpp implements
+it. The reliability sequence, the sub-block interleaver pattern, the input
+interleaver pattern and the CRC polynomials are read from py3gpp when the
+model runs. Expected values in every unit and top-level test come from this
+model.
+
+The modules are listed in the following table.
+
+| Module         | Contents                                                                  |
+|----------------|---------------------------------------------------------------------------|
+| `tables`       | Tables read from py3gpp, CRC remainder, CRC columns col(k), DCI residue S_1 |
+| `params`       | `code_params` (N, rate matching, CRC, PC, segmentation), `fields_ok`       |
+| `construct`    | Frozen, information and PC sets, node map, information table, params word, decode cycle count |
+| `encoder`      | CRC attach with RNTI mask, input interleaver, PC bits, polar transform, bit selection, channel interleaver, segmentation, encoder compute time |
+| `ratematch`    | Fixed-point rate recovery, and a floating-point recovery for the error-rate reference |
+| `scl`          | List decoder (fixed point, wide integer or floating point), with or without node shortcuts, selection |
+| `decoder`      | `decode` and `decode_cycles` for a whole job, both segments of UCI        |
+| `cases`        | Case files of the core, construction and recovery testbenches             |
+| `bler`         | AWGN error-rate sweep, fixed point against floating point                  |
+
+The fixed-point decoder follows the specification bit for bit: 6-bit
+channel LLRs, 8-bit internal LLRs, 12-bit path metrics and 20-bit absolute
+metrics, all saturating, ordering of candidates by (infinite flag,
+metric, candidate index), normalization to slot 0 after every fork, and
+selection of the lowest-numbered passing slot. The same code runs without
+saturation on wide integers (equivalence test) and on floating point. The
+floating-point CA-SCL uses min-sum F and the same path metric, so the
+error-rate gap measures quantization alone. An exact F (`scl.FLOAT_EXACT`)
+is available.
+
+## 2. Use
+
+The package needs Python 3.11, NumPy and py3gpp 0.6.0 (`make setup`). Put
+`model` on `PYTHONPATH`. The main calls are shown below.
+
+```python
+from gwmodel import decoder, encoder, params
+
+bits = encoder.encode(0, payload, 432, rnti=0x4A3B)
+result = decoder.decode(0, llr_bytes, 40, 432, 8, rntis=(0x4A3B,))
+cycles = decoder.decode_cycles(0, 40, 432, (True, True, True))
+```
+
+`decode` returns `status`, `rnti_idx`, `metric`, `gap`, `payload` (A bits)
+and `cycles` (D of segment 1), and `metric2`, `gap2` and `cycles2` for a
+segmented UCI job. The case generators are run as follows.
+
+```
+python3 -m gwmodel.cases core      --build handset   --count 40 --seed 1 --shortcuts all    --out DIR
+python3 -m gwmodel.cases construct --build smallcell --count 40 --seed 1 --shortcuts random --out DIR
+python3 -m gwmodel.cases recovery  --build smallcell --count 40 --seed 1 --out DIR
+```
+
+The options `--n-log2 6,7,9` and `--list-sizes 1,2,8` restrict the drawn
+codes and list sizes. The generator exits with status 1 when it cannot draw
+the requested number of cases (a DCI code never has N = 32, for example).
+
+## 3. Case files
+
+Every file holds one item per line, fields separated by single spaces, hex
+without prefix and written most significant digit first. A 160-bit slot
+write is the data field of `gw_pkg::slot_wr_t`.
+
+### 3.1 Core cases (`core.txt`)
+
+A core job is written as the following lines.
+
+| Line                                               | Contents                                                       |
+|----------------------------------------------------|----------------------------------------------------------------|
+| `job <index>`                                      | Job number in the file                                         |
+| `slot <s> half <h> list <L> rnti <count> <r0> <r1> <r2> <r3>` | Job slot (index mod 2), buffer half, list size, RNTI list (count 0 for PBCH and UCI) |
+| `wr <mem> <addr> <data>`                           | Node map words (mem 0), information table words (mem 1), params word (mem 2) |
+| `llr <group> <data>`                               | N/8 groups of eight 6-bit LLRs, LLR 0 in bits 5:0, code-bit order |
+| `expect <status> <rnti_idx> <metric> <gap> <cycles> <a_seg>` | Metric 20-bit hex, gap 16-bit hex, D and a_seg in decimal |
+| `payload <hex>`                                    | a_seg bits, bit 0 is payload bit 0                              |
+| `end`                                              | End of the job                                                 |
+
+Jobs are drawn at random from the build's decode types and sizes, encoded
+by the model and sent through an AWGN channel at Eb/N0 of 0 to 5 dB above
+the code rate, so CRC passes and failures both occur. A segmented UCI job
+gives one of its segments. When at least 16 jobs are requested and N = 64
+is allowed, the file opens with the two tie cases of section 7, each once
+with the Rate-1 shortcut and once with the full tree (four jobs at N = 64
+on a leaf pattern that is not a 3GPP one, leaves 0 and 1 frozen and leaves
+2 and 3 information). When at least eight jobs are requested, the next
+four are directed: all-zero LLRs, saturated LLRs with 10 % of the signs
+flipped, and two jobs with LLRs of -1, 0 and +1 only (many metric ties).
+
+### 3.2 Construction cases (`construct.txt`)
+
+A construction case is written as the following lines.
+
+| Line                                                                  | Contents                                      |
+|-----------------------------------------------------------------------|-----------------------------------------------|
+| `case <index>`                                                        | Case number                                   |
+| `req <target> <slot> <job_type> <a_len> <e_len> <sc_rate0> <sc_rate1> <sc_rep>` | Request, target 0 or 1 (core)       |
+| `wr <mem> <addr> <data>`                                              | Expected slot writes                          |
+| `cycles <D>`                                                          | Expected decode cycle count                   |
+| `end`                                                                 | End of the case                               |
+
+The writes are listed as node map (address order), information table
+(address order) and params word. The testbench should compare them by
+memory and address, because the specification leaves their order free.
+
+### 3.3 Recovery cases (`recovery.txt`)
+
+A recovery case is written as the following lines.
+
+| Line                                                                  | Contents                                                |
+|-----------------------------------------------------------------------|---------------------------------------------------------|
+| `case <index>`                                                        | Case number                                             |
+| `req <core> <half> <llr_addr> <e_len> <n_log2> <rm_mode> <ibil> <llr_shift>` | Request, address in hex                          |
+| `mem <address> <beat>`                                                | 16-byte aligned memory beats, byte 0 in bits 7:0        |
+| `expect <group> <data>`                                               | N/8 expected groups, as in the core cases               |
+| `end`                                                                 | End of the case                                         |
+
+The beats cover every byte from llr_addr to llr_addr + E - 1, and the bytes
+outside that range are random. Half of the segmented small-cell cases
+start at in_addr + E_r (segment 2), which is in general not 16-byte
+aligned.
+
+## 4. Slot memory layout
+
+The node map holds every node of the tree, 2 bits each, entry 0 unused and
+zero. Each inner node carries its own class after the shortcut rules, so
+nodes below a shortcut node are marked as well, although the walker never
+visits them. An information-table entry is `gw_pkg::info_entry_t` (39 bits)
+in bits 38:0 of its 40-bit field, and bit 39 is zero. The entry of a CRC
+bit has `payload` 0 and `payload_idx` 0. The params word is
+`gw_pkg::slot_params_t` in bits 101:0, with `last_pc` 0 when the code has
+no PC bits and `crc_expected` equal to S_1 for DCI and 0 otherwise.
+
+## 5. Model choices where the specification is open
+
+The following table lists the rules that the model applies where the
+specification gives none. Each is also reported to the integrator.
+
+| Item                                   | Model rule                                                                  |
+|----------------------------------------|-----------------------------------------------------------------------------|
+| Shortest E                             | INVALID unless E_r >= K + n_PC, below it no frozen set exists               |
+| Repetition folding order (UCI)         | Order of the LLRs in memory (`arrival="selection"` gives the other order)   |
+| Status CRC_FAIL                        | Slot 0, RNTI index 0                                                         |
+| Metric offset                          | Saturates at 2^20 - 1, like the absolute metric                              |
+| PC register in Rate-1 and repetition shortcuts | Rotated only, it is never read after the last PC position            |
+
+## 6. Tests
+
+The script tests below are listed in `dv/model/tests.toml` and each runs in
+well under a minute.
+
+| Test                | Checks                                                                                   |
+|---------------------|------------------------------------------------------------------------------------------|
+| `model_py3gpp`      | CRC of all three polynomials, information sets, 28 DCI and PBCH codewords at N = 512 and E >= 512, UCI at N = 512 before the channel interleaver |
+| `model_roundtrip`   | Hand-derived 38.212 cases, clean-channel encode and decode in every rate-matching mode, with PC bits and segmentation, wrong RNTI |
+| `model_equivalence` | Shortcut walk against full-tree walk on 160 random codes of both builds (N = 32 to 1024), and the two directed tie cases |
+| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping) |
+
+py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
+repetition, without the channel interleaver and without PC bits. It
+therefore cannot check puncturing, shortening, N below 512, the UCI channel
+interleaver, PC bits or segmentation. These are covered by the round trips
+(encoder against an independent decoder path on a clean channel), by
+hand-derived cases of TS 38.212 (triangular interleaver for E = 5,
+pre-frozen sets for N = 32 with E = 20 and E = 28, PC register rule,
+segmentation and n_PC_wm thresholds), and by the recovery read-back, which
+inverts the encoder's forward mapping.
+
+## 7. Shortcut equivalence
+
+At wide integer widths (32-bit channel, 52-bit internal and 60-bit metric,
+LLRs rounded from continuous values at 2^12 per unit), the shortcut walk
+and the full-tree walk give the same decisions, metrics, syndromes and
+results on every decode in which no fork met two equal candidate metrics.
+Decodes with such a tie are counted and listed apart. With the
+specification's tie rule at production widths the two directed cases give
+the results in the following table.
+
+| L | Node alpha | Shortcut walk (x, metric)     | Full-tree walk (x, metric)     |
+|---|------------|-------------------------------|--------------------------------|
+| 1 | (0, -3)    | (0, 1), 0                     | (1, 1), 0                      |
+| 2 | (3, 3)     | (0, 0), 0 and (0, 1), 3       | (0, 0), 0 and (1, 0), 3        |
+
+## 8. Error-rate sweep
+
+`python3 -m gwmodel.bler` decodes the same AWGN frames (BPSK) with the
+fixed-point decoder at the default widths and with the floating-point
+CA-SCL, both at L = 8 with node shortcuts. The received samples are scaled
+by 8 per unit amplitude into signed bytes (`--scale`). It is run outside
+CI.
+
+```
+python3 -m gwmodel.bler --n 512 1024 --ebn0 1.25 1.5 1.75 2.0 --frames 1500 --processes 6
+```
+
+The sweep below used the default widths, scale 8, L = 8 and the same
+frames for both decoders. It took 28 minutes of CPU. The first code is a
+DCI with A = 100 (K = 124, E = N = 512) and the second a UCI with A = 501
+(K = 512, E = N = 1024).
+
+| N    | Eb/N0 (dB) | Frames | Fixed-point errors | Floating-point errors |
+|------|------------|--------|--------------------|-----------------------|
+| 512  | 1.25       | 1500   | 168                | 176                   |
+| 512  | 1.50       | 1500   | 88                 | 82                    |
+| 512  | 1.75       | 1500   | 43                 | 42                    |
+| 512  | 2.00       | 1500   | 20                 | 20                    |
+| 512  | 2.25       | 2000   | 8                  | 8                     |
+| 512  | 2.50       | 2000   | 4                  | 5                     |
+| 1024 | 1.25       | 1500   | 160                | 147                   |
+| 1024 | 1.50       | 1500   | 54                 | 58                    |
+| 1024 | 1.75       | 1500   | 16                 | 14                    |
+| 1024 | 2.00       | 1500   | 3                  | 3                     |
+
+Interpolated on log BLER, 1 % BLER is reached at 2.06 dB by both decoders
+at N = 512, and at 1.76 dB (fixed point) against 1.74 dB (floating point)
+at N = 1024. The gap is therefore about 0.0 dB and 0.02 dB, well inside the
+0.25 dB bound, so the sweep confirms the default widths at this input
+scale. It rests on 10,000 frames at N = 512 and 6,000 at N = 1024, with 16
+to 20 errors at the points next to 1 %, so each crossing is known to about
+0.1 dB. The reference uses min-sum F, and other input scales were not run.
