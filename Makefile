@@ -48,3 +48,22 @@ tables:
 
 clean:
 	rm -rf build
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing of one module (default gw_core) in ASAP7
+# ----------------------------------------------------------------------------
+
+SYN_TOP   ?= gw_core
+SYN_BUILD ?= handset
+SYN_DIR   := build/syn/$(SYN_TOP)_$(SYN_BUILD)
+FLOW_HOME ?= /opt/orfs/flow
+
+synth:
+	@command -v openroad >/dev/null || { echo "synth: openroad not found"; exit 1; }
+	mkdir -p $(SYN_DIR)
+	cd $(SYN_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR) synth
+	cd $(SYN_DIR) && NETLIST=$$(ls results/asap7/$(SYN_TOP)_$(SYN_BUILD)/base/1_synth.v results/asap7/$(SYN_TOP)_$(SYN_BUILD)/base/1_2_yosys.v 2>/dev/null | head -1) \
+	  DESIGN_NAME=$(SYN_TOP) SDC_FILE=$(CURDIR)/syn/constraint.sdc \
+	  WC_LIB_FILES="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+	  sta -exit $(CURDIR)/syn/sta.tcl | tee timing.rpt
