@@ -16,21 +16,79 @@ module gw_ram_1p #(
 );
 
   // One-cycle read latency, no write mask, read data held until the next
-  // read. Arrays above 4,096 bits map to a macro in the layout flow; this
-  // model stands for both the macro and the flop array.
-  logic [WIDTH-1:0] mem_q [DEPTH];
-  logic [WIDTH-1:0] rdata_q;
+  // read. With GW_MACROS defined (layout flow), arrays above 4,096 bits are
+  // tiled from ASAP7 fakeram macros; otherwise the array is behavioural and
+  // becomes flops.
+`ifdef GW_MACROS
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_q <= mem_q[addr_i];
+  if (USE_MACRO) begin : g_macro
+
+    localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 256;
+    localparam int unsigned MACRO_WIDTH = 256;
+    localparam int unsigned MACRO_AW    = $clog2(MACRO_DEPTH);
+    localparam int unsigned TILES_WIDE  = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned TILES_DEEP  = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned DEEP_W      = (TILES_DEEP > 1) ? $clog2(TILES_DEEP) : 1;
+
+    logic [TILES_DEEP-1:0][TILES_WIDE*MACRO_WIDTH-1:0] tile_rdata;
+    logic [TILES_WIDE*MACRO_WIDTH-1:0]                 wide_wdata;
+    logic [DEEP_W-1:0]                                 deep_sel;
+    logic [DEEP_W-1:0]                                 deep_sel_q;
+
+    assign wide_wdata = (TILES_WIDE * MACRO_WIDTH)'(wdata_i);
+    assign deep_sel   = (TILES_DEEP > 1) ? DEEP_W'(addr_i >> MACRO_AW) : '0;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) deep_sel_q <= deep_sel;
+    end
+
+    for (genvar deep = 0; deep < TILES_DEEP; deep++) begin : g_deep
+      for (genvar wide = 0; wide < TILES_WIDE; wide++) begin : g_wide
+        if (MACRO_DEPTH == 64) begin : g_64
+          fakeram7_64x256 u_macro (
+            .clk     (clk_i),
+            .ce_in   (req_i && (deep_sel == DEEP_W'(deep))),
+            .we_in   (we_i),
+            .addr_in (MACRO_AW'(addr_i)),
+            .wd_in   (wide_wdata[wide*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out  (tile_rdata[deep][wide*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_256
+          fakeram7_256x256 u_macro (
+            .clk     (clk_i),
+            .ce_in   (req_i && (deep_sel == DEEP_W'(deep))),
+            .we_in   (we_i),
+            .addr_in (MACRO_AW'(addr_i)),
+            .wd_in   (wide_wdata[wide*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out  (tile_rdata[deep][wide*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = WIDTH'(tile_rdata[deep_sel_q]);
+
+  end else begin : g_flops
+
+    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= mem_q[addr_i];
+        end
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end
 
 endmodule
