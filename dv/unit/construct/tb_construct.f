@@ -1,0 +1,1 @@
+dv/unit/construct/tb_construct.sv
