@@ -2,78 +2,610 @@
 // gw_result.sv : Result records, completion ring and interrupt
 // ============================================================================
 
-module gw_result #(
-  parameter int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES
+`include "gw_assert.svh"
+
+module gw_result
+  import gw_pkg::*;
+  import gw_result_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic [gw_pkg::CYCLE_W-1:0] cycle_count_i,
-  input  logic slot_strobe_i,
-  input  logic job_valid_i,
-  output logic job_ready_o,
-  input  gw_pkg::res_job_t job_i,
-  output logic [NUM_CORES*gw_pkg::JOB_SLOTS-1:0] ctx_free_o,
-  output logic enc_free_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [gw_pkg::CYCLE_W-1:0] cycle_count_i,
+    input logic slot_strobe_i,
+    input logic job_valid_i,
+    output logic job_ready_o,
+    input gw_pkg::res_job_t job_i,
+    output logic [NUM_CORES*gw_pkg::JOB_SLOTS-1:0] ctx_free_o,
+    output logic enc_free_o,
 
-  // decoder cores
-  input  logic [NUM_CORES-1:0] core_done_i,
-  input  logic [NUM_CORES-1:0] core_res_valid_i,
-  output logic [NUM_CORES-1:0] core_res_ready_o,
-  input  gw_pkg::core_res_t [NUM_CORES-1:0] core_res_i,
-  input  logic [NUM_CORES-1:0] core_pay_valid_i,
-  output logic [NUM_CORES-1:0] core_pay_ready_o,
-  input  logic [NUM_CORES-1:0][gw_pkg::MEM_DATA_W-1:0] core_pay_data_i,
-  input  logic [NUM_CORES-1:0] core_pay_last_i,
+    // decoder cores
+    input logic [NUM_CORES-1:0] core_done_i,
+    input logic [NUM_CORES-1:0] core_res_valid_i,
+    output logic [NUM_CORES-1:0] core_res_ready_o,
+    input gw_pkg::core_res_t [NUM_CORES-1:0] core_res_i,
+    input logic [NUM_CORES-1:0] core_pay_valid_i,
+    output logic [NUM_CORES-1:0] core_pay_ready_o,
+    input logic [NUM_CORES-1:0][gw_pkg::MEM_DATA_W-1:0] core_pay_data_i,
+    input logic [NUM_CORES-1:0] core_pay_last_i,
 
-  // encoder
-  input  logic enc_done_i,
-  input  logic enc_res_valid_i,
-  output logic enc_res_ready_o,
-  input  gw_pkg::enc_res_t enc_res_i,
+    // encoder
+    input logic enc_done_i,
+    input logic enc_res_valid_i,
+    output logic enc_res_ready_o,
+    input gw_pkg::enc_res_t enc_res_i,
 
-  // completion ring and interrupt
-  input  logic [gw_pkg::ADDR_W-1:0] cpl_addr_i,
-  input  logic [gw_pkg::RING_IDX_W-1:0] cpl_size_i,
-  input  logic [gw_pkg::RING_IDX_W-1:0] cpl_cons_i,
-  output logic [gw_pkg::RING_IDX_W-1:0] cpl_prod_o,
-  input  logic [1:0] irq_mask_i,
-  input  logic [7:0] irq_coalesce_i,
-  input  logic [1:0] irq_clear_i,
-  output logic [1:0] irq_status_o,
-  output logic irq_o,
+    // completion ring and interrupt
+    input logic [gw_pkg::ADDR_W-1:0] cpl_addr_i,
+    input logic [gw_pkg::RING_IDX_W-1:0] cpl_size_i,
+    input logic [gw_pkg::RING_IDX_W-1:0] cpl_cons_i,
+    output logic [gw_pkg::RING_IDX_W-1:0] cpl_prod_o,
+    input logic [1:0] irq_mask_i,
+    input logic [7:0] irq_coalesce_i,
+    input logic [1:0] irq_clear_i,
+    output logic [1:0] irq_status_o,
+    output logic irq_o,
 
-  // memory
-  output logic mem_aw_valid_o,
-  input  logic mem_aw_ready_i,
-  output gw_pkg::mem_cmd_t mem_aw_o,
-  output logic mem_w_valid_o,
-  input  logic mem_w_ready_i,
-  output gw_pkg::mem_wdata_t mem_w_o,
-  input  logic mem_b_valid_i,
-  output logic mem_b_ready_o,
-  input  logic [1:0] mem_b_resp_i,
-  output gw_pkg::res_events_t events_o,
-  output logic [gw_pkg::NUM_ERR-1:0] err_o,
-  output logic [gw_pkg::ADDR_W-1:0] err_addr_o
+    // memory
+    output logic mem_aw_valid_o,
+    input logic mem_aw_ready_i,
+    output gw_pkg::mem_cmd_t mem_aw_o,
+    output logic mem_w_valid_o,
+    input logic mem_w_ready_i,
+    output gw_pkg::mem_wdata_t mem_w_o,
+    input logic mem_b_valid_i,
+    output logic mem_b_ready_o,
+    input logic [1:0] mem_b_resp_i,
+    output gw_pkg::res_events_t events_o,
+    output logic [gw_pkg::NUM_ERR-1:0] err_o,
+    output logic [gw_pkg::ADDR_W-1:0] err_addr_o,
+
+    // host
+    input  logic irq_err_set_i,
+    output logic idle_o
 );
 
-  // stub
-  assign job_ready_o = '0;
-  assign ctx_free_o = '0;
-  assign enc_free_o = '0;
-  assign core_res_ready_o = '0;
-  assign core_pay_ready_o = '0;
-  assign enc_res_ready_o = '0;
-  assign cpl_prod_o = '0;
-  assign irq_status_o = '0;
-  assign irq_o = '0;
-  assign mem_aw_valid_o = '0;
-  assign mem_aw_o = '0;
-  assign mem_w_valid_o = '0;
-  assign mem_w_o = '0;
-  assign mem_b_ready_o = '0;
-  assign events_o = '0;
-  assign err_o = '0;
-  assign err_addr_o = '0;
+  localparam int unsigned NUM_CTX = NUM_CORES * JOB_SLOTS;
+  localparam int unsigned CTX_W = $clog2(NUM_CTX);
+  localparam int unsigned PAY_BEATS = gw_cfg_pkg::NMAX_DEC / MEM_DATA_W;
+  localparam int unsigned PBEAT_W = $clog2(PAY_BEATS);
+  localparam int unsigned PAY_AW = $clog2(JOB_SLOTS * PAY_BEATS);
+  localparam int unsigned NUM_SRC = NUM_CTX + 2;
+  localparam int unsigned SRC_W = $clog2(NUM_SRC);
+  localparam int unsigned SRC_ENC = NUM_CTX;
+  localparam int unsigned SRC_REJ = NUM_CTX + 1;
+  localparam int unsigned REJ_DEPTH = 4;
+
+  typedef logic [CTX_W-1:0] ctx_idx_t;
+  typedef logic [SRC_W-1:0] src_idx_t;
+
+  function automatic src_idx_t rr_pick(input logic [NUM_SRC-1:0] request, input src_idx_t last);
+    src_idx_t pick;
+    src_idx_t index;
+    pick = last;
+    for (int unsigned step = NUM_SRC; step >= 1; step--) begin
+      index = (32'(last) + step >= NUM_SRC) ? src_idx_t'(32'(last) + step - NUM_SRC)
+                                            : src_idx_t'(32'(last) + step);
+      if (request[index]) begin
+        pick = index;
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [CYCLE_W-1:0] later(input logic [CYCLE_W-1:0] a,
+                                               input logic [CYCLE_W-1:0] b);
+    return cycle_after(a, b) ? a : b;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Context state
+  // --------------------------------------------------------------------------
+
+  logic      [  NUM_CTX-1:0]              busy_q;
+  logic      [  NUM_CTX-1:0]              done_q;
+  logic      [  NUM_CTX-1:0]              head_q;
+  logic      [  NUM_CTX-1:0]              pay_q;
+  logic      [  NUM_CTX-1:0]              wip_q;
+  res_job_t  [  NUM_CTX-1:0]              job_q;
+  core_res_t [  NUM_CTX-1:0]              res_q;
+  logic      [  NUM_CTX-1:0][CYCLE_W-1:0] actual_q;
+  ctx_idx_t  [  NUM_CTX-1:0]              partner_q;
+  ctx_idx_t                               seg1_ctx_q;
+  logic      [NUM_CORES-1:0]              first_q;
+
+  logic                                   enc_busy_q;
+  logic                                   enc_done_q;
+  logic                                   enc_head_q;
+  logic                                   enc_wip_q;
+  res_job_t                               enc_job_q;
+  logic      [  CYCLE_W-1:0]              enc_actual_q;
+  status_e                                enc_status_q;
+
+  logic                                   take;
+  ctx_idx_t                               admit_ctx;
+  logic                                   rej_push;
+  logic                                   rej_full;
+  logic                                   rej_empty;
+  res_job_t                               rej_head;
+  logic                                   rej_pop;
+  logic      [  NUM_CTX-1:0]              release_ctx;
+  logic                                   release_enc;
+  src_idx_t                               pick;
+  logic                                   pick_load;
+  logic      [  NUM_CTX-1:0]              pick_ctx;
+
+  logic                                   active_q;
+
+  // Inputs are refused until the first cycle after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign job_ready_o = active_q && ((job_i.kind != RES_REJECT) || !rej_full);
+  assign take        = job_valid_i && job_ready_o;
+  assign admit_ctx   = ctx_idx_t'({job_i.core, job_i.slot});
+  assign rej_push    = take && (job_i.kind == RES_REJECT);
+
+  gw_host_fifo #(
+      .WIDTH($bits(res_job_t)),
+      .DEPTH(REJ_DEPTH)
+  ) u_reject (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rej_push),
+      .data_i (job_i),
+      .pop_i  (rej_pop),
+      .data_o (rej_head),
+      .empty_o(rej_empty),
+      .full_o (rej_full),
+      .count_o()
+  );
+
+  // --------------------------------------------------------------------------
+  // Core results
+  // --------------------------------------------------------------------------
+
+  // Jobs of one core finish in admission order, so every event goes to the
+  // oldest context that still lacks it.
+  logic [NUM_CORES-1:0]                 done_slot;
+  logic [NUM_CORES-1:0]                 head_slot;
+  logic [NUM_CORES-1:0]                 pay_slot;
+  logic [NUM_CORES-1:0][   PBEAT_W-1:0] pay_count_q;
+  logic [NUM_CORES-1:0][MEM_DATA_W-1:0] pay_rdata;
+  logic [NUM_CORES-1:0]                 pay_re;
+  logic [   PAY_AW-1:0]                 pay_raddr;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    localparam int unsigned CTX0 = core * JOB_SLOTS;
+    logic first_ctx;
+
+    assign first_ctx = first_q[core];
+    assign done_slot[core]  = (busy_q[CTX0 + first_ctx] && !done_q[CTX0 + first_ctx]) ? first_ctx : !first_ctx;
+    assign head_slot[core]  = (busy_q[CTX0 + first_ctx] && !head_q[CTX0 + first_ctx]) ? first_ctx : !first_ctx;
+    assign pay_slot[core]   = (busy_q[CTX0 + first_ctx] && !pay_q[CTX0 + first_ctx]) ? first_ctx : !first_ctx;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pay_count_q[core] <= '0;
+      end else if (core_pay_valid_i[core]) begin
+        pay_count_q[core] <= core_pay_last_i[core] ? '0 : pay_count_q[core] + PBEAT_W'(1);
+      end
+    end
+
+    gw_ram_1r1w #(
+        .DEPTH(JOB_SLOTS * PAY_BEATS),
+        .WIDTH(MEM_DATA_W)
+    ) u_payload (
+        .clk_i  (clk_i),
+        .we_i   (core_pay_valid_i[core]),
+        .waddr_i(PAY_AW'({pay_slot[core], pay_count_q[core]})),
+        .wdata_i(core_pay_data_i[core]),
+        .re_i   (pay_re[core]),
+        .raddr_i(pay_raddr),
+        .rdata_o(pay_rdata[core])
+    );
+
+    `GW_ASSERT(
+        a_done_owner,
+        core_done_i[core] |-> (busy_q[CTX0+done_slot[core]] && !done_q[CTX0+done_slot[core]]),
+        clk_i, rst_ni)
+    `GW_ASSERT(
+        a_head_owner,
+        core_res_valid_i[core] |-> (busy_q[CTX0+head_slot[core]] && !head_q[CTX0+head_slot[core]]),
+        clk_i, rst_ni)
+    `GW_ASSERT(a_head_slot, core_res_valid_i[core] |-> (core_res_i[core].slot == head_slot[core]),
+               clk_i, rst_ni)
+    `GW_ASSERT(
+        a_pay_owner,
+        core_pay_valid_i[core] |-> (busy_q[CTX0+pay_slot[core]] && !pay_q[CTX0+pay_slot[core]]),
+        clk_i, rst_ni)
+    `GW_ASSERT(a_pay_length,
+               (core_pay_valid_i[core] && !core_pay_last_i[core]) |->
+               (32'(pay_count_q[core]) < PAY_BEATS - 1),
+               clk_i, rst_ni)
+  end
+
+  assign core_res_ready_o = {NUM_CORES{active_q}};
+  assign core_pay_ready_o = {NUM_CORES{active_q}};
+  assign enc_res_ready_o  = active_q;
+
+  // --------------------------------------------------------------------------
+  // Context updates
+  // --------------------------------------------------------------------------
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    localparam int unsigned CORE = ctx / JOB_SLOTS;
+    localparam logic SLOT = 1'(ctx % JOB_SLOTS);
+    logic admit;
+
+    assign admit = take && (job_i.kind == RES_ADMIT_CORE) && (admit_ctx == ctx_idx_t'(ctx));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[ctx] <= 1'b0;
+        done_q[ctx] <= 1'b0;
+        head_q[ctx] <= 1'b0;
+        pay_q[ctx]  <= 1'b0;
+        wip_q[ctx]  <= 1'b0;
+      end else if (admit) begin
+        busy_q[ctx] <= 1'b1;
+        done_q[ctx] <= 1'b0;
+        head_q[ctx] <= 1'b0;
+        pay_q[ctx]  <= 1'b0;
+        wip_q[ctx]  <= 1'b0;
+      end else if (release_ctx[ctx]) begin
+        busy_q[ctx] <= 1'b0;
+        wip_q[ctx]  <= 1'b0;
+      end else begin
+        if (core_done_i[CORE] && (done_slot[CORE] == SLOT)) begin
+          done_q[ctx] <= 1'b1;
+        end
+        if (core_res_valid_i[CORE] && (head_slot[CORE] == SLOT)) begin
+          head_q[ctx] <= 1'b1;
+        end
+        if (core_pay_valid_i[CORE] && core_pay_last_i[CORE] && (pay_slot[CORE] == SLOT)) begin
+          pay_q[ctx] <= 1'b1;
+        end
+        if (pick_load && pick_ctx[ctx]) begin
+          wip_q[ctx] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (admit) begin
+        job_q[ctx] <= job_i;
+      end
+      if (core_done_i[CORE] && (done_slot[CORE] == SLOT)) begin
+        actual_q[ctx] <= cycle_count_i;
+      end
+      if (core_res_valid_i[CORE] && (head_slot[CORE] == SLOT)) begin
+        res_q[ctx] <= core_res_i[CORE];
+      end
+    end
+
+    `GW_ASSERT_NEVER(a_admit_busy, admit && busy_q[ctx], clk_i, rst_ni)
+  end
+
+  // segment pairing and admission order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg1_ctx_q <= '0;
+      partner_q  <= '0;
+      first_q    <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (release_ctx[core*JOB_SLOTS+int'(first_q[core])]) begin
+          first_q[core] <= !first_q[core];
+        end
+      end
+      if (take && (job_i.kind == RES_ADMIT_CORE)) begin
+        if (!busy_q[{job_i.core, !job_i.slot}] || release_ctx[{job_i.core, !job_i.slot}]) begin
+          first_q[job_i.core] <= job_i.slot;
+        end
+        if (job_i.segmented && !job_i.seg2) begin
+          seg1_ctx_q <= admit_ctx;
+        end
+        if (job_i.segmented && job_i.seg2) begin
+          partner_q[admit_ctx]  <= seg1_ctx_q;
+          partner_q[seg1_ctx_q] <= admit_ctx;
+        end
+      end
+    end
+  end
+
+  // encoder context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_busy_q <= 1'b0;
+      enc_done_q <= 1'b0;
+      enc_head_q <= 1'b0;
+      enc_wip_q  <= 1'b0;
+    end else if (take && (job_i.kind == RES_ADMIT_ENC)) begin
+      enc_busy_q <= 1'b1;
+      enc_done_q <= 1'b0;
+      enc_head_q <= 1'b0;
+      enc_wip_q  <= 1'b0;
+    end else if (release_enc) begin
+      enc_busy_q <= 1'b0;
+      enc_wip_q  <= 1'b0;
+    end else begin
+      if (enc_done_i) begin
+        enc_done_q <= 1'b1;
+      end
+      if (enc_res_valid_i) begin
+        enc_head_q <= 1'b1;
+      end
+      if (pick_load && (pick == src_idx_t'(SRC_ENC))) begin
+        enc_wip_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && (job_i.kind == RES_ADMIT_ENC)) begin
+      enc_job_q <= job_i;
+    end
+    if (enc_done_i) begin
+      enc_actual_q <= cycle_count_i;
+    end
+    if (enc_res_valid_i) begin
+      enc_status_q <= enc_res_i.status;
+    end
+  end
+
+  assign ctx_free_o = ~busy_q;
+  assign enc_free_o = !enc_busy_q;
+
+  // --------------------------------------------------------------------------
+  // Record assembly
+  // --------------------------------------------------------------------------
+
+  logic      [NUM_CTX-1:0] complete;
+  logic      [NUM_SRC-1:0] ready;
+  src_idx_t                last_q;
+  logic                    offer_valid_q;
+  res_task_t               offer_q;
+  logic      [NUM_CTX-1:0] offer_ctx_q;
+  logic                    offer_enc_q;
+  logic                    in_writer_q;
+  logic                    task_ready;
+  logic                    task_done;
+  res_task_t               build;
+  logic                    build_miss;
+  logic                    miss_q;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ready
+    assign complete[ctx] = busy_q[ctx] && done_q[ctx] && head_q[ctx] && pay_q[ctx] && !wip_q[ctx];
+    assign ready[ctx]    = complete[ctx] &&
+                           (!job_q[ctx].segmented || (!job_q[ctx].seg2 && complete[partner_q[ctx]]));
+  end
+
+  assign ready[SRC_ENC] = enc_busy_q && enc_done_q && enc_head_q && !enc_wip_q;
+  assign ready[SRC_REJ] = !rej_empty;
+  assign pick           = rr_pick(ready, last_q);
+  assign pick_load      = !offer_valid_q && !in_writer_q && (|ready);
+  assign rej_pop        = pick_load && (pick == src_idx_t'(SRC_REJ));
+
+  always_comb begin
+    pick_ctx = '0;
+    if (32'(pick) < NUM_CTX) begin
+      pick_ctx[ctx_idx_t'(pick)] = 1'b1;
+      if (job_q[ctx_idx_t'(pick)].segmented) begin
+        pick_ctx[partner_q[ctx_idx_t'(pick)]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    res_job_t                job1;
+    res_job_t                job2;
+    core_res_t               res1;
+    core_res_t               res2;
+    logic      [CYCLE_W-1:0] actual1;
+    logic      [CYCLE_W-1:0] actual2;
+    ctx_idx_t                ctx1;
+    ctx_idx_t                ctx2;
+    logic                    segmented;
+
+    build      = '0;
+    build_miss = 1'b0;
+    ctx1       = ctx_idx_t'(pick);
+    ctx2       = partner_q[ctx1];
+    job1       = job_q[ctx1];
+    job2       = job_q[ctx2];
+    res1       = res_q[ctx1];
+    res2       = res_q[ctx2];
+    actual1    = actual_q[ctx1];
+    actual2    = actual_q[ctx2];
+    segmented  = job1.segmented;
+
+    if (32'(pick) < NUM_CTX) begin
+      build.record.status           = !segmented ? res1.status :
+                                      ((res1.status == ST_OK) && (res2.status == ST_OK)) ? ST_OK : ST_CRC_FAIL;
+      build.record.job_type = job1.job_type;
+      build.record.core = job1.core;
+      build.record.rnti_idx = segmented ? 2'd0 : res1.rnti_idx;
+      build.record.segmented = segmented;
+      build.record.ring = job1.ring;
+      build.record.job_id = job1.job_id;
+      build.record.predicted_finish = segmented ?
+          later(job1.predicted_finish, job2.predicted_finish) : job1.predicted_finish;
+      build.record.actual_finish = segmented ? later(actual1, actual2) : actual1;
+      build.record.metric = res1.metric;
+      build.record.gap = res1.gap;
+      build.record.a_len = job1.a_len;
+      build.record.cycles = job1.cycles;
+      if (segmented) begin
+        build.record.metric2 = res2.metric;
+        build.record.gap2    = res2.gap;
+        build.record.cycles2 = job2.cycles;
+      end
+      build.has_payload = 1'b1;
+      build.segmented = segmented;
+      build.filler = segmented && job1.filler;
+      build.a_seg = segmented ? A_W'((job1.a_len + A_W'(1)) >> 1) : job1.a_len;
+      build.a_len = job1.a_len;
+      build.src1_core = job1.core;
+      build.src1_slot = job1.slot;
+      build.src2_core = job2.core;
+      build.src2_slot = job2.slot;
+      build_miss        = (actual1 != job1.predicted_finish) ||
+                          (segmented && (actual2 != job2.predicted_finish));
+      build.cpl.desc_index = job1.desc_index;
+      build.cpl.result_addr = job1.result_addr;
+    end else if (32'(pick) == SRC_ENC) begin
+      build.record.status           = enc_status_q;
+      build.record.job_type         = enc_job_q.job_type;
+      build.record.segmented        = enc_job_q.segmented;
+      build.record.ring             = enc_job_q.ring;
+      build.record.job_id           = enc_job_q.job_id;
+      build.record.predicted_finish = enc_job_q.predicted_finish;
+      build.record.actual_finish    = enc_actual_q;
+      build.record.a_len            = enc_job_q.a_len;
+      build.record.cycles           = enc_job_q.cycles;
+      build_miss                    = (enc_actual_q != enc_job_q.predicted_finish);
+      build.cpl.desc_index          = enc_job_q.desc_index;
+      build.cpl.result_addr         = enc_job_q.result_addr;
+    end else begin
+      build.record.status    = rej_head.status;
+      build.record.job_type  = rej_head.job_type;
+      build.record.segmented = rej_head.segmented;
+      build.record.ring      = rej_head.ring;
+      build.record.job_id    = rej_head.job_id;
+      build.record.a_len     = rej_head.a_len;
+      build.cpl.desc_index   = rej_head.desc_index;
+      build.cpl.result_addr  = rej_head.result_addr;
+    end
+
+    // an INVALID job may carry a misaligned address; its record goes to the
+    // 16-byte boundary below it
+    build.cpl.result_addr[3:0] = 4'd0;
+
+    build.cpl.job_id        = build.record.job_id;
+    build.cpl.status        = build.record.status;
+    build.cpl.job_type      = build.record.job_type;
+    build.cpl.ring          = build.record.ring;
+    build.cpl.actual_finish = build.record.actual_finish;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= 1'b0;
+      in_writer_q   <= 1'b0;
+      offer_ctx_q   <= '0;
+      offer_enc_q   <= 1'b0;
+      last_q        <= src_idx_t'(NUM_SRC - 1);
+      miss_q        <= 1'b0;
+    end else begin
+      miss_q <= pick_load && build_miss;
+      if (pick_load) begin
+        offer_valid_q <= 1'b1;
+        offer_ctx_q   <= pick_ctx;
+        offer_enc_q   <= (pick == src_idx_t'(SRC_ENC));
+        last_q        <= pick;
+      end else if (offer_valid_q && task_ready) begin
+        offer_valid_q <= 1'b0;
+        in_writer_q   <= 1'b1;
+      end else if (task_done) begin
+        in_writer_q <= 1'b0;
+        offer_ctx_q <= '0;
+        offer_enc_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_load) begin
+      offer_q <= build;
+    end
+  end
+
+  assign release_ctx = task_done ? offer_ctx_q : '0;
+  assign release_enc = task_done && offer_enc_q;
+
+  // --------------------------------------------------------------------------
+  // Writer and interrupt
+  // --------------------------------------------------------------------------
+
+  logic        cpl_written;
+  logic        writer_idle;
+  logic        write_err;
+  res_events_t writer_events;
+
+  gw_result_writer #(
+      .NUM_CORES(NUM_CORES),
+      .PAY_BEATS(PAY_BEATS)
+  ) u_writer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .task_valid_i  (offer_valid_q),
+      .task_ready_o  (task_ready),
+      .task_i        (offer_q),
+      .task_done_o   (task_done),
+      .pay_re_o      (pay_re),
+      .pay_raddr_o   (pay_raddr),
+      .pay_rdata_i   (pay_rdata),
+      .cpl_addr_i    (cpl_addr_i),
+      .cpl_size_i    (cpl_size_i),
+      .cpl_cons_i    (cpl_cons_i),
+      .cpl_prod_o    (cpl_prod_o),
+      .mem_aw_valid_o(mem_aw_valid_o),
+      .mem_aw_ready_i(mem_aw_ready_i),
+      .mem_aw_o      (mem_aw_o),
+      .mem_w_valid_o (mem_w_valid_o),
+      .mem_w_ready_i (mem_w_ready_i),
+      .mem_w_o       (mem_w_o),
+      .mem_b_valid_i (mem_b_valid_i),
+      .mem_b_ready_o (mem_b_ready_o),
+      .mem_b_resp_i  (mem_b_resp_i),
+      .cpl_written_o (cpl_written),
+      .events_o      (writer_events),
+      .err_o         (write_err),
+      .err_addr_o    (err_addr_o),
+      .idle_o        (writer_idle)
+  );
+
+  always_comb begin
+    events_o          = writer_events;
+    events_o.miss     = miss_q;
+    err_o             = '0;
+    err_o[ERR_RESULT] = write_err;
+  end
+
+  gw_result_irq u_irq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cpl_written_i (cpl_written),
+      .err_set_i     (irq_err_set_i),
+      .slot_strobe_i (slot_strobe_i),
+      .irq_mask_i    (irq_mask_i),
+      .irq_coalesce_i(irq_coalesce_i),
+      .irq_clear_i   (irq_clear_i),
+      .irq_status_o  (irq_status_o),
+      .irq_o         (irq_o)
+  );
+
+  assign idle_o = !(|busy_q) && !enc_busy_q && rej_empty && !offer_valid_q && !in_writer_q && writer_idle;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `GW_ASSERT_NEVER(a_enc_admit_busy, take && (job_i.kind == RES_ADMIT_ENC) && enc_busy_q, clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(a_enc_done_idle, enc_done_i && !(enc_busy_q && !enc_done_q), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_enc_res_idle, enc_res_valid_i && !(enc_busy_q && !enc_head_q), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_kind_known, job_valid_i && (job_i.kind == 2'd3), clk_i, rst_ni)
+  `GW_ASSERT_HANDSHAKE(a_job_in, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_input_early,
+                   !active_q && ((|core_res_valid_i) || (|core_pay_valid_i) || enc_res_valid_i),
+                   clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,1 @@
+dv/unit/host/tb_gw_host.sv

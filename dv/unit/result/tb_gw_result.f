@@ -1,0 +1,1 @@
+dv/unit/result/tb_gw_result.sv

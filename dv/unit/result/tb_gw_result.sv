@@ -1,0 +1,1028 @@
+// ============================================================================
+// tb_gw_result.sv : gw_result unit testbench
+// ============================================================================
+
+module tb_gw_result;
+
+  import gw_pkg::*;
+
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned NCORES = gw_cfg_pkg::NUM_CORES;
+  localparam int unsigned NCTX = NCORES * JOB_SLOTS;
+  localparam int unsigned PAY_BEATS = gw_cfg_pkg::NMAX_DEC / MEM_DATA_W;
+  localparam logic [31:0] CPL_BASE = 32'h0080_0000;
+  localparam logic [31:0] RES_BASE = 32'h0100_0000;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $display(
+          "  ctx_free %b enc_free %b idle %b job_valid %b job_ready %b prod %0d cons %0d completed %0d",
+          ctx_free, enc_free, idle, job_valid, job_ready, cpl_prod, host_cons, completed);
+      $display("  queues %0d %0d enc %0d busy %b done %b head %b pay %b wip %b offer %b inw %b",
+               core_queue[0].size(), core_queue[NCORES-1].size(), enc_queue.size(), u_dut.busy_q,
+               u_dut.done_q, u_dut.head_q, u_dut.pay_q, u_dut.wip_q, u_dut.offer_valid_q,
+               u_dut.in_writer_q);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Device under test
+  // --------------------------------------------------------------------------
+
+  logic                                         slot_strobe;
+  logic                                         job_valid;
+  logic                                         job_ready;
+  res_job_t                                     job;
+  logic        [      NCTX-1:0]                 ctx_free;
+  logic                                         enc_free;
+  logic        [    NCORES-1:0]                 core_done;
+  logic        [    NCORES-1:0]                 core_res_valid;
+  logic        [    NCORES-1:0]                 core_res_ready;
+  core_res_t   [    NCORES-1:0]                 core_res;
+  logic        [    NCORES-1:0]                 core_pay_valid;
+  logic        [    NCORES-1:0]                 core_pay_ready;
+  logic        [    NCORES-1:0][MEM_DATA_W-1:0] core_pay_data;
+  logic        [    NCORES-1:0]                 core_pay_last;
+  logic                                         enc_done;
+  logic                                         enc_res_valid;
+  logic                                         enc_res_ready;
+  enc_res_t                                     enc_res;
+  logic        [    ADDR_W-1:0]                 cpl_addr;
+  logic        [RING_IDX_W-1:0]                 cpl_size;
+  logic        [RING_IDX_W-1:0]                 cpl_cons;
+  logic        [RING_IDX_W-1:0]                 cpl_prod;
+  logic        [           1:0]                 irq_mask;
+  logic        [           7:0]                 irq_coalesce;
+  logic        [           1:0]                 irq_clear;
+  logic        [           1:0]                 irq_status;
+  logic                                         irq;
+  logic                                         aw_valid;
+  logic                                         aw_ready;
+  mem_cmd_t                                     aw;
+  logic                                         w_valid;
+  logic                                         w_ready;
+  mem_wdata_t                                   w;
+  logic                                         b_valid;
+  logic                                         b_ready;
+  logic        [           1:0]                 b_resp;
+  res_events_t                                  events;
+  logic        [   NUM_ERR-1:0]                 err;
+  logic        [    ADDR_W-1:0]                 err_addr;
+  logic                                         irq_err_set;
+  logic                                         idle;
+
+  gw_result u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cycle_count_i   (cycle),
+      .slot_strobe_i   (slot_strobe),
+      .job_valid_i     (job_valid),
+      .job_ready_o     (job_ready),
+      .job_i           (job),
+      .ctx_free_o      (ctx_free),
+      .enc_free_o      (enc_free),
+      .core_done_i     (core_done),
+      .core_res_valid_i(core_res_valid),
+      .core_res_ready_o(core_res_ready),
+      .core_res_i      (core_res),
+      .core_pay_valid_i(core_pay_valid),
+      .core_pay_ready_o(core_pay_ready),
+      .core_pay_data_i (core_pay_data),
+      .core_pay_last_i (core_pay_last),
+      .enc_done_i      (enc_done),
+      .enc_res_valid_i (enc_res_valid),
+      .enc_res_ready_o (enc_res_ready),
+      .enc_res_i       (enc_res),
+      .cpl_addr_i      (cpl_addr),
+      .cpl_size_i      (cpl_size),
+      .cpl_cons_i      (cpl_cons),
+      .cpl_prod_o      (cpl_prod),
+      .irq_mask_i      (irq_mask),
+      .irq_coalesce_i  (irq_coalesce),
+      .irq_clear_i     (irq_clear),
+      .irq_status_o    (irq_status),
+      .irq_o           (irq),
+      .mem_aw_valid_o  (aw_valid),
+      .mem_aw_ready_i  (aw_ready),
+      .mem_aw_o        (aw),
+      .mem_w_valid_o   (w_valid),
+      .mem_w_ready_i   (w_ready),
+      .mem_w_o         (w),
+      .mem_b_valid_i   (b_valid),
+      .mem_b_ready_o   (b_ready),
+      .mem_b_resp_i    (b_resp),
+      .events_o        (events),
+      .err_o           (err),
+      .err_addr_o      (err_addr),
+      .irq_err_set_i   (irq_err_set),
+      .idle_o          (idle)
+  );
+
+  // --------------------------------------------------------------------------
+  // Job bookkeeping
+  // --------------------------------------------------------------------------
+
+  typedef enum int {
+    KIND_DEC,
+    KIND_SEG,
+    KIND_ENC,
+    KIND_REJ
+  } kind_e;
+
+  typedef struct {
+    kind_e             kind;
+    int unsigned       job_id;
+    logic [1:0]        ring;
+    logic [15:0]       desc_index;
+    logic [ADDR_W-1:0] result_addr;
+    job_type_e         job_type;
+    int unsigned       a_len;
+    status_e           status;
+    status_e           status2;
+    int unsigned       core;
+    int unsigned       slot;
+    int unsigned       core2;
+    int unsigned       slot2;
+    logic [31:0]       predicted;
+    logic [31:0]       predicted2;
+    logic [31:0]       actual;
+    logic [31:0]       actual2;
+    logic [15:0]       cycles;
+    logic [15:0]       cycles2;
+    logic [19:0]       metric;
+    logic [19:0]       metric2;
+    logic [15:0]       gap;
+    logic [15:0]       gap2;
+    logic [1:0]        rnti_idx;
+    bit                payload[];
+    bit                payload2[];
+    bit                expect_error;
+    int unsigned       bursts_issued;
+    int unsigned       bursts_answered;
+    int unsigned       last_b_cycle;
+    int unsigned       completions;
+  } job_t;
+
+  job_t                     jobs            [int unsigned];
+  int unsigned              next_job_id;
+  int unsigned              expect_done;
+  int unsigned              expect_crc_fail;
+  int unsigned              expect_reject;
+  int unsigned              expect_deadline;
+  int unsigned              expect_miss;
+  int unsigned              seen_done;
+  int unsigned              seen_crc_fail;
+  int unsigned              seen_reject;
+  int unsigned              seen_deadline;
+  int unsigned              seen_miss;
+  int unsigned              seen_errors;
+  logic        [ADDR_W-1:0] error_addrs     [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      seen_done += events.done;
+      seen_crc_fail += events.crc_fail;
+      seen_reject += events.reject;
+      seen_deadline += events.deadline;
+      seen_miss += events.miss;
+      if (err[ERR_RESULT]) begin
+        seen_errors++;
+        if (error_addrs.size() == 0 || error_addrs[0] != err_addr) begin
+          fail($sformatf("result error at %h not expected", err_addr));
+        end else begin
+          void'(error_addrs.pop_front());
+        end
+      end
+      if ((err & ~(NUM_ERR'(1) << ERR_RESULT)) != 0) fail("error bit other than ERR_RESULT");
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Memory model
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int unsigned       len;
+    int unsigned       owner;
+    bit                is_cpl;
+    bit                error;
+    int unsigned       cycle;
+  } burst_t;
+
+  logic        [MEM_DATA_W-1:0] mem         [logic [ADDR_W-5:0]];
+  bit                           mem_err     [logic [ADDR_W-5:0]];
+  int unsigned                  owner_of    [logic [ADDR_W-1:0]];
+  burst_t                       aw_queue    [$];
+  burst_t                       b_queue     [$];
+  int unsigned                  last_owner;
+  int unsigned                  stall_pct;
+  int unsigned                  w_beat;
+  bit                           w_burst_err;
+  int unsigned                  reset_era;
+
+  always @(posedge clk) begin
+    aw_ready <= ($urandom_range(99) >= stall_pct);
+    if (rst_n && aw_valid && aw_ready) begin
+      burst_t item;
+      item.addr   = aw.addr;
+      item.len    = aw.len;
+      item.cycle  = cycle;
+      item.is_cpl = (aw.addr >= CPL_BASE) && (aw.addr < CPL_BASE + 32'h1_0000);
+      if ((int'(aw.addr[11:4]) + int'(aw.len)) > 255)
+        fail($sformatf("AW crosses 4 KB at %h", aw.addr));
+      if (aw.addr[3:0] != 0) fail("AW unaligned");
+      if (!item.is_cpl) begin
+        if (owner_of.exists(aw.addr)) begin
+          last_owner = owner_of[aw.addr];
+        end else if (aw.addr[11:0] != 0) begin
+          fail($sformatf("AW at %h belongs to no record", aw.addr));
+        end
+        item.owner = last_owner;
+        jobs[last_owner].bursts_issued++;
+      end
+      aw_queue.push_back(item);
+    end
+    if (rst_n && w_valid && w_ready) begin
+      if (aw_queue.size() == 0) begin
+        fail("W beat before its AW");
+      end else begin
+        burst_t              head;
+        logic   [ADDR_W-1:0] addr;
+        head = aw_queue[0];
+        addr = head.addr + ADDR_W'(w_beat * 16);
+        mem[addr[ADDR_W-1:4]] = w.data;
+        if (mem_err.exists(addr[ADDR_W-1:4])) w_burst_err = 1;
+        if (w.strb != '1) fail("partial strobe");
+        if (head.is_cpl) begin
+          cpl_t entry;
+          entry = cpl_t'(w.data);
+          if (!jobs.exists(entry.job_id)) begin
+            fail($sformatf("completion for unknown job %0d", entry.job_id));
+          end else begin
+            if (jobs[entry.job_id].bursts_answered != jobs[entry.job_id].bursts_issued ||
+                jobs[entry.job_id].bursts_issued == 0 || jobs[entry.job_id].last_b_cycle >= head.cycle) begin
+              fail($sformatf(
+                   "completion of job %0d issued before its record writes were answered",
+                   entry.job_id
+                   ));
+            end
+          end
+        end
+        if (w.last != (w_beat == head.len))
+          fail($sformatf("WLAST at beat %0d of %0d", w_beat, head.len));
+        if (w_beat == head.len) begin
+          head.error = w_burst_err;
+          b_queue.push_back(head);
+          void'(aw_queue.pop_front());
+          w_beat      = 0;
+          w_burst_err = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+    end
+    // W waits for its AW, as a subordinate may
+    w_ready <= ($urandom_range(99) >= stall_pct) && (aw_queue.size() != 0);
+  end
+
+  initial begin
+    b_valid <= 1'b0;
+    b_resp  <= OKAY;
+    forever begin
+      @(posedge clk);
+      if (b_queue.size() != 0 && rst_n) begin
+        burst_t      head;
+        int unsigned era;
+        head = b_queue.pop_front();
+        era  = reset_era;
+        repeat ($urandom_range(4)) @(posedge clk);
+        if (era != reset_era) continue;
+        b_valid <= 1'b1;
+        b_resp  <= head.error ? SLVERR : OKAY;
+        @(posedge clk);
+        if (!b_ready) fail("B not accepted at once");
+        b_valid <= 1'b0;
+        if (!head.is_cpl) begin
+          jobs[head.owner].bursts_answered++;
+          jobs[head.owner].last_b_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Payload helpers
+  // --------------------------------------------------------------------------
+
+  function automatic logic [MEM_DATA_W-1:0] beat_of(input bit bits[], input int unsigned beat);
+    logic [MEM_DATA_W-1:0] value;
+    value = '0;
+    for (int unsigned index = 0; index < MEM_DATA_W; index++) begin
+      if (beat * MEM_DATA_W + index < bits.size()) value[index] = bits[beat*MEM_DATA_W+index];
+    end
+    return value;
+  endfunction
+
+  function automatic void random_bits(ref bit bits[], input int unsigned count);
+    bits = new[count];
+    foreach (bits[index]) bits[index] = $urandom_range(1);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Core and encoder models
+  // --------------------------------------------------------------------------
+
+  int unsigned core_queue[NCORES][$];
+  int unsigned core_seg[NCORES][$];
+  logic [31:0] core_last_finish[NCORES];
+  int unsigned enc_queue[$];
+  int unsigned miss_slip[int unsigned];
+
+  initial begin
+    core_done      <= '0;
+    core_res_valid <= '0;
+    core_res       <= '0;
+    core_pay_valid <= '0;
+    core_pay_data  <= '0;
+    core_pay_last  <= '0;
+    enc_done       <= 1'b0;
+    enc_res_valid  <= 1'b0;
+    enc_res        <= '0;
+  end
+
+  for (genvar core = 0; core < NCORES; core++) begin : g_core
+    initial begin
+      forever begin
+        @(posedge clk);
+        if (rst_n && core_queue[core].size() != 0) begin
+          int unsigned        id;
+          int unsigned        second;
+          logic        [31:0] finish;
+          bit                 bits   [];
+          core_res_t          header;
+          int unsigned        beats;
+          int unsigned        era;
+          era    = reset_era;
+          id     = core_queue[core][0];
+          second = core_seg[core][0];
+          finish = second ? jobs[id].predicted2 : jobs[id].predicted;
+          if (miss_slip.exists(id) && !second) finish += miss_slip[id];
+          while (cycle + 1 < finish && era == reset_era) @(posedge clk);
+          if (era != reset_era) continue;
+          void'(core_queue[core].pop_front());
+          void'(core_seg[core].pop_front());
+          core_done[core] <= 1'b1;
+          @(posedge clk);
+          core_done[core] <= 1'b0;
+          if (second) jobs[id].actual2 = cycle;
+          else jobs[id].actual = cycle;
+          repeat ($urandom_range(3)) @(posedge clk);
+          if (era != reset_era) continue;
+          header.slot     = second ? jobs[id].slot2[0] : jobs[id].slot[0];
+          header.status   = second ? jobs[id].status2 : jobs[id].status;
+          header.rnti_idx = jobs[id].rnti_idx;
+          header.metric   = second ? jobs[id].metric2 : jobs[id].metric;
+          header.gap      = second ? jobs[id].gap2 : jobs[id].gap;
+          bits            = second ? jobs[id].payload2 : jobs[id].payload;
+          header.a_seg    = A_W'(bits.size());
+          core_res[core]       <= header;
+          core_res_valid[core] <= 1'b1;
+          @(posedge clk);
+          if (!core_res_ready[core]) fail("core result header not taken at once");
+          core_res_valid[core] <= 1'b0;
+          beats = (bits.size() + MEM_DATA_W - 1) / MEM_DATA_W;
+          for (int unsigned beat = 0; beat < beats && era == reset_era; beat++) begin
+            core_pay_valid[core] <= 1'b1;
+            core_pay_data[core]  <= beat_of(bits, beat);
+            core_pay_last[core]  <= (beat == beats - 1);
+            @(posedge clk);
+            if (!core_pay_ready[core]) fail("payload beat not taken at once");
+            if (beat == beats - 1 || $urandom_range(3) == 0) begin
+              core_pay_valid[core] <= 1'b0;
+              if (beat != beats - 1) @(posedge clk);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && enc_queue.size() != 0) begin
+        int unsigned id;
+        int unsigned era;
+        era = reset_era;
+        id  = enc_queue[0];
+        while (cycle + 1 < jobs[id].predicted && era == reset_era) @(posedge clk);
+        if (era != reset_era) continue;
+        void'(enc_queue.pop_front());
+        enc_done <= 1'b1;
+        @(posedge clk);
+        enc_done <= 1'b0;
+        jobs[id].actual = cycle;
+        repeat ($urandom_range(20)) @(posedge clk);
+        if (era != reset_era) continue;
+        enc_res_valid  <= 1'b1;
+        enc_res.status <= jobs[id].status;
+        @(posedge clk);
+        enc_res_valid <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scheduler model
+  // --------------------------------------------------------------------------
+
+  // Threads take turns on the job port, and a segment pair goes in one turn.
+  bit port_busy;
+
+  task automatic port_take();
+    while (port_busy) @(posedge clk);
+    port_busy = 1;
+  endtask
+
+  task automatic port_give();
+    port_busy = 0;
+  endtask
+
+  task automatic send(input res_job_t value);
+    job_valid <= 1'b1;
+    job       <= value;
+    do @(posedge clk); while (!job_ready);
+    job_valid <= 1'b0;
+    // Keeps this deassertion and the next assertion in separate time steps.
+    @(negedge clk);
+  endtask
+
+  function automatic res_job_t base_job(input int unsigned id);
+    res_job_t value;
+    value             = '0;
+    value.job_type    = jobs[id].job_type;
+    value.job_id      = JOB_ID_W'(id);
+    value.ring        = jobs[id].ring;
+    value.desc_index  = jobs[id].desc_index;
+    value.result_addr = jobs[id].result_addr;
+    value.a_len       = A_W'(jobs[id].a_len);
+    return value;
+  endfunction
+
+  // every fifth record starts 32 bytes before a 4 KB boundary
+  function automatic logic [ADDR_W-1:0] result_addr_of(input int unsigned id);
+    return (id % 5 == 3) ? RES_BASE + ADDR_W'(id * 32'h2000) + 32'hFE0 : RES_BASE + ADDR_W'(id * 32'h2000);
+  endfunction
+
+  function automatic int unsigned new_job(input kind_e kind, input job_type_e job_type,
+                                          input int unsigned a_len);
+    job_t        item;
+    int unsigned id;
+    id                         = next_job_id++;
+    item.kind                  = kind;
+    item.job_id                = id;
+    item.ring                  = 2'($urandom_range(3));
+    item.desc_index            = 16'($urandom);
+    item.result_addr           = result_addr_of(id);
+    item.job_type              = job_type;
+    item.a_len                 = a_len;
+    item.status                = ($urandom_range(3) == 0) ? ST_CRC_FAIL : ST_OK;
+    item.status2               = ($urandom_range(3) == 0) ? ST_CRC_FAIL : ST_OK;
+    item.cycles                = 16'($urandom);
+    item.cycles2               = 16'($urandom);
+    item.metric                = 20'($urandom);
+    item.metric2               = 20'($urandom);
+    item.gap                   = 16'($urandom);
+    item.gap2                  = 16'($urandom);
+    item.rnti_idx              = (job_type == JOB_DEC_DCI) ? 2'($urandom_range(3)) : 2'd0;
+    jobs[id]                   = item;
+    owner_of[item.result_addr] = id;
+    return id;
+  endfunction
+
+  function automatic logic [31:0] finish_on(input int unsigned core);
+    logic [31:0] finish;
+    finish = cycle + 40 + $urandom_range(30);
+    if (core_last_finish[core] + 60 > finish) finish = core_last_finish[core] + 60;
+    core_last_finish[core] = finish;
+    return finish;
+  endfunction
+
+  task automatic wait_ctx(input int unsigned ctx);
+    while (!ctx_free[ctx]) @(posedge clk);
+  endtask
+
+  task automatic run_decode(input int unsigned core, input int unsigned slot,
+                            input job_type_e job_type, input int unsigned a_len,
+                            input int unsigned slip);
+    int unsigned id;
+    res_job_t    value;
+    id = new_job(KIND_DEC, job_type, a_len);
+    random_bits(jobs[id].payload, a_len);
+    jobs[id].core = core;
+    jobs[id].slot = slot;
+    wait_ctx(core * 2 + slot);
+    jobs[id].predicted     = finish_on(core);
+    value                  = base_job(id);
+    value.kind             = RES_ADMIT_CORE;
+    value.core             = 1'(core);
+    value.slot             = 1'(slot);
+    value.cycles           = jobs[id].cycles;
+    value.predicted_finish = jobs[id].predicted;
+    if (slip != 0) begin
+      miss_slip[id] = slip;
+      expect_miss++;
+    end
+    port_take();
+    send(value);
+    port_give();
+    core_queue[core].push_back(id);
+    core_seg[core].push_back(0);
+    count_status(jobs[id].status);
+  endtask
+
+  task automatic run_segmented(input int unsigned core1, input int unsigned slot1,
+                               input int unsigned core2, input int unsigned slot2,
+                               input int unsigned a_len);
+    int unsigned id;
+    int unsigned a_seg;
+    res_job_t    value;
+    id    = new_job(KIND_SEG, JOB_DEC_UCI, a_len);
+    a_seg = (a_len + 1) / 2;
+    random_bits(jobs[id].payload, a_seg);
+    random_bits(jobs[id].payload2, a_seg);
+    if (a_len % 2 == 1) jobs[id].payload[0] = 0;
+    jobs[id].core  = core1;
+    jobs[id].slot  = slot1;
+    jobs[id].core2 = core2;
+    jobs[id].slot2 = slot2;
+    wait_ctx(core1 * 2 + slot1);
+    wait_ctx(core2 * 2 + slot2);
+    jobs[id].predicted     = finish_on(core1);
+    jobs[id].predicted2    = finish_on(core2);
+    value                  = base_job(id);
+    value.kind             = RES_ADMIT_CORE;
+    value.segmented        = 1'b1;
+    value.filler           = a_len[0];
+    value.core             = 1'(core1);
+    value.slot             = 1'(slot1);
+    value.cycles           = jobs[id].cycles;
+    value.predicted_finish = jobs[id].predicted;
+    port_take();
+    send(value);
+    core_queue[core1].push_back(id);
+    core_seg[core1].push_back(0);
+    value.seg2             = 1'b1;
+    value.core             = 1'(core2);
+    value.slot             = 1'(slot2);
+    value.cycles           = jobs[id].cycles2;
+    value.predicted_finish = jobs[id].predicted2;
+    send(value);
+    port_give();
+    core_queue[core2].push_back(id);
+    core_seg[core2].push_back(1);
+    count_status(((jobs[id].status == ST_OK) && (jobs[id].status2 == ST_OK)) ? ST_OK : ST_CRC_FAIL);
+  endtask
+
+  task automatic run_encode(input int unsigned a_len);
+    int unsigned id;
+    res_job_t    value;
+    id = new_job(KIND_ENC, JOB_ENC_UCI, a_len);
+    jobs[id].status = ($urandom_range(4) == 0) ? ST_MEM_ERR : ST_OK;
+    while (!enc_free) @(posedge clk);
+    jobs[id].predicted     = cycle + 30 + $urandom_range(40);
+    value                  = base_job(id);
+    value.kind             = RES_ADMIT_ENC;
+    value.cycles           = jobs[id].cycles;
+    value.predicted_finish = jobs[id].predicted;
+    port_take();
+    send(value);
+    port_give();
+    enc_queue.push_back(id);
+    count_status(jobs[id].status);
+  endtask
+
+  task automatic run_reject(input status_e status);
+    int unsigned id;
+    res_job_t    value;
+    id              = new_job(KIND_REJ, JOB_DEC_DCI, 40);
+    jobs[id].status = status;
+    value           = base_job(id);
+    value.kind      = RES_REJECT;
+    value.status    = status;
+    port_take();
+    send(value);
+    port_give();
+    count_status(status);
+  endtask
+
+  function automatic void count_status(input status_e status);
+    if (status == ST_OK || status == ST_CRC_FAIL) expect_done++;
+    if (status == ST_CRC_FAIL) expect_crc_fail++;
+    if (status != ST_OK && status != ST_CRC_FAIL) expect_reject++;
+    if (status == ST_DEADLINE) expect_deadline++;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Host model: completion ring consumer
+  // --------------------------------------------------------------------------
+
+  int unsigned host_cons;
+  int unsigned ring_size;
+  bit          host_paused;
+  int unsigned completed;
+
+  function automatic logic [31:0] later(input logic [31:0] a, input logic [31:0] b);
+    return cycle_after(a, b) ? a : b;
+  endfunction
+
+  task automatic check_entry(input cpl_t entry);
+    int unsigned id;
+    record_t     want;
+    record_t     got;
+    bit          merged[];
+    int unsigned beats;
+    id = entry.job_id;
+    if (!jobs.exists(id)) return;
+    if (jobs[id].expect_error)
+      fail($sformatf("job %0d completed although its record write failed", id));
+    jobs[id].completions++;
+    completed++;
+
+    want          = '0;
+    want.job_type = jobs[id].job_type;
+    want.ring     = jobs[id].ring;
+    want.job_id   = JOB_ID_W'(id);
+    want.a_len    = A_W'(jobs[id].a_len);
+    case (jobs[id].kind)
+      KIND_DEC: begin
+        want.status           = jobs[id].status;
+        want.core             = 1'(jobs[id].core);
+        want.rnti_idx         = jobs[id].rnti_idx;
+        want.predicted_finish = jobs[id].predicted;
+        want.actual_finish    = jobs[id].actual;
+        want.metric           = jobs[id].metric;
+        want.gap              = jobs[id].gap;
+        want.cycles           = jobs[id].cycles;
+        merged                = jobs[id].payload;
+      end
+      KIND_SEG: begin
+        int unsigned skip;
+        want.status = (jobs[id].status == ST_OK && jobs[id].status2 == ST_OK) ? ST_OK : ST_CRC_FAIL;
+        want.core = 1'(jobs[id].core);
+        want.segmented = 1'b1;
+        want.predicted_finish = later(jobs[id].predicted, jobs[id].predicted2);
+        want.actual_finish = later(jobs[id].actual, jobs[id].actual2);
+        want.metric = jobs[id].metric;
+        want.gap = jobs[id].gap;
+        want.cycles = jobs[id].cycles;
+        want.metric2 = jobs[id].metric2;
+        want.gap2 = jobs[id].gap2;
+        want.cycles2 = jobs[id].cycles2;
+        skip = jobs[id].a_len % 2;
+        merged = new[jobs[id].a_len];
+        for (int unsigned index = 0; index < jobs[id].a_len; index++) begin
+          if (index + skip < jobs[id].payload.size()) merged[index] = jobs[id].payload[index+skip];
+          else merged[index] = jobs[id].payload2[index+skip-jobs[id].payload.size()];
+        end
+      end
+      KIND_ENC: begin
+        want.status           = jobs[id].status;
+        want.predicted_finish = jobs[id].predicted;
+        want.actual_finish    = jobs[id].actual;
+        want.cycles           = jobs[id].cycles;
+      end
+      default: begin
+        want.status = jobs[id].status;
+      end
+    endcase
+
+    if (entry.status != want.status || entry.job_type != want.job_type || entry.ring != want.ring ||
+        entry.desc_index != jobs[id].desc_index || entry.result_addr != jobs[id].result_addr ||
+        entry.actual_finish != want.actual_finish) begin
+      fail($sformatf("completion entry of job %0d wrong", id));
+    end
+    got = {mem[(jobs[id].result_addr+16)>>4], mem[jobs[id].result_addr>>4]};
+    if (got !== want) begin
+      fail($sformatf("record of job %0d wrong:\n  got  %p\n  want %p", id, got, want));
+    end
+    beats = (merged.size() + MEM_DATA_W - 1) / MEM_DATA_W;
+    for (int unsigned beat = 0; beat < beats; beat++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = jobs[id].result_addr + 32 + ADDR_W'(beat * 16);
+      if (!mem.exists(addr >> 4) || mem[addr>>4] !== beat_of(merged, beat)) begin
+        fail($sformatf(
+             "payload beat %0d of job %0d (A %0d, kind %0d) wrong",
+             beat,
+             id,
+             jobs[id].a_len,
+             jobs[id].kind
+             ));
+      end
+    end
+    if (mem.exists((jobs[id].result_addr + 32 + ADDR_W'(beats * 16)) >> 4)) begin
+      fail($sformatf("job %0d wrote past its payload", id));
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && !host_paused && (32'(cpl_prod) != host_cons)) begin
+        cpl_t entry;
+        repeat ($urandom_range(3)) @(posedge clk);
+        entry = cpl_t'(mem[(CPL_BASE+ADDR_W'(host_cons*16))>>4]);
+        check_entry(entry);
+        host_cons = (host_cons + 1) % ring_size;
+        cpl_cons <= RING_IDX_W'(host_cons);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Interrupt watch
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace")) begin
+      if (job_valid && job_ready)
+        $display(
+            "%0d admit kind %0d core %0d slot %0d id %0d",
+            cycle,
+            job.kind,
+            job.core,
+            job.slot,
+            job.job_id
+        );
+      if (core_done[0])
+        $display("%0d done core0 busy %b first %b", cycle, u_dut.busy_q, u_dut.first_q);
+      if (core_res_valid[0]) $display("%0d head core0 slot %0d", cycle, core_res[0].slot);
+      if (u_dut.task_done) $display("%0d release %b", cycle, u_dut.release_ctx);
+    end
+  end
+
+  int unsigned cpl_irq_sets;
+  always @(posedge clk) begin
+    if (rst_n && irq_status[IRQ_CPL] && !$past(irq_status[IRQ_CPL])) cpl_irq_sets++;
+  end
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+
+  function automatic int unsigned max_a();
+    return (gw_cfg_pkg::NMAX_DEC > 512) ? 1012 : 140;
+  endfunction
+
+  task automatic wait_all(input int limit);
+    for (int waited = 0; waited < limit; waited++) begin
+      bit pending;
+      pending = 0;
+      foreach (jobs[id]) begin
+        if (!jobs[id].expect_error && jobs[id].completions == 0) pending = 1;
+      end
+      if (!pending && idle) break;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic random_traffic(input int count);
+    fork
+      begin
+        for (int index = 0; index < count; index++) begin
+          int unsigned a_len;
+          a_len = 12 + $urandom_range(max_a() - 12);
+          run_decode(0, index % 2, JOB_DEC_DCI, a_len, 0);
+        end
+      end
+      begin
+        for (int index = 0; index < count; index++) begin
+          if (NCORES > 1)
+            run_decode(NCORES - 1, index % 2, JOB_DEC_PBCH, 32 + $urandom_range(max_a() - 32), 0);
+        end
+      end
+      begin
+        for (int index = 0; index < count / 3; index++) begin
+          repeat ($urandom_range(50)) @(posedge clk);
+          run_encode(12 + $urandom_range(100));
+        end
+      end
+    join
+  endtask
+
+  initial begin
+    cycle       = 0;
+    errors      = 0;
+    next_job_id = 1;
+    port_busy   = 0;
+    foreach (core_last_finish[core]) core_last_finish[core] = 0;
+    stall_pct = 20;
+    void'($value$plusargs("stall=%d", stall_pct));
+    ring_size   = 4;
+    host_cons   = 0;
+    host_paused = 0;
+    rst_n       = 1'b0;
+    job_valid    <= 1'b0;
+    job          <= '0;
+    slot_strobe  <= 1'b0;
+    cpl_addr     <= CPL_BASE;
+    cpl_size     <= 16'd4;
+    cpl_cons     <= '0;
+    irq_mask     <= 2'b11;
+    irq_coalesce <= 8'd0;
+    irq_clear    <= 2'b00;
+    irq_err_set  <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // decode, encode and rejects mixed, with memory stalls
+    fork
+      random_traffic(12);
+      begin
+        run_reject(ST_INVALID);
+        run_reject(ST_DEADLINE);
+        run_reject(ST_LLR_TAG);
+      end
+    join
+    wait_all(20000);
+    $display(
+        "phase 1: %0d completions at cycle %0d prod %0d cons %0d idle %0d ctx_free %b live %0d",
+        completed, cycle, cpl_prod, host_cons, idle, ctx_free, u_dut.u_writer.live_q);
+
+    // segmented merge, odd and even A, both cores and one core
+    if (gw_cfg_pkg::NMAX_DEC > 512) begin
+      run_segmented(0, 0, 1, 0, 1013);
+      run_segmented(1, 1, 0, 1, 1706);
+      run_segmented(0, 0, 0, 1, 361);
+      run_segmented(1, 0, 0, 0, 360);
+      run_segmented(0, 1, 1, 1, 1023);
+      run_segmented(1, 1, 1, 0, 1537);
+      wait_all(20000);
+      $display("phase 2: %0d completions at cycle %0d", completed, cycle);
+    end
+
+    // a full completion ring stalls the writer and drops nothing
+    host_paused = 1;
+    fork
+      for (int index = 0; index < 6; index++)
+      run_decode(index % NCORES, (index / NCORES) % 2, JOB_DEC_DCI, 64, 0);
+      repeat (3) run_reject(ST_DEADLINE);
+    join_none
+    repeat (3000) @(posedge clk);
+    if (((32'(cpl_prod) + 1) % ring_size) != host_cons) fail("completion ring did not fill");
+    if (ctx_free != '0 && $countones(ctx_free) == NCTX)
+      fail("contexts released while the ring is full");
+    host_paused = 0;
+    wait fork;
+    wait_all(20000);
+    $display("phase 3: %0d completions at cycle %0d", completed, cycle);
+
+    // record write error
+    $display("phase 4 at cycle %0d", cycle);
+    begin
+      int unsigned id;
+      id = next_job_id;
+      mem_err[(result_addr_of(id)+16)>>4] = 1;
+      error_addrs.push_back(result_addr_of(id));
+      fork
+        run_decode(0, 0, JOB_DEC_DCI, 100, 0);
+      join
+      jobs[id].expect_error = 1;
+      expect_done -= (jobs[id].status == ST_OK || jobs[id].status == ST_CRC_FAIL);
+      expect_crc_fail -= (jobs[id].status == ST_CRC_FAIL);
+      run_decode(0, 1, JOB_DEC_DCI, 50, 0);
+      wait_all(20000);
+      repeat (100) @(posedge clk);
+      if (seen_errors != 1) fail($sformatf("%0d result errors seen", seen_errors));
+      mem_err.delete();
+    end
+
+    // a late finish counts as a miss
+    run_decode(NCORES - 1, 0, JOB_DEC_DCI, 20, 2);
+    wait_all(20000);
+
+    // interrupt coalescing
+    $display("phase 5 at cycle %0d", cycle);
+    irq_clear <= 2'b11;
+    @(posedge clk);
+    irq_clear    <= 2'b00;
+    irq_coalesce <= 8'd3;
+    @(posedge clk);
+    cpl_irq_sets = 0;
+    run_reject(ST_INVALID);
+    run_reject(ST_INVALID);
+    wait_all(5000);
+    repeat (20) @(posedge clk);
+    if (irq_status[IRQ_CPL]) fail("completion interrupt before the threshold");
+    run_reject(ST_INVALID);
+    wait_all(5000);
+    repeat (5) @(posedge clk);
+    if (!irq_status[IRQ_CPL] || !irq) fail("completion interrupt missing at the threshold");
+    irq_clear <= 2'b01;
+    @(posedge clk);
+    irq_clear <= 2'b00;
+    run_reject(ST_INVALID);
+    wait_all(5000);
+    repeat (20) @(posedge clk);
+    if (irq_status[IRQ_CPL]) fail("completion interrupt set below the threshold");
+    slot_strobe <= 1'b1;
+    @(posedge clk);
+    slot_strobe <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (!irq_status[IRQ_CPL]) fail("slot strobe did not flush the completion count");
+    irq_mask <= 2'b10;
+    repeat (2) @(posedge clk);
+    if (irq) fail("masked completion still drives irq_o");
+    irq_err_set <= 1'b1;
+    @(posedge clk);
+    irq_err_set <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (!irq_status[IRQ_ERR] || !irq) fail("error cause did not raise irq_o");
+
+    $display("phase 6 at cycle %0d", cycle);
+
+    // reset in mid-traffic, then a job in the first cycles after reset
+    fork
+      run_decode(0, 0, JOB_DEC_DCI, 90, 0);
+    join
+    repeat (50) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_era++;
+    aw_queue.delete();
+    b_queue.delete();
+    w_beat = 0;
+    b_valid        <= 1'b0;
+    core_done      <= '0;
+    core_res_valid <= '0;
+    core_pay_valid <= '0;
+    enc_done       <= 1'b0;
+    enc_res_valid  <= 1'b0;
+    foreach (core_queue[core]) begin
+      core_queue[core].delete();
+      core_seg[core].delete();
+    end
+    enc_queue.delete();
+    foreach (jobs[id]) begin
+      if (jobs[id].completions == 0) jobs[id].expect_error = 1;
+    end
+    repeat (3) @(posedge clk);
+    if (ctx_free !== '0 && !idle) fail("not idle in reset");
+    host_cons = 0;
+    cpl_cons <= '0;
+    rst_n    <= 1'b1;
+    expect_done = seen_done;
+    expect_crc_fail = seen_crc_fail;
+    expect_reject = seen_reject;
+    expect_deadline = seen_deadline;
+    run_reject(ST_MEM_ERR);
+    run_decode(1 % NCORES, 1, JOB_DEC_DCI, 33, 0);
+    wait_all(20000);
+    repeat (10) @(posedge clk);
+
+    // totals
+    foreach (jobs[id]) begin
+      if (!jobs[id].expect_error && jobs[id].completions != 1) begin
+        fail($sformatf("job %0d completed %0d times", id, jobs[id].completions));
+      end
+    end
+    if (seen_done != expect_done)
+      fail($sformatf("done events %0d, expected %0d", seen_done, expect_done));
+    if (seen_crc_fail != expect_crc_fail)
+      fail($sformatf("crc_fail events %0d, expected %0d", seen_crc_fail, expect_crc_fail));
+    if (seen_reject != expect_reject)
+      fail($sformatf("reject events %0d, expected %0d", seen_reject, expect_reject));
+    if (seen_deadline != expect_deadline) fail("deadline events");
+    if (seen_miss != expect_miss)
+      fail($sformatf("miss events %0d, expected %0d", seen_miss, expect_miss));
+    $display("%0d jobs, %0d completions checked", next_job_id - 1, completed);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
