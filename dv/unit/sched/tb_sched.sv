@@ -1,0 +1,947 @@
+// ============================================================================
+// tb_sched.sv : scheduler unit testbench with behavioural neighbours
+// ============================================================================
+
+module tb_sched;
+
+  import gw_pkg::*;
+
+  // ==========================================================================
+  // Reference rules
+  // ==========================================================================
+
+  localparam int NUM_CORES = gw_cfg_pkg::NUM_CORES;
+  localparam bit SMALLCELL = (gw_cfg_pkg::BUILD_ID == 2);
+  localparam int WATCHDOG = 200000;
+  localparam int ANY = -1;
+  localparam int ADMIT = 100;
+
+  // smallest decode of a code of 2^n bits, with the channel read latency
+  function automatic int ref_min_decode(input int n);
+    int rows;
+    rows = (1 << (n - 1)) / 64;
+    if (rows < 1) rows = 1;
+    return 2 * (rows + 2) + 10;
+  endfunction
+
+  // decode cycle count returned by the construction stand-in
+  function automatic int ref_con_cycles(input int k, input int n);
+    return 8 * n + (k % 23) + 30;
+  endfunction
+
+  function automatic bit later(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] diff;
+    diff = a - b;
+    return (diff != 0) && !diff[31];
+  endfunction
+
+  function automatic logic [31:0] later_of(input logic [31:0] a, input logic [31:0] b);
+    return later(a, b) ? a : b;
+  endfunction
+
+  // job shapes with their code parameters worked out by hand
+  typedef struct {
+    job_type_e jt;
+    int        a;
+    int        e;
+    int        k;
+    int        n;
+    int        a_seg;
+    int        e_seg;
+    bit        seg;
+  } shape_t;
+
+  localparam shape_t DCI = '{JOB_DEC_DCI, 40, 432, 64, 9, 40, 432, 0};
+  localparam shape_t UCI = '{JOB_DEC_UCI, 100, 400, 111, 9, 100, 400, 0};
+  localparam shape_t UCI2 = '{JOB_DEC_UCI, 400, 1200, 211, 10, 200, 600, 1};
+  localparam shape_t ENCUCI = '{JOB_ENC_UCI, 20, 100, 31, 7, 20, 100, 0};
+  localparam shape_t ENCDCI = '{JOB_ENC_DCI, 40, 432, 64, 9, 40, 432, 0};
+
+  localparam shape_t DEC = SMALLCELL ? UCI : DCI;
+  localparam shape_t ENC = SMALLCELL ? ENCDCI : ENCUCI;
+
+  // The encoder cost is the shared package rule, which the encoder owns.
+  function automatic int ref_enc_cycles(input shape_t shape);
+    return int'(enc_cycles(code_params(shape.jt, 11'(shape.a), 14'(shape.e))));
+  endfunction
+
+  // ==========================================================================
+  // Clock, cycle count and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [31:0] cyc = 32'h7FFF_FE00;
+  int errors = 0;
+  int ticks = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc   <= cyc + 32'd1;
+    ticks <= ticks + 1;
+  end
+
+  ctrl_t ctrl;
+  logic desc_valid;
+  logic desc_ready;
+  desc_entry_t desc;
+  logic [NUM_RINGS-1:0] pool_credit;
+  logic [4:0] pool_count;
+  tag_state_t [NUM_TAGS-1:0] tags;
+  logic [NUM_TAGS-1:0][4:0] readers;
+  logic rec_req_valid;
+  logic rec_req_ready;
+  rec_req_t rec_req;
+  logic rec_done_valid;
+  rec_done_t rec_done;
+  logic con_req_valid;
+  logic con_req_ready;
+  con_req_t con_req;
+  logic con_done_valid;
+  con_done_t con_done;
+  logic [NUM_CORES-1:0] core_start;
+  core_job_t [NUM_CORES-1:0] core_job;
+  logic [NUM_CORES-1:0] core_done;
+  logic [NUM_CORES-1:0] slot_free;
+  logic [NUM_CORES-1:0] slot_free_idx;
+  logic enc_job_valid;
+  logic enc_job_ready;
+  enc_job_t enc_job;
+  logic enc_loaded;
+  logic enc_start;
+  logic enc_drop;
+  logic enc_done;
+  logic enc_idle;
+  logic res_valid;
+  logic res_ready;
+  res_job_t res;
+  logic [NUM_CORES*JOB_SLOTS-1:0] ctx_free;
+  logic enc_free;
+
+  gw_sched u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cycle_count_i       (cyc),
+      .ctrl_i              (ctrl),
+      .desc_valid_i        (desc_valid),
+      .desc_ready_o        (desc_ready),
+      .desc_i              (desc),
+      .pool_credit_o       (pool_credit),
+      .pool_count_o        (pool_count),
+      .tag_state_i         (tags),
+      .tag_readers_o       (readers),
+      .rec_req_valid_o     (rec_req_valid),
+      .rec_req_ready_i     (rec_req_ready),
+      .rec_req_o           (rec_req),
+      .rec_done_valid_i    (rec_done_valid),
+      .rec_done_i          (rec_done),
+      .con_req_valid_o     (con_req_valid),
+      .con_req_ready_i     (con_req_ready),
+      .con_req_o           (con_req),
+      .con_done_valid_i    (con_done_valid),
+      .con_done_i          (con_done),
+      .core_start_o        (core_start),
+      .core_job_o          (core_job),
+      .core_done_i         (core_done),
+      .core_slot_free_i    (slot_free),
+      .core_slot_free_idx_i(slot_free_idx),
+      .enc_job_valid_o     (enc_job_valid),
+      .enc_job_ready_i     (enc_job_ready),
+      .enc_job_o           (enc_job),
+      .enc_loaded_i        (enc_loaded),
+      .enc_start_o         (enc_start),
+      .enc_drop_o          (enc_drop),
+      .enc_done_i          (enc_done),
+      .enc_idle_i          (enc_idle),
+      .res_job_valid_o     (res_valid),
+      .res_job_ready_i     (res_ready),
+      .res_job_o           (res),
+      .res_ctx_free_i      (ctx_free),
+      .res_enc_free_i      (enc_free)
+  );
+
+  task automatic fail(input string text);
+    errors++;
+    $display("TEST FAILED at cycle %08h: %s", cyc, text);
+  endtask
+
+  // ==========================================================================
+  // Job book
+  // ==========================================================================
+
+  typedef struct {
+    bit          live;
+    shape_t      shape;
+    int          ring;
+    logic [31:0] deadline;
+    logic [31:0] in_addr;
+    int          wanted;
+    int          outcome;
+    int          records;
+    int          admits;
+    logic [31:0] admit_cycle;
+    logic [31:0] finish;
+    logic [31:0] resolved;
+    int          order;
+  } book_t;
+
+  book_t        book           [int];
+  int           admit_order    [          $];
+  int           next_id = 1;
+
+  // per unit (cores, then encoder): last predicted finish and whether done
+  logic  [31:0] unit_finish    [NUM_CORES+1];
+  bit           unit_busy      [NUM_CORES+1];
+  logic  [31:0] unit_done_cycle[NUM_CORES+1];
+  bit           unit_seen      [NUM_CORES+1];
+
+  // expected starts per unit in admission order
+  typedef struct {
+    int          id;
+    logic [31:0] start;
+    logic [31:0] finish;
+    bit          slot;
+  } start_t;
+
+  start_t expected_start[NUM_CORES+1][$];
+
+  // recovery requests per LLR address
+  int rec_count[logic [31:0]];
+  bit rec_error_addr[logic [31:0]];
+  int rec_slow_addr[logic [31:0]];
+
+  // ==========================================================================
+  // Descriptor driver
+  // ==========================================================================
+
+  task automatic submit(input int id, input shape_t shape, input int ring,
+                        input logic [31:0] deadline, input logic [31:0] in_addr, input bit tag_en,
+                        input int tag, input int gen, input int wanted);
+    desc_entry_t entry;
+    entry = '0;
+    entry.ring = 2'(ring);
+    entry.index = 16'(id);
+    entry.desc.job_type = shape.jt;
+    entry.desc.list_size = 4'd8;
+    entry.desc.tag_en = tag_en;
+    entry.desc.tag = 4'(tag);
+    entry.desc.tag_gen = 8'(gen);
+    entry.desc.a_len = 11'(shape.a);
+    entry.desc.e_len = 14'(shape.e);
+    entry.desc.job_id = 16'(id);
+    entry.desc.rnti_count = 3'd1;
+    entry.desc.rnti0 = 16'h1234;
+    entry.desc.deadline = deadline;
+    entry.desc.in_addr = in_addr;
+    entry.desc.result_addr = 32'h8000_0000 + 32'(id) * 64;
+    entry.desc.out_addr = 32'h9000_0000 + 32'(id) * 256;
+
+    book[id] = '{
+        live: 1,
+        shape: shape,
+        ring: ring,
+        deadline: deadline,
+        in_addr: in_addr,
+        wanted: wanted,
+        outcome: ANY,
+        records: 0,
+        admits: 0,
+        admit_cycle: 0,
+        finish: 0,
+        resolved: 0,
+        order: 0
+    };
+
+    desc = entry;
+    desc_valid = 1'b1;
+    forever begin
+      #1;
+      if (desc_ready) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    desc_valid = 1'b0;
+  endtask
+
+  function automatic int new_id();
+    return next_id++;
+  endfunction
+
+  // ==========================================================================
+  // Recovery stand-in
+  // ==========================================================================
+
+  typedef struct {
+    logic [31:0] ready_at;
+    bit          core;
+    bit          half;
+    bit          error;
+  } rec_job_t;
+
+  rec_job_t rec_list[$];
+
+  always @(negedge clk) begin
+    rec_done_valid <= 1'b0;
+    if (rst_n) begin
+      rec_req_ready = ($urandom_range(0, 3) != 0);
+      if (rec_req_valid && rec_req_ready) begin
+        rec_job_t job;
+        int       wait_cycles;
+        wait_cycles = 6 + $urandom_range(0, 30);
+        if (rec_slow_addr.exists(rec_req.llr_addr)) wait_cycles = rec_slow_addr[rec_req.llr_addr];
+        job.ready_at = cyc + 32'(wait_cycles);
+        job.core     = rec_req.core;
+        job.half     = rec_req.half;
+        job.error    = rec_error_addr.exists(rec_req.llr_addr);
+        rec_list.push_back(job);
+        if (rec_count.exists(rec_req.llr_addr)) rec_count[rec_req.llr_addr]++;
+        else rec_count[rec_req.llr_addr] = 1;
+      end
+      foreach (rec_list[k]) begin
+        if (!later(rec_list[k].ready_at, cyc)) begin
+          rec_done_valid <= 1'b1;
+          rec_done.core  <= rec_list[k].core;
+          rec_done.half  <= rec_list[k].half;
+          rec_done.error <= rec_list[k].error;
+          rec_list.delete(k);
+          break;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Construction stand-in
+  // ==========================================================================
+
+  typedef struct {
+    logic [31:0] ready_at;
+    con_target_e target;
+    bit          slot;
+    int          cycles;
+  } con_job_t;
+
+  con_job_t con_list[$];
+  int con_given[3][2];
+
+  always @(negedge clk) begin
+    con_done_valid <= 1'b0;
+    if (rst_n) begin
+      con_req_ready = ($urandom_range(0, 2) != 0);
+      if (con_req_valid && con_req_ready) begin
+        con_job_t job;
+        job.ready_at = cyc + 32'($urandom_range(3, 30));
+        job.target   = con_req.target;
+        job.slot     = con_req.slot;
+        job.cycles   = ref_con_cycles(int'(con_req.params.k), int'(con_req.params.n_log2));
+        con_list.push_back(job);
+      end
+      foreach (con_list[k]) begin
+        if (!later(con_list[k].ready_at, cyc)) begin
+          con_done_valid  <= 1'b1;
+          con_done.target <= con_list[k].target;
+          con_done.slot   <= con_list[k].slot;
+          con_done.cycles <= 16'(con_list[k].cycles);
+          con_given[int'(con_list[k].target)][con_list[k].slot] = con_list[k].cycles;
+          con_list.delete(k);
+          break;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Core stand-ins
+  // ==========================================================================
+
+  bit          core_run    [NUM_CORES];
+  logic [31:0] core_done_at[NUM_CORES];
+  bit          core_slot_of[NUM_CORES];
+  bit          free_pending[NUM_CORES] [2];
+  logic [31:0] free_at     [NUM_CORES] [2];
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    assign core_done[c] = core_run[c] && (cyc == core_done_at[c]);
+    always_comb begin
+      slot_free[c]     = 1'b0;
+      slot_free_idx[c] = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (free_pending[c][s] && (cyc == free_at[c][s]) && !slot_free[c]) begin
+          slot_free[c]     = 1'b1;
+          slot_free_idx[c] = 1'(s);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (free_pending[c][s] && later(cyc, free_at[c][s])) free_pending[c][s] = 0;
+        end
+        if (core_done[c]) begin
+          if (cyc == unit_finish[c]) begin
+            unit_seen[c]       = 1;
+            unit_done_cycle[c] = cyc;
+          end
+          free_pending[c][core_slot_of[c]] = 1;
+          free_at[c][core_slot_of[c]]      = cyc + 32'($urandom_range(2, 25));
+          if (free_pending[c][!core_slot_of[c]] && (free_at[c][!core_slot_of[c]] == free_at[c][core_slot_of[c]])) begin
+            free_at[c][core_slot_of[c]] += 1;
+          end
+        end
+        if (core_run[c] && later(cyc, core_done_at[c])) core_run[c] = 0;
+        if (core_start[c]) begin
+          start_t head;
+          if (expected_start[c].size() == 0) begin
+            fail($sformatf("core %0d started with nothing admitted", c));
+          end else begin
+            head = expected_start[c].pop_front();
+            if (head.start != cyc)
+              fail($sformatf(
+                   "core %0d job %0d started at %08h, predicted %08h", c, head.id, cyc, head.start
+                   ));
+            if (core_job[c].slot != head.slot)
+              fail($sformatf("core %0d job %0d started on slot %0d", c, head.id, core_job[c].slot));
+            if (core_run[c]) fail($sformatf("core %0d started while busy", c));
+            core_run[c]     = 1;
+            core_done_at[c] = head.finish;
+            core_slot_of[c] = head.slot;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Encoder stand-in
+  // ==========================================================================
+
+  bit          enc_has;
+  bit          enc_running;
+  logic [31:0] enc_loaded_at;
+  logic [31:0] enc_done_at;
+  int          enc_cost;
+  int          drops = 0;
+
+  assign enc_done   = enc_running && (cyc == enc_done_at);
+  assign enc_loaded = enc_has && !enc_running && !later(enc_loaded_at, cyc);
+  assign enc_idle   = !enc_has;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      enc_job_ready = ($urandom_range(0, 2) != 0);
+      if (enc_job_valid && enc_job_ready) begin
+        if (enc_has) fail("encoder given a second job");
+        enc_has       = 1;
+        enc_loaded_at = cyc + 32'($urandom_range(4, 40));
+        enc_cost      = int'(enc_cycles(enc_job.params));
+      end
+      if (enc_done && (cyc == unit_finish[NUM_CORES])) begin
+        unit_seen[NUM_CORES]       = 1;
+        unit_done_cycle[NUM_CORES] = cyc;
+      end
+      if (enc_running && later(cyc, enc_done_at)) begin
+        enc_running = 0;
+        enc_has     = 0;
+      end
+      if (enc_drop) begin
+        drops++;
+        enc_has = 0;
+      end
+      if (enc_start) begin
+        start_t head;
+        if (expected_start[NUM_CORES].size() == 0) begin
+          fail("encoder started with nothing admitted");
+        end else begin
+          head = expected_start[NUM_CORES].pop_front();
+          if (head.start != cyc)
+            fail($sformatf(
+                 "encode job %0d started at %08h, predicted %08h", head.id, cyc, head.start));
+          if (head.finish != cyc + 32'(enc_cost))
+            fail($sformatf(
+                 "encode job %0d finish %08h, encoder needs %0d cycles",
+                 head.id,
+                 head.finish,
+                 enc_cost
+                 ));
+          enc_running = 1;
+          enc_done_at = head.finish;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Result writer stand-in and checks
+  // ==========================================================================
+
+  // The first record of an admission is offered two cycles after the cycle
+  // whose count the prediction uses.
+  localparam int ADMIT_TO_RECORD = 2;
+
+  // A job that can no longer finish is rejected in the next cycle and its
+  // record is offered one cycle later, when no other record is queued.
+  localparam int EXPIRY_TO_RECORD = 2;
+
+  task automatic check_admit(input int id, input res_job_t record, input logic [31:0] admit_cycle);
+    int            unit;
+    int            cost;
+    logic   [31:0] start;
+    logic   [31:0] earliest;
+    start_t        entry;
+
+    unit = (record.kind == RES_ADMIT_ENC) ? NUM_CORES : int'(record.core);
+    if (record.kind == RES_ADMIT_ENC) begin
+      cost = ref_enc_cycles(book[id].shape);
+    end else begin
+      cost = con_given[int'(record.core)][record.slot];
+    end
+    if (int'(record.cycles) != cost)
+      fail($sformatf("job %0d cycles %0d, expected %0d", id, record.cycles, cost));
+    start = record.predicted_finish - 32'(record.cycles);
+
+    earliest = admit_cycle + 32'(ADMIT_LATENCY);
+    // The last finish counts until the cycle of its done, which may fall
+    // between the admission cycle and the record.
+    if (unit_busy[unit] && (!unit_seen[unit] || (unit_done_cycle[unit] - admit_cycle < 32'd8))) begin
+      earliest = later_of(earliest, unit_finish[unit] + 32'(COST_TURNAROUND));
+    end
+    if (start != earliest) begin
+      fail($sformatf(
+           "job %0d start %08h, rule gives %08h (admitted %08h)", id, start, earliest, admit_cycle
+           ));
+    end
+    if (later(record.predicted_finish, book[id].deadline))
+      fail($sformatf("job %0d admitted past its deadline", id));
+
+    unit_busy[unit]   = 1;
+    unit_seen[unit]   = 0;
+    unit_finish[unit] = record.predicted_finish;
+    entry.id          = id;
+    entry.start       = start;
+    entry.finish      = record.predicted_finish;
+    entry.slot        = record.slot;
+    expected_start[unit].push_back(entry);
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && res_valid && res_ready) begin
+      int id;
+      id = int'(res.job_id);
+      if (!book.exists(id) || !book[id].live) begin
+        fail($sformatf("record for unknown or finished job %0d", id));
+      end else begin
+        book[id].records++;
+        if (res.kind == RES_REJECT) begin
+          if (book[id].admits != 0) fail($sformatf("job %0d rejected after admission", id));
+          book[id].outcome  = int'(res.status);
+          book[id].live     = 0;
+          book[id].resolved = cyc;
+          if (res.predicted_finish != 0) fail($sformatf("job %0d rejection carries a finish", id));
+        end else begin
+          if (book[id].admits == 0) book[id].admit_cycle = cyc - 32'(ADMIT_TO_RECORD);
+          book[id].admits++;
+          if (book[id].shape.seg && (res.seg2 != (book[id].admits == 2)))
+            fail($sformatf("job %0d segment flag", id));
+          if (book[id].shape.seg != res.segmented) fail($sformatf("job %0d segmented flag", id));
+          check_admit(id, res, book[id].admit_cycle);
+          if (book[id].admits == (book[id].shape.seg ? 2 : 1)) begin
+            book[id].outcome  = ADMIT;
+            book[id].live     = 0;
+            book[id].resolved = cyc;
+            book[id].order    = admit_order.size();
+            admit_order.push_back(id);
+          end
+          book[id].finish = res.predicted_finish;
+        end
+        if (!book[id].live && (book[id].wanted != ANY) && (book[id].outcome != book[id].wanted)) begin
+          fail($sformatf("job %0d outcome %0d, expected %0d", id, book[id].outcome, book[id].wanted
+               ));
+        end
+      end
+    end
+  end
+
+  // recovery and construction requests against the job shapes
+  always @(negedge clk) begin
+    if (rst_n && con_req_valid && con_req_ready) begin
+      if (!(int'(con_req.params.k) inside {DCI.k, UCI.k, UCI2.k, ENCUCI.k, ENCDCI.k})) begin
+        fail($sformatf("construction asked for K = %0d", con_req.params.k));
+      end
+    end
+    if (rst_n && rec_req_valid && rec_req_ready) begin
+      if (!(int'(rec_req.n_log2) inside {DEC.n, UCI2.n}))
+        fail($sformatf("recovery asked for n = %0d", rec_req.n_log2));
+    end
+  end
+
+  // ==========================================================================
+  // Scenario helpers
+  // ==========================================================================
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_resolved(input int id, input int limit);
+    int count;
+    count = 0;
+    while (book[id].live && count < limit) begin
+      @(negedge clk);
+      count++;
+    end
+    if (book[id].live) fail($sformatf("job %0d unresolved after %0d cycles", id, limit));
+  endtask
+
+  task automatic wait_quiet(input int limit);
+    int count;
+    bit busy;
+    count = 0;
+    do begin
+      @(negedge clk);
+      count++;
+      busy = (pool_count != 0) || res_valid || enc_has;
+      for (int u = 0; u <= NUM_CORES; u++) busy |= (expected_start[u].size() != 0);
+      for (int c = 0; c < NUM_CORES; c++)
+      busy |= core_run[c] || free_pending[c][0] || free_pending[c][1];
+    end while (busy && count < limit);
+    if (busy) fail("block did not go quiet");
+  endtask
+
+  function automatic logic [31:0] addr_of(input int id);
+    return 32'h1000_0000 + 32'(id) * 32'h4000;
+  endfunction
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  // ring first, then deadline, then age
+  task automatic scenario_priority();
+    int          ids     [4];
+    int          expected[4];
+    logic [31:0] base;
+    $display("scenario: priority and deadline order");
+    ctrl.enable = 1'b0;
+    base = cyc;
+    foreach (ids[k]) ids[k] = new_id();
+    submit(ids[0], DEC, 2, base + 20000, addr_of(ids[0]), 0, 0, 0, ADMIT);
+    submit(ids[1], DEC, 0, base + 30000, addr_of(ids[1]), 0, 0, 0, ADMIT);
+    submit(ids[2], DEC, 0, base + 10000, addr_of(ids[2]), 0, 0, 0, ADMIT);
+    submit(ids[3], DEC, 0, base + 10000, addr_of(ids[3]), 0, 0, 0, ADMIT);
+    idle(300);
+    admit_order.delete();
+    ctrl.enable = 1'b1;
+    foreach (ids[k]) wait_resolved(ids[k], 3000);
+    expected = '{ids[2], ids[3], ids[1], ids[0]};
+    foreach (expected[k]) begin
+      if (admit_order.size() <= k || admit_order[k] != expected[k]) begin
+        fail($sformatf(
+             "admission %0d was job %0d, expected %0d",
+             k,
+             (admit_order.size() > k) ? admit_order[k] : -1,
+             expected[k]
+             ));
+      end
+    end
+    wait_quiet(5000);
+  endtask
+
+  // ring 3 fills its share with jobs whose tag never arrives
+  task automatic scenario_reservation();
+    int waiting[10];
+    int urgent;
+    $display("scenario: ring reservation and expiry");
+    tags[5] = '{gen: 8'd0, armed: 1'b0, writing: 1'b0, error: 1'b0};
+    foreach (waiting[k]) begin
+      waiting[k] = new_id();
+      submit(waiting[k], DEC, 3, cyc + 700 + 37 * k, addr_of(waiting[k]), 1, 5, 1, ST_DEADLINE);
+    end
+    idle(2);
+    if (pool_credit[3]) fail("ring 3 still has credit with ten entries");
+    if (!pool_credit[0] || !pool_credit[1] || !pool_credit[2])
+      fail("reserved entries not available");
+    if (readers[5] != 0) fail("waiting jobs counted as readers");
+    urgent = new_id();
+    submit(urgent, DEC, 0, cyc + 2000, addr_of(urgent), 0, 0, 0, ADMIT);
+    wait_resolved(urgent, 2000);
+    foreach (waiting[k]) begin
+      logic [31:0] expiry;
+      expiry = book[waiting[k]].deadline - 32'(ADMIT_LATENCY) - 32'(ref_min_decode(DEC.n));
+      wait_resolved(waiting[k], 2000);
+      if (book[waiting[k]].resolved != expiry + 32'(EXPIRY_TO_RECORD)) begin
+        fail($sformatf(
+             "job %0d expired at %08h, rule gives %08h",
+             waiting[k],
+             book[waiting[k]].resolved,
+             expiry
+             ));
+      end
+    end
+    wait_quiet(5000);
+  endtask
+
+  // generations, writing and error
+  task automatic scenario_tags();
+    int stale;
+    int writing;
+    int errored;
+    int current;
+    int future;
+    $display("scenario: tag generations");
+    tags[2] = '{gen: 8'd5, armed: 1'b1, writing: 1'b0, error: 1'b0};
+    tags[3] = '{gen: 8'd0, armed: 1'b1, writing: 1'b0, error: 1'b1};
+    stale   = new_id();
+    submit(stale, DEC, 1, cyc + 5000, addr_of(stale), 1, 2, 4, ST_LLR_TAG);
+    errored = new_id();
+    submit(errored, DEC, 1, cyc + 5000, addr_of(errored), 1, 3, 0, ST_LLR_TAG);
+    tags[2].writing = 1'b1;
+    writing = new_id();
+    submit(writing, DEC, 1, cyc + 5000, addr_of(writing), 1, 2, 5, ST_LLR_TAG);
+    wait_resolved(stale, 100);
+    wait_resolved(errored, 100);
+    wait_resolved(writing, 100);
+    tags[2] = '{gen: 8'd6, armed: 1'b1, writing: 1'b0, error: 1'b0};
+    future  = new_id();
+    submit(future, DEC, 1, cyc + 6000, addr_of(future), 1, 2, 7, ADMIT);
+    rec_slow_addr[addr_of(next_id)] = 80;
+    current = new_id();
+    submit(current, DEC, 1, cyc + 6000, addr_of(current), 1, 2, 6, ADMIT);
+    idle(6);
+    if (readers[2] != 1) fail($sformatf("tag 2 shows %0d readers, expected 1", readers[2]));
+    wait_resolved(current, 2000);
+    idle(2);
+    if (readers[2] != 0) fail($sformatf("tag 2 shows %0d readers after recovery", readers[2]));
+    if (!book[future].live) fail("job on a later generation left early");
+    tags[2].gen = 8'd7;
+    wait_resolved(future, 2000);
+    wait_quiet(5000);
+  endtask
+
+  // two jobs with one recovery key share a half, an error fails both
+  task automatic scenario_sharing();
+    int first;
+    int second;
+    int bad[2];
+    int retry;
+    logic [31:0] shared_addr;
+    logic [31:0] bad_addr;
+    $display("scenario: half sharing and fetch error");
+    shared_addr = 32'h2000_0000;
+    first = new_id();
+    second = new_id();
+    rec_slow_addr[shared_addr] = 60;
+    submit(first, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    submit(second, DEC, 2, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    wait_resolved(first, 3000);
+    wait_resolved(second, 3000);
+    if (rec_count[shared_addr] != 1)
+      fail($sformatf("shared key recovered %0d times", rec_count[shared_addr]));
+    wait_quiet(5000);
+
+    bad_addr = 32'h2100_0000;
+    rec_error_addr[bad_addr] = 1;
+    rec_slow_addr[bad_addr] = 60;
+    foreach (bad[k]) begin
+      bad[k] = new_id();
+      submit(bad[k], DEC, 1, cyc + 8000, bad_addr, 0, 0, 0, ST_LLR_FETCH);
+    end
+    foreach (bad[k]) wait_resolved(bad[k], 3000);
+    if (rec_count[bad_addr] != 1)
+      fail($sformatf("failed key recovered %0d times", rec_count[bad_addr]));
+    rec_error_addr.delete(bad_addr);
+    rec_slow_addr.delete(bad_addr);
+    retry = new_id();
+    submit(retry, DEC, 1, cyc + 8000, bad_addr, 0, 0, 0, ADMIT);
+    wait_resolved(retry, 3000);
+    if (rec_count[bad_addr] != 2) fail("retry after a fetch error did not recover again");
+    wait_quiet(5000);
+  endtask
+
+  // back-to-back jobs, then a long idle gap across the wrap of the count
+  task automatic scenario_gap();
+    int ids[3];
+    $display("scenario: turnaround and idle gap");
+    foreach (ids[k]) ids[k] = new_id();
+    for (int k = 0; k < 2; k++) submit(ids[k], DEC, 1, cyc + 9000, addr_of(ids[k]), 0, 0, 0, ADMIT);
+    for (int k = 0; k < 2; k++) wait_resolved(ids[k], 3000);
+    wait_quiet(5000);
+
+    // The count jumps by 2^31 plus a little while the block is idle, so the
+    // last finish now reads as lying in the future.
+    @(negedge clk);
+    cyc = cyc + 32'h8000_0100;
+    idle(4);
+    submit(ids[2], DEC, 0, cyc + 9000, addr_of(ids[2]), 0, 0, 0, ADMIT);
+    wait_resolved(ids[2], 3000);
+    wait_quiet(5000);
+  endtask
+
+  // deadline equal to the predicted finish is met, one less is not
+  task automatic scenario_exact();
+    logic [31:0] enable_at;
+    int          cost;
+    $display("scenario: admission at the exact bound");
+    cost = ref_con_cycles(DEC.k, DEC.n);
+    for (int pass = 0; pass < 2; pass++) begin
+      int id;
+      id = new_id();
+      ctrl.enable = 1'b0;
+      enable_at = cyc + 400;
+      submit(id, DEC, 0, enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(cost) - 32'(pass), addr_of(id), 0,
+             0, 0, pass == 0 ? ADMIT : ST_DEADLINE);
+      while (cyc != enable_at) @(negedge clk);
+      ctrl.enable = 1'b1;
+      wait_resolved(id, 3000);
+      wait_quiet(5000);
+    end
+  endtask
+
+  // one descriptor, two decodes, admitted or rejected together
+  task automatic scenario_segmented();
+    int          cost;
+    logic [31:0] enable_at;
+    $display("scenario: segmented pair");
+    cost = ref_con_cycles(UCI2.k, UCI2.n);
+    for (int pass = 0; pass < 3; pass++) begin
+      int          id;
+      logic [31:0] deadline;
+      id = new_id();
+      ctrl.enable = 1'b0;
+      enable_at = cyc + 400;
+      // both segments land on core 0, so the second starts after the first
+      deadline = enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(2 * cost + COST_TURNAROUND);
+      if (pass == 0) deadline = deadline + 32'd5000;
+      if (pass == 2) deadline = deadline - 32'd1;
+      submit(id, UCI2, 1, deadline, addr_of(id), 0, 0, 0, pass == 2 ? ST_DEADLINE : ADMIT);
+      while (cyc != enable_at) @(negedge clk);
+      ctrl.enable = 1'b1;
+      wait_resolved(id, 5000);
+      if (book[id].records != (pass == 2 ? 1 : 2))
+        fail($sformatf("segmented job %0d gave %0d records", id, book[id].records));
+      if (!rec_count.exists(addr_of(id) + 32'(UCI2.e_seg)))
+        fail("second segment not recovered from in_addr + E_r");
+      wait_quiet(5000);
+    end
+  endtask
+
+  // encode admitted, then one that cannot make its deadline
+  task automatic scenario_encode();
+    int          ok_id;
+    int          late_id;
+    int          cost;
+    int          drops_before;
+    logic [31:0] enable_at;
+    $display("scenario: encode jobs");
+    ok_id = new_id();
+    submit(ok_id, ENC, 1, cyc + 5000, addr_of(ok_id), 0, 0, 0, ADMIT);
+    wait_resolved(ok_id, 3000);
+    wait_quiet(5000);
+
+    cost = ref_enc_cycles(ENC);
+    drops_before = drops;
+    late_id = new_id();
+    ctrl.enable = 1'b0;
+    enable_at = cyc + 400;
+    submit(late_id, ENC, 1, enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(cost) - 1, addr_of(late_id), 0,
+           0, 0, ST_DEADLINE);
+    while (cyc != enable_at) @(negedge clk);
+    ctrl.enable = 1'b1;
+    wait_resolved(late_id, 3000);
+    idle(4);
+    if (drops != drops_before + 1) fail("late encode job was not dropped");
+    wait_quiet(5000);
+  endtask
+
+  // mixed random traffic with random latencies
+  task automatic scenario_random(input int count);
+    int ids[$];
+    $display("scenario: random traffic");
+    for (int k = 0; k < count; k++) begin
+      int     id;
+      shape_t shape;
+      id = new_id();
+      shape = ($urandom_range(0, 5) == 0) ? ENC : DEC;
+      if (SMALLCELL && $urandom_range(0, 4) == 0) shape = UCI2;
+      submit(id, shape, $urandom_range(0, 3), cyc + 32'($urandom_range(300, 3000)), ($urandom_range(
+             0, 3) == 0) ? 32'h3000_0000 : addr_of(id), 0, 0, 0, ANY);
+      ids.push_back(id);
+      idle($urandom_range(0, 40));
+    end
+    foreach (ids[k]) wait_resolved(ids[k], 20000);
+    wait_quiet(20000);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    ctrl           = '0;
+    ctrl.enable    = 1'b1;
+    desc_valid     = 1'b0;
+    desc           = '0;
+    tags           = '0;
+    rec_req_ready  = 1'b0;
+    rec_done_valid = 1'b0;
+    rec_done       = '0;
+    con_req_ready  = 1'b0;
+    con_done_valid = 1'b0;
+    con_done       = '0;
+    enc_job_ready  = 1'b0;
+    res_ready      = 1'b1;
+    ctx_free       = '1;
+    enc_free       = 1'b1;
+    enc_has        = 0;
+    enc_running    = 0;
+    for (int u = 0; u <= NUM_CORES; u++) begin
+      unit_busy[u] = 0;
+      unit_seen[u] = 0;
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_run[c] = 0;
+      free_pending[c][0] = 0;
+      free_pending[c][1] = 0;
+    end
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    scenario_priority();
+    scenario_reservation();
+    scenario_tags();
+    scenario_sharing();
+    scenario_exact();
+    scenario_encode();
+    if (SMALLCELL) scenario_segmented();
+    scenario_gap();
+    scenario_random(60);
+
+    foreach (book[id]) begin
+      if (book[id].live) fail($sformatf("job %0d never left the pool", id));
+    end
+    if (pool_count != 0) fail("pool not empty at the end");
+    begin
+      int tally[int];
+      foreach (book[id]) begin
+        if (tally.exists(book[id].outcome)) tally[book[id].outcome]++;
+        else tally[book[id].outcome] = 1;
+      end
+      foreach (tally[outcome]) $display("outcome %0d: %0d jobs", outcome, tally[outcome]);
+    end
+    $display("%0d jobs, %0d errors", next_id - 1, errors);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 10 * 10);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule

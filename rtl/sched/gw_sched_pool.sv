@@ -1,0 +1,104 @@
+// ============================================================================
+// gw_sched_pool.sv : pending pool occupancy and ring reservation
+// ============================================================================
+
+module gw_sched_pool #(
+    parameter  int unsigned SIZE   = gw_pkg::POOL_SIZE,
+    parameter  int unsigned RINGS  = gw_pkg::NUM_RINGS,
+    parameter  int unsigned RSVD   = gw_pkg::POOL_RSVD,
+    localparam int unsigned IDX_W  = $clog2(SIZE),
+    localparam int unsigned RING_W = $clog2(RINGS),
+    localparam int unsigned CNT_W  = $clog2(SIZE + 1)
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         alloc_i,
+    input  logic [RING_W-1:0]            alloc_ring_i,
+    output logic [ IDX_W-1:0]            alloc_idx_o,
+    input  logic [  SIZE-1:0]            release_i,
+    output logic [  SIZE-1:0]            valid_o,
+    output logic [ RINGS-1:0]            credit_o,
+    output logic [ CNT_W-1:0]            count_o,
+    output logic [ RINGS-1:0][CNT_W-1:0] ring_count_o
+);
+
+  `include "gw_assert.svh"
+
+  localparam int unsigned SHARED = SIZE - RINGS * RSVD;
+
+  logic [ SIZE-1:0]             valid_q;
+  logic [ SIZE-1:0][RING_W-1:0] ring_q;
+  logic                         active_q;
+  logic [RINGS-1:0][ CNT_W-1:0] ring_count;
+  logic [CNT_W-1:0]             shared_used;
+  logic [CNT_W-1:0]             total;
+  logic [ SIZE-1:0]             alloc_onehot;
+
+  // --------------------------------------------------------------------------
+  // Occupancy
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    ring_count  = '0;
+    shared_used = '0;
+    total       = '0;
+    for (int e = 0; e < SIZE; e++) begin
+      if (valid_q[e]) begin
+        ring_count[ring_q[e]] = ring_count[ring_q[e]] + CNT_W'(1);
+        total                 = total + CNT_W'(1);
+      end
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      if (ring_count[r] > CNT_W'(RSVD)) shared_used = shared_used + ring_count[r] - CNT_W'(RSVD);
+    end
+  end
+
+  // A ring inside its own reservation always has credit, and the shared
+  // part is only handed out while some of it is left.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      credit_o[r] = active_q && ((ring_count[r] < CNT_W'(RSVD)) || (shared_used < CNT_W'(SHARED)));
+    end
+  end
+
+  assign count_o      = total;
+  assign ring_count_o = ring_count;
+  assign valid_o      = valid_q;
+
+  // --------------------------------------------------------------------------
+  // Allocation
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    alloc_onehot = ~valid_q & (valid_q + SIZE'(1));
+    alloc_idx_o  = '0;
+    for (int e = 0; e < SIZE; e++) begin
+      if (alloc_onehot[e]) alloc_idx_o = IDX_W'(e);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      ring_q   <= '0;
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      valid_q  <= (valid_q & ~release_i) | (alloc_i ? alloc_onehot : '0);
+      if (alloc_i) ring_q[alloc_idx_o] <= alloc_ring_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `GW_ASSERT(pool_alloc_credit, alloc_i |-> credit_o[alloc_ring_i], clk_i, rst_ni)
+  `GW_ASSERT(pool_alloc_free, alloc_i |-> (alloc_onehot != '0), clk_i, rst_ni)
+  `GW_ASSERT(pool_release_valid, (release_i & ~valid_q) == '0, clk_i, rst_ni)
+  `GW_ASSERT(pool_credit_room, (credit_o != '0) |-> (total < CNT_W'(SIZE)), clk_i, rst_ni)
+  `GW_ASSERT(pool_shared_bound, shared_used <= CNT_W'(SHARED), clk_i, rst_ni)
+  `GW_ASSERT_ONEHOT0(pool_alloc_onehot, alloc_onehot, clk_i, rst_ni)
+  `GW_ASSERT_KNOWN(pool_valid_known, valid_q, clk_i, rst_ni)
+
+endmodule

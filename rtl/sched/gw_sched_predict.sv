@@ -1,0 +1,240 @@
+// ============================================================================
+// gw_sched_predict.sv : predicted start and finish of admitted jobs
+// ============================================================================
+
+module gw_sched_predict
+  import gw_pkg::*;
+#(
+    parameter  int unsigned NUM_UNITS = gw_cfg_pkg::NUM_CORES + 1,
+    localparam int unsigned UNIT_W    = $clog2(NUM_UNITS)
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [CYCLE_W-1:0] cycle_i,
+
+    // candidate picked for admission
+    input  logic                             pick_valid_i,
+    input  logic                             pick_two_i,
+    input  logic [        1:0][  UNIT_W-1:0] pick_unit_i,
+    input  logic [        1:0][CYCLES_W-1:0] pick_cycles_i,
+    input  logic [CYCLE_W-1:0]               pick_deadline_i,
+    output logic                             busy_o,
+
+    // decision
+    output logic                    commit_valid_o,
+    output logic                    commit_late_o,
+    output logic [1:0][CYCLE_W-1:0] commit_start_o,
+    output logic [1:0][CYCLE_W-1:0] commit_finish_o,
+
+    // unit timing
+    input  logic [NUM_UNITS-1:0]              done_i,
+    output logic [NUM_UNITS-1:0]              free_valid_o,
+    output logic [NUM_UNITS-1:0][CYCLE_W-1:0] free_time_o
+);
+
+  `include "gw_assert.svh"
+
+  localparam int unsigned OUT_W = 2;
+  localparam int unsigned SUM_W = CYCLES_W + 2;
+
+  // unit timing
+  logic [  CYCLE_W-1:0]               now8_q;
+  logic [NUM_UNITS-1:0][ CYCLE_W-1:0] free_time_q;
+  logic [NUM_UNITS-1:0][   OUT_W-1:0] outstanding_q;
+  logic [NUM_UNITS-1:0]               free_valid;
+
+  // first stage: picked job
+  logic                               pick_q;
+  logic                               two_q;
+  logic [          1:0][  UNIT_W-1:0] unit_q;
+  logic [          1:0][CYCLES_W-1:0] cycles_q;
+  logic [  CYCLE_W-1:0]               deadline_q;
+
+  // second stage: earliest starts
+  logic                               base_valid_q;
+  logic                               base_two_q;
+  logic                               same_q;
+  logic [          1:0][  UNIT_W-1:0] base_unit_q;
+  logic [          1:0][ CYCLE_W-1:0] base_q;
+  logic [          1:0][ CYCLE_W-1:0] limit_q;
+  logic [    SUM_W-1:0]               first_p4_q;
+  logic [    SUM_W-1:0]               second_end_q;
+  logic [    SUM_W-1:0]               second_p4_q;
+  logic [    SUM_W-1:0]               chain_end_q;
+  logic [    SUM_W-1:0]               chain_p4_q;
+  logic [ CYCLES_W-1:0]               first_cycles_q;
+
+  logic [          1:0][ CYCLE_W-1:0] base_d;
+  logic                               same_d;
+  logic [    SUM_W-1:0]               chain_end_d;
+  logic [          1:0]               late;
+  logic [          1:0][ CYCLE_W-1:0] free_next;
+  logic [NUM_UNITS-1:0][   OUT_W-1:0] added;
+  logic [NUM_UNITS-1:0]               free_update;
+  logic [NUM_UNITS-1:0][ CYCLE_W-1:0] free_time_d;
+
+  // --------------------------------------------------------------------------
+  // Unit timing
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      free_valid[u] = (outstanding_q[u] != '0);
+    end
+  end
+
+  assign free_valid_o = free_valid;
+  assign free_time_o  = free_time_q;
+
+  // --------------------------------------------------------------------------
+  // Pick register
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= 1'b0;
+    end else begin
+      pick_q <= pick_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_valid_i) begin
+      two_q      <= pick_two_i;
+      unit_q     <= pick_unit_i;
+      cycles_q   <= pick_cycles_i;
+      deadline_q <= pick_deadline_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Earliest start
+  // --------------------------------------------------------------------------
+
+  // The count is taken as one more than the current cycle plus the latency,
+  // so the register holds exactly the current cycle plus ADMIT_LATENCY.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now8_q <= '0;
+    end else begin
+      now8_q <= cycle_i + CYCLE_W'(ADMIT_LATENCY + 1);
+    end
+  end
+
+  assign same_d      = two_q && (unit_q[0] == unit_q[1]);
+  assign chain_end_d = SUM_W'(cycles_q[0]) + SUM_W'(COST_TURNAROUND) + SUM_W'(cycles_q[1]);
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      if (free_valid[unit_q[k]] && cycle_after(free_time_q[unit_q[k]], now8_q)) begin
+        base_d[k] = free_time_q[unit_q[k]];
+      end else begin
+        base_d[k] = now8_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_valid_q <= 1'b0;
+    end else begin
+      base_valid_q <= pick_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_q) begin
+      base_two_q     <= two_q;
+      same_q         <= same_d;
+      base_unit_q    <= unit_q;
+      base_q         <= base_d;
+      first_cycles_q <= cycles_q[0];
+      first_p4_q     <= SUM_W'(cycles_q[0]) + SUM_W'(COST_TURNAROUND);
+      second_end_q   <= SUM_W'(cycles_q[1]);
+      second_p4_q    <= SUM_W'(cycles_q[1]) + SUM_W'(COST_TURNAROUND);
+      chain_end_q    <= chain_end_d;
+      chain_p4_q     <= chain_end_d + SUM_W'(COST_TURNAROUND);
+      limit_q[0]     <= deadline_q - CYCLE_W'(cycles_q[0]);
+      limit_q[1]     <= deadline_q - (same_d ? CYCLE_W'(chain_end_d) : CYCLE_W'(cycles_q[1]));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Finish and deadline check
+  // --------------------------------------------------------------------------
+
+  // Every add below starts from a registered base, so the stage holds one
+  // 32-bit adder level. Lateness compares the start with the deadline less
+  // the cycles, which has the same difference as finish against deadline.
+  always_comb begin
+    commit_start_o[0]  = base_q[0];
+    commit_finish_o[0] = base_q[0] + CYCLE_W'(first_cycles_q);
+    free_next[0]       = base_q[0] + CYCLE_W'(first_p4_q);
+    if (same_q) begin
+      commit_start_o[1]  = base_q[0] + CYCLE_W'(first_p4_q);
+      commit_finish_o[1] = base_q[0] + CYCLE_W'(chain_end_q);
+      free_next[1]       = base_q[0] + CYCLE_W'(chain_p4_q);
+      late[1]            = cycle_after(base_q[0], limit_q[1]);
+    end else begin
+      commit_start_o[1]  = base_q[1];
+      commit_finish_o[1] = base_q[1] + CYCLE_W'(second_end_q);
+      free_next[1]       = base_q[1] + CYCLE_W'(second_p4_q);
+      late[1]            = cycle_after(base_q[1], limit_q[1]);
+    end
+    late[0] = cycle_after(base_q[0], limit_q[0]);
+  end
+
+  assign commit_valid_o = base_valid_q;
+  assign commit_late_o  = late[0] || (base_two_q && late[1]);
+  assign busy_o         = pick_q || base_valid_q;
+
+  // --------------------------------------------------------------------------
+  // Unit state update
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      added[u]       = '0;
+      free_update[u] = 1'b0;
+      free_time_d[u] = free_time_q[u];
+      if (base_valid_q && !commit_late_o) begin
+        if (base_unit_q[0] == UNIT_W'(u)) begin
+          added[u]       = added[u] + OUT_W'(1);
+          free_update[u] = 1'b1;
+          free_time_d[u] = free_next[0];
+        end
+        if (base_two_q && (base_unit_q[1] == UNIT_W'(u))) begin
+          added[u]       = added[u] + OUT_W'(1);
+          free_update[u] = 1'b1;
+          free_time_d[u] = free_next[1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      free_time_q   <= '0;
+    end else begin
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        outstanding_q[u] <= outstanding_q[u] + added[u] - OUT_W'(done_i[u]);
+        if (free_update[u]) free_time_q[u] <= free_time_d[u];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `GW_ASSERT(predict_one_at_a_time, pick_valid_i |-> !busy_o, clk_i, rst_ni)
+  `GW_ASSERT(predict_start_ahead, commit_valid_o |-> cycle_after(commit_start_o[0],
+                                                                 cycle_i + CYCLE_W'(2)), clk_i,
+             rst_ni)
+
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit_assert
+    `GW_ASSERT(predict_done_outstanding, done_i[u] |-> (outstanding_q[u] != '0), clk_i, rst_ni)
+  end
+
+endmodule
