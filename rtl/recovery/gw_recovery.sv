@@ -2,40 +2,407 @@
 // gw_recovery.sv : Rate recovery into a core LLR buffer
 // ============================================================================
 
+`include "gw_assert.svh"
+
 module gw_recovery #(
-  parameter int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES
+    parameter int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic req_valid_i,
-  output logic req_ready_o,
-  input  gw_pkg::rec_req_t req_i,
-  output logic done_valid_o,
-  output gw_pkg::rec_done_t done_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic req_valid_i,
+    output logic req_ready_o,
+    input gw_pkg::rec_req_t req_i,
+    output logic done_valid_o,
+    output gw_pkg::rec_done_t done_o,
 
-  // memory
-  output logic mem_ar_valid_o,
-  input  logic mem_ar_ready_i,
-  output gw_pkg::mem_cmd_t mem_ar_o,
-  input  logic mem_r_valid_i,
-  output logic mem_r_ready_o,
-  input  gw_pkg::mem_rdata_t mem_r_i,
+    // memory
+    output logic mem_ar_valid_o,
+    input logic mem_ar_ready_i,
+    output gw_pkg::mem_cmd_t mem_ar_o,
+    input logic mem_r_valid_i,
+    output logic mem_r_ready_o,
+    input gw_pkg::mem_rdata_t mem_r_i,
 
-  // core LLR buffers
-  output logic [NUM_CORES-1:0] llr_wr_valid_o,
-  output gw_pkg::llr_wr_t llr_wr_o,
-  output logic [gw_pkg::NUM_ERR-1:0] err_o
+    // core LLR buffers
+    output logic [NUM_CORES-1:0] llr_wr_valid_o,
+    output gw_pkg::llr_wr_t llr_wr_o,
+    output logic [gw_pkg::NUM_ERR-1:0] err_o
 );
 
-  // stub
-  assign req_ready_o = '0;
-  assign done_valid_o = '0;
-  assign done_o = '0;
-  assign mem_ar_valid_o = '0;
-  assign mem_ar_o = '0;
-  assign mem_r_ready_o = '0;
-  assign llr_wr_valid_o = '0;
-  assign llr_wr_o = '0;
-  assign err_o = '0;
+  import gw_pkg::*;
+
+  localparam int unsigned CODE_MAX = gw_cfg_pkg::NMAX_DEC;
+  localparam int unsigned POS_W = $clog2(CODE_MAX);
+  localparam int unsigned BANKS = 16;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned LANES = GROUP_LLRS;
+  localparam int unsigned SIDE_W = 7;
+  localparam int unsigned TRI_MAX = 1 << SIDE_W;
+
+  // --------------------------------------------------------------------------
+  // Triangle sizes
+  // --------------------------------------------------------------------------
+
+  typedef logic [TRI_MAX-1:0][E_W:0] tri_table_t;
+
+  function automatic tri_table_t triangle_sizes();
+    tri_table_t sizes;
+    for (int t = 0; t < TRI_MAX; t++) begin
+      sizes[t] = (E_W + 1)'(t * (t + 1) / 2);
+    end
+    return sizes;
+  endfunction
+
+  localparam tri_table_t TRIANGLE = triangle_sizes();
+
+  // --------------------------------------------------------------------------
+  // Request and sequencing
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    ST_IDLE  = 3'd0,
+    ST_SIDE  = 3'd1,
+    ST_GAP   = 3'd2,
+    ST_TAIL  = 3'd3,
+    ST_LOAD  = 3'd4,
+    ST_FLUSH = 3'd5,
+    ST_DRAIN = 3'd6
+  } state_e;
+
+  state_e                               state_q;
+  rec_req_t                             req_q;
+  logic                                 ready_q;
+  logic                                 accept;
+  logic      [   E_W-1:0]               offset_q;
+  logic      [   E_W-1:0]               mask_q;
+
+  // triangle of the channel interleaver
+  logic      [  SIDE_W:0]               side_q;
+  logic      [SIDE_W-1:0]               gap_q;
+  logic      [SIDE_W-1:0]               last_row_q;
+  logic      [  SIDE_W:0]               last_len_q;
+
+  // stream position
+  logic      [   E_W-1:0]               e_left_q;
+  logic      [  SIDE_W:0]               col_q;
+  logic      [  SIDE_W:0]               col_left_q;
+  logic      [  SIDE_W:0]               row_step_q;
+  logic      [   E_W-1:0]               base_q;
+
+  // datapath hand-offs
+  logic      [       3:0]               take;
+  logic      [       5:0]               avail;
+  logic      [ LANES-1:0][LLR_CH_W-1:0] fetch_data;
+  logic                                 fetch_error;
+  logic                                 fetch_drained;
+  logic                                 fold_busy;
+  logic                                 fold_dump;
+  logic                                 dump_busy;
+  logic                                 dump_core_q;
+  logic                                 dump_done;
+  logic                                 fold_wr_valid;
+  llr_wr_t                              fold_wr;
+
+  logic                                 done_valid_q;
+  rec_done_t                            done_q;
+
+  assign accept = req_valid_i && req_ready_o;
+  assign req_ready_o = ready_q && (state_q == ST_IDLE);
+
+
+  // --------------------------------------------------------------------------
+  // Lane positions
+  // --------------------------------------------------------------------------
+
+  // In stream order the channel interleaver walks down a column, so lane k
+  // sits k rows below the head. Row i + k starts k*d - k(k-1)/2 entries after
+  // row i, with d = T - i.
+  logic [  LANES:0][  E_W-1:0] lane_step;
+  logic [LANES-1:0][  E_W-1:0] lane_e;
+  logic [LANES-1:0][POS_W-1:0] lane_pos;
+  logic [      3:0]            limit;
+  logic [      3:0]            distinct;
+
+  always_comb begin
+    for (int k = 0; k <= LANES; k++) begin
+      if (req_q.ibil) begin
+        lane_step[k] = E_W'(k) * E_W'(row_step_q) - E_W'(k * (k - 1) / 2);
+      end else begin
+        lane_step[k] = E_W'(k);
+      end
+    end
+    for (int k = 0; k < LANES; k++) begin
+      lane_e[k]   = base_q + lane_step[k];
+      lane_pos[k] = POS_W'((lane_e[k] + offset_q) & mask_q);
+    end
+  end
+
+  always_comb begin
+    limit = (e_left_q > E_W'(LANES)) ? 4'(LANES) : 4'(e_left_q);
+    if (req_q.ibil && (col_left_q < (SIDE_W + 1)'(limit))) begin
+      limit = 4'(col_left_q);
+    end
+    if (6'(limit) > avail) begin
+      limit = 4'(avail);
+    end
+  end
+
+  // lanes up to the first one whose bank an earlier lane already uses
+  always_comb begin
+    distinct = 4'(LANES);
+    for (int k = LANES - 1; k > 0; k--) begin
+      for (int j = 0; j < k; j++) begin
+        if (lane_pos[k][BANK_W-1:0] == lane_pos[j][BANK_W-1:0]) begin
+          distinct = 4'(k);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    take = '0;
+    if ((state_q == ST_LOAD) && !fetch_error) begin
+      take = (distinct < limit) ? distinct : limit;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Column lengths
+  // --------------------------------------------------------------------------
+
+  logic [SIDE_W:0] next_col_len;
+  logic [SIDE_W:0] side_count;
+  logic [   E_W:0] side_size;
+  logic [     3:0] tail_rows;
+
+  // column j holds min(T - j, last_row + (j < last_len)) rows
+  always_comb begin
+    logic [SIDE_W:0] col;
+    logic [SIDE_W:0] by_side;
+    logic [SIDE_W:0] by_fill;
+    col          = col_q + (SIDE_W + 1)'(1);
+    by_side      = side_q - col;
+    by_fill      = (SIDE_W + 1)'(last_row_q) + (SIDE_W + 1)'(col < last_len_q);
+    next_col_len = (by_side < by_fill) ? by_side : by_fill;
+  end
+
+  // T is one more than the number of triangles smaller than E
+  always_comb begin
+    side_count = (SIDE_W + 1)'(1);
+    for (int t = 1; t < TRI_MAX; t++) begin
+      side_count = side_count + (SIDE_W + 1)'(TRIANGLE[t] < (E_W + 1)'(req_q.e_len));
+    end
+  end
+
+  assign side_size = ((E_W + 1)'(side_q) * ((E_W + 1)'(side_q) + (E_W + 1)'(1))) >> 1;
+
+  // rows left empty at the end of the triangle
+  always_comb begin
+    tail_rows = '0;
+    for (int t = 1; t < 16; t++) begin
+      tail_rows = tail_rows + 4'(TRIANGLE[t] <= (E_W + 1)'(gap_q));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Control
+  // --------------------------------------------------------------------------
+
+  // The write-out of a job runs on while the next job loads. Its done pulse
+  // therefore comes from the dump side, and a drain waits for it.
+  assign fold_dump = (state_q == ST_FLUSH) && !fold_busy && !dump_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      req_q        <= '0;
+      ready_q      <= 1'b0;
+      offset_q     <= '0;
+      mask_q       <= '0;
+      side_q       <= '0;
+      gap_q        <= '0;
+      last_row_q   <= '0;
+      last_len_q   <= '0;
+      e_left_q     <= '0;
+      col_q        <= '0;
+      col_left_q   <= '0;
+      row_step_q   <= '0;
+      base_q       <= '0;
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
+      dump_core_q  <= 1'b0;
+    end else begin
+      ready_q      <= 1'b1;
+      done_valid_q <= 1'b0;
+
+      if (dump_done) begin
+        done_valid_q <= 1'b1;
+        done_q       <= '{core: dump_core_q, half: fold_wr.half, error: 1'b0};
+      end
+
+      case (state_q)
+        ST_IDLE: begin
+          if (accept) begin
+            req_q    <= req_i;
+            e_left_q <= req_i.e_len;
+            col_q    <= '0;
+            base_q   <= '0;
+            state_q  <= ST_SIDE;
+          end
+        end
+
+        // triangle side T, nulls M = T(T+1)/2 - E, then the last row
+        ST_SIDE: begin
+          side_q <= side_count;
+          offset_q <= (req_q.rm_mode == RM_PUNCT) ? E_W'((E_W + 1)'(1) << req_q.n_log2) - req_q.e_len : '0;
+          mask_q   <= (req_q.rm_mode == RM_REPEAT) ? E_W'(((E_W + 1)'(1) << req_q.n_log2) - (E_W + 1)'(1)) : '1;
+          state_q <= ST_GAP;
+        end
+        ST_GAP: begin
+          gap_q   <= SIDE_W'(side_size - (E_W + 1)'(req_q.e_len));
+          state_q <= ST_TAIL;
+        end
+        ST_TAIL: begin
+          last_row_q <= SIDE_W'(side_q - (SIDE_W + 1)'(1) - (SIDE_W + 1)'(tail_rows));
+          last_len_q <= (SIDE_W + 1)'(tail_rows) + (SIDE_W + 1)'(1) -
+                        (SIDE_W + 1)'((E_W + 1)'(gap_q) - TRIANGLE[tail_rows]);
+          col_left_q <= side_q - (SIDE_W + 1)'(tail_rows);
+          row_step_q <= side_q;
+          state_q <= ST_LOAD;
+        end
+
+        ST_LOAD: begin
+          if (fetch_error) begin
+            state_q <= ST_DRAIN;
+          end else if (take != '0) begin
+            e_left_q <= e_left_q - E_W'(take);
+            if (!req_q.ibil) begin
+              base_q <= base_q + E_W'(take);
+            end else if ((SIDE_W + 1)'(take) == col_left_q) begin
+              col_q      <= col_q + (SIDE_W + 1)'(1);
+              col_left_q <= next_col_len;
+              row_step_q <= side_q;
+              base_q     <= E_W'(col_q) + E_W'(1);
+            end else begin
+              col_left_q <= col_left_q - (SIDE_W + 1)'(take);
+              row_step_q <= row_step_q - (SIDE_W + 1)'(take);
+              base_q     <= base_q + lane_step[take];
+            end
+            if (E_W'(take) == e_left_q) begin
+              state_q <= ST_FLUSH;
+            end
+          end
+        end
+
+        ST_FLUSH: begin
+          if (fold_dump) begin
+            dump_core_q <= req_q.core;
+            state_q     <= ST_IDLE;
+          end
+        end
+
+        // keep taking and dropping beats until every burst has returned
+        ST_DRAIN: begin
+          if (fetch_drained && !fold_busy && !dump_busy) begin
+            done_valid_q <= 1'b1;
+            done_q       <= '{core: req_q.core, half: req_q.half, error: 1'b1};
+            state_q      <= ST_IDLE;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Fetch
+  // --------------------------------------------------------------------------
+
+  gw_recovery_fetch u_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (accept),
+      .addr_i        (req_i.llr_addr),
+      .e_len_i       (req_i.e_len),
+      .shift_i       (req_q.llr_shift),
+      .mem_ar_valid_o(mem_ar_valid_o),
+      .mem_ar_ready_i(mem_ar_ready_i),
+      .mem_ar_o      (mem_ar_o),
+      .mem_r_valid_i (mem_r_valid_i),
+      .mem_r_ready_o (mem_r_ready_o),
+      .mem_r_i       (mem_r_i),
+      .take_i        (take),
+      .avail_o       (avail),
+      .data_o        (fetch_data),
+      .error_o       (fetch_error),
+      .drained_o     (fetch_drained)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fold and write-out
+  // --------------------------------------------------------------------------
+
+  logic [LANES-1:0] take_mask;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      take_mask[k] = (4'(k) < take);
+    end
+  end
+
+  gw_recovery_fold #(
+      .CODE_MAX(CODE_MAX),
+      .BANKS(BANKS)
+  ) u_fold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (accept),
+      .n_log2_i     (req_q.n_log2),
+      .rm_mode_i    (req_q.rm_mode),
+      .e_len_i      (req_q.e_len),
+      .half_i       (req_q.half),
+      .chunk_valid_i(take != '0),
+      .chunk_mask_i (take_mask),
+      .chunk_pos_i  (lane_pos),
+      .chunk_data_i (fetch_data),
+      .dump_i       (fold_dump),
+      .busy_o       (fold_busy),
+      .dump_busy_o  (dump_busy),
+      .dump_done_o  (dump_done),
+      .wr_valid_o   (fold_wr_valid),
+      .wr_o         (fold_wr)
+  );
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_valid
+    assign llr_wr_valid_o[core] = fold_wr_valid && (dump_core_q == 1'(core));
+  end
+
+  assign llr_wr_o     = fold_wr;
+  assign done_valid_o = done_valid_q;
+  assign done_o       = done_q;
+
+  always_comb begin
+    err_o                = '0;
+    err_o[ERR_LLR_FETCH] = done_valid_q && done_q.error;
+  end
+
+  // --------------------------------------------------------------------------
+  // Checks
+  // --------------------------------------------------------------------------
+
+  `GW_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(e_out_of_range, accept && ((req_i.e_len == '0) || (req_i.e_len > E_W'(EMAX))),
+                   clk_i, rst_ni)
+  `GW_ASSERT_NEVER(n_out_of_range,
+                   accept && ((req_i.n_log2 < NLOG_W'(5)) || ((32'(1) << req_i.n_log2) > CODE_MAX)),
+                   clk_i, rst_ni)
+  `GW_ASSERT_NEVER(
+      mode_mismatch,
+      accept && ((req_i.rm_mode == RM_REPEAT) != (32'(req_i.e_len) >= (32'(1) << req_i.n_log2))),
+      clk_i, rst_ni)
+  `GW_ASSERT_ONEHOT0(core_valid, llr_wr_valid_o, clk_i, rst_ni)
+  `GW_COVER(bank_limited_take, (state_q == ST_LOAD) && (take != '0) && (distinct < limit), clk_i,
+            rst_ni)
 
 endmodule

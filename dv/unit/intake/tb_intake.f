@@ -1,0 +1,1 @@
+dv/unit/intake/tb_intake.sv

@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+# ============================================================================
+# recovery_cases.py : independent rate-recovery cases for tb_recovery
+# ============================================================================
+
+import argparse
+import pathlib
+import random
+
+import numpy as np
+from py3gpp.nrRateMatchPolar import subblock_interleaving
+
+NMAX = {"handset": 512, "smallcell": 1024}
+CHANNEL_ILV = {"handset": False, "smallcell": True}
+EMAX = 8192
+CH_MAX = 31
+
+RM_REPEAT = 0
+RM_PUNCT = 1
+RM_SHORTEN = 2
+
+
+def saturate(value):
+    return max(-CH_MAX, min(CH_MAX, value))
+
+
+# ----------------------------------------------------------------------------
+# TS 38.212 rate recovery
+# ----------------------------------------------------------------------------
+
+def channel_order(e_len):
+    """Position in e of every LLR in stream order (section 5.4.1.3)."""
+    side = 1
+    while side * (side + 1) // 2 < e_len:
+        side += 1
+    cell = {}
+    k = 0
+    for i in range(side):
+        for j in range(side - i):
+            if k < e_len:
+                cell[(i, j)] = k
+            k += 1
+    order = []
+    for j in range(side):
+        for i in range(side - j):
+            if (i, j) in cell:
+                order.append(cell[(i, j)])
+    return order
+
+
+def recover(stream, n_size, rm_mode, ibil, shift):
+    e_len = len(stream)
+    channel = [saturate(int(x) >> shift) for x in stream]
+
+    # circular-buffer index of every LLR in memory order
+    if ibil:
+        index = channel_order(e_len)
+    else:
+        index = list(range(e_len))
+
+    # fold in memory order, first contribution taken as is
+    y = [None] * n_size
+    for position_in_memory, k in enumerate(index):
+        if rm_mode == RM_REPEAT:
+            position = k % n_size
+        elif rm_mode == RM_PUNCT:
+            position = k + n_size - e_len
+        else:
+            position = k
+        value = channel[position_in_memory]
+        y[position] = value if y[position] is None else saturate(y[position] + value)
+    fill = 0 if rm_mode == RM_PUNCT else CH_MAX
+    y = [fill if v is None else v for v in y]
+
+    # y_n = d_J(n)
+    pattern = subblock_interleaving(np.arange(n_size))
+    d = [0] * n_size
+    for n in range(n_size):
+        d[int(pattern[n])] = y[n]
+    return d
+
+
+# ----------------------------------------------------------------------------
+# Case list
+# ----------------------------------------------------------------------------
+
+def directed(build):
+    nmax_log2 = NMAX[build].bit_length() - 1
+    ilv = [0, 1] if CHANNEL_ILV[build] else [0]
+    cases = []
+    for n_log2 in range(5, nmax_log2 + 1):
+        n_size = 1 << n_log2
+        for ibil in ilv:
+            cases.append((n_log2, n_size, RM_REPEAT, ibil))
+            cases.append((n_log2, n_size + 1, RM_REPEAT, ibil))
+            cases.append((n_log2, min(EMAX, 3 * n_size + 5), RM_REPEAT, ibil))
+            cases.append((n_log2, n_size - 1, RM_PUNCT, ibil))
+            cases.append((n_log2, n_size - 1, RM_SHORTEN, ibil))
+            cases.append((n_log2, n_size // 2 + 3, RM_PUNCT, ibil))
+            cases.append((n_log2, n_size // 2 + 3, RM_SHORTEN, ibil))
+    for ibil in ilv:
+        cases.append((nmax_log2, EMAX, RM_REPEAT, ibil))
+        cases.append((8, EMAX, RM_REPEAT, ibil))
+        cases.append((5, 1000, RM_REPEAT, ibil))
+    cases.append((5, 18, RM_PUNCT, 0))
+    cases.append((5, 18, RM_SHORTEN, 0))
+    return cases
+
+
+def rate_set(build):
+    """Runs of four equal jobs, so the interval between done pulses is the rate."""
+    nmax_log2 = NMAX[build].bit_length() - 1
+    ilv = [0, 1] if CHANNEL_ILV[build] else [0]
+    configs = []
+    for ibil in ilv:
+        configs += [(5, 32, RM_REPEAT, ibil), (6, 54, RM_PUNCT, ibil), (7, 108, RM_SHORTEN, ibil),
+                    (8, 256, RM_REPEAT, ibil), (9, 864, RM_REPEAT, ibil), (9, 400, RM_PUNCT, ibil),
+                    (nmax_log2, 1 << nmax_log2, RM_REPEAT, ibil), (nmax_log2, EMAX, RM_REPEAT, ibil),
+                    (8, EMAX, RM_REPEAT, ibil)]
+    return [config for config in configs for _ in range(4)]
+
+
+def random_case(build, rng):
+    nmax_log2 = NMAX[build].bit_length() - 1
+    n_log2 = rng.randint(5, nmax_log2)
+    n_size = 1 << n_log2
+    ibil = rng.randint(0, 1) if CHANNEL_ILV[build] else 0
+    rm_mode = rng.choice([RM_REPEAT, RM_PUNCT, RM_SHORTEN])
+    if rm_mode == RM_REPEAT:
+        e_len = rng.randint(n_size, min(EMAX, n_size * rng.choice([1, 2, 4, 9])))
+    else:
+        e_len = rng.randint(max(16, n_size // 2), n_size - 1)
+    return (n_log2, e_len, rm_mode, ibil)
+
+
+def write_case(out, index, spec, rng):
+    n_log2, e_len, rm_mode, ibil = spec
+    n_size = 1 << n_log2
+    core = rng.randint(0, 1)
+    half = rng.randint(0, 1)
+    shift = rng.choice([0, 0, 1, 2, 3, 7])
+    base = rng.randrange(0x1000, 0x40000, 16)
+    if rng.random() < 0.3:
+        # start just below a 4 KB boundary
+        base = (rng.randrange(1, 64) << 12) - 16 * rng.randint(1, 4)
+    llr_addr = base + rng.randint(0, 15)
+    scale = rng.choice([8, 40, 128])
+    stream = [max(-128, min(127, int(rng.gauss(0, scale)))) for _ in range(e_len)]
+
+    out.append(f"case {index}")
+    out.append(f"req {core} {half} {llr_addr:x} {e_len} {n_log2} {rm_mode} {ibil} {shift}")
+    first = llr_addr & ~15
+    last = (llr_addr + e_len + 15) & ~15
+    image = {}
+    for offset, value in enumerate(stream):
+        image[llr_addr + offset] = value & 0xFF
+    for beat in range(first, last, 16):
+        word = 0
+        for byte in range(16):
+            word |= image.get(beat + byte, rng.randrange(256)) << (8 * byte)
+        out.append(f"mem {beat:x} {word:032x}")
+    d = recover(stream, n_size, rm_mode, ibil, shift)
+    for group in range(n_size // 8):
+        word = 0
+        for lane in range(8):
+            word |= (d[8 * group + lane] & 0x3F) << (6 * lane)
+        out.append(f"expect {group} {word:012x}")
+    out.append("end")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True, choices=sorted(NMAX))
+    parser.add_argument("--count", type=int, default=40)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rate", action="store_true")
+    parser.add_argument("--out", required=True)
+    opts = parser.parse_args()
+
+    rng = random.Random(opts.seed)
+    if opts.rate:
+        specs = rate_set(opts.build)
+    else:
+        specs = directed(opts.build) + [random_case(opts.build, rng) for _ in range(opts.count)]
+    lines = []
+    for index, spec in enumerate(specs):
+        write_case(lines, index, spec, rng)
+    out = pathlib.Path(opts.out)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "recovery.txt").write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

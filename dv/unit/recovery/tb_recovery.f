@@ -1,0 +1,1 @@
+dv/unit/recovery/tb_recovery.sv

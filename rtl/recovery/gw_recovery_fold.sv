@@ -1,0 +1,467 @@
+// ============================================================================
+// gw_recovery_fold.sv : circular-buffer fold and sub-block deinterleave
+// ============================================================================
+
+`include "gw_assert.svh"
+
+module gw_recovery_fold #(
+    parameter int unsigned CODE_MAX = gw_cfg_pkg::NMAX_DEC,
+    parameter int unsigned BANKS = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                  start_i,
+    input logic             [gw_pkg::NLOG_W-1:0] n_log2_i,
+    input gw_pkg::rm_mode_e                      rm_mode_i,
+    input logic             [   gw_pkg::E_W-1:0] e_len_i,
+    input logic                                  half_i,
+
+    input logic                                                chunk_valid_i,
+    input logic [gw_pkg::GROUP_LLRS-1:0]                       chunk_mask_i,
+    input logic [gw_pkg::GROUP_LLRS-1:0][$clog2(CODE_MAX)-1:0] chunk_pos_i,
+    input logic [gw_pkg::GROUP_LLRS-1:0][gw_pkg::LLR_CH_W-1:0] chunk_data_i,
+
+    input  logic dump_i,
+    output logic busy_o,
+    output logic dump_busy_o,
+    output logic dump_done_o,
+
+    output logic            wr_valid_o,
+    output gw_pkg::llr_wr_t wr_o
+);
+
+  import gw_pkg::*;
+
+  localparam int unsigned LANES = GROUP_LLRS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned ROWS = CODE_MAX / BANKS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned POS_W = $clog2(CODE_MAX);
+  localparam int unsigned GROUPS = CODE_MAX / LANES;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned SMALL = 128;
+  localparam int unsigned SMALL_W = $clog2(SMALL);
+
+  localparam logic signed [LLR_CH_W:0] CH_HIGH = (LLR_CH_W + 1)'(LLR_CH_MAX);
+  localparam logic signed [LLR_CH_W:0] CH_LOW = -CH_HIGH;
+
+  // --------------------------------------------------------------------------
+  // Deinterleaver tables
+  // --------------------------------------------------------------------------
+
+  typedef logic [SMALL-1:0][SMALL_W-1:0] small_map_t;
+
+  // circular-buffer position of code bit d for N = 2^n_log2 (n_log2 5 to 7)
+  function automatic small_map_t small_source(input int unsigned n_log2);
+    small_map_t              map;
+    logic        [31:0][4:0] inverse;
+    int unsigned             size;
+    int unsigned             block;
+    size = 1 << (n_log2 - 5);
+    for (int i = 0; i < 32; i++) begin
+      inverse[gw_tables_pkg::SUBBLOCK_PATTERN[i]] = 5'(i);
+    end
+    map = '0;
+    for (int d = 0; d < (1 << n_log2); d++) begin
+      block  = d / size;
+      map[d] = SMALL_W'(inverse[block] * size + (d % size));
+    end
+    return map;
+  endfunction
+
+  localparam small_map_t SOURCE_32 = small_source(5);
+  localparam small_map_t SOURCE_64 = small_source(6);
+  localparam small_map_t SOURCE_128 = small_source(7);
+
+  // --------------------------------------------------------------------------
+  // Job settings
+  // --------------------------------------------------------------------------
+
+  logic     [NLOG_W-1:0] n_log2_q;
+  rm_mode_e              rm_mode_q;
+  logic     [   E_W-1:0] e_len_q;
+  logic     [   E_W-1:0] offset_q;
+  logic                  half_q;
+  logic     [   POS_W:0] n_size;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      n_log2_q  <= NLOG_W'(5);
+      rm_mode_q <= RM_REPEAT;
+      e_len_q   <= '0;
+      offset_q  <= '0;
+      half_q    <= 1'b0;
+    end else if (dump_i) begin
+      n_log2_q  <= n_log2_i;
+      rm_mode_q <= rm_mode_i;
+      e_len_q   <= e_len_i;
+      offset_q  <= E_W'((E_W + 1)'(1) << n_log2_i) - e_len_i;
+      half_q    <= half_i;
+    end
+  end
+
+  assign n_size = (POS_W + 1)'(1) << n_log2_q;
+
+  // --------------------------------------------------------------------------
+  // Input stage
+  // --------------------------------------------------------------------------
+
+  logic                           in_valid_q;
+  logic [LANES-1:0]               in_mask_q;
+  logic [LANES-1:0][   POS_W-1:0] in_pos_q;
+  logic [LANES-1:0][LLR_CH_W-1:0] in_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_mask_q  <= '0;
+      in_pos_q   <= '0;
+      in_data_q  <= '0;
+    end else begin
+      in_valid_q <= chunk_valid_i;
+      in_mask_q  <= chunk_valid_i ? chunk_mask_i : '0;
+      if (chunk_valid_i) begin
+        in_pos_q  <= chunk_pos_i;
+        in_data_q <= chunk_data_i;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lane to bank crossbar
+  // --------------------------------------------------------------------------
+
+  // The chunk source never sends two lanes to one bank in a cycle.
+  logic [BANKS-1:0]               map_valid;
+  logic [BANKS-1:0][   ROW_W-1:0] map_row;
+  logic [BANKS-1:0][LLR_CH_W-1:0] map_data;
+
+  always_comb begin
+    map_valid = '0;
+    map_row   = '0;
+    map_data  = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (in_mask_q[lane] && (in_pos_q[lane][BANK_W-1:0] == BANK_W'(bank))) begin
+          map_valid[bank] = 1'b1;
+          map_row[bank]   = in_pos_q[lane][POS_W-1:BANK_W];
+          map_data[bank]  = in_data_q[lane];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read-modify-write
+  // --------------------------------------------------------------------------
+
+  logic [BANKS-1:0][    ROWS-1:0] written_q;
+  logic [BANKS-1:0]               a_valid_q;
+  logic [BANKS-1:0][   ROW_W-1:0] a_row_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0] a_data_q;
+  logic [BANKS-1:0]               a_add;
+
+  logic [BANKS-1:0]               b_valid_q;
+  logic [BANKS-1:0]               b_add_q;
+  logic [BANKS-1:0][   ROW_W-1:0] b_row_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0] b_data_q;
+  logic [BANKS-1:0]               b_forward_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0] b_forward_data_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0] bank_wdata;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_written
+    assign a_add[bank] = written_q[bank][a_row_q[bank]];
+  end
+
+  // A position can come back in the very next chunk of the channel
+  // interleaver order, while its first write is still in stage B. The
+  // stage-B value is forwarded because the RAM returns the old contents.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q        <= '0;
+      a_valid_q        <= '0;
+      a_row_q          <= '0;
+      a_data_q         <= '0;
+      b_valid_q        <= '0;
+      b_add_q          <= '0;
+      b_row_q          <= '0;
+      b_data_q         <= '0;
+      b_forward_q      <= '0;
+      b_forward_data_q <= '0;
+    end else begin
+      a_valid_q <= map_valid;
+      a_row_q   <= map_row;
+      a_data_q  <= map_data;
+      b_valid_q <= a_valid_q;
+      b_add_q   <= a_add;
+      b_row_q   <= a_row_q;
+      b_data_q  <= a_data_q;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        b_forward_q[bank]      <= b_valid_q[bank] && (b_row_q[bank] == a_row_q[bank]);
+        b_forward_data_q[bank] <= bank_wdata[bank];
+        if (a_valid_q[bank]) begin
+          written_q[bank][a_row_q[bank]] <= 1'b1;
+        end
+      end
+      if (start_i) begin
+        written_q <= '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Staging banks
+  // --------------------------------------------------------------------------
+
+  // Two sets of banks alternate, so a job is written out of one set while
+  // the next job folds into the other.
+  logic                           fill_set_q;
+  logic                           dump_set_q;
+  logic                           dump_read;
+  logic [ROW_W-1:0]               dump_row;
+  logic [BANKS-1:0][LLR_CH_W-1:0] fill_rdata;
+  logic [BANKS-1:0][LLR_CH_W-1:0] bank_rdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_set_q <= 1'b0;
+      dump_set_q <= 1'b0;
+    end else if (dump_i) begin
+      fill_set_q <= !fill_set_q;
+      dump_set_q <= fill_set_q;
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+
+    logic        [LLR_CH_W-1:0]               old_value;
+    logic signed [  LLR_CH_W:0]               sum;
+    logic        [         1:0][LLR_CH_W-1:0] set_rdata;
+
+    assign old_value = b_forward_q[bank] ? b_forward_data_q[bank] : fill_rdata[bank];
+    assign sum = (LLR_CH_W + 1)'(signed'(old_value)) + (LLR_CH_W + 1)'(signed'(b_data_q[bank]));
+
+    always_comb begin
+      if (!b_add_q[bank]) begin
+        bank_wdata[bank] = b_data_q[bank];
+      end else if (sum > CH_HIGH) begin
+        bank_wdata[bank] = CH_HIGH[LLR_CH_W-1:0];
+      end else if (sum < CH_LOW) begin
+        bank_wdata[bank] = CH_LOW[LLR_CH_W-1:0];
+      end else begin
+        bank_wdata[bank] = sum[LLR_CH_W-1:0];
+      end
+    end
+
+    for (genvar set = 0; set < 2; set++) begin : g_set
+      logic fill_here;
+      logic dump_here;
+      assign fill_here = (fill_set_q == 1'(set));
+      assign dump_here = dump_read && (dump_set_q == 1'(set));
+
+      gw_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(LLR_CH_W)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .we_i   (b_valid_q[bank] && fill_here),
+          .waddr_i(b_row_q[bank]),
+          .wdata_i(bank_wdata[bank]),
+          .re_i   (dump_here || (a_valid_q[bank] && fill_here)),
+          .raddr_i(dump_here ? dump_row : a_row_q[bank]),
+          .rdata_o(set_rdata[set])
+      );
+    end
+
+    assign fill_rdata[bank] = set_rdata[fill_set_q];
+    assign bank_rdata[bank] = set_rdata[dump_set_q];
+
+  end
+
+  assign busy_o = in_valid_q || (a_valid_q != '0) || (b_valid_q != '0);
+
+  // --------------------------------------------------------------------------
+  // Dump sequencing
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    DUMP_IDLE = 2'd0,
+    DUMP_READ = 2'd1,
+    DUMP_EMIT = 2'd2
+  } dump_state_e;
+
+  dump_state_e               state_q;
+  logic        [GROUP_W-1:0] group_q;
+  logic                      ret_valid_q;
+  logic        [GROUP_W-1:0] ret_group_q;
+  logic        [GROUP_W-1:0] last_group;
+  logic                      small_code;
+
+  assign last_group = GROUP_W'((n_size >> 3) - (POS_W + 1)'(1));
+  assign small_code = (n_log2_q < NLOG_W'(8));
+  assign dump_read  = (state_q == DUMP_READ);
+  assign dump_row   = ROW_W'(group_q >> (BANK_W - 3));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= DUMP_IDLE;
+      group_q     <= '0;
+      ret_valid_q <= 1'b0;
+      ret_group_q <= '0;
+    end else begin
+      ret_valid_q <= dump_read;
+      ret_group_q <= group_q;
+
+      case (state_q)
+        DUMP_IDLE: begin
+          if (dump_i) begin
+            state_q <= DUMP_READ;
+            group_q <= '0;
+          end
+        end
+        DUMP_READ: begin
+          group_q <= group_q + GROUP_W'(1);
+          if (group_q == last_group) begin
+            group_q <= '0;
+            state_q <= small_code ? DUMP_EMIT : DUMP_IDLE;
+          end
+        end
+        DUMP_EMIT: begin
+          // the first group waits one cycle for the last read to land
+          if (!ret_valid_q) begin
+            group_q <= group_q + GROUP_W'(1);
+            if (group_q == last_group) begin
+              state_q <= DUMP_IDLE;
+            end
+          end
+        end
+        default: state_q <= DUMP_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Puncture and shortening fill
+  // --------------------------------------------------------------------------
+
+  logic [ LANES-1:0][LLR_CH_W-1:0] filled;
+  logic [BANK_W-4:0]               ret_half;
+
+  assign ret_half = ret_group_q[BANK_W-4:0];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [E_W-1:0] position;
+      position     = E_W'({ret_group_q, 3'(lane)});
+      filled[lane] = bank_rdata[{ret_half, 3'(lane)}];
+      if ((rm_mode_q == RM_PUNCT) && (position < offset_q)) begin
+        filled[lane] = '0;
+      end
+      if ((rm_mode_q == RM_SHORTEN) && (position >= e_len_q)) begin
+        filled[lane] = CH_HIGH[LLR_CH_W-1:0];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Short codes
+  // --------------------------------------------------------------------------
+
+  // Below N = 256 a sub-block holds fewer than eight LLRs, so one output group
+  // draws on several reads. Those codes are gathered in flops in code-bit
+  // order first and written out afterwards.
+  logic [SMALL-1:0][LLR_CH_W-1:0] gather_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ret_valid_q && small_code) begin
+      for (int d = 0; d < SMALL; d++) begin
+        logic [SMALL_W-1:0] source;
+        case (n_log2_q)
+          NLOG_W'(5): source = SOURCE_32[d];
+          NLOG_W'(6): source = SOURCE_64[d];
+          default:    source = SOURCE_128[d];
+        endcase
+        if ((d < 32'(n_size)) && (GROUP_W'(source[SMALL_W-1:3]) == ret_group_q)) begin
+          gather_q[d] <= filled[source[2:0]];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Group writes
+  // --------------------------------------------------------------------------
+
+  logic                  large_emit;
+  logic                  small_emit;
+  logic    [GROUP_W-1:0] large_group;
+  logic    [        4:0] block;
+  logic    [GROUP_W-1:0] block_offset;
+  logic    [        1:0] large_shift;
+  logic                  out_valid_q;
+  llr_wr_t               out_q;
+  logic                  done_q;
+
+  assign large_emit = ret_valid_q && !small_code;
+  assign small_emit = (state_q == DUMP_EMIT) && !ret_valid_q;
+
+  // for N >= 256 one stored group maps onto one code-bit group
+  always_comb begin
+    large_shift  = 2'(n_log2_q - NLOG_W'(8));
+    block        = 5'(ret_group_q >> large_shift);
+    block_offset = ret_group_q & ((GROUP_W'(1) << large_shift) - GROUP_W'(1));
+    large_group  = (GROUP_W'(gw_tables_pkg::SUBBLOCK_PATTERN[block]) << large_shift) | block_offset;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+      done_q      <= 1'b0;
+    end else begin
+      out_valid_q <= large_emit || small_emit;
+      done_q      <= 1'b0;
+      if (large_emit) begin
+        out_q.half <= half_q;
+        out_q.addr <= GROUP_ADDR_W'(large_group);
+        out_q.data <= filled;
+        done_q     <= (ret_group_q == last_group);
+      end else if (small_emit) begin
+        out_q.half <= half_q;
+        out_q.addr <= GROUP_ADDR_W'(group_q);
+        for (int lane = 0; lane < LANES; lane++) begin
+          out_q.data[lane] <= gather_q[{group_q[SMALL_W-4:0], 3'(lane)}];
+        end
+        done_q <= (group_q == last_group);
+      end
+    end
+  end
+
+  assign dump_busy_o = (state_q != DUMP_IDLE) || ret_valid_q || out_valid_q;
+  assign wr_valid_o  = out_valid_q;
+  assign wr_o        = out_q;
+  assign dump_done_o = done_q;
+
+  // --------------------------------------------------------------------------
+  // Checks
+  // --------------------------------------------------------------------------
+
+  logic [BANKS-1:0] lane_hits[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_hits[lane] = '0;
+      if (chunk_valid_i && chunk_mask_i[lane]) begin
+        lane_hits[lane][chunk_pos_i[lane][BANK_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  `GW_ASSERT_NEVER(dump_while_busy, dump_i && (busy_o || dump_busy_o), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(
+      bank_collision, chunk_valid_i && (($countones
+      (lane_hits[0] | lane_hits[1] | lane_hits[2] | lane_hits[3] | lane_hits[4] | lane_hits[5] | lane_hits[6] | lane_hits[7]
+          )) != $countones(chunk_mask_i)), clk_i, rst_ni)
+
+endmodule
