@@ -1,0 +1,1 @@
+dv/unit/scl/tb_scl.sv

@@ -1,0 +1,561 @@
+// ============================================================================
+// gw_scl.sv : SCL datapath of one decoder core
+// ============================================================================
+
+module gw_scl
+  import gw_pkg::*;
+  import gw_scl_pkg::*;
+#(
+    parameter int unsigned LANES    = gw_cfg_pkg::LANES,
+    parameter int unsigned LMAX     = gw_cfg_pkg::LMAX,
+    parameter int unsigned NMAX_DEC = gw_cfg_pkg::NMAX_DEC
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic     slot_wr_valid_i,
+    input slot_wr_t slot_wr_i,
+    input logic     llr_wr_valid_i,
+    input llr_wr_t  llr_wr_i,
+
+    input logic      start_i,
+    input core_job_t job_i,
+
+    output logic                          evt_valid_o,
+    output dec_evt_t                      evt_o,
+    output logic     [LMAX-1:0][PM_W-1:0] pen0_o,
+    output logic     [LMAX-1:0][PM_W-1:0] pen1_o,
+    input  logic     [LMAX-1:0]           pc_bit_i,
+    input  logic                          surv_valid_i,
+    input  surv_t    [LMAX-1:0]           surv_i,
+
+    output logic walk_done_o,
+    output logic busy_o
+);
+
+  `include "gw_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LANES_LOG2 = $clog2(LANES);
+  localparam int unsigned NLOG_MAX = $clog2(NMAX_DEC);
+  localparam int unsigned PAGE_W = (LMAX > 1) ? $clog2(LMAX) : 1;
+  localparam int unsigned REG_TOP = (LANES_LOG2 < NLOG_MAX - 1) ? LANES_LOG2 : NLOG_MAX - 1;
+  localparam int unsigned NUM_REG = REG_TOP + 1;
+  localparam int unsigned CNT_W = 8;
+
+  typedef logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] bank_t;
+
+  // ---------------------------------------------------------------------------
+  // Walker
+  // ---------------------------------------------------------------------------
+
+  logic              next_valid;
+  op_t               next_op;
+  logic              next_pop;
+  logic [NLOG_W-1:0] start_n_log2;
+
+  gw_scl_walk #(
+      .LANES   (LANES),
+      .NMAX_DEC(NMAX_DEC)
+  ) u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slot_wr_valid_i(slot_wr_valid_i),
+      .slot_wr_i      (slot_wr_i),
+      .start_i        (start_i),
+      .start_slot_i   (job_i.slot),
+      .start_n_log2_o (start_n_log2),
+      .op_valid_o     (next_valid),
+      .op_o           (next_op),
+      .op_pop_i       (next_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Executor
+  // ---------------------------------------------------------------------------
+
+  // The root F starts in the cycle of start_i, so the current operation is
+  // taken from the job inputs in that cycle and from op_q afterwards.
+  logic              active_q;
+  op_t               op_q;
+  logic [ CNT_W-1:0] cnt_q;
+  logic [       1:0] phase_q;
+  logic [NLOG_W-1:0] n_log2_q;
+  logic              half_q;
+
+  logic              cur_valid;
+  op_t               cur_op;
+  logic [ CNT_W-1:0] cur_cnt;
+  logic [NLOG_W-1:0] cur_n_log2;
+  logic              cur_half;
+  logic              cur_last;
+  logic [ CNT_W-1:0] cur_cost;
+  logic [NLOG_W-1:0] cur_rows;
+  logic              cur_fg;
+  logic              cur_chan;
+  logic              cur_ram;
+  logic              cur_node_op;
+  op_t               root_op;
+
+  always_comb begin
+    root_op       = '0;
+    root_op.kind  = OP_F;
+    root_op.stage = start_n_log2;
+    root_op.node  = NODE_W'(1);
+  end
+
+  assign cur_valid = start_i || active_q;
+  assign cur_op = start_i ? root_op : op_q;
+  assign cur_cnt = start_i ? '0 : cnt_q;
+  assign cur_n_log2 = start_i ? start_n_log2 : n_log2_q;
+  assign cur_half = start_i ? job_i.half : half_q;
+
+  assign cur_fg = (cur_op.kind == OP_F) || (cur_op.kind == OP_G);
+  assign cur_chan = (cur_op.stage == cur_n_log2);
+  assign cur_ram = cur_chan || (32'(cur_op.stage) > LANES_LOG2);
+  assign cur_rows    = (32'(cur_op.stage) > LANES_LOG2) ?
+                       NLOG_W'(1) << (cur_op.stage - NLOG_W'(LANES_LOG2 + 1)) : NLOG_W'(1);
+  assign cur_node_op = (cur_op.kind == OP_LEAF) || (cur_op.kind == OP_RATE0) ||
+                       (cur_op.kind == OP_REP) || (cur_op.kind == OP_RATE1);
+
+  // cost table
+  always_comb begin
+    case (cur_op.kind)
+      OP_F, OP_G: cur_cost = cur_ram ? CNT_W'(cur_rows) + CNT_W'(COST_READ_LAT) : CNT_W'(1);
+      OP_LEAF: cur_cost = (cur_op.leaf_type == LEAF_INFO) ? CNT_W'(COST_FORK) : CNT_W'(COST_LEAF);
+      OP_RATE0: cur_cost = CNT_W'(COST_RATE0);
+      OP_REP: cur_cost = CNT_W'(COST_REP_SUM + COST_FORK);
+      OP_RATE1:
+      cur_cost = CNT_W'(COST_FORK) * (CNT_W'(1) << cur_op.stage) + CNT_W'(COST_RATE1_TAIL);
+      default: cur_cost = CNT_W'(1);
+    endcase
+  end
+
+  assign cur_last = cur_valid && (cur_cnt == cur_cost - CNT_W'(1));
+  assign next_pop = cur_last && (cur_op.kind != OP_END);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      op_q     <= '0;
+      cnt_q    <= '0;
+      phase_q  <= '0;
+      n_log2_q <= '0;
+      half_q   <= 1'b0;
+    end else begin
+      if (start_i) begin
+        n_log2_q <= start_n_log2;
+        half_q   <= job_i.half;
+      end
+      if (cur_valid) begin
+        if (cur_op.kind == OP_END) begin
+          active_q <= 1'b0;
+        end else begin
+          active_q <= 1'b1;
+        end
+        if (cur_last) begin
+          op_q    <= next_op;
+          cnt_q   <= '0;
+          phase_q <= '0;
+        end else begin
+          op_q    <= cur_op;
+          cnt_q   <= cur_cnt + CNT_W'(1);
+          phase_q <= (cur_cnt == '0) || (phase_q == 2'd2) ? 2'd0 : phase_q + 2'd1;
+        end
+      end
+    end
+  end
+
+  assign walk_done_o = active_q && (op_q.kind == OP_END);
+  assign busy_o      = cur_valid;
+
+  // ---------------------------------------------------------------------------
+  // LLR pointers
+  // ---------------------------------------------------------------------------
+
+  // ptr_q[slot][stage] is the page that holds the slot's LLRs of that stage.
+  // A slot that writes a stage writes its own page, and a fork copies the
+  // parent's pointers.
+  logic [  LMAX-1:0][NLOG_MAX-1:0][PAGE_W-1:0] ptr_q;
+  logic                                        own_stage_valid;
+  logic [NLOG_W-1:0]                           own_stage;
+
+  assign own_stage_valid = cur_valid && cur_fg && (cur_cnt == '0);
+  assign own_stage       = cur_op.stage - NLOG_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        for (int unsigned stage = 0; stage < NLOG_MAX; stage++) begin
+          ptr_q[slot][stage] <= PAGE_W'(slot);
+        end
+      end
+    end else if (surv_valid_i) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        ptr_q[slot] <= ptr_q[PAGE_W'(surv_i[slot].parent)];
+      end
+    end else if (own_stage_valid) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        ptr_q[slot][own_stage] <= PAGE_W'(slot);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline for channel and SRAM sources
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic              valid;
+    logic              g_op;
+    logic              chan;
+    logic [NLOG_W-1:0] stage;
+    logic [NLOG_W-1:0] row;
+    logic [NODE_W-1:0] node;
+  } pipe_t;
+
+  pipe_t issue;
+  pipe_t pipe_b_q;
+  pipe_t pipe_c_q;
+
+  always_comb begin
+    issue       = '0;
+    issue.valid = cur_valid && cur_fg && cur_ram && (cur_cnt < CNT_W'(cur_rows));
+    issue.g_op  = (cur_op.kind == OP_G);
+    issue.chan  = cur_chan;
+    issue.stage = cur_op.stage;
+    issue.row   = NLOG_W'(cur_cnt);
+    issue.node  = cur_op.node;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_b_q <= '0;
+      pipe_c_q <= '0;
+    end else begin
+      pipe_b_q <= issue;
+      pipe_c_q <= pipe_b_q;
+    end
+  end
+
+  // channel buffer
+  logic [LANES-1:0][LLR_W-1:0] chan_a;
+  logic [LANES-1:0][LLR_W-1:0] chan_b;
+
+  gw_scl_chan #(
+      .LANES   (LANES),
+      .NMAX_DEC(NMAX_DEC)
+  ) u_chan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .llr_wr_valid_i(llr_wr_valid_i),
+      .llr_wr_i      (llr_wr_i),
+      .rd_valid_i    (issue.valid && issue.chan),
+      .rd_half_i     (cur_half),
+      .rd_n_log2_i   (cur_n_log2),
+      .rd_row_i      (issue.row),
+      .a_o           (chan_a),
+      .b_o           (chan_b)
+  );
+
+  // stage memories
+  bank_t              sram_lower;
+  bank_t              sram_upper;
+  logic               wr_valid;
+  logic  [NLOG_W-1:0] wr_stage;
+  logic  [NLOG_W-1:0] wr_row;
+  logic               wr_sram;
+  bank_t              lane_out;
+
+  gw_scl_sram #(
+      .LANES   (LANES),
+      .LMAX    (LMAX),
+      .NMAX_DEC(NMAX_DEC)
+  ) u_sram (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_valid_i(issue.valid && !issue.chan),
+      .rd_stage_i(issue.stage),
+      .rd_row_i  (issue.row),
+      .lower_o   (sram_lower),
+      .upper_o   (sram_upper),
+      .wr_valid_i(wr_valid && wr_sram),
+      .wr_stage_i(wr_stage),
+      .wr_row_i  (wr_row),
+      .wr_data_i (lane_out)
+  );
+
+  // page crossbar after the read
+  bank_t                       opnd_a_q;
+  bank_t                       opnd_b_q;
+  logic  [LMAX-1:0][LANES-1:0] beta_q;
+  logic  [LMAX-1:0][LANES-1:0] beta_row;
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_b_q.valid) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        if (pipe_b_q.chan) begin
+          opnd_a_q[slot] <= chan_a;
+          opnd_b_q[slot] <= chan_b;
+        end else begin
+          opnd_a_q[slot] <= sram_lower[ptr_q[slot][pipe_b_q.stage]];
+          opnd_b_q[slot] <= sram_upper[ptr_q[slot][pipe_b_q.stage]];
+        end
+      end
+      beta_q <= beta_row;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Small-stage registers, lanes and write-back
+  // ---------------------------------------------------------------------------
+
+  logic                           reg_op;
+  logic  [  LMAX-1:0][PAGE_W-1:0] reg_page;
+  bank_t                          reg_a;
+  bank_t                          reg_b;
+  bank_t                          node_llr;
+  bank_t                          lane_a;
+  bank_t                          lane_b;
+  logic  [  LMAX-1:0][ LANES-1:0] lane_beta;
+  logic                           lane_g;
+  logic  [NLOG_W-1:0]             sum_stage;
+  logic  [NLOG_W-1:0]             sum_row;
+
+  assign reg_op = cur_valid && cur_fg && !cur_ram;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_page
+    assign reg_page[slot] = ptr_q[slot][cur_op.stage];
+  end
+
+  gw_scl_regs #(
+      .LANES  (LANES),
+      .LMAX   (LMAX),
+      .NUM_REG(NUM_REG)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .wr_valid_i  (wr_valid && !wr_sram),
+      .wr_stage_i  (wr_stage),
+      .wr_data_i   (lane_out),
+      .rd_stage_i  (cur_op.stage),
+      .rd_page_i   (reg_page),
+      .a_o         (reg_a),
+      .b_o         (reg_b),
+      .node_stage_i(cur_op.stage),
+      .node_o      (node_llr)
+  );
+
+  // partial sums are read at the crossbar stage of a RAM source, or at once
+  assign sum_stage = (pipe_b_q.valid ? pipe_b_q.stage : cur_op.stage) - NLOG_W'(1);
+  assign sum_row   = pipe_b_q.valid ? pipe_b_q.row : '0;
+
+  assign lane_g    = pipe_c_q.valid ? pipe_c_q.g_op : (cur_op.kind == OP_G);
+  assign lane_a    = pipe_c_q.valid ? opnd_a_q : reg_a;
+  assign lane_b    = pipe_c_q.valid ? opnd_b_q : reg_b;
+  assign lane_beta = pipe_c_q.valid ? beta_q : beta_row;
+
+  gw_scl_lanes #(
+      .LANES(LANES),
+      .LMAX (LMAX)
+  ) u_lanes (
+      .g_op_i(lane_g),
+      .a_i   (lane_a),
+      .b_i   (lane_b),
+      .beta_i(lane_beta),
+      .out_o (lane_out)
+  );
+
+  assign wr_valid = pipe_c_q.valid || reg_op;
+  assign wr_stage = (pipe_c_q.valid ? pipe_c_q.stage : cur_op.stage) - NLOG_W'(1);
+  assign wr_row   = pipe_c_q.valid ? pipe_c_q.row : '0;
+  assign wr_sram  = (32'(wr_stage) > LANES_LOG2);
+
+  // ---------------------------------------------------------------------------
+  // Node units and partial sums
+  // ---------------------------------------------------------------------------
+
+  logic                       node_done;
+  logic [LMAX-1:0][LANES-1:0] node_beta;
+  logic                       is_leaf;
+  logic                       is_rate0;
+  logic                       is_rep;
+  logic                       is_rate1;
+
+  assign is_leaf  = cur_valid && (cur_op.kind == OP_LEAF);
+  assign is_rate0 = cur_valid && (cur_op.kind == OP_RATE0);
+  assign is_rep   = cur_valid && (cur_op.kind == OP_REP);
+  assign is_rate1 = cur_valid && (cur_op.kind == OP_RATE1);
+
+  gw_scl_node #(
+      .LANES(LANES),
+      .LMAX (LMAX)
+  ) u_node (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kind_i      (cur_op.kind),
+      .leaf_type_i (cur_op.leaf_type),
+      .node_llr_i  (node_llr),
+      .sum_load_i  ((is_rate0 || is_rep) && (cur_cnt == '0)),
+      .sum_hold_i  (is_rep && (cur_cnt == CNT_W'(1))),
+      .r1_first_i  (is_rate1 && (cur_cnt == '0)),
+      .r1_elem_i   (is_rate1 && (cur_cnt != '0) && (phase_q == 2'd1)),
+      .pen_sum_i   (is_rate0),
+      .pen_fork_i  (is_rep || is_rate1),
+      .pc_bit_i    (pc_bit_i),
+      .surv_valid_i(surv_valid_i),
+      .surv_i      (surv_i),
+      .pen0_o      (pen0_o),
+      .pen1_o      (pen1_o),
+      .beta_o      (node_beta)
+  );
+
+  assign node_done = cur_last && cur_node_op;
+
+  gw_scl_psum #(
+      .LANES   (LANES),
+      .LMAX    (LMAX),
+      .NMAX_DEC(NMAX_DEC)
+  ) u_psum (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .surv_valid_i(surv_valid_i),
+      .surv_i      (surv_i),
+      .done_valid_i(node_done),
+      .done_stage_i(cur_op.stage),
+      .done_node_i (cur_op.node),
+      .done_beta_i (node_beta),
+      .rd_stage_i  (sum_stage),
+      .rd_row_i    (sum_row),
+      .rd_o        (beta_row)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  logic surv_expected;
+
+  always_comb begin
+    evt_valid_o      = 1'b0;
+    evt_o            = '0;
+    evt_o.stage      = 3'(cur_op.stage);
+    evt_o.leaf       = cur_op.leaf;
+    evt_o.rotate     = 7'(1 << cur_op.stage);
+    evt_o.node_first = 1'b1;
+    evt_o.node_last  = 1'b1;
+    surv_expected    = 1'b0;
+
+    case (cur_op.kind)
+      OP_LEAF: begin
+        evt_valid_o = is_leaf && (cur_cnt == '0);
+        case (cur_op.leaf_type)
+          LEAF_INFO: begin
+            evt_o.kind = DEC_FORK;
+            evt_o.crc  = 1'b1;
+          end
+          LEAF_PC: evt_o.kind = DEC_PC;
+          default: evt_o.kind = DEC_FROZEN;
+        endcase
+        surv_expected = is_leaf && (cur_op.leaf_type == LEAF_INFO) && (cur_cnt == CNT_W'(2));
+      end
+      OP_RATE0: begin
+        evt_valid_o = is_rate0 && (cur_cnt == CNT_W'(1));
+        evt_o.kind  = DEC_RATE0;
+      end
+      OP_REP: begin
+        evt_valid_o   = is_rep && (cur_cnt == CNT_W'(2));
+        evt_o.kind    = DEC_FORK;
+        evt_o.crc     = 1'b1;
+        surv_expected = is_rep && (cur_cnt == CNT_W'(4));
+      end
+      OP_RATE1: begin
+        evt_valid_o      = is_rate1 && (cur_cnt != '0) && (phase_q == 2'd0);
+        evt_o.kind       = DEC_FORK;
+        evt_o.crc        = 1'b1;
+        evt_o.node_first = (cur_cnt == CNT_W'(1));
+        evt_o.node_last  = (cur_cnt == cur_cost - CNT_W'(3));
+        surv_expected    = is_rate1 && (cur_cnt != '0) && (phase_q == 2'd2);
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `GW_ASSERT(op_cost_a, (cur_valid && cur_fg) |-> (16'(cur_cost) == op_cost(cur_op.stage,
+                                                                            cur_n_log2, LANES)),
+             clk_i, rst_ni)
+  `GW_ASSERT_NEVER(queue_starved_a, next_pop && !next_valid, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(start_busy_a, start_i && active_q, clk_i, rst_ni)
+  `GW_ASSERT(surv_when_expected_a, surv_valid_i == surv_expected, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(write_clash_a, pipe_c_q.valid && reg_op, clk_i, rst_ni)
+  `GW_ASSERT(start_n_log2_a,
+             start_i |-> ((start_n_log2 >= NLOG_W'(5)) && (32'(start_n_log2) <= NLOG_MAX)), clk_i,
+             rst_ni)
+  `GW_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o, clk_i, rst_ni)
+  `GW_ASSERT(pen_known_a, evt_valid_o |-> !$isunknown({pen0_o, pen1_o}), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Page tags
+  // ---------------------------------------------------------------------------
+
+  // Every page location records the tree node whose LLRs it holds, keyed by
+  // its physical register stage or memory address. Reads through a pointer
+  // must find the node the walker expects there.
+  localparam int unsigned TAG_ROWS = (NMAX_DEC / LANES > 2) ? NMAX_DEC / LANES : 2;
+
+  int unsigned reg_tag_q[NUM_REG][LMAX];
+  int unsigned ram_tag_q[      2][   2] [TAG_ROWS][LMAX];
+  logic        tag_ok;
+
+  always_ff @(posedge clk_i) begin
+    int unsigned value;
+    value = pipe_c_q.valid ? 2 * int'(pipe_c_q.node) + int'(pipe_c_q.g_op)
+                           : 2 * int'(cur_op.node) + int'(cur_op.kind == OP_G);
+    if (start_i) begin
+      reg_tag_q <= '{default: 0};
+      ram_tag_q <= '{default: 0};
+    end else if (wr_valid) begin
+      for (int unsigned page = 0; page < LMAX; page++) begin
+        if (wr_sram) begin
+          ram_tag_q[wr_stage[0]][u_sram.wr_bank][int'(u_sram.wr_addr)][page] <= value;
+        end else begin
+          reg_tag_q[int'(wr_stage)][page] <= value;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    tag_ok = 1'b1;
+    if (issue.valid && !issue.chan) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          if (ram_tag_q[issue.stage[0]][bank][int'(u_sram.rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
+            tag_ok = 1'b0;
+          end
+        end
+      end
+    end
+    if (reg_op) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        if (reg_tag_q[int'(cur_op.stage)][reg_page[slot]] != int'(cur_op.node)) tag_ok = 1'b0;
+      end
+    end
+    if (cur_valid && cur_node_op && (cur_cnt == '0)) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        if (reg_tag_q[int'(cur_op.stage)][slot] != int'(cur_op.node)) tag_ok = 1'b0;
+      end
+    end
+  end
+
+  `GW_ASSERT(page_tag_a, tag_ok, clk_i, rst_ni)
+`endif
+
+endmodule

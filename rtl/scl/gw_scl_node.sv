@@ -1,0 +1,239 @@
+// ============================================================================
+// gw_scl_node.sv : leaf and node penalty units, node partial sums
+// ============================================================================
+
+module gw_scl_node
+  import gw_pkg::*;
+  import gw_scl_pkg::*;
+#(
+    parameter  int unsigned LANES  = 64,
+    parameter  int unsigned LMAX   = 8,
+    localparam int unsigned PAGE_W = (LMAX > 1) ? $clog2(LMAX) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input op_kind_e                                  kind_i,
+    input leaf_e                                     leaf_type_i,
+    input logic     [LMAX-1:0][LANES-1:0][LLR_W-1:0] node_llr_i,
+
+    input logic sum_load_i,
+    input logic sum_hold_i,
+    input logic r1_first_i,
+    input logic r1_elem_i,
+    input logic pen_sum_i,
+    input logic pen_fork_i,
+
+    input logic  [LMAX-1:0] pc_bit_i,
+    input logic             surv_valid_i,
+    input surv_t [LMAX-1:0] surv_i,
+
+    output logic [LMAX-1:0][ PM_W-1:0] pen0_o,
+    output logic [LMAX-1:0][ PM_W-1:0] pen1_o,
+    output logic [LMAX-1:0][LANES-1:0] beta_o
+);
+
+  `include "gw_assert.svh"
+
+  localparam int unsigned MAG_W = LLR_W - 1;
+  localparam int unsigned PARTS = (LANES >= 4) ? 4 : 1;
+  localparam int unsigned PART_LANES = LANES / PARTS;
+  localparam int unsigned PART_W = MAG_W + $clog2(PART_LANES) + 1;
+  localparam int unsigned TOTAL_W = PART_W + $clog2(PARTS) + 1;
+  localparam int unsigned ELEM_AW = $clog2(LANES);
+
+  typedef logic [LMAX-1:0][PM_W-1:0] pens_t;
+
+  function automatic logic [PM_W-1:0] saturate(input logic [TOTAL_W-1:0] value);
+    return (value > TOTAL_W'(PM_MAX)) ? PM_W'(PM_MAX) : PM_W'(value);
+  endfunction
+
+  function automatic logic [MAG_W-1:0] magnitude(input logic [LLR_W-1:0] value);
+    return value[LLR_W-1] ? MAG_W'(-value) : MAG_W'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Leaf penalties
+  // ---------------------------------------------------------------------------
+
+  pens_t leaf_pen0;
+  pens_t leaf_pen1;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_leaf
+    logic [LLR_W-1:0] alpha;
+
+    assign alpha           = node_llr_i[slot][0];
+    assign leaf_pen0[slot] = alpha[LLR_W-1] ? PM_W'(magnitude(alpha)) : '0;
+    assign leaf_pen1[slot] = alpha[LLR_W-1] ? '0 : PM_W'(magnitude(alpha));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rate-0 and repetition sums
+  // ---------------------------------------------------------------------------
+
+  // The first cycle reduces each quarter of the lanes, the second adds the
+  // quarters. Lanes past the node length read zero.
+  logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part0_q;
+  logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part1_q;
+  pens_t                                   sum_pen0;
+  pens_t                                   sum_pen1;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_sum
+    logic [  PARTS-1:0][PART_W-1:0] part0;
+    logic [  PARTS-1:0][PART_W-1:0] part1;
+    logic [TOTAL_W-1:0]             total0;
+    logic [TOTAL_W-1:0]             total1;
+
+    always_comb begin
+      part0 = '0;
+      part1 = '0;
+      for (int unsigned part = 0; part < PARTS; part++) begin
+        for (int unsigned lane = 0; lane < PART_LANES; lane++) begin
+          logic [LLR_W-1:0] alpha;
+          alpha = node_llr_i[slot][part*PART_LANES+lane];
+          if (alpha[LLR_W-1]) begin
+            part0[part] = part0[part] + PART_W'(magnitude(alpha));
+          end else begin
+            part1[part] = part1[part] + PART_W'(magnitude(alpha));
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (sum_load_i) begin
+        part0_q[slot] <= part0;
+        part1_q[slot] <= part1;
+      end
+    end
+
+    always_comb begin
+      total0 = '0;
+      total1 = '0;
+      for (int unsigned part = 0; part < PARTS; part++) begin
+        total0 = total0 + TOTAL_W'(part0_q[slot][part]);
+        total1 = total1 + TOTAL_W'(part1_q[slot][part]);
+      end
+    end
+
+    assign sum_pen0[slot] = saturate(total0);
+    assign sum_pen1[slot] = saturate(total1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rate-1 forks
+  // ---------------------------------------------------------------------------
+
+  // Every slot names the page that holds its ancestor's node LLRs. A fork
+  // copies that pointer, and the next code bit of every page is staged one
+  // cycle ahead so the penalty after a survivor map is a single page select.
+  logic  [ LMAX-1:0][PAGE_W-1:0] node_src_q;
+  logic  [ LMAX-1:0][PAGE_W-1:0] node_src_d;
+  logic  [ELEM_AW:0]             elem_q;
+  logic  [ LMAX-1:0][ LLR_W-1:0] page_elem_q;
+  logic  [ LMAX-1:0][ LANES-1:0] bits_q;
+  logic  [ LMAX-1:0][ LANES-1:0] bits_d;
+  pens_t                         fork_pen0_q;
+  pens_t                         fork_pen1_q;
+  logic                          r1_step;
+
+  assign r1_step = surv_valid_i && (kind_i == OP_RATE1);
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_rate1
+    logic [PAGE_W-1:0] parent;
+
+    assign parent           = PAGE_W'(surv_i[slot].parent);
+    assign node_src_d[slot] = node_src_q[parent];
+
+    always_comb begin
+      bits_d[slot]                      = bits_q[parent];
+      bits_d[slot][elem_q[ELEM_AW-1:0]] = surv_i[slot].bit_value;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_q <= '0;
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        node_src_q[slot] <= PAGE_W'(slot);
+      end
+    end else if (r1_first_i) begin
+      elem_q <= '0;
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        node_src_q[slot] <= PAGE_W'(slot);
+      end
+    end else if (r1_step) begin
+      elem_q     <= elem_q + (ELEM_AW + 1)'(1);
+      node_src_q <= node_src_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r1_step) begin
+      bits_q <= bits_d;
+    end
+    if (r1_elem_i) begin
+      for (int unsigned page = 0; page < LMAX; page++) begin
+        page_elem_q[page] <= node_llr_i[page][ELEM_AW'(elem_q+(ELEM_AW+1)'(1))];
+      end
+    end
+  end
+
+  // fork penalty registers, shared by repetition and Rate-1 nodes
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      logic [LLR_W-1:0] alpha;
+      alpha = r1_first_i ? node_llr_i[slot][0] : page_elem_q[node_src_d[slot]];
+      if (sum_hold_i) begin
+        fork_pen0_q[slot] <= sum_pen0[slot];
+        fork_pen1_q[slot] <= sum_pen1[slot];
+      end else if (r1_first_i || r1_step) begin
+        fork_pen0_q[slot] <= alpha[LLR_W-1] ? PM_W'(magnitude(alpha)) : '0;
+        fork_pen1_q[slot] <= alpha[LLR_W-1] ? '0 : PM_W'(magnitude(alpha));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (pen_fork_i) begin
+      pen0_o = fork_pen0_q;
+      pen1_o = fork_pen1_q;
+    end else if (pen_sum_i) begin
+      pen0_o = sum_pen0;
+      pen1_o = sum_pen1;
+    end else begin
+      pen0_o = leaf_pen0;
+      pen1_o = leaf_pen1;
+    end
+  end
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_beta
+    always_comb begin
+      beta_o[slot] = '0;
+      case (kind_i)
+        OP_LEAF: begin
+          if (leaf_type_i == LEAF_PC) begin
+            beta_o[slot][0] = pc_bit_i[slot];
+          end else if (leaf_type_i == LEAF_INFO) begin
+            beta_o[slot][0] = surv_i[slot].bit_value;
+          end
+        end
+        OP_REP:   beta_o[slot] = {LANES{surv_i[slot].bit_value}};
+        OP_RATE1: beta_o[slot] = bits_d[slot];
+        default:  ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `GW_ASSERT_NEVER(pen_select_a, pen_fork_i && pen_sum_i, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(sum_rate1_a, sum_hold_i && (r1_first_i || r1_step), clk_i, rst_ni)
+
+endmodule

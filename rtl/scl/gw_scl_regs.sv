@@ -1,0 +1,94 @@
+// ============================================================================
+// gw_scl_regs.sv : small-stage LLR registers and page crossbar
+// ============================================================================
+
+module gw_scl_regs
+  import gw_pkg::*;
+#(
+    parameter int unsigned LANES   = 64,
+    parameter int unsigned LMAX    = 8,
+    parameter int unsigned NUM_REG = 7,
+    localparam int unsigned PAGE_W = (LMAX > 1) ? $clog2(LMAX) : 1
+) (
+    input logic clk_i,
+
+    input logic                                    wr_valid_i,
+    input logic [NLOG_W-1:0]                       wr_stage_i,
+    input logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] wr_data_i,
+
+    input  logic [NLOG_W-1:0]                        rd_stage_i,
+    input  logic [  LMAX-1:0][PAGE_W-1:0]            rd_page_i,
+    output logic [  LMAX-1:0][ LANES-1:0][LLR_W-1:0] a_o,
+    output logic [  LMAX-1:0][ LANES-1:0][LLR_W-1:0] b_o,
+
+    input  logic [NLOG_W-1:0]                       node_stage_i,
+    output logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] node_o
+);
+
+  typedef logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] bank_t;
+
+  bank_t [NUM_REG-1:0] view_a;
+  bank_t [NUM_REG-1:0] view_b;
+  bank_t [NUM_REG-1:0] view_node;
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+
+  // Stage k holds 2^k LLRs per page. Page p is written only by slot p.
+  for (genvar stage = 0; stage < NUM_REG; stage++) begin : g_stage
+    localparam int unsigned WIDTH = 1 << stage;
+    localparam int unsigned HALF = (WIDTH > 1) ? WIDTH / 2 : 1;
+
+    logic [LMAX-1:0][WIDTH-1:0][LLR_W-1:0] llr_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_valid_i && (wr_stage_i == NLOG_W'(stage))) begin
+        for (int unsigned page = 0; page < LMAX; page++) begin
+          llr_q[page] <= wr_data_i[page][WIDTH-1:0];
+        end
+      end
+    end
+
+    always_comb begin
+      view_a[stage]    = '0;
+      view_b[stage]    = '0;
+      view_node[stage] = '0;
+      for (int unsigned page = 0; page < LMAX; page++) begin
+        view_node[stage][page][WIDTH-1:0] = llr_q[page];
+        if (WIDTH > 1) begin
+          view_a[stage][page][HALF-1:0] = llr_q[page][HALF-1:0];
+          view_b[stage][page][HALF-1:0] = llr_q[page][WIDTH-1:WIDTH-HALF];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Crossbar
+  // ---------------------------------------------------------------------------
+
+  bank_t src_a;
+  bank_t src_b;
+
+  always_comb begin
+    src_a  = '0;
+    src_b  = '0;
+    node_o = '0;
+    for (int unsigned stage = 0; stage < NUM_REG; stage++) begin
+      if (rd_stage_i == NLOG_W'(stage)) begin
+        src_a = view_a[stage];
+        src_b = view_b[stage];
+      end
+      if (node_stage_i == NLOG_W'(stage)) begin
+        node_o = view_node[stage];
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_xbar
+    assign a_o[slot] = src_a[rd_page_i[slot]];
+    assign b_o[slot] = src_b[rd_page_i[slot]];
+  end
+
+endmodule

@@ -1,0 +1,117 @@
+// ============================================================================
+// gw_scl_sram.sv : stage LLR memories by parity and half
+// ============================================================================
+
+module gw_scl_sram
+  import gw_pkg::*;
+#(
+    parameter int unsigned LANES    = 64,
+    parameter int unsigned LMAX     = 8,
+    parameter int unsigned NMAX_DEC = 1024
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                                    rd_valid_i,
+    input  logic [NLOG_W-1:0]                       rd_stage_i,
+    input  logic [NLOG_W-1:0]                       rd_row_i,
+    output logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] lower_o,
+    output logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] upper_o,
+
+    input logic                                    wr_valid_i,
+    input logic [NLOG_W-1:0]                       wr_stage_i,
+    input logic [NLOG_W-1:0]                       wr_row_i,
+    input logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] wr_data_i
+);
+
+  `include "gw_assert.svh"
+
+  localparam int unsigned LANES_LOG2 = $clog2(LANES);
+  localparam int unsigned NLOG_MAX = $clog2(NMAX_DEC);
+  localparam int unsigned WORD_W = LMAX * LANES * LLR_W;
+
+  // rows in one half of the largest stage of this parity, doubled
+  function automatic int unsigned parity_depth(input int unsigned parity);
+    int unsigned depth;
+    depth = 2;
+    for (int unsigned stage = LANES_LOG2 + 1; stage < NLOG_MAX; stage++) begin
+      if ((stage % 2) == parity) depth = 2 * (1 << (stage - 1 - LANES_LOG2));
+    end
+    return depth;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Addresses
+  // ---------------------------------------------------------------------------
+
+  // Stage k keeps its lower rows in bank 0 and its upper rows in bank 1, both
+  // at address h + row with h = 2^(k-1-log2 P), so stages never overlap.
+  logic [NLOG_W-1:0] rd_half_rows;
+  logic [NLOG_W-1:0] wr_half_rows;
+  logic [NLOG_W-1:0] rd_addr;
+  logic [NLOG_W-1:0] wr_addr;
+  logic              wr_bank;
+
+  assign rd_half_rows = NLOG_W'(1) << (rd_stage_i - NLOG_W'(LANES_LOG2 + 1));
+  assign wr_half_rows = NLOG_W'(1) << (wr_stage_i - NLOG_W'(LANES_LOG2 + 1));
+  assign rd_addr      = rd_half_rows | rd_row_i;
+  assign wr_addr      = wr_half_rows | (wr_row_i & (wr_half_rows - NLOG_W'(1)));
+  assign wr_bank      = |(wr_row_i & wr_half_rows);
+
+  // ---------------------------------------------------------------------------
+  // Memories
+  // ---------------------------------------------------------------------------
+
+  logic [1:0][1:0][WORD_W-1:0] rdata;
+  logic                        rd_parity_q;
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+    localparam int unsigned DEPTH = parity_depth(parity);
+    localparam int unsigned AW = $clog2(DEPTH);
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic rd_hit;
+      logic wr_hit;
+
+      assign rd_hit = rd_valid_i && (rd_stage_i[0] == 1'(parity));
+      assign wr_hit = wr_valid_i && (wr_stage_i[0] == 1'(parity)) && (wr_bank == 1'(bank));
+
+      gw_ram_1p #(
+          .DEPTH(DEPTH),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (rd_hit || wr_hit),
+          .we_i   (wr_hit),
+          .addr_i (AW'(wr_hit ? wr_addr : rd_addr)),
+          .wdata_i(wr_data_i),
+          .rdata_o(rdata[parity][bank])
+      );
+
+      `GW_ASSERT_NEVER(port_clash_a, rd_hit && wr_hit, clk_i, rst_ni)
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_parity_q <= 1'b0;
+    end else if (rd_valid_i) begin
+      rd_parity_q <= rd_stage_i[0];
+    end
+  end
+
+  assign lower_o = rdata[rd_parity_q][0];
+  assign upper_o = rdata[rd_parity_q][1];
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `GW_ASSERT(rd_stage_a,
+             rd_valid_i |-> ((32'(rd_stage_i) > LANES_LOG2) && (32'(rd_stage_i) < NLOG_MAX)),
+             clk_i, rst_ni)
+  `GW_ASSERT(wr_stage_a,
+             wr_valid_i |-> ((32'(wr_stage_i) > LANES_LOG2) && (32'(wr_stage_i) < NLOG_MAX)),
+             clk_i, rst_ni)
+
+endmodule
