@@ -1,0 +1,1 @@
+dv/unit/core/tb_core.sv

@@ -1,0 +1,1 @@
+dv/unit/path/tb_path.sv

@@ -1,0 +1,500 @@
+// ============================================================================
+// gw_path.sv : path metrics, survivor map and path memory
+// ============================================================================
+
+module gw_path
+  import gw_pkg::*;
+  import gw_path_pkg::*;
+#(
+    parameter int unsigned LMAX     = gw_cfg_pkg::LMAX,
+    parameter int unsigned NMAX_DEC = gw_cfg_pkg::NMAX_DEC
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // job start
+    input logic      start_i,
+    input core_job_t job_i,
+
+    // walker events
+    input  logic                          evt_valid_i,
+    input  dec_evt_t                      evt_i,
+    input  logic     [LMAX-1:0][PM_W-1:0] pen0_i,
+    input  logic     [LMAX-1:0][PM_W-1:0] pen1_i,
+    output logic     [LMAX-1:0]           pc_bit_o,
+
+    // survivor map
+    output logic             surv_valid_o,
+    output surv_t [LMAX-1:0] surv_o,
+
+    // list state for selection
+    output logic [    LMAX-1:0][PM_W-1:0] pm_o,
+    output logic [    LMAX-1:0]           inf_o,
+    output logic [PM_ABS_W-1:0]           offset_o,
+    output logic [    ROW_AW:0]           rows_o,
+
+    // traceback read port
+    input  logic                       tb_bank_i,
+    input  logic                       tb_row_re_i,
+    input  logic        [  ROW_AW-1:0] tb_row_addr_i,
+    output path_row_t                  tb_row_o,
+    input  logic                       tb_uword_re_i,
+    input  logic        [UWORD_AW-1:0] tb_uword_addr_i,
+    output path_uword_t                tb_uword_o
+);
+
+  `include "gw_assert.svh"
+
+  localparam int unsigned NumCand = 2 * LMAX;
+  localparam int unsigned CandW = $clog2(NumCand);
+
+  if ((LMAX != gw_cfg_pkg::LMAX) || (NMAX_DEC != gw_cfg_pkg::NMAX_DEC)) begin : g_param_check
+    $error("gw_path: parameters must match gw_cfg_pkg");
+  end
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+
+  function automatic logic [PM_W-1:0] pm_add(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
+    logic [PM_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[PM_W] ? PM_W'(PM_MAX) : sum[PM_W-1:0];
+  endfunction
+
+  // rotation count modulo 5 by folding the powers of two
+  function automatic logic [2:0] mod5(input logic [6:0] value);
+    logic [4:0] fold;
+    fold = 5'(value[0]) + 5'(value[4])
+         + (5'(value[1]) << 1) + (5'(value[5]) << 1)
+         + (5'(value[2]) << 2) + (5'(value[6]) << 2)
+         + 5'(value[3]) * 5'd3;
+    if (fold >= 5'd15) begin
+      fold = fold - 5'd15;
+    end else if (fold >= 5'd10) begin
+      fold = fold - 5'd10;
+    end else if (fold >= 5'd5) begin
+      fold = fold - 5'd5;
+    end
+    return fold[2:0];
+  endfunction
+
+  // y_i takes y_(i+k mod 5)
+  function automatic logic [PC_W-1:0] pc_rotate(input logic [PC_W-1:0] value,
+                                                input logic [2:0] count);
+    case (count)
+      3'd1:    return {value[0], value[4:1]};
+      3'd2:    return {value[1:0], value[4:2]};
+      3'd3:    return {value[2:0], value[4:3]};
+      3'd4:    return {value[3:0], value[4]};
+      default: return value;
+    endcase
+  endfunction
+
+  // row j of G_64: u_i depends on x_j for every i whose bits lie inside j
+  function automatic logic [NODE_LEAVES-1:0] g_row(input logic [NODE_IDX_W-1:0] idx);
+    logic [NODE_LEAVES-1:0] row;
+    for (int i = 0; i < NODE_LEAVES; i++) begin
+      row[i] = ((NODE_IDX_W'(i) & ~idx) == '0);
+    end
+    return row;
+  endfunction
+
+  function automatic logic [3:0] uwords_of(input logic [2:0] stage);
+    return (stage <= 3'd3) ? 4'd1 : 4'((1 << stage) / UWORD_BITS);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Job registers
+  // --------------------------------------------------------------------------
+
+  logic [3:0] list_q;
+  logic       bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_q <= 4'd1;
+      bank_q <= 1'b0;
+    end else if (start_i) begin
+      list_q <= job_i.list_size;
+      bank_q <= job_i.slot;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Candidates and sorter
+  // --------------------------------------------------------------------------
+
+  logic [    LMAX-1:0][PM_W-1:0] pm_q;
+  logic [    LMAX-1:0]           inf_q;
+  logic [PM_ABS_W-1:0]           offset_q;
+  logic [    LMAX-1:0][PC_W-1:0] pc_q;
+
+  logic                          fork_valid;
+  logic                          step_valid;
+  logic [ NumCand-1:0]           cand_inf;
+  logic [ NumCand-1:0][PM_W-1:0] cand_pm;
+
+  assign fork_valid = evt_valid_i && (evt_i.kind == DEC_FORK);
+  assign step_valid = evt_valid_i && (evt_i.kind != DEC_FORK);
+
+  // Slots past the list size take the largest metric, so the index order puts
+  // them behind every infinite candidate of a slot in the list.
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      cand_inf[2*p]   = inf_q[p];
+      cand_inf[2*p+1] = inf_q[p];
+      if (4'(p) < list_q) begin
+        cand_pm[2*p]   = pm_add(pm_q[p], pen0_i[p]);
+        cand_pm[2*p+1] = pm_add(pm_q[p], pen1_i[p]);
+      end else begin
+        cand_pm[2*p]   = PM_W'(PM_MAX);
+        cand_pm[2*p+1] = PM_W'(PM_MAX);
+      end
+    end
+  end
+
+  logic                       sort_valid;
+  logic [LMAX-1:0][CandW-1:0] sort_sel;
+  logic [LMAX-1:0]            sort_inf;
+  logic [LMAX-1:0][ PM_W-1:0] sort_pm;
+
+  gw_path_sort #(
+      .LMAX(LMAX)
+  ) u_sort (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (fork_valid),
+      .list_size_i(list_q),
+      .cand_inf_i (cand_inf),
+      .cand_pm_i  (cand_pm),
+      .valid_o    (sort_valid),
+      .sel_o      (sort_sel),
+      .sel_inf_o  (sort_inf),
+      .sel_pm_o   (sort_pm)
+  );
+
+  // fork event fields follow the sorter
+  logic                      fork1_q;
+  logic                      fork2_q;
+  dec_evt_t                  evt1_q;
+  dec_evt_t                  evt2_q;
+  logic     [NODE_IDX_W-1:0] xidx_q;
+  logic     [NODE_IDX_W-1:0] xidx1_q;
+  logic     [NODE_IDX_W-1:0] xidx2_q;
+  logic     [NODE_IDX_W-1:0] xidx;
+
+  assign xidx = evt_i.node_first ? '0 : xidx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fork1_q <= 1'b0;
+      fork2_q <= 1'b0;
+      xidx_q  <= '0;
+    end else begin
+      fork1_q <= fork_valid;
+      fork2_q <= fork1_q;
+      if (fork_valid) begin
+        xidx_q <= xidx + NODE_IDX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fork_valid) begin
+      evt1_q  <= evt_i;
+      xidx1_q <= xidx;
+    end
+    if (fork1_q) begin
+      evt2_q  <= evt1_q;
+      xidx2_q <= xidx1_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Survivor map
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      surv_o[r].parent    = sort_sel[r][CandW-1:1];
+      surv_o[r].bit_value = sort_sel[r][0];
+    end
+  end
+
+  assign surv_valid_o = sort_valid;
+
+  // --------------------------------------------------------------------------
+  // Metrics, normalization and PC registers
+  // --------------------------------------------------------------------------
+
+  logic [    LMAX-1:0][PM_W-1:0] pm_d;
+  logic [    LMAX-1:0]           inf_d;
+  logic [PM_ABS_W-1:0]           offset_d;
+  logic [    LMAX-1:0][PC_W-1:0] pc_d;
+  logic [         2:0]           step_rotate;
+  logic [         2:0]           fork_rotate;
+  logic [  PM_ABS_W:0]           offset_sum;
+
+  assign step_rotate = mod5(evt_i.rotate);
+  assign fork_rotate = ((evt2_q.stage == '0) || evt2_q.node_first) ? mod5(evt2_q.rotate) : 3'd0;
+  assign offset_sum  = {1'b0, offset_q} + (PM_ABS_W + 1)'(sort_pm[0]);
+
+  always_comb begin
+    pm_d     = pm_q;
+    inf_d    = inf_q;
+    offset_d = offset_q;
+    pc_d     = pc_q;
+
+    if (start_i) begin
+      pm_d     = '0;
+      inf_d    = {{(LMAX - 1) {1'b1}}, 1'b0};
+      offset_d = '0;
+      pc_d     = '0;
+    end else if (sort_valid) begin
+      offset_d = offset_sum[PM_ABS_W] ? {PM_ABS_W{1'b1}} : offset_sum[PM_ABS_W-1:0];
+      for (int r = 0; r < LMAX; r++) begin
+        inf_d[r] = sort_inf[r];
+        pm_d[r]  = sort_inf[r] ? sort_pm[r] : sort_pm[r] - sort_pm[0];
+        pc_d[r]  = pc_rotate(pc_q[surv_o[r].parent], fork_rotate);
+        if (evt2_q.stage == '0) begin
+          pc_d[r][0] = pc_d[r][0] ^ surv_o[r].bit_value;
+        end
+      end
+    end else if (step_valid) begin
+      // infinite slots keep their metric, it still orders their candidates
+      for (int p = 0; p < LMAX; p++) begin
+        pc_d[p] = pc_rotate(pc_q[p], step_rotate);
+        if (inf_q[p]) begin
+          pm_d[p] = pm_q[p];
+        end else if ((evt_i.kind == DEC_PC) && pc_bit_o[p]) begin
+          pm_d[p] = pm_add(pm_q[p], pen1_i[p]);
+        end else begin
+          pm_d[p] = pm_add(pm_q[p], pen0_i[p]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pm_q     <= '0;
+      inf_q    <= {{(LMAX - 1) {1'b1}}, 1'b0};
+      offset_q <= '0;
+      pc_q     <= '0;
+    end else begin
+      pm_q     <= pm_d;
+      inf_q    <= inf_d;
+      offset_q <= offset_d;
+      pc_q     <= pc_d;
+    end
+  end
+
+  // u value of a PC leaf issued now, after its one rotation
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      pc_bit_o[p] = pc_q[p][1];
+    end
+  end
+
+  assign pm_o     = pm_q;
+  assign inf_o    = inf_q;
+  assign offset_o = offset_q;
+
+  // --------------------------------------------------------------------------
+  // Decision node state
+  // --------------------------------------------------------------------------
+
+  logic [       LMAX-1:0][NODE_LEAVES-1:0] u_q;
+  logic [       LMAX-1:0][NODE_LEAVES-1:0] u_d;
+  logic [       LMAX-1:0][     SLOT_W-1:0] entry_q;
+  logic [       LMAX-1:0][     SLOT_W-1:0] entry_d;
+  logic [       LMAX-1:0]                  ubit_q;
+  logic [NODE_LEAVES-1:0]                  xmask;
+
+  assign xmask = g_row(xidx2_q);
+
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      u_d[r] = evt2_q.node_first ? '0 : u_q[surv_o[r].parent];
+      if (surv_o[r].bit_value) begin
+        u_d[r] = u_d[r] ^ xmask;
+      end
+      entry_d[r] = evt2_q.node_first ? surv_o[r].parent : entry_q[surv_o[r].parent];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sort_valid) begin
+      u_q     <= u_d;
+      entry_q <= entry_d;
+      for (int r = 0; r < LMAX; r++) begin
+        ubit_q[r] <= surv_o[r].bit_value;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Path memory writer
+  // --------------------------------------------------------------------------
+
+  logic                                      row_wr_q;
+  logic                                      row_rate1_q;
+  logic        [       2:0]                  row_stage_q;
+  logic        [  ROW_AW:0]                  row_cnt_q;
+  logic        [UWORD_AW:0]                  uaddr_q;
+  logic        [       3:0]                  ud_left_q;
+  logic        [       2:0]                  ud_word_q;
+  logic        [  LMAX-1:0][NODE_LEAVES-1:0] ustage_q;
+  logic                                      node_end;
+  logic                                      node_rate1;
+  logic                                      uword_wr;
+  path_row_t                                 row_wdata;
+  path_uword_t                               uword_wdata;
+
+  assign node_end   = sort_valid && evt2_q.node_last;
+  assign node_rate1 = (evt2_q.stage != '0) && !(evt2_q.node_first && evt2_q.node_last);
+  assign uword_wr   = (ud_left_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_wr_q  <= 1'b0;
+      row_cnt_q <= '0;
+      uaddr_q   <= '0;
+      ud_left_q <= '0;
+      ud_word_q <= '0;
+    end else begin
+      row_wr_q <= node_end;
+      if (start_i) begin
+        row_cnt_q <= '0;
+      end else if (row_wr_q) begin
+        row_cnt_q <= row_cnt_q + 1'b1;
+      end
+      if (start_i) begin
+        uaddr_q <= '0;
+      end else if (uword_wr) begin
+        uaddr_q <= uaddr_q + 1'b1;
+      end
+      if (node_end && node_rate1) begin
+        ud_left_q <= uwords_of(evt2_q.stage);
+        ud_word_q <= '0;
+      end else if (uword_wr) begin
+        ud_left_q <= ud_left_q - 4'd1;
+        ud_word_q <= ud_word_q + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_end) begin
+      row_rate1_q <= node_rate1;
+      row_stage_q <= evt2_q.stage;
+      ustage_q    <= u_d;
+    end
+  end
+
+  always_comb begin
+    row_wdata.rate1  = row_rate1_q;
+    row_wdata.stage  = row_stage_q;
+    row_wdata.ubase  = uaddr_q[UWORD_AW-1:0];
+    row_wdata.parent = entry_q;
+    row_wdata.ubit   = ubit_q;
+    for (int r = 0; r < LMAX; r++) begin
+      uword_wdata[r] = ustage_q[r][ud_word_q*UWORD_BITS+:UWORD_BITS];
+    end
+  end
+
+  assign rows_o = row_cnt_q;
+
+  // --------------------------------------------------------------------------
+  // Path memory banks, one per job slot
+  // --------------------------------------------------------------------------
+
+  logic                        row_rd_bank_q;
+  logic                        uword_rd_bank_q;
+  path_row_t   [JOB_SLOTS-1:0] row_rdata;
+  path_uword_t [JOB_SLOTS-1:0] uword_rdata;
+
+  for (genvar b = 0; b < JOB_SLOTS; b++) begin : g_bank
+    logic row_we;
+    logic row_re;
+    logic uw_we;
+    logic uw_re;
+
+    assign row_we = row_wr_q && (bank_q == 1'(b));
+    assign row_re = tb_row_re_i && (tb_bank_i == 1'(b));
+    assign uw_we  = uword_wr && (bank_q == 1'(b));
+    assign uw_re  = tb_uword_re_i && (tb_bank_i == 1'(b));
+
+    gw_ram_1p #(
+        .DEPTH(ROWS),
+        .WIDTH($bits(path_row_t))
+    ) u_rows (
+        .clk_i  (clk_i),
+        .req_i  (row_we || row_re),
+        .we_i   (row_we),
+        .addr_i (row_we ? row_cnt_q[ROW_AW-1:0] : tb_row_addr_i),
+        .wdata_i(row_wdata),
+        .rdata_o(row_rdata[b])
+    );
+
+    gw_ram_1p #(
+        .DEPTH(UWORDS),
+        .WIDTH($bits(path_uword_t))
+    ) u_uwords (
+        .clk_i  (clk_i),
+        .req_i  (uw_we || uw_re),
+        .we_i   (uw_we),
+        .addr_i (uw_we ? uaddr_q[UWORD_AW-1:0] : tb_uword_addr_i),
+        .wdata_i(uword_wdata),
+        .rdata_o(uword_rdata[b])
+    );
+
+    `GW_ASSERT_NEVER(row_port_clash_a, row_we && row_re, clk_i, rst_ni)
+    `GW_ASSERT_NEVER(uword_port_clash_a, uw_we && uw_re, clk_i, rst_ni)
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_rd_bank_q   <= 1'b0;
+      uword_rd_bank_q <= 1'b0;
+    end else begin
+      if (tb_row_re_i) row_rd_bank_q <= tb_bank_i;
+      if (tb_uword_re_i) uword_rd_bank_q <= tb_bank_i;
+    end
+  end
+
+  assign tb_row_o   = row_rdata[row_rd_bank_q];
+  assign tb_uword_o = uword_rdata[uword_rd_bank_q];
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // the walker leaves two idle cycles after every fork
+  `GW_ASSERT_NEVER(evt_in_fork_a, evt_valid_i && (fork1_q || fork2_q), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(start_in_job_a, start_i && (fork1_q || fork2_q || row_wr_q || uword_wr), clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(evt_at_start_a, start_i && evt_valid_i, clk_i, rst_ni)
+
+  // slot invariants
+  `GW_ASSERT(norm_zero_a, sort_valid |=> (pm_q[0] == '0), clk_i, rst_ni)
+  `GW_ASSERT(best_finite_a, !inf_q[0], clk_i, rst_ni)
+  for (genvar r = 0; r + 1 < LMAX; r++) begin : g_inf_top
+    `GW_ASSERT(inf_top_a, inf_q[r] |-> inf_q[r+1], clk_i, rst_ni)
+  end
+  for (genvar r = 0; r < LMAX; r++) begin : g_inf_list
+    `GW_ASSERT(inf_beyond_list_a, (4'(r) >= list_q) |-> inf_q[r], clk_i, rst_ni)
+  end
+
+  // path memory fits and rows are written once
+  `GW_ASSERT_NEVER(row_overflow_a, row_wr_q && (row_cnt_q >= (ROW_AW + 1)'(ROWS)), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(uword_overflow_a, uword_wr && (uaddr_q >= (UWORD_AW + 1)'(UWORDS)), clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(uword_drain_clash_a, node_end && node_rate1 && (ud_left_q > 4'd1), clk_i, rst_ni)
+
+  `GW_ASSERT_KNOWN(surv_valid_known_a, surv_valid_o, clk_i, rst_ni)
+  `GW_ASSERT_KNOWN(surv_known_a, surv_valid_o ? surv_o : '0, clk_i, rst_ni)
+  `GW_ASSERT_KNOWN(pc_bit_known_a, pc_bit_o, clk_i, rst_ni)
+
+endmodule

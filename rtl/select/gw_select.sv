@@ -1,0 +1,464 @@
+// ============================================================================
+// gw_select.sv : CRC syndromes, path selection and reliability
+// ============================================================================
+
+module gw_select
+  import gw_pkg::*;
+  import gw_path_pkg::*;
+#(
+    parameter int unsigned LMAX     = gw_cfg_pkg::LMAX,
+    parameter int unsigned NMAX_DEC = gw_cfg_pkg::NMAX_DEC
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // job-slot tables
+    input logic     slot_wr_valid_i,
+    input slot_wr_t slot_wr_i,
+
+    // job control
+    input  logic      start_i,
+    input  core_job_t job_i,
+    input  logic      walk_done_i,
+    output logic      done_o,
+    output logic      busy_o,
+
+    // walker events and survivor map
+    input logic                evt_valid_i,
+    input dec_evt_t            evt_i,
+    input logic                surv_valid_i,
+    input surv_t    [LMAX-1:0] surv_i,
+
+    // list state
+    input logic [    LMAX-1:0][PM_W-1:0] pm_i,
+    input logic [    LMAX-1:0]           inf_i,
+    input logic [PM_ABS_W-1:0]           offset_i,
+    input logic [    ROW_AW:0]           rows_i,
+
+    // path memory
+    output logic                       tb_bank_o,
+    output logic                       tb_row_re_o,
+    output logic        [  ROW_AW-1:0] tb_row_addr_o,
+    input  path_row_t                  tb_row_i,
+    output logic                       tb_uword_re_o,
+    output logic        [UWORD_AW-1:0] tb_uword_addr_o,
+    input  path_uword_t                tb_uword_i,
+
+    // result
+    output logic                       res_valid_o,
+    input  logic                       res_ready_i,
+    output core_res_t                  res_o,
+    output logic                       pay_valid_o,
+    input  logic                       pay_ready_i,
+    output logic      [MEM_DATA_W-1:0] pay_data_o,
+    output logic                       pay_last_o,
+    output logic                       slot_free_o,
+    output logic                       slot_free_idx_o
+);
+
+  `include "gw_assert.svh"
+
+  localparam int unsigned SelDelay = COST_SELECT;
+
+  if ((LMAX != gw_cfg_pkg::LMAX) || (NMAX_DEC != gw_cfg_pkg::NMAX_DEC)) begin : g_param_check
+    $error("gw_select: parameters must match gw_cfg_pkg");
+  end
+
+  // --------------------------------------------------------------------------
+  // Job registers
+  // --------------------------------------------------------------------------
+
+  slot_params_t [JOB_SLOTS-1:0]             params_q;
+  slot_params_t                             params;
+  logic                                     job_slot_q;
+  logic         [          3:0]             list_q;
+  logic         [          2:0]             rnti_count_q;
+  logic         [ NUM_RNTI-1:0][RNTI_W-1:0] rnti_q;
+  logic                                     decoding_q;
+  logic                                     busy_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (slot_wr_valid_i && (slot_wr_i.mem == SLOT_MEM_PARAMS) && (slot_wr_i.slot == 1'(s)) &&
+          (slot_wr_i.addr == '0)) begin
+        params_q[s] <= slot_wr_i.data[$bits(slot_params_t)-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_slot_q   <= 1'b0;
+      list_q       <= 4'd1;
+      rnti_count_q <= '0;
+      rnti_q       <= '0;
+      decoding_q   <= 1'b0;
+      busy_q       <= 1'b0;
+    end else begin
+      if (start_i) begin
+        job_slot_q   <= job_i.slot;
+        list_q       <= job_i.list_size;
+        rnti_count_q <= job_i.rnti_count;
+        rnti_q       <= job_i.rnti;
+      end
+      if (start_i) begin
+        decoding_q <= 1'b1;
+      end else if (walk_done_i) begin
+        decoding_q <= 1'b0;
+      end
+      if (start_i) begin
+        busy_q <= 1'b1;
+      end else if (done_o) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign params = params_q[job_slot_q];
+  assign busy_o = start_i || busy_q;
+
+  // --------------------------------------------------------------------------
+  // Information tables, one per job slot
+  // --------------------------------------------------------------------------
+
+  info_word_t                 info_wdata;
+  info_word_t [JOB_SLOTS-1:0] info_rdata;
+  logic                       fetch_re;
+  logic       [  INFO_AW-1:0] fetch_addr_q;
+  logic                       trace_re;
+  logic                       trace_slot;
+  logic       [  INFO_AW-1:0] trace_addr;
+
+  always_comb begin
+    for (int e = 0; e < INFO_PER_WR; e++) begin
+      info_entry_t entry;
+      entry                     = slot_wr_i.data[e*INFO_ENTRY_W+:$bits(info_entry_t)];
+      info_wdata[e].payload     = entry.payload;
+      info_wdata[e].payload_idx = entry.payload_idx;
+      info_wdata[e].column      = entry.column[CRC_W-1:0];
+    end
+  end
+
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_info
+    logic we;
+    logic fetch;
+    logic trace;
+
+    assign we    = slot_wr_valid_i && (slot_wr_i.mem == SLOT_MEM_INFO) && (slot_wr_i.slot == 1'(s));
+    assign fetch = fetch_re && (job_slot_q == 1'(s));
+    assign trace = trace_re && (trace_slot == 1'(s));
+
+    gw_ram_1p #(
+        .DEPTH(INFO_WORDS),
+        .WIDTH($bits(info_word_t))
+    ) u_info (
+        .clk_i  (clk_i),
+        .req_i  (we || fetch || trace),
+        .we_i   (we),
+        .addr_i (we ? slot_wr_i.addr[INFO_AW-1:0] : (fetch ? fetch_addr_q : trace_addr)),
+        .wdata_i(info_wdata),
+        .rdata_o(info_rdata[s])
+    );
+
+    // construction never writes a slot in use, decode and traceback use different slots
+    `GW_ASSERT_NEVER(info_port_clash_a, (we && (fetch || trace)) || (fetch && trace), clk_i, rst_ni)
+  end
+
+  // --------------------------------------------------------------------------
+  // Column read-ahead
+  // --------------------------------------------------------------------------
+
+  // Two words are kept ahead of the decided-bit pointer. Forks come at most
+  // every third cycle, so one refill per four entries is always in time.
+  info_word_t [           1:0] ahead_q;
+  logic       [           1:0] ahead_cnt_q;
+  logic                        fetch_pend_q;
+  logic       [           1:0] entry_q;
+  logic       [DEC_BITS_W-1:0] decided_q;
+  logic                        take;
+  logic                        pop;
+  logic       [           1:0] kept;
+  logic       [     CRC_W-1:0] column_q;
+
+  assign take     = evt_valid_i && (evt_i.kind == DEC_FORK) && evt_i.crc;
+  assign pop      = take && (entry_q == 2'd3);
+  assign fetch_re = decoding_q && !start_i && ((ahead_cnt_q + 2'(fetch_pend_q)) < 2'd2);
+  assign kept     = ahead_cnt_q - 2'(pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_cnt_q  <= '0;
+      fetch_pend_q <= 1'b0;
+      fetch_addr_q <= '0;
+      entry_q      <= '0;
+      decided_q    <= '0;
+    end else if (start_i) begin
+      ahead_cnt_q  <= '0;
+      fetch_pend_q <= 1'b0;
+      fetch_addr_q <= '0;
+      entry_q      <= '0;
+      decided_q    <= '0;
+    end else begin
+      fetch_pend_q <= fetch_re;
+      if (fetch_re) begin
+        fetch_addr_q <= fetch_addr_q + 1'b1;
+      end
+      ahead_cnt_q <= kept + 2'(fetch_pend_q);
+      if (take) begin
+        entry_q   <= entry_q + 2'd1;
+        decided_q <= decided_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      ahead_q[0] <= ahead_q[1];
+    end
+    if (fetch_pend_q) begin
+      if (kept == '0) begin
+        ahead_q[0] <= info_rdata[job_slot_q];
+      end else begin
+        ahead_q[1] <= info_rdata[job_slot_q];
+      end
+    end
+    if (evt_valid_i && (evt_i.kind == DEC_FORK)) begin
+      column_q <= take ? ahead_q[0][entry_q].column : '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Syndromes
+  // --------------------------------------------------------------------------
+
+  logic [LMAX-1:0][CRC_W-1:0] syn_q;
+  logic [LMAX-1:0][CRC_W-1:0] syn_d;
+
+  always_comb begin
+    syn_d = syn_q;
+    if (start_i) begin
+      syn_d = '0;
+    end else if (surv_valid_i) begin
+      for (int r = 0; r < LMAX; r++) begin
+        syn_d[r] = syn_q[surv_i[r].parent] ^ (surv_i[r].bit_value ? column_q : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syn_q <= '0;
+    end else begin
+      syn_q <= syn_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Selection pipeline
+  // --------------------------------------------------------------------------
+
+  // stage 1: CRC and RNTI match per slot
+  logic [    LMAX-1:0][NUM_RNTI-1:0] match;
+  logic [    LMAX-1:0][NUM_RNTI-1:0] s1_match_q;
+  logic [    LMAX-1:0][    PM_W-1:0] s1_pm_q;
+  logic [    LMAX-1:0]               s1_inf_q;
+  logic [PM_ABS_W-1:0]               s1_offset_q;
+
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      logic [CRC_MAX_W-1:0] residual;
+      residual = CRC_MAX_W'(syn_q[r] ^ params.crc_expected[CRC_W-1:0]);
+      match[r] = '0;
+      if (params.job_type == JOB_DEC_DCI) begin
+        for (int k = 0; k < NUM_RNTI; k++) begin
+          match[r][k] = !inf_i[r] && (3'(k) < rnti_count_q) && (residual[CRC_MAX_W-1:RNTI_W] == '0) &&
+                        (residual[RNTI_W-1:0] == rnti_q[k]);
+        end
+      end else begin
+        match[r][0] = !inf_i[r] && (syn_q[r] == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_done_i) begin
+      s1_match_q  <= match;
+      s1_pm_q     <= pm_i;
+      s1_inf_q    <= inf_i;
+      s1_offset_q <= offset_i;
+    end
+  end
+
+  // stage 2: lowest-metric passing slot, or lowest-metric slot when none passes
+  logic              s2_found_q;
+  logic [SLOT_W-1:0] s2_chosen_q;
+  logic [       1:0] s2_rnti_q;
+  logic              found;
+  logic [SLOT_W-1:0] chosen;
+  logic [       1:0] rnti_idx;
+
+  // a tree of pairs keeps the left entry on a tie, so ties go to the lower slot
+  always_comb begin
+    logic [LMAX-1:0]             passing;
+    logic [LMAX-1:0]             eligible;
+    logic [LMAX-1:0][  PM_W-1:0] value;
+    logic [LMAX-1:0][SLOT_W-1:0] index;
+    for (int r = 0; r < LMAX; r++) begin
+      passing[r] = (s1_match_q[r] != '0);
+    end
+    found = (passing != '0);
+    for (int r = 0; r < LMAX; r++) begin
+      eligible[r] = found ? passing[r] : !s1_inf_q[r];
+      value[r]    = s1_pm_q[r];
+      index[r]    = SLOT_W'(r);
+    end
+    for (int width = LMAX / 2; width >= 1; width /= 2) begin
+      for (int r = 0; r < width; r++) begin
+        if (!eligible[2*r] || (eligible[2*r+1] && (value[2*r+1] < value[2*r]))) begin
+          value[r]    = value[2*r+1];
+          index[r]    = index[2*r+1];
+          eligible[r] = eligible[2*r+1];
+        end else begin
+          value[r]    = value[2*r];
+          index[r]    = index[2*r];
+          eligible[r] = eligible[2*r];
+        end
+      end
+    end
+    chosen   = index[0];
+    rnti_idx = '0;
+    for (int k = NUM_RNTI - 1; k >= 0; k--) begin
+      if (s1_match_q[chosen][k]) begin
+        rnti_idx = 2'(k);
+      end
+    end
+  end
+
+  // stage 3: chosen metric and best other finite slot
+  logic [PM_W-1:0] s3_metric_q;
+  logic [PM_W-1:0] s3_other_q;
+  logic            s3_has_other_q;
+  logic [PM_W-1:0] other;
+  logic            has_other;
+
+  // minimum over a tree of pairs, an empty entry loses every compare
+  always_comb begin
+    logic [LMAX-1:0]           live;
+    logic [LMAX-1:0][PM_W-1:0] value;
+    for (int r = 0; r < LMAX; r++) begin
+      live[r]  = !s1_inf_q[r] && (SLOT_W'(r) != s2_chosen_q);
+      value[r] = s1_pm_q[r];
+    end
+    for (int width = LMAX / 2; width >= 1; width /= 2) begin
+      for (int r = 0; r < width; r++) begin
+        if (!live[2*r] || (live[2*r+1] && (value[2*r+1] < value[2*r]))) begin
+          value[r] = value[2*r+1];
+          live[r]  = live[2*r+1];
+        end else begin
+          value[r] = value[2*r];
+          live[r]  = live[2*r];
+        end
+      end
+    end
+    other     = value[0];
+    has_other = live[0];
+  end
+
+  // stage 4: absolute metric and gap
+  sel_ctx_t              ctx_q;
+  logic     [PM_ABS_W:0] abs_sum;
+  logic     [ GAP_W-1:0] gap;
+
+  assign abs_sum = {1'b0, s1_offset_q} + (PM_ABS_W + 1)'(s3_metric_q);
+  assign gap     = s3_has_other_q ? (GAP_W'(s3_other_q) - GAP_W'(s3_metric_q)) : GAP_NONE;
+
+  logic [SelDelay-1:0] sel_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_pipe_q <= '0;
+    end else begin
+      sel_pipe_q <= {sel_pipe_q[SelDelay-2:0], walk_done_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sel_pipe_q[0]) begin
+      s2_found_q  <= found;
+      s2_chosen_q <= chosen;
+      s2_rnti_q   <= rnti_idx;
+    end
+    if (sel_pipe_q[1]) begin
+      s3_metric_q    <= s1_pm_q[s2_chosen_q];
+      s3_other_q     <= other;
+      s3_has_other_q <= has_other;
+    end
+    if (sel_pipe_q[2]) begin
+      ctx_q.slot     <= job_slot_q;
+      ctx_q.status   <= s2_found_q ? ST_OK : ST_CRC_FAIL;
+      ctx_q.rnti_idx <= s2_rnti_q;
+      ctx_q.metric   <= abs_sum[PM_ABS_W] ? {PM_ABS_W{1'b1}} : abs_sum[PM_ABS_W-1:0];
+      ctx_q.gap      <= gap;
+      ctx_q.a_seg    <= params.params.a_seg;
+      ctx_q.chosen   <= s2_chosen_q;
+      ctx_q.rows     <= rows_i;
+      ctx_q.decided  <= decided_q;
+    end
+  end
+
+  assign done_o = sel_pipe_q[SelDelay-1];
+
+  // --------------------------------------------------------------------------
+  // Traceback and result
+  // --------------------------------------------------------------------------
+
+  gw_select_trace #(
+      .LMAX    (LMAX),
+      .NMAX_DEC(NMAX_DEC)
+  ) u_trace (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctx_push_i     (done_o),
+      .ctx_i          (ctx_q),
+      .info_re_o      (trace_re),
+      .info_slot_o    (trace_slot),
+      .info_addr_o    (trace_addr),
+      .info_i         (info_rdata[trace_slot]),
+      .tb_bank_o      (tb_bank_o),
+      .tb_row_re_o    (tb_row_re_o),
+      .tb_row_addr_o  (tb_row_addr_o),
+      .tb_row_i       (tb_row_i),
+      .tb_uword_re_o  (tb_uword_re_o),
+      .tb_uword_addr_o(tb_uword_addr_o),
+      .tb_uword_i     (tb_uword_i),
+      .res_valid_o    (res_valid_o),
+      .res_ready_i    (res_ready_i),
+      .res_o          (res_o),
+      .pay_valid_o    (pay_valid_o),
+      .pay_ready_i    (pay_ready_i),
+      .pay_data_o     (pay_data_o),
+      .pay_last_o     (pay_last_o),
+      .slot_free_o    (slot_free_o),
+      .slot_free_idx_o(slot_free_idx_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // every information-table entry is used exactly once per decode
+  `GW_ASSERT_NEVER(decided_count_a, walk_done_i && (decided_q != DEC_BITS_W'(params.info_count)),
+                   clk_i, rst_ni)
+  `GW_ASSERT_NEVER(column_late_a, take && (ahead_cnt_q == '0), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(start_busy_a, start_i && busy_q, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(walk_done_idle_a, walk_done_i && !decoding_q, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(evt_idle_a, evt_valid_i && !decoding_q, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(write_busy_slot_a, slot_wr_valid_i && busy_q && (slot_wr_i.slot == job_slot_q),
+                   clk_i, rst_ni)
+  `GW_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)
+  `GW_ASSERT_KNOWN(res_valid_known_a, res_valid_o, clk_i, rst_ni)
+  `GW_ASSERT_KNOWN(pay_valid_known_a, pay_valid_o, clk_i, rst_ni)
+  `GW_COVER(crc_fail_c, sel_pipe_q[2] && !s2_found_q, clk_i, rst_ni)
+  `GW_COVER(two_pending_c, done_o && res_valid_o, clk_i, rst_ni)
+
+endmodule
