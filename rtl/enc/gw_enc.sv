@@ -3,58 +3,810 @@
 // ============================================================================
 
 module gw_enc #(
-  parameter int unsigned NMAX_ENC  = gw_cfg_pkg::NMAX_ENC
+  parameter int unsigned NMAX_ENC = gw_cfg_pkg::NMAX_ENC
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic job_valid_i,
-  output logic job_ready_o,
-  input  gw_pkg::enc_job_t job_i,
-  output logic loaded_o,
-  input  logic start_i,
-  input  logic drop_i,
-  output logic done_o,
-  output logic idle_o,
-  input  logic map_wr_valid_i,
-  input  gw_pkg::slot_wr_t map_wr_i,
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+
+  // job control
+  input  logic                 job_valid_i,
+  output logic                 job_ready_o,
+  input  gw_pkg::enc_job_t     job_i,
+  output logic                 loaded_o,
+  input  logic                 start_i,
+  input  logic                 drop_i,
+  output logic                 done_o,
+  output logic                 idle_o,
+
+  // frozen map from code construction
+  input  logic                 map_wr_valid_i,
+  input  gw_pkg::slot_wr_t     map_wr_i,
 
   // memory
-  output logic mem_ar_valid_o,
-  input  logic mem_ar_ready_i,
-  output gw_pkg::mem_cmd_t mem_ar_o,
-  input  logic mem_r_valid_i,
-  output logic mem_r_ready_o,
-  input  gw_pkg::mem_rdata_t mem_r_i,
-  output logic mem_aw_valid_o,
-  input  logic mem_aw_ready_i,
-  output gw_pkg::mem_cmd_t mem_aw_o,
-  output logic mem_w_valid_o,
-  input  logic mem_w_ready_i,
-  output gw_pkg::mem_wdata_t mem_w_o,
-  input  logic mem_b_valid_i,
-  output logic mem_b_ready_o,
-  input  logic [1:0] mem_b_resp_i,
-  output logic res_valid_o,
-  input  logic res_ready_i,
-  output gw_pkg::enc_res_t res_o,
+  output logic                 mem_ar_valid_o,
+  input  logic                 mem_ar_ready_i,
+  output gw_pkg::mem_cmd_t     mem_ar_o,
+  input  logic                 mem_r_valid_i,
+  output logic                 mem_r_ready_o,
+  input  gw_pkg::mem_rdata_t   mem_r_i,
+  output logic                 mem_aw_valid_o,
+  input  logic                 mem_aw_ready_i,
+  output gw_pkg::mem_cmd_t     mem_aw_o,
+  output logic                 mem_w_valid_o,
+  input  logic                 mem_w_ready_i,
+  output gw_pkg::mem_wdata_t   mem_w_o,
+  input  logic                 mem_b_valid_i,
+  output logic                 mem_b_ready_o,
+  input  logic [1:0]           mem_b_resp_i,
+
+  // result
+  output logic                 res_valid_o,
+  input  logic                 res_ready_i,
+  output gw_pkg::enc_res_t     res_o,
   output logic [gw_pkg::NUM_ERR-1:0] err_o
 );
 
-  // stub
-  assign job_ready_o = '0;
-  assign loaded_o = '0;
-  assign done_o = '0;
-  assign idle_o = '0;
-  assign mem_ar_valid_o = '0;
-  assign mem_ar_o = '0;
-  assign mem_r_ready_o = '0;
-  assign mem_aw_valid_o = '0;
-  assign mem_aw_o = '0;
-  assign mem_w_valid_o = '0;
-  assign mem_w_o = '0;
-  assign mem_b_ready_o = '0;
-  assign res_valid_o = '0;
-  assign res_o = '0;
-  assign err_o = '0;
+  import gw_pkg::*;
+
+  `include "gw_assert.svh"
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned VEC_W      = NMAX_ENC;
+  localparam int unsigned ROWS       = VEC_W / 64;
+  localparam int unsigned PAY_BEATS  = 14;
+  localparam int unsigned PAY_W      = PAY_BEATS * MEM_DATA_W;
+  localparam int unsigned ILV_MAX    = 164;
+  localparam int unsigned ILV_GROUPS = (ILV_MAX + 7) / 8;
+  localparam int unsigned OUT_WORDS  = EMAX / MEM_DATA_W;
+  localparam int unsigned MAX_BURST  = 16;
+  localparam int unsigned MAP_WORDS  = 2 * VEC_W / NODES_PER_WR;
+  localparam int unsigned VEC_AW     = $clog2(VEC_W);
+  localparam int unsigned ROW_AW     = $clog2(ROWS);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_FETCH,
+    ST_LOADED,
+    ST_RUN,
+    ST_WRITE,
+    ST_RESP,
+    ST_REPORT
+  } state_e;
+
+  typedef enum logic [3:0] {
+    PH_SETUP,
+    PH_SEG_INIT,
+    PH_CRC_WORD,
+    PH_CRC_TAIL,
+    PH_CRC_APPEND,
+    PH_ILV,
+    PH_UFILL,
+    PH_XFORM,
+    PH_SUBBLK,
+    PH_OUT,
+    PH_FLUSH,
+    PH_DONE
+  } phase_e;
+
+  // --------------------------------------------------------------------------
+  // CRC helpers
+  // --------------------------------------------------------------------------
+
+  // CRC register kept left-aligned in 24 bits, so the feedback bit is always
+  // bit 23 whatever the CRC length.
+  function automatic logic [23:0] crc_poly(input crc_type_e crc_type);
+    case (crc_type)
+      CRC_11:  return 24'(gw_tables_pkg::CRC11_POLY) << 13;
+      CRC_6:   return 24'(gw_tables_pkg::CRC6_POLY) << 18;
+      default: return 24'(gw_tables_pkg::CRC24C_POLY);
+    endcase
+  endfunction
+
+  function automatic logic [23:0] crc_bit(input logic [23:0] crc, input logic data, input logic [23:0] poly);
+    return (crc << 1) ^ ((crc[23] ^ data) ? poly : 24'd0);
+  endfunction
+
+  function automatic logic [23:0] crc_word(input logic [23:0] crc, input logic [31:0] word,
+                                           input logic [23:0] poly);
+    logic [23:0] result;
+    result = crc;
+    for (int unsigned position = 0; position < 32; position++) begin
+      result = crc_bit(result, word[position], poly);
+    end
+    return result;
+  endfunction
+
+  // register after the 24 leading ones of a DCI
+  function automatic logic [23:0] crc_ones();
+    logic [23:0] result;
+    result = '0;
+    for (int unsigned position = 0; position < 24; position++) begin
+      result = crc_bit(result, 1'b1, 24'(gw_tables_pkg::CRC24C_POLY));
+    end
+    return result;
+  endfunction
+
+  localparam logic [23:0] CRC_ONES = crc_ones();
+
+  // --------------------------------------------------------------------------
+  // Transform and interleaver helpers
+  // --------------------------------------------------------------------------
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  state_e                      state_q;
+  phase_e                      phase_q;
+  enc_job_t                    job_q;
+  logic                        seg_q;
+  logic [12:0]                 count_q;
+  logic                        mem_err_q;
+  logic                        drop_q;
+
+  logic [PAY_W-1:0]            pay_q;
+  logic [3:0]                  ar_beats_q;
+  logic [3:0]                  r_beats_q;
+  logic [23:0]                 crc_q;
+  logic [VEC_W-1:0]            c_q;
+  logic [10:0]                 wptr_q;
+  logic [ILV_MAX-1:0]          cil_q;
+  logic [7:0]                  cil_count_q;
+  logic [VEC_W-1:0]            src_q;
+  logic [VEC_W-1:0]            vec_q;
+  logic [4:0]                  pc_acc_q;
+  logic [2:0]                  class_base_q;
+  logic [9:0]                  out_pos_q;
+  logic [7:0]                  tri_size_q;
+  logic [7:0]                  tri_row_q;
+  logic [7:0]                  tri_col_q;
+  logic [E_W-1:0]              tri_idx_q;
+  logic [MEM_DATA_W-1:0]       pack_q;
+  logic [6:0]                  pack_fill_q;
+  logic [6:0]                  out_words_q;
+  logic [6:0]                  wr_beats_q;
+  logic [4:0]                  burst_left_q;
+  logic                        aw_done_q;
+  logic                        w_pending_q;
+  logic [3:0]                  b_pending_q;
+  logic [CYCLES_W-1:0]         countdown_q;
+
+  // --------------------------------------------------------------------------
+  // Job parameters
+  // --------------------------------------------------------------------------
+
+  code_params_t                params;
+  logic                        is_dci;
+  logic [10:0]                 n_full;
+  logic [4:0]                  rows;
+  logic [4:0]                  crc_len;
+  logic [23:0]                 poly;
+  logic [6:0]                  pay_beats;
+  logic [6:0]                  out_beats;
+  logic [9:0]                  offset;
+  logic [7:0]                  ilv_skip;
+  logic [3:0]                  xform_len;
+  logic [12:0]                 out_len;
+
+  assign params    = job_q.params;
+  assign is_dci    = (job_q.job_type == JOB_ENC_DCI);
+  assign n_full    = 11'd1 << params.n_log2;
+  assign rows      = (params.n_log2 <= 4'd6) ? 5'd1 : 5'(n_full >> 6);
+  assign crc_len   = crc_length(params.crc_type);
+  assign poly      = crc_poly(params.crc_type);
+  assign pay_beats = 7'((job_q.a_len + 11'd127) >> 7);
+  assign ilv_skip  = 8'(ILV_MAX) - 8'(params.k);
+  assign xform_len = (params.n_log2 > 4'd6) ? params.n_log2 - 4'd5 : 4'd1;
+  assign offset    = (params.rm_mode == RM_PUNCT) ? 10'(n_full - 11'(params.e_seg)) : 10'd0;
+  assign out_len   = params.uplink ? 13'(params.e_seg) : 13'((params.e_seg + 14'd63) >> 6);
+
+  logic [E_W:0] coded_bits;
+  assign coded_bits = params.segmented ? {params.e_seg, 1'b0} : {1'b0, job_q.e_len};
+  assign out_beats  = 7'((coded_bits + (E_W + 1)'(127)) >> 7);
+
+  // --------------------------------------------------------------------------
+  // Transform and sub-block interleaver networks
+  // --------------------------------------------------------------------------
+
+  logic [VEC_W-1:0]                       xform_rows;
+  logic [ROW_AW-1:0][VEC_W-1:0]           xform_across;
+  logic [VEC_W-1:0]                       xform_next;
+  logic [10-5:0][VEC_W-1:0]               subblock_by_n;
+  logic [VEC_W-1:0]                       subblock_next;
+
+  // G_64 inside every row
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    logic [6:0][63:0] stage_bits;
+    assign stage_bits[0] = vec_q[64*row+:64];
+    for (genvar stage = 0; stage < 6; stage++) begin : g_stage
+      for (genvar position = 0; position < 64; position++) begin : g_bit
+        if ((position & (1 << stage)) == 0) begin : g_xor
+          assign stage_bits[stage+1][position] = stage_bits[stage][position] ^
+                                                 stage_bits[stage][position+(1<<stage)];
+        end else begin : g_pass
+          assign stage_bits[stage+1][position] = stage_bits[stage][position];
+        end
+      end
+    end
+    assign xform_rows[64*row+:64] = stage_bits[6];
+  end
+
+  // one stage across rows
+  for (genvar level = 0; level < ROW_AW; level++) begin : g_level
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      if ((row & (1 << level)) == 0) begin : g_xor
+        assign xform_across[level][64*row+:64] = vec_q[64*row+:64] ^ vec_q[64*(row+(1<<level))+:64];
+      end else begin : g_pass
+        assign xform_across[level][64*row+:64] = vec_q[64*row+:64];
+      end
+    end
+  end
+
+  assign xform_next = (count_q == '0) ? xform_rows : xform_across[ROW_AW'(count_q - 13'd1)];
+
+  // y(n) = x(J(n)) for each N the encoder supports
+  for (genvar stage = 5; stage <= 10; stage++) begin : g_subblock
+    if ((1 << stage) <= VEC_W) begin : g_size
+      localparam int unsigned BLOCK = 1 << (stage - 5);
+      for (genvar position = 0; position < VEC_W; position++) begin : g_bit
+        if (position < (1 << stage)) begin : g_map
+          assign subblock_by_n[stage-5][position] =
+            vec_q[32'(gw_tables_pkg::SUBBLOCK_PATTERN[position/BLOCK]) * BLOCK + position % BLOCK];
+        end else begin : g_zero
+          assign subblock_by_n[stage-5][position] = 1'b0;
+        end
+      end
+    end else begin : g_none
+      assign subblock_by_n[stage-5] = '0;
+    end
+  end
+
+  assign subblock_next = subblock_by_n[params.n_log2-NLOG_W'(5)];
+
+  // --------------------------------------------------------------------------
+  // Frozen map
+  // --------------------------------------------------------------------------
+
+  logic                        map_we;
+  logic                        map_re;
+  logic [$clog2(MAP_WORDS)-1:0] map_raddr;
+  logic [MEM_DATA_W-1:0]       map_rdata;
+  logic [63:0][1:0]            row_types;
+
+  assign map_we = map_wr_valid_i && (map_wr_i.mem == SLOT_MEM_NODEMAP) &&
+                  (map_wr_i.addr < SLOT_ADDR_W'(MAP_WORDS));
+
+  gw_ram_1r1w #(
+    .DEPTH (MAP_WORDS),
+    .WIDTH (MEM_DATA_W)
+  ) u_map (
+    .clk_i   (clk_i),
+    .we_i    (map_we),
+    .waddr_i (map_wr_i.addr[$clog2(MAP_WORDS)-1:0]),
+    .wdata_i (map_wr_i.data[MEM_DATA_W-1:0]),
+    .re_i    (map_re),
+    .raddr_i (map_raddr),
+    .rdata_o (map_rdata)
+  );
+
+  // leaves sit at nodes N to 2N-1, so N = 32 has them in the upper half of word 0
+  assign map_re    = (state_q == ST_RUN) && (phase_q == PH_UFILL) && (count_q < 13'(rows));
+  assign map_raddr = (params.n_log2 == 4'd5) ? '0 :
+                     $clog2(MAP_WORDS)'(32'(n_full >> 6) + 32'(count_q));
+  assign row_types = (params.n_log2 == 4'd5) ? {64'd0, map_rdata[127:64]} : map_rdata;
+
+  // --------------------------------------------------------------------------
+  // Row fill
+  // --------------------------------------------------------------------------
+
+  logic [63:0] fill_row;
+  logic [6:0]  fill_taken;
+  logic [4:0]  fill_acc;
+
+  gw_enc_ufill u_ufill (
+    .leaf_type_i  (row_types),
+    .source_i     (src_q[63:0]),
+    .pc_acc_i     (pc_acc_q),
+    .class_base_i (class_base_q),
+    .u_o          (fill_row),
+    .taken_o      (fill_taken),
+    .pc_acc_o     (fill_acc)
+  );
+
+  // --------------------------------------------------------------------------
+  // Input interleaver group
+  // --------------------------------------------------------------------------
+
+  logic [7:0]       ilv_valid;
+  logic [7:0]       ilv_bits;
+  logic [7:0][3:0]  ilv_prefix;
+  logic [3:0]       ilv_count;
+  logic [ILV_MAX-1:0] cil_next;
+
+  always_comb begin
+    logic [3:0] running;
+    running = '0;
+    for (int unsigned member = 0; member < 8; member++) begin
+      int unsigned entry;
+      logic [7:0]  pattern;
+      entry   = 32'(count_q[4:0]) * 8 + member;
+      pattern = (entry < ILV_MAX) ? gw_tables_pkg::INPUT_IL_PATTERN[entry] : 8'd0;
+      ilv_valid[member]  = (entry < ILV_MAX) && (pattern >= ilv_skip);
+      ilv_bits[member]   = ilv_valid[member] & c_q[VEC_AW'(pattern - ilv_skip)];
+      ilv_prefix[member] = running;
+      running            = running + 4'(ilv_valid[member]);
+    end
+    ilv_count = running;
+
+    cil_next = cil_q;
+    for (int unsigned member = 0; member < 8; member++) begin
+      if (ilv_valid[member]) begin
+        cil_next[8'(cil_count_q + 8'(ilv_prefix[member]))] = ilv_bits[member];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output selection
+  // --------------------------------------------------------------------------
+
+  logic [63:0]  out_chunk;
+  logic [6:0]   out_chunk_bits;
+  logic         out_bit;
+  logic [63:0]  row_low;
+  logic [63:0]  row_high;
+  logic [ROW_AW-1:0] row_index;
+  logic [63:0]  pair_unused;
+  logic [E_W:0] tri_next_idx;
+  logic         tri_stay;
+  logic [7:0]   tri_size;
+
+  // downlink: 64 bits a cycle from the circular buffer, two rows funnel-shifted
+  always_comb begin
+    logic [127:0] pair;
+    row_index = ROW_AW'(out_pos_q >> 6);
+    if (params.n_log2 == 4'd5) begin
+      row_low  = {vec_q[31:0], vec_q[31:0]};
+      row_high = row_low;
+      pair     = {row_high, row_low} >> offset[4:0];
+    end else begin
+      row_low  = vec_q[64*row_index+:64];
+      row_high = (row_index == ROW_AW'(rows - 5'd1)) ? vec_q[63:0] : vec_q[64*(32'(row_index)+1)+:64];
+      pair     = {row_high, row_low} >> offset[5:0];
+    end
+    out_chunk      = pair[63:0];
+    pair_unused    = pair[127:64];
+    out_chunk_bits = ((13'(params.e_seg) - 13'(count_q) * 13'd64) >= 13'd64) ? 7'd64 :
+                     7'(13'(params.e_seg) - 13'(count_q) * 13'd64);
+    for (int unsigned position = 0; position < 64; position++) begin
+      if (7'(position) >= out_chunk_bits) out_chunk[position] = 1'b0;
+    end
+  end
+
+  // uplink: triangular channel interleaver read by columns, one bit a cycle
+  always_comb begin
+    logic [VEC_AW-1:0] position;
+    position     = VEC_AW'(tri_idx_q) + VEC_AW'(offset);
+    out_bit      = vec_q[position & VEC_AW'(n_full - 11'd1)];
+    tri_next_idx = (E_W + 1)'(tri_idx_q) + (E_W + 1)'(tri_size_q) - (E_W + 1)'(tri_row_q);
+    tri_stay     = (tri_row_q + 8'd1 <= tri_size_q - 8'd1 - tri_col_q) &&
+                   (tri_next_idx < (E_W + 1)'(params.e_seg));
+  end
+
+  // smallest T with T (T + 1) / 2 >= E
+  always_comb begin
+    tri_size = 8'd1;
+    for (int unsigned side = 1; side <= 128; side++) begin
+      if ((side * (side + 1)) / 2 < 32'(params.e_seg)) tri_size = 8'(side + 1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output buffer
+  // --------------------------------------------------------------------------
+
+  logic                          out_we;
+  logic [MEM_DATA_W-1:0]         out_wdata;
+  logic                          out_re;
+  logic [$clog2(OUT_WORDS)-1:0]  out_raddr;
+  logic [MEM_DATA_W-1:0]         out_rdata;
+  logic [MEM_DATA_W-1:0]         pack_next;
+  logic [6:0]                    pack_fill_next;
+  logic                          pack_full;
+
+  gw_ram_1r1w #(
+    .DEPTH (OUT_WORDS),
+    .WIDTH (MEM_DATA_W)
+  ) u_out (
+    .clk_i   (clk_i),
+    .we_i    (out_we),
+    .waddr_i (out_words_q[$clog2(OUT_WORDS)-1:0]),
+    .wdata_i (out_wdata),
+    .re_i    (out_re),
+    .raddr_i (out_raddr),
+    .rdata_o (out_rdata)
+  );
+
+  always_comb begin
+    logic [7:0] fill_sum;
+    pack_next = pack_q;
+    fill_sum  = {1'b0, pack_fill_q};
+    if ((state_q == ST_RUN) && (phase_q == PH_OUT)) begin
+      if (params.uplink) begin
+        pack_next[pack_fill_q] = out_bit;
+        fill_sum = {1'b0, pack_fill_q} + 8'd1;
+      end else begin
+        pack_next[64*pack_fill_q[6]+:64] = out_chunk;
+        fill_sum = {1'b0, pack_fill_q} + 8'(out_chunk_bits);
+      end
+    end
+    pack_full      = fill_sum[7];
+    pack_fill_next = fill_sum[6:0];
+  end
+
+  assign out_we    = ((state_q == ST_RUN) && (phase_q == PH_OUT) && pack_full) ||
+                     ((state_q == ST_RUN) && (phase_q == PH_FLUSH) && (pack_fill_q != '0));
+  assign out_wdata = (phase_q == PH_FLUSH) ? pack_q : pack_next;
+
+  // --------------------------------------------------------------------------
+  // Phase sequencing
+  // --------------------------------------------------------------------------
+
+  phase_e next_after_crc;
+  assign next_after_crc = params.uplink ? PH_UFILL : PH_ILV;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      phase_q      <= PH_SETUP;
+      job_q        <= '0;
+      seg_q        <= 1'b0;
+      count_q      <= '0;
+      mem_err_q    <= 1'b0;
+      drop_q       <= 1'b0;
+      ar_beats_q   <= '0;
+      r_beats_q    <= '0;
+      countdown_q  <= '0;
+      out_words_q  <= '0;
+      pack_fill_q  <= '0;
+      wr_beats_q   <= '0;
+      burst_left_q <= '0;
+      aw_done_q    <= 1'b0;
+      w_pending_q  <= 1'b0;
+      b_pending_q  <= '0;
+    end else begin
+      case (state_q)
+
+        ST_IDLE: begin
+          if (job_valid_i) begin
+            job_q      <= job_i;
+            mem_err_q  <= 1'b0;
+            drop_q     <= 1'b0;
+            ar_beats_q <= '0;
+            r_beats_q  <= '0;
+            state_q    <= ST_FETCH;
+          end
+        end
+
+        ST_FETCH: begin
+          if (mem_ar_valid_o && mem_ar_ready_i) begin
+            ar_beats_q <= ar_beats_q + 4'(mem_ar_o.len) + 4'd1;
+          end
+          if (mem_r_valid_i) begin
+            r_beats_q <= r_beats_q + 4'd1;
+            if (mem_r_i.resp[1]) mem_err_q <= 1'b1;
+            if (7'(r_beats_q) + 7'd1 == pay_beats) begin
+              state_q <= (drop_q || drop_i) ? ST_IDLE : ST_LOADED;
+            end
+          end
+          if (drop_i) drop_q <= 1'b1;
+        end
+
+        ST_LOADED: begin
+          if (drop_i) begin
+            state_q <= ST_IDLE;
+          end else if (start_i) begin
+            state_q     <= ST_RUN;
+            phase_q     <= PH_SETUP;
+            seg_q       <= 1'b0;
+            count_q     <= '0;
+            countdown_q <= enc_cycles(params);
+            out_words_q <= '0;
+            pack_fill_q <= '0;
+          end
+        end
+
+        ST_RUN: begin
+          countdown_q <= countdown_q - CYCLES_W'(1);
+          count_q     <= count_q + 13'd1;
+          if (out_we) out_words_q <= out_words_q + 7'd1;
+          if (phase_q == PH_OUT) pack_fill_q <= pack_fill_next;
+
+          case (phase_q)
+            PH_SETUP: begin
+              phase_q <= PH_SEG_INIT;
+            end
+            PH_SEG_INIT: begin
+              count_q <= '0;
+              if (params.a_seg >= A_W'(32)) begin
+                phase_q <= PH_CRC_WORD;
+              end else begin
+                phase_q <= PH_CRC_TAIL;
+              end
+            end
+            PH_CRC_WORD: begin
+              if (count_q + 13'd1 == 13'(params.a_seg >> 5)) begin
+                count_q <= '0;
+                phase_q <= (params.a_seg[4:0] != '0) ? PH_CRC_TAIL : PH_CRC_APPEND;
+              end
+            end
+            PH_CRC_TAIL: begin
+              if (count_q + 13'd1 == 13'(params.a_seg[4:0])) begin
+                count_q <= '0;
+                phase_q <= PH_CRC_APPEND;
+              end
+            end
+            PH_CRC_APPEND: begin
+              if (count_q + 13'd1 == 13'(crc_len)) begin
+                count_q <= '0;
+                phase_q <= next_after_crc;
+              end
+            end
+            PH_ILV: begin
+              if (count_q + 13'd1 == 13'(ILV_GROUPS)) begin
+                count_q <= '0;
+                phase_q <= PH_UFILL;
+              end
+            end
+            PH_UFILL: begin
+              if (count_q == 13'(rows)) begin
+                count_q <= '0;
+                phase_q <= PH_XFORM;
+              end
+            end
+            PH_XFORM: begin
+              if (count_q + 13'd1 == 13'(xform_len)) begin
+                count_q <= '0;
+                phase_q <= PH_SUBBLK;
+              end
+            end
+            PH_SUBBLK: begin
+              count_q <= '0;
+              phase_q <= PH_OUT;
+            end
+            PH_OUT: begin
+              if (count_q + 13'd1 == out_len) begin
+                count_q <= '0;
+                if (params.segmented && !seg_q) begin
+                  seg_q   <= 1'b1;
+                  phase_q <= PH_SEG_INIT;
+                end else begin
+                  phase_q <= PH_FLUSH;
+                end
+              end
+            end
+            PH_FLUSH: begin
+              phase_q <= PH_DONE;
+            end
+            default: begin
+              state_q      <= ST_WRITE;
+              wr_beats_q   <= '0;
+              burst_left_q <= '0;
+              aw_done_q    <= 1'b0;
+              w_pending_q  <= 1'b0;
+              b_pending_q  <= '0;
+              if (mem_err_q) state_q <= ST_REPORT;
+            end
+          endcase
+        end
+
+        ST_WRITE: begin
+          if (mem_aw_valid_o && mem_aw_ready_i) begin
+            aw_done_q    <= 1'b1;
+            burst_left_q <= 5'(mem_aw_o.len) + 5'd1;
+          end
+          if (out_re) w_pending_q <= 1'b1;
+          if (mem_w_valid_o && mem_w_ready_i) begin
+            w_pending_q  <= 1'b0;
+            wr_beats_q   <= wr_beats_q + 7'd1;
+            burst_left_q <= burst_left_q - 5'd1;
+            if (mem_w_o.last) aw_done_q <= 1'b0;
+            if (wr_beats_q + 7'd1 == out_beats) state_q <= ST_RESP;
+          end
+          if (mem_b_valid_i && mem_b_resp_i[1]) mem_err_q <= 1'b1;
+          b_pending_q <= b_pending_q + 4'(mem_aw_valid_o && mem_aw_ready_i) - 4'(mem_b_valid_i);
+        end
+
+        ST_RESP: begin
+          if (mem_b_valid_i && mem_b_resp_i[1]) mem_err_q <= 1'b1;
+          b_pending_q <= b_pending_q - 4'(mem_b_valid_i);
+          if (b_pending_q == 4'(mem_b_valid_i)) state_q <= ST_REPORT;
+        end
+
+        default: begin
+          if (res_ready_i) state_q <= ST_IDLE;
+        end
+
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Datapath
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == ST_FETCH) && mem_r_valid_i) begin
+      pay_q[MEM_DATA_W*r_beats_q+:MEM_DATA_W] <= mem_r_i.data;
+    end
+
+    if (state_q == ST_RUN) begin
+      case (phase_q)
+        PH_SETUP: begin
+          if (params.filler) pay_q <= pay_q << 1;
+          pack_q <= '0;
+        end
+        PH_SEG_INIT: begin
+          crc_q        <= is_dci ? CRC_ONES : 24'd0;
+          c_q          <= '0;
+          wptr_q       <= '0;
+          cil_q        <= '0;
+          cil_count_q  <= '0;
+          pc_acc_q     <= '0;
+          class_base_q <= '0;
+          tri_size_q   <= tri_size;
+        end
+        PH_CRC_WORD: begin
+          crc_q              <= crc_word(crc_q, pay_q[31:0], poly);
+          c_q[wptr_q[VEC_AW-1:0]+:32] <= pay_q[31:0];
+          wptr_q             <= wptr_q + 11'd32;
+          pay_q              <= pay_q >> 32;
+        end
+        PH_CRC_TAIL: begin
+          crc_q         <= crc_bit(crc_q, pay_q[0], poly);
+          c_q[wptr_q[VEC_AW-1:0]] <= pay_q[0];
+          wptr_q        <= wptr_q + 11'd1;
+          pay_q         <= pay_q >> 1;
+        end
+        PH_CRC_APPEND: begin
+          c_q[wptr_q[VEC_AW-1:0]] <= crc_q[5'd23-5'(count_q)] ^
+                         (is_dci && (count_q >= 13'd8) ? job_q.rnti[4'd15-4'(count_q-13'd8)] : 1'b0);
+          wptr_q      <= wptr_q + 11'd1;
+          if (count_q + 13'd1 == 13'(crc_len) && params.uplink) begin
+            src_q <= c_q;
+            src_q[wptr_q[VEC_AW-1:0]] <= crc_q[5'd23-5'(count_q)];
+          end
+        end
+        PH_ILV: begin
+          cil_q       <= cil_next;
+          cil_count_q <= cil_count_q + 8'(ilv_count);
+          if (count_q + 13'd1 == 13'(ILV_GROUPS)) src_q <= VEC_W'(cil_next);
+        end
+        PH_UFILL: begin
+          if (count_q != '0) begin
+            vec_q[64*(count_q-13'd1)+:64] <= fill_row;
+            src_q        <= src_q >> fill_taken;
+            pc_acc_q     <= fill_acc;
+            class_base_q <= (class_base_q >= 3'd1) ? class_base_q - 3'd1 : 3'd4;
+          end
+          if (count_q == '0) vec_q <= '0;
+        end
+        PH_XFORM: begin
+          vec_q <= xform_next;
+        end
+        PH_SUBBLK: begin
+          vec_q     <= subblock_next;
+          out_pos_q <= offset;
+          tri_row_q <= '0;
+          tri_col_q <= '0;
+          tri_idx_q <= '0;
+        end
+        PH_OUT: begin
+          pack_q    <= pack_full ? '0 : pack_next;
+          out_pos_q <= (params.n_log2 == 4'd5) ? out_pos_q : 10'((11'(out_pos_q) + 11'd64) & (n_full - 11'd1));
+          if (tri_stay) begin
+            tri_row_q <= tri_row_q + 8'd1;
+            tri_idx_q <= E_W'(tri_next_idx);
+          end else begin
+            tri_row_q <= '0;
+            tri_col_q <= tri_col_q + 8'd1;
+            tri_idx_q <= E_W'(tri_col_q) + E_W'(1);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Memory port
+  // --------------------------------------------------------------------------
+
+  logic [ADDR_W-1:0] fetch_addr;
+  logic [7:0]        fetch_left;
+  logic [8:0]        fetch_room;
+  logic [ADDR_W-1:0] write_addr;
+  logic [7:0]        write_left;
+  logic [8:0]        write_room;
+
+  assign fetch_addr = job_q.in_addr + ADDR_W'({ar_beats_q, 4'd0});
+  assign fetch_left = 8'(pay_beats) - 8'(ar_beats_q);
+  assign fetch_room = 9'd256 - 9'(fetch_addr[11:4]);
+
+  assign mem_ar_valid_o = (state_q == ST_FETCH) && (7'(ar_beats_q) < pay_beats);
+  always_comb begin
+    logic [8:0] beats;
+    beats = 9'(fetch_left);
+    if (beats > 9'(MAX_BURST)) beats = 9'(MAX_BURST);
+    if (beats > fetch_room) beats = fetch_room;
+    mem_ar_o.addr = fetch_addr;
+    mem_ar_o.len  = 8'(beats - 9'd1);
+  end
+  assign mem_r_ready_o = (state_q == ST_FETCH);
+
+  assign write_addr = job_q.out_addr + ADDR_W'({wr_beats_q, 4'd0});
+  assign write_left = 8'(out_beats) - 8'(wr_beats_q);
+  assign write_room = 9'd256 - 9'(write_addr[11:4]);
+
+  assign mem_aw_valid_o = (state_q == ST_WRITE) && !aw_done_q && (wr_beats_q < out_beats);
+  always_comb begin
+    logic [8:0] beats;
+    beats = 9'(write_left);
+    if (beats > 9'(MAX_BURST)) beats = 9'(MAX_BURST);
+    if (beats > write_room) beats = write_room;
+    mem_aw_o.addr = write_addr;
+    mem_aw_o.len  = 8'(beats - 9'd1);
+  end
+
+  // one beat every other cycle: read the buffer, then offer the beat
+  assign out_re    = (state_q == ST_WRITE) && aw_done_q && !w_pending_q && (burst_left_q != '0);
+  assign out_raddr = wr_beats_q[$clog2(OUT_WORDS)-1:0];
+
+  assign mem_w_valid_o  = (state_q == ST_WRITE) && w_pending_q;
+  assign mem_w_o.data   = out_rdata;
+  assign mem_w_o.strb   = '1;
+  assign mem_w_o.last   = (burst_left_q == 5'd1);
+  assign mem_b_ready_o  = (state_q == ST_WRITE) || (state_q == ST_RESP);
+
+  // --------------------------------------------------------------------------
+  // Control outputs
+  // --------------------------------------------------------------------------
+
+  assign job_ready_o = (state_q == ST_IDLE);
+  assign idle_o      = (state_q == ST_IDLE);
+  assign loaded_o    = (state_q == ST_LOADED);
+  assign done_o      = (state_q == ST_RUN) && (phase_q == PH_DONE);
+  assign res_valid_o = (state_q == ST_REPORT);
+  assign res_o       = '{status: mem_err_q ? ST_MEM_ERR : ST_OK};
+
+  always_comb begin
+    err_o               = '0;
+    err_o[ERR_ENC_MEM]  = (mem_r_valid_i && mem_r_ready_o && mem_r_i.resp[1]) ||
+                          (mem_b_valid_i && mem_b_ready_o && mem_b_resp_i[1]);
+  end
+
+  logic unused;
+  assign unused = ^{mem_r_i.last, mem_b_resp_i[0], pair_unused, map_wr_i.slot, map_wr_i.data[SLOT_WR_W-1:MEM_DATA_W],
+                    job_q.a_len[0]};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `GW_ASSERT(done_on_time, done_o |-> (countdown_q == CYCLES_W'(1)), clk_i, rst_ni)
+  `GW_ASSERT(done_not_late, ((state_q == ST_RUN) && !done_o) |-> (countdown_q > CYCLES_W'(1)), clk_i,
+             rst_ni)
+  `GW_ASSERT(start_when_loaded, start_i |-> (state_q == ST_LOADED), clk_i, rst_ni)
+  `GW_ASSERT(no_burst_4k, mem_ar_valid_o |-> ((12'(mem_ar_o.addr[11:4]) + 12'(mem_ar_o.len)) < 12'd256),
+             clk_i, rst_ni)
+  `GW_ASSERT(no_wburst_4k, mem_aw_valid_o |-> ((12'(mem_aw_o.addr[11:4]) + 12'(mem_aw_o.len)) < 12'd256),
+             clk_i, rst_ni)
+  `GW_ASSERT_HANDSHAKE(ar_hold, mem_ar_valid_o, mem_ar_ready_i, mem_ar_o, clk_i, rst_ni)
+  `GW_ASSERT_HANDSHAKE(aw_hold, mem_aw_valid_o, mem_aw_ready_i, mem_aw_o, clk_i, rst_ni)
+  `GW_ASSERT_HANDSHAKE(w_hold, mem_w_valid_o, mem_w_ready_i, mem_w_o, clk_i, rst_ni)
+  `GW_ASSERT_HANDSHAKE(res_hold, res_valid_o, res_ready_i, res_o, clk_i, rst_ni)
 
 endmodule
