@@ -332,6 +332,10 @@ from HD(alpha_i).
 The alpha of a Rate-1 fork are the node LLRs of the path's ancestor at node
 entry, so forks inside the node change only metrics and code bits.
 
+Infinite slots keep their metric, are not charged by frozen, PC or Rate-0
+operations, and their candidates are ordered among themselves by that metric
+and index. Slots L and above are left out of the sort and keep their state.
+
 A fork forms two candidates per live slot p: candidate 2p takes bit 0 and
 candidate 2p + 1 takes bit 1, each with PM plus its penalty, saturated at
 4095. The candidates of infinite slots are infinite. The L best candidates
@@ -635,6 +639,30 @@ The multi-field registers are laid out as follows.
      - [7:0], [8], [9], [10], [20:16]
      - Generation, armed, writing, error, readers
 
+4.4 Access details
+------------------
+
+The following rules complete the register map.
+
+- The low address bits of RING_ADDR [5:0], CPL_ADDR [3:0] and TAG_ADDR [3:0]
+  read back as zero. RING_SIZE and CPL_SIZE hold 13 bits.
+- TAG_CFG reads back bit 0 only. Bit 31 arms the tag only when byte lane 3
+  is strobed. An arm with TAG_LEN of 0 or above 8192 is refused like an arm
+  with readers.
+- A write to a counter clears it whatever its strobes.
+- A W1C clear that meets a new event of the same bit in the same cycle
+  leaves the bit set. The error interrupt cause sets when an ERR_STATUS bit
+  goes from 0 to 1.
+- Clearing a ring's enable discards descriptors that were fetched but not
+  yet handed to the pool, and fetching restarts at RING_CONS. A memory error
+  on a discarded fetch is ignored.
+- RING_CONS and CPL_PROD advance when their transfer completes: CONS when
+  the pool accepts the descriptor, PROD when the completion entry's write
+  has its response. The CNT_DONE, CNT_CRC_FAIL, CNT_REJECT and CNT_DEADLINE
+  counters count at that moment, and CNT_MISS when the record is assembled.
+- A memory error on the completion entry's own write sets ERR_STATUS bit 5
+  with the entry's address in ERR_RESULT, and PROD still advances.
+
 5. Host memory formats
 ======================
 
@@ -761,8 +789,13 @@ not carry is rejected with INVALID.
 
 Every job gets one 32-byte record at result_addr. A decode job's payload
 follows at result_addr + 32 in ceil(A / 128) beats, with unused bits zero.
-A rejected job gets a record with predicted and actual finish 0 and no
-payload. An encode job writes its ceil(E / 128) beats of coded bits at
+A descriptor whose result_addr is not 16-byte aligned is rejected with
+INVALID, and its record and completion entry use result_addr rounded down to
+a multiple of 16. A rejected job gets a record with its status, type, segmented flag, ring,
+job_id and A, every other field 0, and no payload. The record and the
+payload are written as one stream from result_addr, split at 4 KB
+boundaries. A segmented record takes its core from segment 1 and has RNTI
+index 0. An encode job writes its ceil(E / 128) beats of coded bits at
 out_addr and a record without payload.
 
 .. list-table::
@@ -906,6 +939,15 @@ It waits while d > 0 or the tag is not armed. It is rejected with LLR_TAG
 when d < 0, when d = 0 and the tag is writing, or when the tag is in error.
 A job without tag_en is eligible at once.
 
+A segment with a length or memory error keeps its generation. Writing still
+clears after its last response, and the error flag stays until the tag is
+armed again. Bytes past TAG_LEN are never written, and after an early TLAST
+the remaining beats of the segment's bursts are written with all strobes
+off. Writing rises at the handshake of the first beat. An arm of a tag with
+any segment open, including a segment being dropped, is refused. An arm and
+a first beat of the same tag in the same cycle resolve in favour of the arm,
+and the beat waits.
+
 The readers of tag t are the pool jobs on t with d = 0 that have not yet
 finished rate recovery. TAG_STATE shows their number. Arming a tag that
 has readers or a segment in progress is refused.
@@ -913,12 +955,17 @@ has readers or a segment in progress is refused.
 6.4 Selection, recovery sharing and job slots
 ---------------------------------------------
 
-Among the eligible jobs the scheduler picks the lowest ring number, then the
-earliest deadline, then the oldest. The job's recovery key is its LLR
+Among the eligible jobs that can be placed now (a matching half, or a free
+half and job slot) the scheduler picks the lowest ring number, then the
+earliest deadline, then the oldest. A job that cannot be placed yet does not
+hold back one that can. The job's recovery key is its LLR
 address, tag, generation, E, N, rate-matching mode, channel-interleaver flag
 and LLR shift. Each core has two recovered-LLR buffer halves, each free,
 loading, full or in error, with a count of sharers. A job whose key matches
-a loading or full half joins it and runs on that core. Otherwise the core
+a loading or full half joins it and runs on that core. A job joins a half
+when it is bound to the core, which needs a free job slot there, so at most
+two jobs share a half at a time. A job that is not yet bound is not a sharer,
+and an error on the half does not touch it. Otherwise the core
 whose queue frees first takes a free half and rate recovery fills it. A half
 becomes free again after its last sharer has finished or been rejected and
 its load is complete.

@@ -188,6 +188,8 @@ module gw_top #(
   logic [NUM_CORES*JOB_SLOTS-1:0]   res_ctx_free;
   logic                             res_enc_free;
   res_events_t                      res_events;
+  logic                             res_idle;
+  logic                             irq_err_set;
 
   // errors
   logic [NUM_ERR-1:0]               intake_err;
@@ -317,7 +319,9 @@ module gw_top #(
     .err_result_addr_i (err_result_addr),
     .err_tag_i         (err_tag),
     .res_events_i      (res_events),
-    .core_busy_i       (core_busy)
+    .core_busy_i       (core_busy),
+    .result_idle_i     (res_idle),
+    .irq_err_set_o     (irq_err_set)
   );
 
   // --------------------------------------------------------------------------
@@ -571,7 +575,9 @@ module gw_top #(
     .mem_b_resp_i     (req_b_resp),
     .events_o         (res_events),
     .err_o            (res_err),
-    .err_addr_o       (err_result_addr)
+    .err_addr_o       (err_result_addr),
+    .irq_err_set_i    (irq_err_set),
+    .idle_o           (res_idle)
   );
 
 endmodule

@@ -1,0 +1,1330 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_scenarios.py : top-level scenario files from the reference model
+# ============================================================================
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+from gwmodel import params as gwparams
+
+# ----------------------------------------------------------------------------
+# Register map and formats
+# ----------------------------------------------------------------------------
+
+REG_ID, REG_BUILD, REG_CTRL, REG_STATUS = 0x000, 0x004, 0x008, 0x00C
+REG_IRQ_STATUS, REG_IRQ_MASK, REG_IRQ_COALESCE = 0x010, 0x014, 0x018
+REG_ERR_STATUS, REG_ERR_DESC, REG_ERR_RESULT, REG_ERR_TAG, REG_POOL = 0x01C, 0x020, 0x024, 0x028, 0x02C
+REG_CNT = {"DONE": 0x040, "CRC_FAIL": 0x044, "REJECT": 0x048, "DEADLINE": 0x04C,
+           "MISS": 0x050, "BUSY0": 0x054, "BUSY1": 0x058, "SLOT": 0x05C}
+REG_RING_BASE, REG_CPL_ADDR, REG_CPL_SIZE, REG_CPL_PROD, REG_CPL_CONS = 0x100, 0x180, 0x184, 0x188, 0x18C
+REG_TAG_BASE = 0x200
+RING_ADDR, RING_SIZE, RING_PROD, RING_CONS = 0x0, 0x4, 0x8, 0xC
+TAG_ADDR, TAG_LEN, TAG_CFG, TAG_STATE = 0x0, 0x4, 0x8, 0xC
+
+ID_VALUE = 0x47575343
+OKAY, SLVERR, DECERR = 0, 2, 3
+
+DEC_DCI, DEC_PBCH, DEC_UCI, ENC_DCI, ENC_PBCH, ENC_UCI = 0, 1, 2, 4, 5, 6
+ST_OK, ST_CRC_FAIL, ST_INVALID, ST_DEADLINE, ST_LLR_FETCH, ST_LLR_TAG, ST_MEM_ERR = range(7)
+
+ERR_DESC_FETCH, ERR_LLR_FETCH, ERR_TAG_LEN, ERR_TAG_MEM = 1 << 0, 1 << 1, 1 << 2, 1 << 3
+ERR_TAG_REARM, ERR_RESULT, ERR_ENC_MEM, ERR_REG = 1 << 4, 1 << 5, 1 << 6, 1 << 7
+
+FLAG_FIELDS, FLAG_NORECORD, FLAG_EXPIRE = 1 << 0, 1 << 1, 1 << 2
+FLAG_OPTIONAL, FLAG_CYCLES, FLAG_SEGMENT, FLAG_NEVER = 1 << 3, 1 << 4, 1 << 5, 1 << 6
+
+EV_NOW, EV_AW, EV_W, EV_AR, EV_R, EV_B, EV_S = range(7)
+ID_DESC, ID_INTAKE, ID_REC, ID_ENC, ID_RESULT = range(5)
+
+ADMIT_LATENCY = 8
+LANES = 64
+FAR_DEADLINE = 1 << 29
+CCE_LLRS = 108
+
+BUILDS = {
+    "handset":   {"id": 1, "n_dec": 9, "n_enc": 10, "dec": (DEC_DCI, DEC_PBCH), "enc": (ENC_UCI,)},
+    "smallcell": {"id": 2, "n_dec": 10, "n_enc": 9, "dec": (DEC_UCI,), "enc": (ENC_DCI, ENC_PBCH)},
+}
+
+
+def ring_reg(ring, field):
+    return REG_RING_BASE + 16 * ring + field
+
+
+def tag_reg(tag, field):
+    return REG_TAG_BASE + 16 * tag + field
+
+
+def op_cost(n_log2):
+    return max(1, (1 << (n_log2 - 1)) // LANES) + 2
+
+
+def min_decode_cycles(n_log2):
+    return 2 * op_cost(n_log2) + 10
+
+
+def pack_bits(bits):
+    bits = np.asarray(bits, dtype=np.uint8)
+    padded = np.zeros(((len(bits) + 127) // 128) * 128, dtype=np.uint8)
+    padded[:len(bits)] = bits
+    return [int(w) for w in np.packbits(padded, bitorder="little").view("<u4")]
+
+
+def pack_bytes(values):
+    raw = np.asarray(values, dtype=np.int8).view(np.uint8)
+    padded = np.zeros(((len(raw) + 3) // 4) * 4, dtype=np.uint8)
+    padded[:len(raw)] = raw
+    return [int(w) for w in padded.view("<u4")]
+
+
+def accumulate(first, second):
+    return np.clip(first.astype(np.int32) + second.astype(np.int32), -128, 127).astype(np.int8)
+
+
+# ----------------------------------------------------------------------------
+# Scenario writer
+# ----------------------------------------------------------------------------
+
+class Scenario:
+
+    def __init__(self, build, seed):
+        self.build = build
+        self.cfg = BUILDS[build]
+        self.rng = np.random.default_rng(seed)
+        self.lines = []
+        self.next_job = 1
+        self.next_addr = 0x0100_0000
+        self.shortcuts = (True, True, True)
+        self.ring_addr = [self.alloc(64 * 4096) for _ in range(4)]
+        self.cpl_addr = self.alloc(16 * 4096)
+        self.tag_addr = {}
+        self.generation = {}
+
+    # low-level commands
+
+    def emit(self, *fields):
+        self.lines.append(" ".join(f if isinstance(f, str) else f"{int(f) & 0xFFFFFFFF:x}" for f in fields))
+
+    def comment(self, text):
+        self.lines.append(f"# {text}")
+
+    def alloc(self, size, align=64):
+        addr = (self.next_addr + align - 1) // align * align
+        self.next_addr = addr + size
+        return addr
+
+    def wr(self, addr, data, strb=0xF, resp=OKAY):
+        self.emit("wr", addr, data, strb, resp)
+
+    def rd(self, addr, expect, mask=0xFFFFFFFF, resp=OKAY):
+        self.emit("rd", addr, expect, mask, resp)
+
+    def poll(self, addr, value, mask=0xFFFFFFFF, equal=True, timeout=200000):
+        self.emit("poll", addr, 0 if equal else 1, value, mask, timeout)
+
+    def wait(self, count):
+        self.emit("wait", count)
+
+    def done(self, timeout=400000):
+        self.emit("done", timeout)
+
+    def mem(self, addr, words):
+        self.emit("mem", addr, len(words), *words)
+
+    def stream(self, segment, tag, llrs, gap=10):
+        self.emit("stream", segment, tag, gap, len(llrs), *pack_bytes(llrs))
+        self.generation[tag] = self.generation.get(tag, 0) + 1
+        return self.generation[tag]
+
+    def reset(self, event, nth, hold):
+        self.emit("reset", event, nth, hold)
+        self.generation = {}
+
+    # setup
+
+    def start(self, slot=48000, near_wrap=False, watchdog=3_000_000):
+        start = (0xFFFF_0000 + int(self.rng.integers(0, 0x8000))) if near_wrap else int(self.rng.integers(0, 1 << 32))
+        self.emit("cfg", "watchdog", watchdog)
+        self.emit("cfg", "timer", start, slot)
+        self.emit("cfg", "irqwait", slot + 5000)
+
+    def ctrl_value(self, enable=1, rings=0xF):
+        rate0, rate1, rep = (int(flag) for flag in self.shortcuts)
+        return enable | rate0 << 1 | rate1 << 2 | rep << 3 | rings << 8
+
+    def setup(self, shortcuts=(True, True, True), ring_sizes=(64, 64, 64, 64), cpl_size=256, coalesce=1):
+        self.shortcuts = tuple(shortcuts)
+        for ring, size in enumerate(ring_sizes):
+            self.emit("ring", ring, self.ring_addr[ring], size)
+        self.emit("cpl", self.cpl_addr, cpl_size)
+        self.wr(REG_IRQ_COALESCE, coalesce)
+        self.wr(REG_IRQ_MASK, 3)
+        self.wr(REG_CTRL, self.ctrl_value())
+
+    def arm(self, tag, length, accumulate=False, addr=None):
+        if addr is None:
+            addr = self.alloc(8192 + 64)
+        self.tag_addr[tag] = addr
+        self.wr(tag_reg(tag, TAG_ADDR), addr)
+        self.wr(tag_reg(tag, TAG_LEN), length)
+        self.wr(tag_reg(tag, TAG_CFG), (1 << 31) | int(accumulate))
+        return addr
+
+    # jobs
+
+    def job_id(self):
+        value = self.next_job
+        self.next_job += 1
+        return value
+
+    def descriptor(self, job_type, job_id, a, e, list_size=0, tag=None, gen=0, shift=0, rntis=(), deadline=FAR_DEADLINE,
+                   in_addr=0, result_addr=0, out_addr=0, rnti_count=None):
+        rnti_list = list(rntis) + [0] * (4 - len(rntis))
+        if rnti_count is None:
+            rnti_count = len(rntis)
+        words = [0] * 16
+        words[0] = ((job_type & 0xF) | (list_size & 0xF) << 4 | (tag is not None) << 8 | ((tag or 0) & 0xF) << 9
+                    | (gen & 0xFF) << 16 | (shift & 7) << 24)
+        words[1] = (a & 0x7FF) | (e & 0x3FFF) << 16
+        words[2] = (job_id & 0xFFFF) | (rnti_count & 7) << 16
+        words[3] = deadline & 0xFFFFFFFF
+        words[4], words[5], words[6] = in_addr, result_addr, out_addr
+        words[8] = rnti_list[0] | rnti_list[1] << 16
+        words[9] = rnti_list[2] | rnti_list[3] << 16
+        return words
+
+    def expect(self, job_id, status, flags=0, result=None, cycles=0, bound=0, bits=None):
+        result = result or {}
+        words = pack_bits(bits) if bits is not None else []
+        nbits = len(bits) if bits is not None else 0
+        self.emit("exp", job_id, status, flags, result.get("rnti_idx", 0), result.get("metric", 0),
+                  result.get("gap", 0) & 0xFFFF, cycles, result.get("metric2", 0), result.get("gap2", 0) & 0xFFFF,
+                  result.get("cycles2", 0), bound, nbits, *words)
+
+    def post(self, ring, words, relative=True, kick=True):
+        self.emit("post", ring, int(relative), int(kick), *words)
+
+    def codeword(self, job_type, a, e, rnti=0, payload=None):
+        from gwmodel import encoder
+        if payload is None:
+            payload = self.rng.integers(0, 2, a)
+        return payload, np.asarray(encoder.encode(job_type | 4, payload, e, rnti=rnti), dtype=np.int64)
+
+    def channel(self, bits, snr_db=4.0, amplitude=12.0):
+        sigma = 10 ** (-snr_db / 20)
+        received = (1 - 2 * np.asarray(bits, dtype=np.float64)) + sigma * self.rng.standard_normal(len(bits))
+        return np.clip(np.round(received * amplitude), -128, 127).astype(np.int8)
+
+    def noisy_job(self, job_type, a, e, snr_db=4.0, rnti=0):
+        payload, bits = self.codeword(job_type, a, e, rnti=rnti)
+        return payload, self.channel(bits, snr_db, float(self.rng.uniform(6, 30)))
+
+    def decode(self, job_type, a, e, list_size=8, ring=0, llrs=None, rntis=(), shift=0, tag=None, gen=0,
+               deadline=FAR_DEADLINE, relative=True, kick=True, status=None, in_addr=None, snr_db=4.0, flags=0,
+               bound=0, rnti_count=None, result_addr=None, post=True, before_post=None):
+        job_id = self.job_id()
+        if job_type == DEC_DCI and not rntis:
+            rntis = (int(self.rng.integers(1, 0xFFF0)),)
+        if llrs is None and status not in (ST_INVALID,):
+            _, llrs = self.noisy_job(job_type, a, e, snr_db, rnti=rntis[0] if rntis else 0)
+        if in_addr is None:
+            in_addr = self.alloc(max(e, 16))
+            if tag is None and llrs is not None:
+                self.mem(in_addr, pack_bytes(llrs))
+        if result_addr is None:
+            result_addr = self.alloc(32 + 16 * ((a + 127) // 128))
+        words = self.descriptor(job_type, job_id, a, e, list_size, tag, gen, shift, rntis, deadline, in_addr,
+                                result_addr, rnti_count=rnti_count)
+        if status is None:
+            from gwmodel import decoder
+            result = decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, list_size, list(rntis),
+                                    llr_shift=shift, shortcuts=self.shortcuts)
+            result = {key: (int(value) if np.isscalar(value) else value) for key, value in result.items()}
+            code = gwparams.code_params(job_type, a, e)
+            extra = FLAG_FIELDS | (FLAG_SEGMENT if code["segmented"] else 0)
+            self.expect(job_id, result["status"], extra | flags, result, result["cycles"], bound,
+                        bits=np.asarray(result["payload"], dtype=np.uint8))
+        else:
+            self.expect(job_id, status, flags, bound=bound)
+        if before_post:
+            before_post(words)
+        if post:
+            self.post(ring, words, relative, kick)
+        return job_id, words
+
+    def encode(self, job_type, a, e, ring=0, rnti=0, deadline=FAR_DEADLINE, relative=True, kick=True, status=None,
+               payload=None, out_offset=0, flags=0, before_post=None):
+        job_id = self.job_id()
+        if payload is None:
+            payload = self.rng.integers(0, 2, a)
+        in_addr = self.alloc(max(16, (a + 7) // 8))
+        out_addr = self.alloc(16 * ((e + 127) // 128) + 16) + out_offset
+        result_addr = self.alloc(32)
+        self.mem(in_addr, pack_bits(payload))
+        words = self.descriptor(job_type, job_id, a, e, 0, None, 0, 0, (rnti,), deadline, in_addr, result_addr,
+                                out_addr)
+        if status is None:
+            from gwmodel import encoder
+            bits = np.asarray(encoder.encode(job_type, payload, e, rnti=rnti), dtype=np.uint8)
+            self.expect(job_id, ST_OK, FLAG_CYCLES | flags, cycles=encoder.enc_cycles(job_type, a, e), bits=bits)
+        else:
+            self.expect(job_id, status, flags)
+        if before_post:
+            before_post(words)
+        self.post(ring, words, relative, kick)
+        return job_id, words, payload
+
+    def finish(self, err_allow=0):
+        self.emit("cfg", "errallow", err_allow)
+        self.done()
+        self.rd(REG_CNT["MISS"], 0)
+        self.emit("end")
+
+    def write(self, path):
+        path.write_text("\n".join(self.lines) + "\n")
+
+
+# ----------------------------------------------------------------------------
+# Code choices
+# ----------------------------------------------------------------------------
+
+def pick_code(sc, job_type, n_log2, a_range, e_range, tries=4000):
+    for _ in range(tries):
+        a = int(sc.rng.integers(a_range[0], a_range[1] + 1))
+        e = int(sc.rng.integers(e_range[0], e_range[1] + 1))
+        if not gwparams.fields_ok(job_type, a, e, 1, 1, sc.build):
+            continue
+        if gwparams.code_params(job_type, a, e)["n_log2"] == n_log2:
+            return a, e
+    raise RuntimeError(f"no code of type {job_type} with N = 2^{n_log2}")
+
+
+def dci_code(sc, n_log2):
+    return pick_code(sc, DEC_DCI, n_log2, (12, 140), (1 << (n_log2 - 1), min(2 << n_log2, 1728)))
+
+
+def uci_code(sc, n_log2, a_range=(12, 359)):
+    return pick_code(sc, DEC_UCI, n_log2, a_range, (1 << (n_log2 - 1), min(2 << n_log2, 1087)))
+
+
+def random_decode(sc, ring=None, n_log2=None, list_size=None, snr_db=None, **extra):
+    ring = int(sc.rng.integers(0, 4)) if ring is None else ring
+    list_size = int(sc.rng.integers(1, 9)) if list_size is None else list_size
+    snr_db = float(sc.rng.choice([0.0, 2.0, 4.0, 8.0])) if snr_db is None else snr_db
+    shift = int(sc.rng.choice([0, 0, 1, 2]))
+    if sc.build == "handset":
+        if sc.rng.random() < 0.15:
+            return sc.decode(DEC_PBCH, 32, 864, list_size, ring, snr_db=snr_db, shift=shift, **extra)
+        n_log2 = int(sc.rng.integers(6, 10)) if n_log2 is None else n_log2
+        a, e = dci_code(sc, n_log2)
+        rntis = [int(x) for x in sc.rng.integers(1, 0xFFFF, int(sc.rng.integers(1, 5)))]
+        true_rnti = rntis[int(sc.rng.integers(0, len(rntis)))] if sc.rng.random() < 0.8 else 0x1234
+        _, llrs = sc.noisy_job(DEC_DCI, a, e, snr_db, rnti=true_rnti)
+        return sc.decode(DEC_DCI, a, e, list_size, ring, llrs=llrs, rntis=rntis, shift=shift, **extra)
+    n_log2 = int(sc.rng.integers(5, 11)) if n_log2 is None else n_log2
+    a, e = uci_code(sc, n_log2)
+    return sc.decode(DEC_UCI, a, e, list_size, ring, snr_db=snr_db, shift=shift, **extra)
+
+
+def random_encode(sc, ring=None, **extra):
+    ring = int(sc.rng.integers(0, 4)) if ring is None else ring
+    if sc.build == "handset":
+        a = int(sc.rng.integers(12, 400))
+        e = int(sc.rng.integers(max(a + 30, 64), 2000))
+        while not gwparams.fields_ok(ENC_UCI, a, e, 1, 1, sc.build):
+            e += 64
+        return sc.encode(ENC_UCI, a, e, ring, **extra)
+    if sc.rng.random() < 0.3:
+        return sc.encode(ENC_PBCH, 32, 864, ring, **extra)
+    a = int(sc.rng.integers(12, 141))
+    e = int(sc.rng.integers(a + 40, 1729))
+    return sc.encode(ENC_DCI, a, e, ring, rnti=int(sc.rng.integers(1, 0xFFFF)), **extra)
+
+
+def long_decode(sc, ring=1, **kwargs):
+    if sc.build == "handset":
+        return sc.decode(DEC_DCI, 140, 864, 8, ring, **kwargs)
+    return sc.decode(DEC_UCI, 501, 1024, 8, ring, **kwargs)
+
+
+def short_decode(sc, ring=1, list_size=8, **kwargs):
+    if sc.build == "handset":
+        return sc.decode(DEC_DCI, 12, 64, list_size, ring, **kwargs)
+    return sc.decode(DEC_UCI, 12, 32, list_size, ring, **kwargs)
+
+
+# ----------------------------------------------------------------------------
+# Registers
+# ----------------------------------------------------------------------------
+
+def scenario_registers(sc):
+    cfg = sc.cfg
+    sc.start(slot=1 << 24)
+    build = cfg["id"] | cfg["n_dec"] << 4 | cfg["n_enc"] << 8 | 2 << 12 | 8 << 16 | LANES << 20
+
+    sc.comment("identity and reset values")
+    sc.rd(REG_ID, ID_VALUE)
+    sc.rd(REG_BUILD, build, 0x0FFFFFFF)
+    sc.rd(REG_CTRL, 0)
+    sc.rd(REG_STATUS, 0x10, 0x1F1F)
+    for addr in (REG_IRQ_STATUS, REG_IRQ_MASK, REG_IRQ_COALESCE, REG_ERR_STATUS, REG_ERR_DESC, REG_ERR_RESULT,
+                 REG_ERR_TAG, REG_POOL, *REG_CNT.values()):
+        sc.rd(addr, 0)
+    for ring in range(4):
+        for field in (RING_ADDR, RING_SIZE, RING_PROD, RING_CONS):
+            sc.rd(ring_reg(ring, field), 0)
+    for addr in (REG_CPL_ADDR, REG_CPL_SIZE, REG_CPL_PROD, REG_CPL_CONS):
+        sc.rd(addr, 0)
+    for tag in range(16):
+        for field in (TAG_ADDR, TAG_LEN, TAG_CFG, TAG_STATE):
+            sc.rd(tag_reg(tag, field), 0)
+
+    sc.comment("unmapped offsets")
+    for addr in (0x030, 0x034, 0x03C, 0x060, 0x0FC, 0x140, 0x17C, 0x190, 0x1FC, 0x300, 0x7F0, 0xFFC):
+        sc.rd(addr, 0, resp=SLVERR)
+        sc.wr(addr, 0xFFFFFFFF, resp=SLVERR)
+
+    sc.comment("read-only registers ignore writes")
+    sc.wr(REG_ID, 0)
+    sc.rd(REG_ID, ID_VALUE)
+    sc.wr(REG_BUILD, 0)
+    sc.rd(REG_BUILD, build, 0x0FFFFFFF)
+    sc.wr(REG_STATUS, 0xFFFFFFFF)
+    sc.rd(REG_STATUS, 0x10, 0x1F1F)
+    sc.wr(ring_reg(2, RING_CONS), 0x5)
+    sc.rd(ring_reg(2, RING_CONS), 0)
+    sc.wr(REG_CPL_PROD, 0x7)
+    sc.rd(REG_CPL_PROD, 0)
+
+    sc.comment("byte strobes")
+    sc.wr(REG_CTRL, 0xFFFFFFFF, strb=0x2)
+    sc.rd(REG_CTRL, 0xF00, 0xF0F)
+    sc.wr(REG_CTRL, 0x0000000E, strb=0x1)
+    sc.rd(REG_CTRL, 0xF0E, 0xF0F)
+    sc.wr(REG_CTRL, 0, strb=0x2)
+    sc.rd(REG_CTRL, 0x00E, 0xF0F)
+    sc.wr(REG_CTRL, 0)
+    sc.wr(ring_reg(1, RING_ADDR), 0x12345640, strb=0xC)
+    sc.rd(ring_reg(1, RING_ADDR), 0x12340000, 0xFFFFFFC0)
+    sc.wr(ring_reg(1, RING_ADDR), 0xABCDEF80, strb=0x3)
+    sc.rd(ring_reg(1, RING_ADDR), 0x1234EF80, 0xFFFFFFC0)
+    sc.wr(tag_reg(3, TAG_ADDR), 0xA5A5A5A0, strb=0x5)
+    sc.rd(tag_reg(3, TAG_ADDR), 0x00A500A0, 0xFFFFFFF0)
+    sc.wr(REG_IRQ_COALESCE, 0x12345678, strb=0x1)
+    sc.rd(REG_IRQ_COALESCE, 0x78, 0xFF)
+    sc.wr(REG_IRQ_COALESCE, 0)
+
+    sc.comment("configuration write while enabled sets ERR_REG")
+    sc.wr(REG_IRQ_MASK, 3)
+    sc.rd(REG_IRQ_MASK, 3, 0x3)
+    sc.wr(ring_reg(0, RING_SIZE), 8)
+    sc.wr(REG_CTRL, 1 << 8)
+    sc.wr(ring_reg(0, RING_SIZE), 16)
+    sc.wr(ring_reg(0, RING_ADDR), 0x40000)
+    sc.rd(ring_reg(0, RING_SIZE), 8)
+    sc.rd(ring_reg(0, RING_ADDR), 0)
+    sc.wait(4)
+    sc.rd(REG_ERR_STATUS, ERR_REG)
+    sc.rd(REG_IRQ_STATUS, 0x2)
+    sc.emit("irq", 1)
+    sc.wr(REG_ERR_STATUS, ERR_REG)
+    sc.rd(REG_ERR_STATUS, 0)
+    sc.emit("irq", 1)
+    sc.wr(REG_IRQ_STATUS, 0x2)
+    sc.rd(REG_IRQ_STATUS, 0)
+    sc.wait(2)
+    sc.emit("irq", 0)
+
+    sc.comment("masked error cause")
+    sc.wr(REG_IRQ_MASK, 1)
+    sc.wr(REG_CTRL, 1)
+    sc.wr(REG_CPL_SIZE, 16)
+    sc.wait(4)
+    sc.rd(REG_CPL_SIZE, 0)
+    sc.rd(REG_IRQ_STATUS, 0x2)
+    sc.emit("irq", 0)
+    sc.wr(REG_ERR_STATUS, 0xFF)
+    sc.wr(REG_IRQ_STATUS, 0x3)
+    sc.wr(REG_CTRL, 0)
+    sc.wr(REG_IRQ_MASK, 0)
+
+    sc.comment("counters clear on write")
+    sc.emit("cfg", "timer", 0xFFFFFF00, 500)
+    sc.poll(REG_CNT["SLOT"], 0, 0xFFFFFFFC, equal=False, timeout=20000)
+    sc.wr(REG_CNT["SLOT"], 0x1234)
+    sc.rd(REG_CNT["SLOT"], 0, 0xFFFFFFFE)
+    sc.emit("cfg", "timer", 0x100, 1 << 24)
+
+    sc.comment("one rejected job through the counters")
+    sc.setup()
+    sc.decode(15, 20, 100, 1, 0, status=ST_INVALID)
+    sc.done()
+    sc.rd(REG_CNT["REJECT"], 1)
+    sc.rd(REG_CNT["DONE"], 0)
+    sc.wr(REG_CNT["REJECT"], 0)
+    sc.rd(REG_CNT["REJECT"], 0)
+    sc.poll(REG_STATUS, 0x10, 0x1F1F)
+    sc.rd(REG_POOL, 0)
+
+    sc.comment("completion coalescing, threshold 4 then a slot strobe")
+    sc.emit("cpause", 1)
+    sc.wait(200)
+    sc.wr(REG_IRQ_COALESCE, 4)
+    sc.wr(REG_IRQ_STATUS, 0x3)
+    for count in range(1, 6):
+        sc.decode(15, 20, 100, 1, 0, status=ST_INVALID)
+        sc.poll(REG_CPL_PROD, 1 + count, timeout=20000)
+        sc.wait(20)
+        sc.rd(REG_IRQ_STATUS, 1 if count == 4 else 0, 0x1)
+        if count == 4:
+            sc.wr(REG_IRQ_STATUS, 0x1)
+    sc.emit("cfg", "timer", 0x200, 3000)
+    sc.wait(3500)
+    sc.rd(REG_IRQ_STATUS, 1, 0x1)
+    sc.emit("cfg", "timer", 0x300, 1 << 24)
+    sc.emit("cpause", 0)
+    sc.finish(err_allow=ERR_REG)
+
+
+# ----------------------------------------------------------------------------
+# Decodes and round trips
+# ----------------------------------------------------------------------------
+
+def scenario_decode(sc, shortcuts):
+    sc.start()
+    sc.setup(shortcuts=shortcuts)
+    if sc.build == "handset":
+        sizes = range(6, 10)
+    else:
+        sizes = range(5, 11)
+    for n_log2 in sizes:
+        for list_size in range(1, 9):
+            random_decode(sc, n_log2=n_log2, list_size=list_size)
+    job_type = DEC_DCI if sc.build == "handset" else DEC_UCI
+    sc.comment("E on both sides of the puncture and shorten boundary")
+    for a in (30, 60, 100):
+        k = gwparams.code_params(job_type, a, 400)["k"]
+        edge = -(-16 * k // 7)
+        for e in (edge - 1, edge):
+            code = gwparams.code_params(job_type, a, e)
+            if e < 1 << code["n_log2"] and gwparams.fields_ok(job_type, a, e, 1, 1, sc.build):
+                sc.decode(job_type, a, e, 8, 0, snr_db=4.0, rntis=(0x77,) if job_type == DEC_DCI else ())
+    if sc.build == "handset":
+        sc.comment("each RNTI list entry matching")
+        rntis = (0x1001, 0x2002, 0x3003, 0x4004)
+        for index in range(4):
+            _, llrs = sc.noisy_job(DEC_DCI, 50, 300, 6.0, rnti=rntis[index])
+            sc.decode(DEC_DCI, 50, 300, 4, 1, llrs=llrs, rntis=rntis)
+        for list_size in (1, 2, 4, 8):
+            sc.decode(DEC_PBCH, 32, 864, list_size, int(sc.rng.integers(0, 4)),
+                      snr_db=float(sc.rng.choice([1.0, 4.0])))
+    sc.finish()
+
+
+def py3gpp_downlink(job_type, payload, e, rnti):
+    import py3gpp
+    payload = np.asarray(payload, dtype=np.int64)
+    if job_type in (DEC_DCI, ENC_DCI):
+        padded = np.concatenate([np.ones(24, dtype=np.int64), payload])
+        crc_input = np.asarray(py3gpp.nrCRCEncode(padded, "24C", mask=rnti), dtype=np.int64).ravel()[24:]
+    else:
+        crc_input = np.asarray(py3gpp.nrCRCEncode(payload, "24C"), dtype=np.int64).ravel()
+    coded = py3gpp.nrPolarEncode(crc_input, e, nmax=9, iil=True)
+    return np.asarray(py3gpp.nrRateMatchPolar(coded, len(crc_input), e), dtype=np.int64)
+
+
+def check_against_py3gpp(sc, job_type, payload, e, rnti):
+    from gwmodel import encoder
+    reference = py3gpp_downlink(job_type, payload, e, rnti)
+    model = np.asarray(encoder.encode(job_type | 4, payload, e, rnti=rnti), dtype=np.int64)
+    if not np.array_equal(reference, model):
+        raise RuntimeError(f"model encoder differs from py3gpp for type {job_type} A={len(payload)} E={e}")
+    return reference
+
+
+def scenario_py3gpp(sc):
+    sc.start()
+    sc.setup()
+    dci_cases = [(40, 576), (70, 864), (100, 1024), (140, 1728), (12, 864)]
+    if sc.build == "handset":
+        sc.comment("py3gpp codewords decoded by the block")
+        for a, e in dci_cases:
+            rnti = int(sc.rng.integers(1, 0xFFFF))
+            payload = sc.rng.integers(0, 2, a)
+            bits = check_against_py3gpp(sc, DEC_DCI, payload, e, rnti)
+            llrs = sc.channel(bits, snr_db=30.0, amplitude=20.0)
+            check_clean_decode(sc, DEC_DCI, llrs, a, e, [rnti], payload)
+            sc.decode(DEC_DCI, a, e, 8, 0, llrs=llrs, rntis=(rnti,))
+        for _ in range(2):
+            payload = sc.rng.integers(0, 2, 32)
+            bits = check_against_py3gpp(sc, DEC_PBCH, payload, 864, 0)
+            llrs = sc.channel(bits, snr_db=30.0, amplitude=20.0)
+            check_clean_decode(sc, DEC_PBCH, llrs, 32, 864, [], payload)
+            sc.decode(DEC_PBCH, 32, 864, 8, 1, llrs=llrs)
+        sc.comment("UCI encoded by the block, checked against the model")
+        for a, e in ((12, 64), (19, 300), (20, 120), (64, 500), (200, 1000), (400, 1200), (1013, 2100)):
+            sc.encode(ENC_UCI, a, e, 2)
+    else:
+        sc.comment("DCI and PBCH encoded by the block, model checked against py3gpp")
+        for a, e in dci_cases:
+            rnti = int(sc.rng.integers(1, 0xFFFF))
+            payload = sc.rng.integers(0, 2, a)
+            check_against_py3gpp(sc, ENC_DCI, payload, e, rnti)
+            sc.encode(ENC_DCI, a, e, 0, rnti=rnti, payload=payload)
+        for _ in range(2):
+            payload = sc.rng.integers(0, 2, 32)
+            check_against_py3gpp(sc, ENC_PBCH, payload, 864, 0)
+            sc.encode(ENC_PBCH, 32, 864, 1, payload=payload)
+        sc.comment("model UCI codewords decoded by the block on a clean channel")
+        for a, e in ((12, 64), (19, 400), (40, 200), (200, 1000), (400, 1200)):
+            payload, bits = sc.codeword(DEC_UCI, a, e)
+            llrs = sc.channel(bits, snr_db=30.0, amplitude=20.0)
+            check_clean_decode(sc, DEC_UCI, llrs, a, e, [], payload)
+            sc.decode(DEC_UCI, a, e, 8, 2, llrs=llrs)
+    sc.finish()
+
+
+def check_clean_decode(sc, job_type, llrs, a, e, rntis, payload):
+    from gwmodel import decoder
+    result = decoder.decode(job_type, llrs, a, e, 8, rntis, shortcuts=sc.shortcuts)
+    if int(result["status"]) != ST_OK or not np.array_equal(np.asarray(result["payload"]) & 1, payload & 1):
+        raise RuntimeError(f"model does not decode a clean codeword of type {job_type} A={a} E={e}")
+
+
+def scenario_sr1(sc):
+    sc.start()
+    sc.setup()
+    code = gwparams.code_params(ENC_UCI, 200, 1000)
+    if code["n_log2"] != 10:
+        raise RuntimeError("A=200, E=1000 does not give N=1024")
+    for _ in range(3):
+        sc.encode(ENC_UCI, 200, 1000, 0)
+    sc.encode(ENC_UCI, 300, 1700, 1)
+    sc.finish()
+
+
+def scenario_uci(sc):
+    sc.start()
+    sc.setup()
+    sc.comment("parity-check payloads, with and without the row-weight bit")
+    for a, e in ((12, 40), (15, 100), (19, 180), (12, 250), (17, 400), (19, 1000)):
+        sc.decode(DEC_UCI, a, e, int(sc.rng.integers(1, 9)), 0, snr_db=3.0)
+    sc.comment("CRC-11 payloads")
+    for _ in range(8):
+        n_log2 = int(sc.rng.integers(6, 11))
+        a, e = uci_code(sc, n_log2, (20, 359))
+        sc.decode(DEC_UCI, a, e, int(sc.rng.integers(1, 9)), 1, snr_db=float(sc.rng.choice([1.0, 3.0, 6.0])))
+    sc.comment("segmented payloads, odd A carries a filler bit")
+    for a, e in ((360, 1088), (401, 1300), (500, 2000), (1013, 2200), (1706, 4000)):
+        sc.decode(DEC_UCI, a, e, 8, 2, snr_db=4.0)
+    sc.finish()
+
+
+def scenario_n1024(sc):
+    sc.start()
+    sc.setup()
+    code = gwparams.code_params(DEC_UCI, 501, 1024)
+    if code["n_log2"] != 10 or code["k"] != 512:
+        raise RuntimeError("A=501, E=1024 is not a rate-1/2 N=1024 code")
+    job_id, _ = sc.decode(DEC_UCI, 501, 1024, 8, 0, snr_db=4.0)
+    sc.done()
+    sc.emit("cycmax", job_id, 3500)
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Flow control and errors
+# ----------------------------------------------------------------------------
+
+def scenario_backpressure(sc):
+    sc.start()
+    sc.emit("bp", 40, 40, 40, 40, 40)
+    sc.emit("cfg", "litebp", 40)
+    sc.setup()
+    tag = 4
+    for _ in range(12):
+        random_decode(sc)
+    for _ in range(4):
+        random_encode(sc)
+    sc.comment("stream with gaps into a tag")
+    length = 864 if sc.build == "handset" else 1000
+    buffer = sc.arm(tag, length)
+    job_type, a = (DEC_PBCH, 32) if sc.build == "handset" else (DEC_UCI, 100)
+    _, llrs = sc.noisy_job(job_type, a, length)
+    sc.decode(job_type, a, length, 8, 0, llrs=llrs, tag=tag, gen=1, in_addr=buffer)
+    sc.stream(1, tag, llrs, gap=60)
+    sc.emit("swait", 100000)
+    sc.finish()
+
+
+def scenario_ring_wrap(sc):
+    sc.start()
+    sc.setup(ring_sizes=(4, 2, 64, 64), cpl_size=4)
+    for _ in range(11):
+        random_decode(sc, ring=0, n_log2=6 if sc.build == "handset" else 5)
+    for _ in range(5):
+        random_decode(sc, ring=1)
+    sc.rd(REG_CNT["MISS"], 0)
+    sc.finish()
+
+
+def scenario_priorities(sc):
+    sc.start()
+    sc.setup()
+    for ring in (3, 2, 1, 0):
+        for _ in range(4):
+            random_decode(sc, ring=ring, kick=False)
+    for ring in (3, 2, 1, 0):
+        sc.emit("kick", ring)
+    sc.finish()
+
+
+def scenario_pool_full(sc):
+    sc.start()
+    sc.setup()
+    for _ in range(40):
+        ring = int(sc.rng.integers(0, 4))
+        if sc.rng.random() < 0.2:
+            random_encode(sc, ring=ring, kick=False)
+        else:
+            random_decode(sc, ring=ring, kick=False)
+    for ring in range(4):
+        sc.emit("kick", ring)
+    sc.finish()
+
+
+def scenario_cpl_full(sc):
+    sc.start()
+    sc.setup(cpl_size=4)
+    sc.emit("cpause", 1)
+    for _ in range(9):
+        random_decode(sc, ring=int(sc.rng.integers(0, 4)))
+    sc.poll(REG_CPL_PROD, 3, timeout=100000)
+    sc.wait(5000)
+    sc.rd(REG_CPL_PROD, 3)
+    sc.rd(REG_STATUS, 0, 0x10)
+    sc.emit("cpause", 0)
+    sc.finish()
+
+
+def scenario_desc_slverr(sc):
+    sc.start()
+    sc.setup()
+    entry = sc.ring_addr[1]
+    sc.emit("inject", 0, ID_DESC, 1, entry, entry + 64, SLVERR)
+    job_id, _ = random_decode(sc, ring=1)
+    sc.poll(REG_STATUS, 0x2, 0x2)
+    sc.rd(REG_ERR_DESC, entry)
+    sc.rd(REG_ERR_STATUS, ERR_DESC_FETCH, ERR_DESC_FETCH)
+    sc.rd(ring_reg(1, RING_CONS), 0)
+    sc.comment("other rings keep running while ring 1 is halted")
+    random_decode(sc, ring=0)
+    random_decode(sc, ring=2)
+    sc.wait(4000)
+    sc.rd(ring_reg(1, RING_CONS), 0)
+    sc.comment("clearing the enable clears the halt, enabling retries the entry")
+    sc.wr(REG_CTRL, sc.ctrl_value(rings=0xD))
+    sc.poll(REG_STATUS, 0, 0x2)
+    sc.wr(REG_CTRL, sc.ctrl_value())
+    sc.emit("inject", 0, ID_DESC, 1, entry + 64, entry + 128, DECERR)
+    random_decode(sc, ring=1)
+    sc.poll(REG_STATUS, 0x2, 0x2)
+    sc.rd(REG_ERR_DESC, entry + 64)
+    sc.wr(REG_CTRL, sc.ctrl_value(rings=0xD))
+    sc.wr(REG_CTRL, sc.ctrl_value())
+    sc.finish(err_allow=ERR_DESC_FETCH)
+
+
+def invalid_cases(sc):
+    handset = sc.build == "handset"
+    dec, other_dec = (DEC_DCI, DEC_UCI) if handset else (DEC_UCI, DEC_DCI)
+    enc, other_enc = (ENC_UCI, ENC_DCI) if handset else (ENC_DCI, ENC_UCI)
+    cases = [
+        ("type not in the build (decode)", dict(job_type=other_dec, a=40, e=200)),
+        ("type not in the build (encode)", dict(job_type=other_enc, a=40, e=200)),
+        ("unused type 3", dict(job_type=3, a=40, e=200)),
+        ("unused type 7", dict(job_type=7, a=40, e=200)),
+        ("unused type 15", dict(job_type=15, a=40, e=200)),
+        ("A below 12", dict(job_type=dec, a=11, e=200)),
+        ("E above 8192", dict(job_type=dec, a=40, e=8193)),
+        ("E below K", dict(job_type=dec, a=100, e=60)),
+        ("list size 0", dict(job_type=dec, a=40, e=200, list_size=0)),
+        ("list size 9", dict(job_type=dec, a=40, e=200, list_size=9)),
+        ("LLR address not aligned", dict(job_type=dec, a=40, e=200, in_offset=4)),
+        ("encode A below 12", dict(job_type=enc, a=11, e=200)),
+        ("encode output not aligned", dict(job_type=enc, a=40, e=200, out_offset=8)),
+    ]
+    if handset:
+        cases += [
+            ("DCI A above 140", dict(job_type=DEC_DCI, a=141, e=400)),
+            ("PBCH A not 32", dict(job_type=DEC_PBCH, a=31, e=864)),
+            ("PBCH E not 864", dict(job_type=DEC_PBCH, a=32, e=863)),
+            ("RNTI count 0", dict(job_type=DEC_DCI, a=40, e=200, rnti_count=0)),
+            ("RNTI count 5", dict(job_type=DEC_DCI, a=40, e=200, rnti_count=5)),
+        ]
+    else:
+        cases += [
+            ("UCI A above 1706", dict(job_type=DEC_UCI, a=1707, e=4000)),
+            ("PBCH encode E not 864", dict(job_type=ENC_PBCH, a=32, e=800)),
+        ]
+    return cases
+
+
+def scenario_mem_errors(sc):
+    sc.start()
+    sc.setup()
+    handset = sc.build == "handset"
+    enc_type, enc_a, enc_e = (ENC_UCI, 40, 300) if handset else (ENC_DCI, 40, 300)
+    sc.comment("encoder payload read and coded-bit write")
+    sc.encode(enc_type, enc_a, enc_e, 0, status=ST_MEM_ERR,
+              before_post=lambda words: sc.emit("inject", 0, ID_ENC, 1, words[4], words[4] + 16, SLVERR))
+    sc.encode(enc_type, enc_a, enc_e, 0, status=ST_MEM_ERR,
+              before_post=lambda words: sc.emit("inject", 1, ID_ENC, 1, words[6], words[6] + 16, SLVERR))
+    sc.done()
+    sc.rd(REG_ERR_STATUS, ERR_ENC_MEM, ERR_ENC_MEM)
+
+    sc.comment("intake write error puts the tag in error")
+    tag = 9
+    job_type, a, e = (DEC_DCI, 40, 432) if handset else (DEC_UCI, 40, 432)
+    rntis = (0x99,) if handset else ()
+    buffer = sc.arm(tag, e)
+    sc.emit("inject", 1, ID_INTAKE, 1, buffer, buffer + e, SLVERR)
+    sc.decode(job_type, a, e, 4, 0, tag=tag, gen=1, in_addr=buffer, rntis=rntis, status=ST_LLR_TAG)
+    _, llrs = sc.noisy_job(job_type, a, e, 4.0, rnti=0x99)
+    sc.stream(1, tag, llrs)
+    sc.generation[tag] = 0
+    sc.emit("swait", 50000)
+    sc.done()
+    sc.rd(REG_ERR_STATUS, ERR_TAG_MEM, ERR_TAG_MEM)
+    sc.rd(REG_ERR_TAG, tag, 0xF)
+    sc.rd(tag_reg(tag, TAG_STATE), 0x500, 0x700)
+
+    sc.comment("re-arming clears the error")
+    sc.arm(tag, e, addr=buffer)
+    sc.rd(tag_reg(tag, TAG_STATE), 0x100, 0x700)
+    state = sc.generation.get(tag, 0)
+    sc.stream(2, tag, llrs)
+    sc.emit("swait", 50000)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x100 | ((state + 1) & 0xFF), 0x7FF)
+    sc.decode(job_type, a, e, 4, 0, llrs=llrs, tag=tag, gen=(state + 1) & 0xFF, in_addr=buffer, rntis=rntis)
+
+    sc.comment("record write error drops the record")
+    job_id, words = sc.decode(job_type, a, e, 4, 1, snr_db=4.0, rntis=rntis, flags=FLAG_NEVER, post=False)
+    sc.emit("inject", 1, ID_RESULT, 1, words[5], words[5] + 32, SLVERR)
+    sc.post(1, words)
+    sc.poll(REG_ERR_STATUS, ERR_RESULT, ERR_RESULT)
+    sc.rd(REG_ERR_RESULT, words[5])
+    random_decode(sc)
+    sc.finish(err_allow=ERR_ENC_MEM | ERR_TAG_MEM | ERR_RESULT)
+
+
+def scenario_invalid(sc):
+    sc.start()
+    sc.setup()
+    for name, case in invalid_cases(sc):
+        job_type, a, e = case["job_type"], case["a"], case["e"]
+        list_size = case.get("list_size", 4)
+        rnti_count = case.get("rnti_count", 1)
+        in_addr = sc.alloc(max(e, 16)) + case.get("in_offset", 0)
+        result_addr = sc.alloc(64) + case.get("result_offset", 0)
+        out_addr = sc.alloc(16 * ((e + 127) // 128) + 32) + case.get("out_offset", 0)
+        if gwparams.fields_ok(job_type, a, e, list_size, rnti_count, sc.build, in_addr, result_addr, out_addr):
+            raise RuntimeError(f"model accepts the invalid case '{name}'")
+        sc.comment(name)
+        job_id = sc.job_id()
+        flags = FLAG_NORECORD if "result_offset" in case else 0
+        sc.expect(job_id, ST_INVALID, flags)
+        sc.post(int(sc.rng.integers(0, 4)),
+                sc.descriptor(job_type, job_id, a, e, list_size, None, 0, 0, (0x4321,), FAR_DEADLINE, in_addr,
+                              result_addr, out_addr, rnti_count=rnti_count))
+    sc.comment("deadline 2^30 or more ahead")
+    sc.decode(DEC_DCI if sc.build == "handset" else DEC_UCI, 40, 200, 4, 0, deadline=(1 << 30) + 4096,
+              status=ST_INVALID)
+    sc.comment("a valid job after the rejections")
+    random_decode(sc)
+    sc.done()
+    sc.rd(REG_CNT["DONE"], 1)
+    sc.comment("result address not aligned, record location unspecified")
+    dec = DEC_DCI if sc.build == "handset" else DEC_UCI
+    sc.decode(dec, 40, 200, 4, 0, status=ST_INVALID, flags=FLAG_NORECORD, result_addr=sc.alloc(64) + 8)
+    sc.finish()
+
+
+def scenario_deadline_admit(sc):
+    sc.start(near_wrap=True)
+    sc.setup()
+    from gwmodel import decoder
+    job_type, a, e = (DEC_DCI, 140, 864) if sc.build == "handset" else (DEC_UCI, 501, 1024)
+    cycles = decoder.decode_cycles(job_type, a, e, sc.shortcuts)
+    n_log2 = gwparams.code_params(job_type, a, e)["n_log2"]
+    slack = min(cycles - 50, 500)
+    if slack < min_decode_cycles(n_log2) + ADMIT_LATENCY + 150:
+        raise RuntimeError("decode too short for an admission-time rejection")
+    sc.comment(f"reachable at pool entry, not at admission (D = {cycles})")
+    for _ in range(3):
+        sc.decode(job_type, a, e, 8, 0, deadline=slack, status=ST_DEADLINE)
+    random_decode(sc, ring=1)
+    sc.done()
+    sc.rd(REG_CNT["DEADLINE"], 3)
+    sc.finish()
+
+
+def scenario_deadline_unreachable(sc):
+    sc.start(near_wrap=True)
+    sc.setup()
+    job_type, a, e = (DEC_DCI, 40, 200) if sc.build == "handset" else (DEC_UCI, 40, 200)
+    for offset in (-100, -1, 0, 5, 20):
+        sc.decode(job_type, a, e, 4, 0, deadline=offset & 0xFFFFFFFF, status=ST_DEADLINE)
+    enc_type, enc_a, enc_e = (ENC_UCI, 40, 200) if sc.build == "handset" else (ENC_PBCH, 32, 864)
+    sc.encode(enc_type, enc_a, enc_e, 1, deadline=5, status=ST_DEADLINE)
+    random_decode(sc)
+    random_encode(sc)
+    sc.done()
+    sc.rd(REG_CNT["DEADLINE"], 6)
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Reset in mid-traffic
+# ----------------------------------------------------------------------------
+
+def traffic(sc, tag, count):
+    length = 864 if sc.build == "handset" else 1000
+    buffer = sc.arm(tag, length)
+    job_type, a = (DEC_PBCH, 32) if sc.build == "handset" else (DEC_UCI, 100)
+    _, llrs = sc.noisy_job(job_type, a, length)
+    gen = sc.generation.get(tag, 0) + 1
+    sc.decode(job_type, a, length, 8, 0, llrs=llrs, tag=tag, gen=gen, in_addr=buffer)
+    sc.stream(sc.next_job, tag, llrs, gap=30)
+    for _ in range(count):
+        random_decode(sc)
+    random_encode(sc)
+
+
+def scenario_reset(sc):
+    sc.start()
+    sc.emit("bp", 20, 20, 20, 20, 20)
+    sc.setup()
+    for event in (EV_AR, EV_R, EV_AW, EV_W, EV_B, EV_S):
+        traffic(sc, 1, 4)
+        sc.reset(event, int(sc.rng.integers(1, 12)), int(sc.rng.integers(1, 12)))
+        sc.rd(REG_CTRL, 0)
+        sc.rd(REG_STATUS, 0x10, 0x1F1F)
+        sc.rd(tag_reg(1, TAG_STATE), 0)
+        sc.rd(REG_ERR_STATUS, 0)
+        sc.setup()
+        traffic(sc, 1, 3)
+        sc.done()
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Design review findings
+# ----------------------------------------------------------------------------
+
+def scenario_dr2(sc):
+    sc.start()
+    sc.setup()
+    for _ in range(6):
+        long_decode(sc, ring=1, kick=False)
+        short_decode(sc, ring=1, list_size=int(sc.rng.integers(1, 9)), kick=False)
+    sc.emit("kick", 1)
+    sc.finish()
+
+
+def busy_cores(sc, count=4):
+    for _ in range(count):
+        long_decode(sc, ring=2)
+
+
+def scenario_dr3_combine(sc):
+    sc.start()
+    sc.setup()
+    tag = 2
+    buffer = sc.arm(tag, 864, accumulate=True)
+    sc.emit("zero", buffer, 864)
+    payload = sc.rng.integers(0, 2, 32)
+    _, bits = sc.codeword(DEC_PBCH, 32, 864, payload=payload)
+    first = sc.channel(bits, -2.0, 14.0)
+    second = sc.channel(bits, -2.0, 14.0)
+    combined = accumulate(first, second)
+
+    sc.comment("SS block 1 lands, generation 1")
+    sc.stream(1, tag, first)
+    sc.emit("swait", 50000)
+    sc.poll(tag_reg(tag, TAG_STATE), 1, 0x2FF)
+    sc.comment("long jobs hold every buffer half")
+    busy_cores(sc)
+    sc.wait(300)
+    sc.comment("J1 waits on generation 1 while SS block 2 arrives")
+    sc.decode(DEC_PBCH, 32, 864, 8, 0, llrs=first, tag=tag, gen=1, in_addr=buffer)
+    sc.poll(ring_reg(0, RING_CONS), 1)
+    sc.poll(tag_reg(tag, TAG_STATE), 0, 0x1F0000, equal=False)
+    sc.stream(2, tag, second)
+    sc.decode(DEC_PBCH, 32, 864, 8, 0, llrs=combined, tag=tag, gen=2, in_addr=buffer)
+    sc.emit("swait", 200000)
+    sc.emit("hold", 2, 1, 1000000)
+    sc.finish()
+
+
+def scenario_dr3_stale(sc):
+    sc.start()
+    sc.setup()
+    tag = 3
+    buffer = sc.arm(tag, 864, accumulate=True)
+    sc.emit("zero", buffer, 864)
+    payload = sc.rng.integers(0, 2, 32)
+    _, bits = sc.codeword(DEC_PBCH, 32, 864, payload=payload)
+    first = sc.channel(bits, 0.0, 14.0)
+    second = sc.channel(bits, 0.0, 14.0)
+    combined = accumulate(first, second)
+    sc.stream(1, tag, first)
+    sc.stream(2, tag, second)
+    sc.emit("swait", 50000)
+    sc.poll(tag_reg(tag, TAG_STATE), 2, 0x2FF)
+    sc.comment("generation 1 has passed")
+    sc.decode(DEC_PBCH, 32, 864, 8, 0, tag=tag, gen=1, in_addr=buffer, status=ST_LLR_TAG)
+    sc.decode(DEC_PBCH, 32, 864, 8, 0, tag=tag, gen=0, in_addr=buffer, status=ST_LLR_TAG)
+    sc.decode(DEC_PBCH, 32, 864, 8, 1, llrs=combined, tag=tag, gen=2, in_addr=buffer)
+    sc.comment("a generation far behind wraps to a negative distance")
+    sc.decode(DEC_PBCH, 32, 864, 8, 1, tag=tag, gen=0x90, in_addr=buffer, status=ST_LLR_TAG)
+    sc.done()
+    sc.finish()
+
+
+def scenario_dr3_rearm(sc):
+    sc.start()
+    sc.setup()
+    tag = 3
+    job_type, a, e = (DEC_DCI, 60, 432) if sc.build == "handset" else (DEC_UCI, 60, 432)
+    rntis = (0x4242,) if job_type == DEC_DCI else ()
+    old_buffer = sc.arm(tag, e)
+    _, first = sc.noisy_job(job_type, a, e, 4.0, rnti=0x4242)
+    sc.stream(1, tag, first)
+    sc.emit("swait", 50000)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x101, 0x3FF)
+    busy_cores(sc)
+    sc.wait(300)
+    sc.decode(job_type, a, e, 4, 0, llrs=first, tag=tag, gen=1, in_addr=old_buffer, rntis=rntis)
+    sc.poll(tag_reg(tag, TAG_STATE), 0, 0x1F0000, equal=False)
+    sc.comment("arm refused while the tag has a reader")
+    new_buffer = sc.alloc(8192)
+    sc.wr(tag_reg(tag, TAG_ADDR), new_buffer)
+    sc.wr(tag_reg(tag, TAG_CFG), 1 << 31)
+    sc.wait(4)
+    sc.rd(REG_ERR_STATUS, ERR_TAG_REARM, ERR_TAG_REARM)
+    sc.rd(REG_ERR_TAG, tag, 0xF)
+    sc.rd(tag_reg(tag, TAG_STATE), 0x101, 0x7FF)
+    sc.done()
+    sc.comment("arm accepted once the reader has finished")
+    sc.wr(REG_ERR_STATUS, ERR_TAG_REARM)
+    sc.arm(tag, e, addr=new_buffer)
+    sc.wait(4)
+    sc.rd(REG_ERR_STATUS, 0, ERR_TAG_REARM)
+    _, second = sc.noisy_job(job_type, a, e, 4.0, rnti=0x4242)
+    sc.stream(2, tag, second)
+    sc.decode(job_type, a, e, 4, 0, llrs=second, tag=tag, gen=2, in_addr=new_buffer, rntis=rntis)
+    sc.finish(err_allow=ERR_TAG_REARM)
+
+
+def scenario_dr4(sc):
+    sc.start()
+    sc.setup()
+    busy_cores(sc)
+    sc.wait(800)
+    job_type, a, e = (DEC_DCI, 60, 864) if sc.build == "handset" else (DEC_UCI, 60, 864)
+    llr_addr = sc.alloc(e)
+    rntis = (0x1111, 0x2222)
+    _, llrs = sc.noisy_job(job_type, a, e, 4.0, rnti=0x2222)
+    sc.mem(llr_addr, pack_bytes(llrs))
+    sc.comment("three jobs on one key, error on the second recovery burst")
+    sc.comment("the owner and its one sharer hold both job slots of the core while the half loads;")
+    sc.comment("the third job is not bound to the half, so it recovers again and decodes")
+    sc.emit("inject", 0, ID_REC, 2, llr_addr, llr_addr + e, SLVERR)
+    sc.emit("lat", ID_REC, 3000, 3200)
+    for list_size, status in ((8, ST_LLR_FETCH), (4, ST_LLR_FETCH), (2, ST_OK)):
+        sc.decode(job_type, a, e, list_size, 0, llrs=llrs, in_addr=llr_addr, rntis=rntis if job_type == DEC_DCI else (),
+                  status=status)
+    sc.done()
+    sc.emit("lat", ID_REC, 2, 24)
+    sc.rd(REG_ERR_STATUS, ERR_LLR_FETCH, ERR_LLR_FETCH)
+    sc.comment("later jobs on the same key recover again")
+    for list_size in (8, 1):
+        sc.decode(job_type, a, e, list_size, 0, llrs=llrs, in_addr=llr_addr,
+                  rntis=rntis if job_type == DEC_DCI else ())
+    sc.finish(err_allow=ERR_LLR_FETCH)
+
+
+def scenario_dr6_pool(sc):
+    sc.start()
+    sc.setup(ring_sizes=(64, 64, 64, 32))
+    tag = 5
+    job_type, a, e = (DEC_DCI, 40, 432) if sc.build == "handset" else (DEC_UCI, 40, 432)
+    buffer = sc.arm(tag, e)
+    bound = ADMIT_LATENCY + min_decode_cycles(gwparams.code_params(job_type, a, e)["n_log2"])
+    waiting = []
+    for _ in range(20):
+        job_id, _ = sc.decode(job_type, a, e, 4, 3, tag=tag, gen=1, in_addr=buffer, deadline=40000,
+                              status=ST_DEADLINE, flags=FLAG_EXPIRE, bound=bound, kick=False)
+        waiting.append(job_id)
+    sc.emit("kick", 3)
+    sc.wait(2000)
+    sc.rd(REG_POOL, 10, 0x1F)
+    sc.comment("ring 0 enters through its reserved entries")
+    first, _ = random_decode(sc, ring=0)
+    second, _ = random_decode(sc, ring=1)
+    sc.done(600000)
+    sc.emit("order", first, waiting[0])
+    sc.emit("order", second, waiting[0])
+    sc.finish()
+
+
+def scenario_dr6_expiry(sc):
+    sc.start(near_wrap=True)
+    sc.setup()
+    tag = 6
+    job_type, a, e = (DEC_DCI, 40, 432) if sc.build == "handset" else (DEC_UCI, 40, 432)
+    buffer = sc.arm(tag, e)
+    bound = ADMIT_LATENCY + min_decode_cycles(gwparams.code_params(job_type, a, e)["n_log2"])
+    sc.decode(job_type, a, e, 4, 0, tag=tag, gen=1, in_addr=buffer, deadline=6000, status=ST_DEADLINE,
+              flags=FLAG_EXPIRE, bound=bound)
+    sc.decode(job_type, a, e, 4, 1, tag=tag, gen=3, in_addr=buffer, deadline=9000, status=ST_DEADLINE,
+              flags=FLAG_EXPIRE, bound=bound)
+    random_decode(sc, ring=2)
+    sc.done()
+    sc.rd(REG_POOL, 0, 0x1F)
+    sc.finish()
+
+
+def scenario_dr7(sc):
+    sc.start()
+    sc.setup()
+    sc.emit("mark")
+    first = sc.next_job
+    for _ in range(40):
+        n_log2 = int(sc.rng.integers(6, 9))
+        a, e = uci_code(sc, n_log2, (20, 60))
+        sc.decode(DEC_UCI, a, e, 8, int(sc.rng.integers(0, 4)), snr_db=4.0, kick=False)
+    for ring in range(4):
+        sc.emit("kick", ring)
+    sc.done()
+    sc.emit("util", first, sc.next_job - 1)
+    sc.finish()
+
+
+def scenario_dr8(sc):
+    sc.start()
+    sc.setup()
+    sizes = (6,) if sc.build == "handset" else (5, 6)
+    for n_log2 in sizes:
+        for list_size in range(1, 9):
+            if sc.build == "handset":
+                a, e = pick_code(sc, DEC_DCI, n_log2, (12, 28), (48, 128))
+                sc.decode(DEC_DCI, a, e, list_size, int(sc.rng.integers(0, 4)), snr_db=4.0)
+            else:
+                a, e = uci_code(sc, n_log2, (12, 30))
+                sc.decode(DEC_UCI, a, e, list_size, int(sc.rng.integers(0, 4)), snr_db=4.0)
+    sc.finish()
+
+
+def scenario_dr9(sc):
+    sc.start(watchdog=4_000_000)
+    sc.setup()
+    coresets = 4
+    sizes = (40, 70)
+    pbch_tag = 8
+    pbch_buffer = sc.arm(pbch_tag, 864, accumulate=True)
+    sc.emit("zero", pbch_buffer, 864)
+    pbch_payload = sc.rng.integers(0, 2, 32)
+    _, pbch_bits = sc.codeword(DEC_PBCH, 32, 864, payload=pbch_payload)
+    blocks = [sc.channel(pbch_bits, -3.0, 10.0) for _ in range(coresets)]
+
+    sc.comment("PBCH jobs, one per SS block generation")
+    running = np.zeros(864, dtype=np.int8)
+    for gen, block in enumerate(blocks, start=1):
+        running = accumulate(running, block)
+        sc.decode(DEC_PBCH, 32, 864, 8, 0, llrs=running.copy(), tag=pbch_tag, gen=gen, in_addr=pbch_buffer)
+
+    sc.comment("48 PDCCH candidates over four CORESETs")
+    segments = []
+    first_candidate = sc.next_job
+    for coreset in range(coresets):
+        buffer = sc.arm(coreset, 16 * CCE_LLRS)
+        llrs = sc.channel(sc.rng.integers(0, 2, 16 * CCE_LLRS), -10.0, 4.0)
+        for start, level, a in ((0, 8, sizes[0]), (8, 4, sizes[1])):
+            rnti = 0x4000 + coreset
+            _, bits = sc.codeword(DEC_DCI, a, level * CCE_LLRS, rnti=rnti)
+            llrs[start * CCE_LLRS:(start + level) * CCE_LLRS] = sc.channel(bits, 3.0, 12.0)
+        rntis = (0x4000 + coreset, 0xFFFF)
+        for start, level in ((0, 8), (8, 8), (0, 4), (4, 4), (8, 4), (12, 4)):
+            e = level * CCE_LLRS
+            for a in sizes:
+                offset = start * CCE_LLRS
+                sc.decode(DEC_DCI, a, e, 8, 1 + coreset % 2, llrs=llrs[offset:offset + e], tag=coreset, gen=1,
+                          in_addr=buffer + offset, rntis=rntis)
+        segments.append(llrs)
+    last_candidate = sc.next_job - 1
+
+    sc.comment("CORESETs and SS blocks share the stream")
+    for index in range(coresets):
+        sc.stream(10 + index, index, segments[index], gap=5)
+        sc.stream(20 + index, pbch_tag, blocks[index], gap=5)
+    sc.emit("swait", 2000000)
+    sc.done(2000000)
+    sc.emit("latency", 10 + coresets - 1, first_candidate, last_candidate, 48000)
+    sc.finish()
+
+
+def scenario_sr2(sc):
+    sc.start()
+    sc.setup()
+    tag = 6
+    length = 2048
+    job_type, a, e = (DEC_DCI, 40, 432) if sc.build == "handset" else (DEC_UCI, 40, 432)
+    rntis = (0x3333,) if job_type == DEC_DCI else ()
+    buffer = sc.arm(tag, length)
+    _, code = sc.noisy_job(job_type, a, e, 4.0, rnti=0x3333)
+    first = sc.channel(sc.rng.integers(0, 2, length), 0.0, 8.0)
+    second = first.copy()
+    second[:e] = code
+    sc.stream(1, tag, first)
+    sc.emit("swait", 50000)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x101, 0x3FF)
+    sc.comment("a job naming generation 1 arrives while segment 2 overwrites it")
+    sc.stream(2, tag, second, gap=85)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x200, 0x200)
+    sc.decode(job_type, a, e, 4, 0, tag=tag, gen=1, in_addr=buffer, rntis=rntis, status=ST_LLR_TAG)
+    sc.emit("swait", 100000)
+    sc.decode(job_type, a, e, 4, 0, llrs=second[:e], tag=tag, gen=2, in_addr=buffer, rntis=rntis)
+    sc.finish()
+
+
+def scenario_sr3(sc):
+    sc.start()
+    sc.setup()
+    tag = 7
+    job_type, a, e = (DEC_DCI, 40, 432) if sc.build == "handset" else (DEC_UCI, 40, 432)
+    rntis = (0x5555,) if job_type == DEC_DCI else ()
+    buffer = sc.arm(tag, e)
+    _, first = sc.noisy_job(job_type, a, e, 4.0, rnti=0x5555)
+    _, second = sc.noisy_job(job_type, a, e, 4.0, rnti=0x5555)
+    sc.comment("slow write responses on the intake")
+    sc.emit("lat", ID_INTAKE, 400, 500)
+    sc.decode(job_type, a, e, 4, 0, llrs=first, tag=tag, gen=1, in_addr=buffer, rntis=rntis)
+    sc.poll(ring_reg(0, RING_CONS), 1)
+    sc.stream(1, tag, first, gap=0)
+    sc.stream(2, tag, second, gap=0)
+    sc.decode(job_type, a, e, 4, 0, llrs=second, tag=tag, gen=2, in_addr=buffer, rntis=rntis)
+    sc.emit("swait", 100000)
+    sc.emit("hold", 2, 300, 1000000)
+    sc.emit("lat", ID_INTAKE, 2, 24)
+    sc.finish()
+
+
+def scenario_sr4(sc):
+    sc.start()
+    sc.setup()
+    for _ in range(2):
+        long_decode(sc, ring=0)
+    sc.done()
+    sc.poll(REG_STATUS, 0x10, 0x10)
+    sc.comment("the cycle count moves past 2^31 while the block is idle")
+    sc.emit("jump", 0x8000_1000)
+    sc.wait(100)
+    for _ in range(2):
+        long_decode(sc, ring=0)
+    short_decode(sc, ring=1)
+    sc.done()
+    sc.poll(REG_STATUS, 0x10, 0x10)
+    sc.emit("jump", 0x7FFF_F000)
+    sc.wait(100)
+    long_decode(sc, ring=0)
+    random_encode(sc, ring=1)
+    sc.finish()
+
+
+def scenario_sr5(sc):
+    sc.start()
+    sc.setup()
+    from gwmodel import decoder
+    a, e = 400, 1200
+    code = gwparams.code_params(DEC_UCI, a, e)
+    if not code["segmented"]:
+        raise RuntimeError("A=400, E=1200 is not segmented")
+    cycles = decoder.decode_cycles(DEC_UCI, a, e, sc.shortcuts)
+    slack = ADMIT_LATENCY + min_decode_cycles(code["n_log2"]) + 400
+    if slack >= cycles:
+        raise RuntimeError("segment decode too short for the joint rejection case")
+    sc.emit("mark")
+    sc.comment(f"deadline {slack} cycles ahead, one segment alone needs D = {cycles}")
+    sc.decode(DEC_UCI, a, e, 8, 0, deadline=slack, status=ST_DEADLINE)
+    sc.done()
+    sc.wait(200)
+    sc.rd(REG_CNT["BUSY0"], 0)
+    sc.rd(REG_CNT["BUSY1"], 0)
+    sc.rd(REG_CNT["DEADLINE"], 1)
+    sc.comment("the same job with room to run")
+    sc.decode(DEC_UCI, a, e, 8, 0, snr_db=4.0)
+    sc.decode(DEC_UCI, 1013, 2100, 4, 1, snr_db=4.0)
+    sc.finish()
+
+
+SCENARIOS = {
+    "registers":             scenario_registers,
+    "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
+    "decode_shortcuts":      lambda sc: scenario_decode(sc, (True, True, True)),
+    "py3gpp":                scenario_py3gpp,
+    "uci":                   scenario_uci,
+    "n1024":                 scenario_n1024,
+    "backpressure":          scenario_backpressure,
+    "ring_wrap":             scenario_ring_wrap,
+    "priorities":            scenario_priorities,
+    "pool_full":             scenario_pool_full,
+    "cpl_full":              scenario_cpl_full,
+    "desc_slverr":           scenario_desc_slverr,
+    "invalid":               scenario_invalid,
+    "mem_errors":            scenario_mem_errors,
+    "deadline_admit":        scenario_deadline_admit,
+    "deadline_unreachable":  scenario_deadline_unreachable,
+    "reset":                 scenario_reset,
+    "dr2":                   scenario_dr2,
+    "dr3_combine":           scenario_dr3_combine,
+    "dr3_stale":             scenario_dr3_stale,
+    "dr3_rearm":             scenario_dr3_rearm,
+    "dr4":                   scenario_dr4,
+    "dr6_pool":              scenario_dr6_pool,
+    "dr6_expiry":            scenario_dr6_expiry,
+    "dr7":                   scenario_dr7,
+    "dr8":                   scenario_dr8,
+    "dr9":                   scenario_dr9,
+    "sr1":                   scenario_sr1,
+    "sr2":                   scenario_sr2,
+    "sr3":                   scenario_sr3,
+    "sr4":                   scenario_sr4,
+    "sr5":                   scenario_sr5,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("--build", choices=sorted(BUILDS), default="handset")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    opts = parser.parse_args()
+
+    sc = Scenario(opts.build, opts.seed)
+    SCENARIOS[opts.scenario](sc)
+    out = pathlib.Path(opts.out)
+    out.mkdir(parents=True, exist_ok=True)
+    sc.write(out / "scenario.txt")
+    print(f"{opts.scenario}: {len(sc.lines)} lines, {sc.next_job - 1} jobs")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1325 @@
+// ============================================================================
+// tb_top.sv : top-level scenario testbench of gw_top
+// ============================================================================
+
+module tb_top;
+
+  import gw_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
+  localparam int unsigned FLAG_FIELDS = 1 << 0;
+  localparam int unsigned FLAG_NORECORD = 1 << 1;
+  localparam int unsigned FLAG_EXPIRE = 1 << 2;
+  localparam int unsigned FLAG_OPTIONAL = 1 << 3;
+  localparam int unsigned FLAG_CYCLES = 1 << 4;
+  localparam int unsigned FLAG_SEGMENT = 1 << 5;
+  localparam int unsigned FLAG_NEVER = 1 << 6;
+
+  localparam int unsigned EXPIRE_SLACK = 2000;
+
+  // reset trigger events
+  localparam int unsigned EV_NOW = 0;
+  localparam int unsigned EV_AW = 1;
+  localparam int unsigned EV_W = 2;
+  localparam int unsigned EV_AR = 3;
+  localparam int unsigned EV_R = 4;
+  localparam int unsigned EV_B = 5;
+  localparam int unsigned EV_S = 6;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and ports
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b1;
+
+  always #2 clk = ~clk;
+
+  logic [REG_ADDR_W-1:0] s_axil_awaddr;
+  logic                  s_axil_awvalid;
+  logic                  s_axil_awready;
+  logic [          31:0] s_axil_wdata;
+  logic [           3:0] s_axil_wstrb;
+  logic                  s_axil_wvalid;
+  logic                  s_axil_wready;
+  logic [           1:0] s_axil_bresp;
+  logic                  s_axil_bvalid;
+  logic                  s_axil_bready;
+  logic [REG_ADDR_W-1:0] s_axil_araddr;
+  logic                  s_axil_arvalid;
+  logic                  s_axil_arready;
+  logic [          31:0] s_axil_rdata;
+  logic [           1:0] s_axil_rresp;
+  logic                  s_axil_rvalid;
+  logic                  s_axil_rready;
+
+  logic [  MEM_ID_W-1:0] m_axi_awid;
+  logic [    ADDR_W-1:0] m_axi_awaddr;
+  logic [           7:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [MEM_DATA_W-1:0] m_axi_wdata;
+  logic [MEM_STRB_W-1:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [  MEM_ID_W-1:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [  MEM_ID_W-1:0] m_axi_arid;
+  logic [    ADDR_W-1:0] m_axi_araddr;
+  logic [           7:0] m_axi_arlen;
+  logic [           2:0] m_axi_arsize;
+  logic [           1:0] m_axi_arburst;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [  MEM_ID_W-1:0] m_axi_rid;
+  logic [MEM_DATA_W-1:0] m_axi_rdata;
+  logic [           1:0] m_axi_rresp;
+  logic                  m_axi_rlast;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+
+  logic [          63:0] s_axis_tdata;
+  logic [           3:0] s_axis_tuser;
+  logic                  s_axis_tlast;
+  logic                  s_axis_tvalid;
+  logic                  s_axis_tready;
+
+  logic                  slot_strobe;
+  logic [   CYCLE_W-1:0] cycle_count;
+  logic                  irq;
+
+  // --------------------------------------------------------------------------
+  // Design and models
+  // --------------------------------------------------------------------------
+
+  gw_top u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr_i (s_axil_awaddr),
+      .s_axil_awprot_i (3'd0),
+      .s_axil_awvalid_i(s_axil_awvalid),
+      .s_axil_awready_o(s_axil_awready),
+      .s_axil_wdata_i  (s_axil_wdata),
+      .s_axil_wstrb_i  (s_axil_wstrb),
+      .s_axil_wvalid_i (s_axil_wvalid),
+      .s_axil_wready_o (s_axil_wready),
+      .s_axil_bresp_o  (s_axil_bresp),
+      .s_axil_bvalid_o (s_axil_bvalid),
+      .s_axil_bready_i (s_axil_bready),
+      .s_axil_araddr_i (s_axil_araddr),
+      .s_axil_arprot_i (3'd0),
+      .s_axil_arvalid_i(s_axil_arvalid),
+      .s_axil_arready_o(s_axil_arready),
+      .s_axil_rdata_o  (s_axil_rdata),
+      .s_axil_rresp_o  (s_axil_rresp),
+      .s_axil_rvalid_o (s_axil_rvalid),
+      .s_axil_rready_i (s_axil_rready),
+      .m_axi_awid_o    (m_axi_awid),
+      .m_axi_awaddr_o  (m_axi_awaddr),
+      .m_axi_awlen_o   (m_axi_awlen),
+      .m_axi_awsize_o  (m_axi_awsize),
+      .m_axi_awburst_o (m_axi_awburst),
+      .m_axi_awvalid_o (m_axi_awvalid),
+      .m_axi_awready_i (m_axi_awready),
+      .m_axi_wdata_o   (m_axi_wdata),
+      .m_axi_wstrb_o   (m_axi_wstrb),
+      .m_axi_wlast_o   (m_axi_wlast),
+      .m_axi_wvalid_o  (m_axi_wvalid),
+      .m_axi_wready_i  (m_axi_wready),
+      .m_axi_bid_i     (m_axi_bid),
+      .m_axi_bresp_i   (m_axi_bresp),
+      .m_axi_bvalid_i  (m_axi_bvalid),
+      .m_axi_bready_o  (m_axi_bready),
+      .m_axi_arid_o    (m_axi_arid),
+      .m_axi_araddr_o  (m_axi_araddr),
+      .m_axi_arlen_o   (m_axi_arlen),
+      .m_axi_arsize_o  (m_axi_arsize),
+      .m_axi_arburst_o (m_axi_arburst),
+      .m_axi_arvalid_o (m_axi_arvalid),
+      .m_axi_arready_i (m_axi_arready),
+      .m_axi_rid_i     (m_axi_rid),
+      .m_axi_rdata_i   (m_axi_rdata),
+      .m_axi_rresp_i   (m_axi_rresp),
+      .m_axi_rlast_i   (m_axi_rlast),
+      .m_axi_rvalid_i  (m_axi_rvalid),
+      .m_axi_rready_o  (m_axi_rready),
+      .s_axis_tdata_i  (s_axis_tdata),
+      .s_axis_tuser_i  (s_axis_tuser),
+      .s_axis_tlast_i  (s_axis_tlast),
+      .s_axis_tvalid_i (s_axis_tvalid),
+      .s_axis_tready_o (s_axis_tready),
+      .slot_strobe_i   (slot_strobe),
+      .cycle_count_i   (cycle_count),
+      .irq_o           (irq)
+  );
+
+  tb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_ni),
+      .cycle_i  (cycle_count),
+      .awid_i   (m_axi_awid),
+      .awaddr_i (m_axi_awaddr),
+      .awlen_i  (m_axi_awlen),
+      .awsize_i (m_axi_awsize),
+      .awburst_i(m_axi_awburst),
+      .awvalid_i(m_axi_awvalid),
+      .awready_o(m_axi_awready),
+      .wdata_i  (m_axi_wdata),
+      .wstrb_i  (m_axi_wstrb),
+      .wlast_i  (m_axi_wlast),
+      .wvalid_i (m_axi_wvalid),
+      .wready_o (m_axi_wready),
+      .bid_o    (m_axi_bid),
+      .bresp_o  (m_axi_bresp),
+      .bvalid_o (m_axi_bvalid),
+      .bready_i (m_axi_bready),
+      .arid_i   (m_axi_arid),
+      .araddr_i (m_axi_araddr),
+      .arlen_i  (m_axi_arlen),
+      .arsize_i (m_axi_arsize),
+      .arburst_i(m_axi_arburst),
+      .arvalid_i(m_axi_arvalid),
+      .arready_o(m_axi_arready),
+      .rid_o    (m_axi_rid),
+      .rdata_o  (m_axi_rdata),
+      .rresp_o  (m_axi_rresp),
+      .rlast_o  (m_axi_rlast),
+      .rvalid_o (m_axi_rvalid),
+      .rready_i (m_axi_rready)
+  );
+
+  tb_llr_source u_src (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .cycle_i (cycle_count),
+      .tdata_o (s_axis_tdata),
+      .tuser_o (s_axis_tuser),
+      .tlast_o (s_axis_tlast),
+      .tvalid_o(s_axis_tvalid),
+      .tready_i(s_axis_tready)
+  );
+
+  tb_slot_timer u_timer (
+      .clk_i        (clk),
+      .cycle_count_o(cycle_count),
+      .slot_strobe_o(slot_strobe)
+  );
+
+  // --------------------------------------------------------------------------
+  // Testbench state
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    bit          expected;
+    bit          posted;
+    bit          seen;
+    int unsigned status;
+    int unsigned flags;
+    int unsigned rnti_idx;
+    int unsigned metric;
+    int unsigned gap;
+    int unsigned cycles;
+    int unsigned metric2;
+    int unsigned gap2;
+    int unsigned cycles2;
+    int unsigned bound;
+    int unsigned nbits;
+    logic [31:0] words[$];
+    logic [31:0] desc[16];
+    int unsigned ring;
+    int unsigned index;
+    logic [31:0] deadline;
+    logic [31:0] post_cycle;
+    logic [31:0] cpl_cycle;
+    logic [31:0] predicted;
+    logic [31:0] actual;
+    int unsigned record_cycles;
+    int unsigned core;
+  } job_t;
+
+  job_t               jobs                 [int];
+
+  int                 errors = 0;
+  longint             cycles = 0;
+  longint             watchdog = 3_000_000;
+  int                 fd;
+  string              scenario;
+
+  bit                 bus_lock = 1'b0;
+  int unsigned        lite_bp = 0;
+
+  logic        [31:0] ring_addr            [NUM_RINGS];
+  int unsigned        ring_size            [NUM_RINGS];
+  int unsigned        ring_prod            [NUM_RINGS];
+  int unsigned        ring_cons            [NUM_RINGS];
+
+  logic        [31:0] cpl_addr = '0;
+  int unsigned        cpl_size = 0;
+  int unsigned        cpl_cons = 0;
+  bit                 cpl_on = 1'b0;
+  bit                 cpl_paused = 1'b0;
+  bit                 irq_mode = 1'b1;
+  int unsigned        irq_wait = 60000;
+  int unsigned        poll_period = 200;
+  logic        [31:0] err_seen = '0;
+  logic        [31:0] err_allow = '0;
+
+  longint             checked = 0;
+  longint             ran = 0;
+  longint             finish_equal = 0;
+  longint             lost_at_reset = 0;
+  longint             resets = 0;
+  logic        [31:0] mark_cycle = '0;
+
+  // --------------------------------------------------------------------------
+  // Reporting
+  // --------------------------------------------------------------------------
+
+  function automatic job_t blank_job();
+    job_t job;
+    job.expected = 1'b0;
+    job.posted   = 1'b0;
+    job.seen     = 1'b0;
+    job.status   = 0;
+    job.flags    = 0;
+    job.rnti_idx = 0;
+    job.metric   = 0;
+    job.gap      = 0;
+    job.cycles   = 0;
+    job.metric2  = 0;
+    job.gap2     = 0;
+    job.cycles2  = 0;
+    job.bound    = 0;
+    job.nbits    = 0;
+    job.words.delete();
+    job.ring          = 0;
+    job.index         = 0;
+    job.deadline      = '0;
+    job.post_cycle    = '0;
+    job.cpl_cycle     = '0;
+    job.predicted     = '0;
+    job.actual        = '0;
+    job.record_cycles = 0;
+    job.core          = 0;
+    for (int i = 0; i < 16; i++) job.desc[i] = '0;
+    return job;
+  endfunction
+
+  function automatic void fail(string text);
+    $display("ERROR: [%0t] cycle %08h: %s", $time, cycle_count, text);
+    errors++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > watchdog) begin
+      $display("ERROR: watchdog expired after %0d cycles", cycles);
+      foreach (jobs[id]) begin
+        if (jobs[id].expected && !jobs[id].seen && jobs[id].posted)
+          $display("  job %0d still outstanding", id);
+      end
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Port rules
+  // --------------------------------------------------------------------------
+
+  // quiet while in reset and for two cycles after
+  int unsigned since_reset = 0;
+  always @(posedge clk) begin
+    automatic
+    logic [11:0]
+    active = {
+      s_axil_awready,
+      s_axil_wready,
+      s_axil_arready,
+      s_axil_bvalid,
+      s_axil_rvalid,
+      m_axi_awvalid,
+      m_axi_wvalid,
+      m_axi_arvalid,
+      m_axi_bready,
+      m_axi_rready,
+      s_axis_tready,
+      1'b0
+    };
+    if (!rst_ni) since_reset = 0;
+    if (!rst_ni || since_reset < 2) begin
+      if (active != '0)
+        fail($sformatf("port handshake signal high in or just after reset (%03h)", active));
+    end
+    if (rst_ni && since_reset < 1000) since_reset++;
+  end
+
+  property stable_while_waiting(logic valid, logic ready, logic [255:0] payload);
+    @(posedge clk) disable iff (!rst_ni) (valid && !ready) |=> (valid && $stable(
+        payload
+    ));
+  endproperty
+
+  a_aw_stable :
+  assert property (stable_while_waiting(
+      m_axi_awvalid,
+      m_axi_awready,
+      256'({
+        m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst
+      })
+  ));
+  a_w_stable :
+  assert property (stable_while_waiting(
+      m_axi_wvalid, m_axi_wready, 256'({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+  ));
+  a_ar_stable :
+  assert property (stable_while_waiting(
+      m_axi_arvalid,
+      m_axi_arready,
+      256'({
+        m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst
+      })
+  ));
+  a_b_stable :
+  assert property (stable_while_waiting(s_axil_bvalid, s_axil_bready, 256'(s_axil_bresp)));
+  a_r_stable :
+  assert property (stable_while_waiting(
+      s_axil_rvalid, s_axil_rready, 256'({s_axil_rdata, s_axil_rresp})
+  ));
+
+  // --------------------------------------------------------------------------
+  // Register port driver
+  // --------------------------------------------------------------------------
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  localparam int unsigned LITE_TIMEOUT = 20000;
+
+  function automatic void lite_hung(string what, logic [11:0] addr);
+    $display("ERROR: register port never answered the %s of %03h", what, addr);
+    $display("TEST FAILED");
+    $finish;
+  endfunction
+
+  task automatic lock_bus();
+    while (bus_lock) @(posedge clk);
+    bus_lock = 1'b1;
+  endtask
+
+  task automatic unlock_bus();
+    bus_lock = 1'b0;
+  endtask
+
+  // AW and W go together or in either order, and every wait aborts on reset
+  task automatic lite_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp, output bit ok);
+    automatic int unsigned order = $urandom % 3;
+    automatic bit aw_done = 1'b0;
+    automatic bit w_done = 1'b0;
+    automatic int unsigned waited = 0;
+    ok   = 1'b0;
+    resp = RESP_OKAY;
+    s_axil_awaddr  <= addr;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= strb;
+    s_axil_awvalid <= (order != 2);
+    s_axil_wvalid  <= (order != 1);
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (++waited > LITE_TIMEOUT) lite_hung("write", addr);
+      if (!rst_ni) begin
+        s_axil_awvalid <= 1'b0;
+        s_axil_wvalid  <= 1'b0;
+        return;
+      end
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1'b1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_done = 1'b1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (order == 1 && aw_done && !w_done) s_axil_wvalid <= 1'b1;
+      if (order == 2 && w_done && !aw_done) s_axil_awvalid <= 1'b1;
+    end
+    s_axil_bready <= !chance(lite_bp);
+    forever begin
+      @(posedge clk);
+      if (++waited > LITE_TIMEOUT) lite_hung("write response", addr);
+      if (!rst_ni) begin
+        s_axil_bready <= 1'b0;
+        return;
+      end
+      if (s_axil_bvalid && s_axil_bready) break;
+      s_axil_bready <= !chance(lite_bp);
+    end
+    resp = s_axil_bresp;
+    s_axil_bready <= 1'b0;
+    ok = 1'b1;
+  endtask
+
+  // starts in the current cycle, so a call at reset release offers the first cycle
+  task automatic lite_read(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp, output bit ok);
+    automatic int unsigned waited = 0;
+    ok   = 1'b0;
+    data = '0;
+    resp = RESP_OKAY;
+    s_axil_araddr  <= addr;
+    s_axil_arvalid <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (++waited > LITE_TIMEOUT) lite_hung("read", addr);
+      if (!rst_ni) begin
+        s_axil_arvalid <= 1'b0;
+        return;
+      end
+      if (s_axil_arvalid && s_axil_arready) break;
+    end
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready  <= !chance(lite_bp);
+    forever begin
+      @(posedge clk);
+      if (++waited > LITE_TIMEOUT) lite_hung("read data", addr);
+      if (!rst_ni) begin
+        s_axil_rready <= 1'b0;
+        return;
+      end
+      if (s_axil_rvalid && s_axil_rready) break;
+      s_axil_rready <= !chance(lite_bp);
+    end
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    s_axil_rready <= 1'b0;
+    ok = 1'b1;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    bit ok;
+    lock_bus();
+    lite_write(addr, data, 4'hF, resp, ok);
+    unlock_bus();
+    if (ok && resp != RESP_OKAY)
+      fail($sformatf("write %03h = %08h answered resp %0d", addr, data, resp));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    bit ok;
+    lock_bus();
+    lite_read(addr, data, resp, ok);
+    unlock_bus();
+    if (ok && resp != RESP_OKAY) fail($sformatf("read %03h answered resp %0d", addr, resp));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Completion checks
+  // --------------------------------------------------------------------------
+
+  function automatic logic [31:0] ring_reg(int unsigned ring, logic [11:0] field);
+    return 32'(REG_RING_BASE) + 32'(ring * REG_RING_STRIDE) + 32'(field);
+  endfunction
+
+  function automatic bit is_encode_type(logic [3:0] job_type);
+    return job_type[2];
+  endfunction
+
+  function automatic void check_payload(int id, logic [31:0] base, string what);
+    automatic int mismatches = 0;
+    foreach (jobs[id].words[i]) begin
+      automatic logic [31:0] actual = u_mem.read_word(base + 32'(4 * i));
+      if (actual !== jobs[id].words[i]) begin
+        if (mismatches < 4) begin
+          fail($sformatf(
+               "job %0d %s word %0d: expected %08h, observed %08h",
+               id,
+               what,
+               i,
+               jobs[id].words[i],
+               actual
+               ));
+        end
+        mismatches++;
+      end
+      u_mem.forget_line(base + 32'(4 * i));
+    end
+    if (mismatches > 4)
+      fail($sformatf("job %0d %s: %0d words differ in all", id, what, mismatches));
+  endfunction
+
+  function automatic void check_record(int id, logic [31:0] cpl_actual);
+    automatic logic [31:0] base = jobs[id].desc[5];
+    automatic logic [31:0] record[8];
+    automatic logic [3:0] job_type = jobs[id].desc[0][3:0];
+    automatic bit encode = is_encode_type(job_type);
+    automatic
+    bit
+    did_run = (jobs[id].status == ST_OK) || (!encode && jobs[id].status == ST_CRC_FAIL);
+    automatic bit segmented = (jobs[id].flags & FLAG_SEGMENT) != 0;
+
+    if (!u_mem.line_was_written(base) || !u_mem.line_was_written(base + 16)) begin
+      fail($sformatf("job %0d: record at %08h was not written", id, base));
+    end
+    for (int i = 0; i < 8; i++) record[i] = u_mem.read_word(base + 32'(4 * i));
+    u_mem.forget_line(base);
+    u_mem.forget_line(base + 16);
+
+    if (record[0][3:0] != 4'(jobs[id].status)) begin
+      fail($sformatf("job %0d: record status %0d, expected %0d", id, record[0][3:0], jobs[id].status
+           ));
+    end
+    if (record[0][7:4] != job_type) fail($sformatf("job %0d: record type %0d", id, record[0][7:4]));
+    if (record[0][13:12] != 2'(jobs[id].ring))
+      fail($sformatf("job %0d: record ring %0d", id, record[0][13:12]));
+    if (record[0][31:16] != 16'(id))
+      fail($sformatf("job %0d: record job_id %0d", id, record[0][31:16]));
+    if (record[2] != cpl_actual) begin
+      fail($sformatf(
+           "job %0d: record actual finish %08h, completion %08h", id, record[2], cpl_actual));
+    end
+    jobs[id].predicted     = record[1];
+    jobs[id].actual        = record[2];
+    jobs[id].record_cycles = int'(record[5][31:16]);
+    jobs[id].core          = int'(record[0][8]);
+
+    if (did_run) begin
+      ran++;
+      if (record[1] == record[2]) finish_equal++;
+      else fail($sformatf("job %0d: predicted finish %08h, actual %08h", id, record[1], record[2]));
+      if (cycle_after(record[2], jobs[id].deadline)) begin
+        fail($sformatf(
+             "job %0d: finished at %08h after its deadline %08h", id, record[2], jobs[id].deadline
+             ));
+      end
+      if (record[5][10:0] != jobs[id].desc[1][10:0]) begin
+        fail($sformatf("job %0d: record A %0d", id, record[5][10:0]));
+      end
+      if (!encode && record[0][11] != segmented)
+        fail($sformatf("job %0d: record segmented %0d", id, record[0][11]));
+    end else if (encode && jobs[id].status == ST_MEM_ERR) begin
+      // the finish cycles of an encode with a memory error are not specified
+      if (record[1] != record[2]) begin
+        fail($sformatf("job %0d: predicted finish %08h, actual %08h", id, record[1], record[2]));
+      end
+    end else begin
+      if (record[1] != '0 || record[2] != '0) begin
+        fail($sformatf(
+             "job %0d: rejected job has finish cycles %08h %08h, expected 0",
+             id,
+             record[1],
+             record[2]
+             ));
+      end
+    end
+
+    if ((jobs[id].flags & FLAG_FIELDS) != 0) begin
+      if (record[0][10:9] != 2'(jobs[id].rnti_idx)) begin
+        fail($sformatf(
+             "job %0d: RNTI index %0d, expected %0d", id, record[0][10:9], jobs[id].rnti_idx));
+      end
+      if (record[3][19:0] != 20'(jobs[id].metric)) begin
+        fail($sformatf("job %0d: metric %0d, expected %0d", id, record[3][19:0], jobs[id].metric));
+      end
+      if (record[4][15:0] != 16'(jobs[id].gap)) begin
+        fail($sformatf("job %0d: gap %04h, expected %04h", id, record[4][15:0], 16'(jobs[id].gap)));
+      end
+      if (segmented) begin
+        if (record[6][19:0] != 20'(jobs[id].metric2)) begin
+          fail($sformatf("job %0d: metric2 %0d, expected %0d", id, record[6][19:0], jobs[id].metric2
+               ));
+        end
+        if (record[7][15:0] != 16'(jobs[id].gap2)) begin
+          fail($sformatf(
+               "job %0d: gap2 %04h, expected %04h", id, record[7][15:0], 16'(jobs[id].gap2)));
+        end
+        if (record[7][31:16] != 16'(jobs[id].cycles2)) begin
+          fail($sformatf(
+               "job %0d: cycles2 %0d, expected %0d", id, record[7][31:16], jobs[id].cycles2));
+        end
+      end
+    end
+    if ((jobs[id].flags & (FLAG_FIELDS | FLAG_CYCLES)) != 0) begin
+      if (record[5][31:16] != 16'(jobs[id].cycles)) begin
+        fail($sformatf(
+             "job %0d: cycle count %0d, expected %0d", id, record[5][31:16], jobs[id].cycles));
+      end
+    end
+
+    if (jobs[id].nbits != 0) begin
+      if (encode) check_payload(id, jobs[id].desc[6], "coded bits");
+      else check_payload(id, base + 32, "payload");
+    end
+  endfunction
+
+  function automatic void check_entry(logic [31:0] entry_addr);
+    automatic logic [31:0] word[4];
+    automatic int          id;
+    for (int i = 0; i < 4; i++) word[i] = u_mem.read_word(entry_addr + 32'(4 * i));
+    id = int'(word[0][15:0]);
+    if (!u_mem.line_was_written(entry_addr))
+      fail($sformatf("completion entry at %08h was not written", entry_addr));
+    if (!jobs.exists(id) || !jobs[id].expected || !jobs[id].posted) begin
+      fail($sformatf("unexpected completion for job %0d (status %0d)", id, word[0][19:16]));
+      u_mem.forget_line(entry_addr);
+      return;
+    end
+    if ((jobs[id].flags & FLAG_NEVER) != 0) begin
+      fail($sformatf("job %0d completed although its record write failed", id));
+    end
+    if (jobs[id].seen) begin
+      fail($sformatf("duplicate completion for job %0d", id));
+      u_mem.forget_line(entry_addr);
+      return;
+    end
+    jobs[id].seen      = 1'b1;
+    jobs[id].cpl_cycle = u_mem.write_cycle(entry_addr);
+    u_mem.forget_line(entry_addr);
+    checked++;
+
+    if (word[0][19:16] != 4'(jobs[id].status)) begin
+      fail($sformatf("job %0d: status %0d, expected %0d", id, word[0][19:16], jobs[id].status));
+    end
+    if (word[0][23:20] != jobs[id].desc[0][3:0])
+      fail($sformatf("job %0d: completion type %0d", id, word[0][23:20]));
+    if (word[0][25:24] != 2'(jobs[id].ring))
+      fail($sformatf("job %0d: completion ring %0d", id, word[0][25:24]));
+    if (word[1][15:0] != 16'(jobs[id].index)) begin
+      fail($sformatf(
+           "job %0d: descriptor index %0d, expected %0d", id, word[1][15:0], jobs[id].index));
+    end
+    if (word[2] != {jobs[id].desc[5][31:4], 4'd0})
+      fail($sformatf("job %0d: completion result_addr %08h", id, word[2]));
+
+    if ((jobs[id].flags & FLAG_NORECORD) == 0) check_record(id, word[3]);
+
+    if ((jobs[id].flags & FLAG_EXPIRE) != 0) begin
+      automatic logic [31:0] earliest = jobs[id].deadline - 32'(jobs[id].bound);
+      if (cycle_after(earliest, jobs[id].cpl_cycle)) begin
+        fail($sformatf(
+             "job %0d: rejected at %08h, before it became unreachable at %08h",
+             id,
+             jobs[id].cpl_cycle,
+             earliest
+             ));
+      end
+      if (cycle_after(jobs[id].cpl_cycle, jobs[id].deadline + EXPIRE_SLACK)) begin
+        fail($sformatf(
+             "job %0d: expiry reported at %08h, long after its deadline %08h",
+             id,
+             jobs[id].cpl_cycle,
+             jobs[id].deadline
+             ));
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Completion ring consumer
+  // --------------------------------------------------------------------------
+
+  task automatic service_completions(bit timed_out);
+    logic [31:0] value;
+    logic [31:0] prod;
+    int unsigned found = 0;
+
+    if (irq_mode) begin
+      reg_read(REG_IRQ_STATUS, value);
+      if (!rst_ni) return;
+      if (value[1:0] != 2'b00) reg_write(REG_IRQ_STATUS, {30'd0, value[1:0]});
+      if (value[IRQ_ERR]) begin
+        logic [31:0] err;
+        reg_read(REG_ERR_STATUS, err);
+        err_seen |= err;
+        $display("[%0t] host: error interrupt, ERR_STATUS %08h", $time, err);
+      end
+    end
+    reg_read(REG_CPL_PROD, prod);
+    if (!rst_ni || !cpl_on) return;
+    while (cpl_cons != int'(prod) % cpl_size) begin
+      check_entry(cpl_addr + 32'(16 * cpl_cons));
+      cpl_cons = (cpl_cons + 1) % cpl_size;
+      found++;
+    end
+    if (found != 0) reg_write(REG_CPL_CONS, 32'(cpl_cons));
+    if (found != 0 && timed_out && irq_mode) begin
+      fail($sformatf("%0d completion entries were written but no interrupt came", found));
+    end
+  endtask
+
+  initial begin : consumer
+    forever begin
+      automatic int unsigned waited = 0;
+      @(posedge clk);
+      if (!rst_ni || !cpl_on || cpl_paused) continue;
+      while (rst_ni && cpl_on && !cpl_paused && waited < (irq_mode ? irq_wait : poll_period) &&
+             !(irq_mode && irq)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!rst_ni || !cpl_on || cpl_paused) continue;
+      service_completions(!irq);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scenario reading
+  // --------------------------------------------------------------------------
+
+  function automatic logic [31:0] next_value();
+    logic [31:0] value;
+    int count;
+    count = $fscanf(fd, "%h", value);
+    if (count != 1) begin
+      $display("ERROR: scenario ends inside a command");
+      $display("TEST FAILED");
+      $finish;
+    end
+    return value;
+  endfunction
+
+  function automatic void drop_outstanding();
+    foreach (jobs[id]) begin
+      if (jobs[id].expected && !jobs[id].seen) begin
+        jobs[id].expected = 1'b0;
+        if (jobs[id].posted) lost_at_reset++;
+      end
+    end
+  endfunction
+
+  task automatic wait_done(longint timeout);
+    longint start = cycles;
+    forever begin
+      automatic int missing = 0;
+      foreach (jobs[id]) begin
+        if (jobs[id].expected && jobs[id].posted && !jobs[id].seen && (jobs[id].flags & (FLAG_OPTIONAL | FLAG_NEVER)) == 0) begin
+          missing++;
+        end
+      end
+      if (missing == 0) return;
+      if (cycles - start > timeout) begin
+        foreach (jobs[id]) begin
+          if (jobs[id].expected && jobs[id].posted && !jobs[id].seen && (jobs[id].flags & (FLAG_OPTIONAL | FLAG_NEVER)) == 0) begin
+            fail($sformatf("job %0d: no completion after %0d cycles", id, timeout));
+          end
+        end
+        foreach (jobs[id]) if (!jobs[id].seen) jobs[id].expected = 1'b0;
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic do_post(int unsigned ring, bit deadline_relative, bit kick, logic [31:0] desc[16]);
+    automatic int    id = int'(desc[2][15:0]);
+    automatic longint start = cycles;
+    logic [31:0] value;
+
+    while ((ring_prod[ring] + 1) % ring_size[ring] == ring_cons[ring]) begin
+      reg_read(ring_reg(ring, RING_CONS), value);
+      ring_cons[ring] = int'(value);
+      if ((ring_prod[ring] + 1) % ring_size[ring] != ring_cons[ring]) break;
+      if (cycles - start > 400000) begin
+        fail($sformatf("ring %0d stays full, job %0d not posted", ring, id));
+        return;
+      end
+      repeat (50) @(posedge clk);
+    end
+
+    if (deadline_relative) desc[3] = desc[3] + cycle_count;
+    for (int i = 0; i < 16; i++)
+      u_mem.write_word(ring_addr[ring] + 32'(64 * ring_prod[ring] + 4 * i), desc[i]);
+    if (!jobs.exists(id)) jobs[id] = blank_job();
+    if (!jobs[id].expected) fail($sformatf("job %0d posted without an expectation", id));
+    if (jobs[id].posted) fail($sformatf("job id %0d posted twice by the scenario", id));
+    jobs[id].posted     = 1'b1;
+    jobs[id].desc       = desc;
+    jobs[id].ring       = ring;
+    jobs[id].index      = ring_prod[ring];
+    jobs[id].deadline   = desc[3];
+    jobs[id].post_cycle = cycle_count;
+    u_mem.forget_line(desc[5]);
+    u_mem.forget_line(desc[5] + 16);
+    ring_prod[ring] = (ring_prod[ring] + 1) % ring_size[ring];
+    if (kick) reg_write(ring_reg(ring, RING_PROD), 32'(ring_prod[ring]));
+  endtask
+
+  task automatic do_reset(int unsigned event_kind, longint nth, int unsigned hold);
+    longint base;
+    longint start = cycles;
+    logic [31:0] value;
+    logic [1:0] resp;
+    bit ok;
+
+    case (event_kind)
+      EV_AW:   base = u_mem.count_aw;
+      EV_W:    base = u_mem.count_w;
+      EV_AR:   base = u_mem.count_ar;
+      EV_R:    base = u_mem.count_r;
+      EV_B:    base = u_mem.count_b;
+      EV_S:    base = u_src.count_beats;
+      default: base = 0;
+    endcase
+    if (event_kind != EV_NOW) begin
+      forever begin
+        automatic longint count;
+        case (event_kind)
+          EV_AW:   count = u_mem.count_aw;
+          EV_W:    count = u_mem.count_w;
+          EV_AR:   count = u_mem.count_ar;
+          EV_R:    count = u_mem.count_r;
+          EV_B:    count = u_mem.count_b;
+          default: count = u_src.count_beats;
+        endcase
+        if (count - base >= nth) break;
+        if (cycles - start > 200000) begin
+          fail($sformatf("reset trigger %0d never reached beat %0d", event_kind, nth));
+          break;
+        end
+        @(posedge clk);
+      end
+    end
+
+    // assert reset with the models, which see the same rst_ni
+    $display("[%0t] reset asserted on event %0d beat %0d", $time, event_kind, nth);
+    resets++;
+    rst_ni <= 1'b0;
+    cpl_on = 1'b0;
+    @(posedge clk);
+    drop_outstanding();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_prod[r] = 0;
+      ring_cons[r] = 0;
+    end
+    cpl_cons = 0;
+    repeat (hold) @(posedge clk);
+    while (bus_lock) @(posedge clk);
+
+    // first access offered in the first cycle after reset
+    lock_bus();
+    @(posedge clk);
+    rst_ni <= 1'b1;
+    lite_read(REG_ID, value, resp, ok);
+    unlock_bus();
+    if (!ok || resp != RESP_OKAY || value != GW_ID_VALUE) begin
+      fail($sformatf("first read after reset: ok %0d resp %0d data %08h", ok, resp, value));
+    end
+  endtask
+
+  task automatic do_poll(logic [11:0] addr, int unsigned op, logic [31:0] value, logic [31:0] mask,
+                         longint timeout);
+    longint start = cycles;
+    logic [31:0] data;
+    forever begin
+      automatic bit match;
+      reg_read(addr, data);
+      match = (op == 0) ? ((data & mask) == value) : ((data & mask) != value);
+      if (match) return;
+      if (cycles - start > timeout) begin
+        fail($sformatf(
+             "poll of %03h timed out: %08h, mask %08h, %s %08h",
+             addr,
+             data,
+             mask,
+             (op == 0) ? "wanted" : "wanted not",
+             value
+             ));
+        return;
+      end
+      repeat (8) @(posedge clk);
+    end
+  endtask
+
+  function automatic logic [31:0] last_completion(int low, int high);
+    automatic logic [31:0] last = '0;
+    automatic bit          any = 1'b0;
+    for (int id = low; id <= high; id++) begin
+      if (jobs.exists(id) && jobs[id].seen) begin
+        if (!any || cycle_after(jobs[id].cpl_cycle, last)) last = jobs[id].cpl_cycle;
+        any = 1'b1;
+      end
+    end
+    return last;
+  endfunction
+
+  task automatic run_scenario();
+    string keyword;
+    string rest;
+    logic [31:0] desc[16];
+
+    forever begin
+      if ($fscanf(fd, "%s", keyword) != 1) break;
+
+      case (keyword)
+        "#": void'($fgets(rest, fd));
+
+        "cfg": begin
+          automatic string name;
+          automatic logic [31:0] value;
+          void'($fscanf(fd, "%s", name));
+          value = next_value();
+          case (name)
+            "watchdog":   watchdog = longint'(value);
+            "timer":      u_timer.start(value, int'(next_value()));
+            "irq":        irq_mode = value[0];
+            "irqwait":    irq_wait = value;
+            "poll":       poll_period = value;
+            "litebp":     lite_bp = value;
+            "interleave": u_mem.interleave = value[0];
+            "errallow":   err_allow = value;
+            default:      fail($sformatf("unknown cfg %s", name));
+          endcase
+        end
+
+        "mem": begin
+          automatic logic [31:0] addr = next_value();
+          automatic int unsigned count = next_value();
+          for (int i = 0; i < count; i++) u_mem.write_word(addr + 32'(4 * i), next_value());
+        end
+
+        "zero": begin
+          automatic logic [31:0] addr = next_value();
+          automatic int unsigned count = next_value();
+          for (int i = 0; i < count; i += 4) u_mem.write_word(addr + 32'(i), '0);
+        end
+
+        "wr": begin
+          automatic logic [11:0] addr = 12'(next_value());
+          automatic logic [31:0] data = next_value();
+          automatic logic [3:0] strb = 4'(next_value());
+          automatic logic [1:0] want = 2'(next_value());
+          logic [1:0] resp;
+          bit ok;
+          lock_bus();
+          lite_write(addr, data, strb, resp, ok);
+          unlock_bus();
+          if (ok && resp != want)
+            fail($sformatf("write %03h: resp %0d, expected %0d", addr, resp, want));
+        end
+
+        "rd": begin
+          automatic logic [11:0] addr = 12'(next_value());
+          automatic logic [31:0] want = next_value();
+          automatic logic [31:0] mask = next_value();
+          automatic logic [1:0] want_resp = 2'(next_value());
+          logic [31:0] data;
+          logic [1:0] resp;
+          bit ok;
+          lock_bus();
+          lite_read(addr, data, resp, ok);
+          unlock_bus();
+          if (addr == REG_ERR_STATUS) err_seen |= data;
+          if (ok && resp != want_resp)
+            fail($sformatf("read %03h: resp %0d, expected %0d", addr, resp, want_resp));
+          if (ok && (data & mask) != want) begin
+            fail($sformatf(
+                 "read %03h: %08h under mask %08h, expected %08h", addr, data & mask, mask, want));
+          end
+        end
+
+        "poll": begin
+          automatic logic [11:0] addr = 12'(next_value());
+          automatic int unsigned op = next_value();
+          automatic logic [31:0] value = next_value();
+          automatic logic [31:0] mask = next_value();
+          automatic longint timeout = longint'(next_value());
+          do_poll(addr, op, value, mask, timeout);
+        end
+
+        "irq": begin
+          automatic logic want = next_value() != 0;
+          if (irq !== want) fail($sformatf("irq_o is %0d, expected %0d", irq, want));
+        end
+
+        "ring": begin
+          automatic int unsigned ring = next_value();
+          ring_addr[ring] = next_value();
+          ring_size[ring] = next_value();
+          ring_prod[ring] = 0;
+          ring_cons[ring] = 0;
+          reg_write(ring_reg(ring, RING_ADDR), ring_addr[ring]);
+          reg_write(ring_reg(ring, RING_SIZE), 32'(ring_size[ring]));
+        end
+
+        "cpl": begin
+          cpl_addr = next_value();
+          cpl_size = next_value();
+          cpl_cons = 0;
+          reg_write(REG_CPL_ADDR, cpl_addr);
+          reg_write(REG_CPL_SIZE, 32'(cpl_size));
+          reg_write(REG_CPL_CONS, '0);
+          cpl_on = 1'b1;
+        end
+
+        "exp": begin
+          automatic int   id = int'(next_value());
+          automatic job_t job = blank_job();
+          job.expected = 1'b1;
+          job.status   = next_value();
+          job.flags    = next_value();
+          job.rnti_idx = next_value();
+          job.metric   = next_value();
+          job.gap      = next_value();
+          job.cycles   = next_value();
+          job.metric2  = next_value();
+          job.gap2     = next_value();
+          job.cycles2  = next_value();
+          job.bound    = next_value();
+          job.nbits    = next_value();
+          for (int i = 0; i < int'((job.nbits + 127) / 128) * 4; i++)
+          job.words.push_back(next_value());
+          if (jobs.exists(id)) fail($sformatf("job id %0d used twice by the scenario", id));
+          jobs[id] = job;
+        end
+
+        "post", "kick": begin
+          automatic int unsigned ring = next_value();
+          if (keyword == "kick") begin
+            reg_write(ring_reg(ring, RING_PROD), 32'(ring_prod[ring]));
+          end else begin
+            automatic bit relative = next_value() != 0;
+            automatic bit kick = next_value() != 0;
+            for (int i = 0; i < 16; i++) desc[i] = next_value();
+            do_post(ring, relative, kick, desc);
+          end
+        end
+
+        "stream": begin
+          automatic int                 segment = int'(next_value());
+          automatic logic         [3:0] tag = 4'(next_value());
+          automatic int unsigned        gap = next_value();
+          automatic int unsigned        llrs = next_value();
+          automatic byte unsigned       data                         [$];
+          for (int i = 0; i < int'((llrs + 3) / 4); i++) begin
+            automatic logic [31:0] word = next_value();
+            for (int b = 0; b < 4; b++) if (4 * i + b < int'(llrs)) data.push_back(word[8*b+:8]);
+          end
+          u_src.push(segment, tag, gap, data);
+        end
+
+        "swait": begin
+          automatic longint timeout = longint'(next_value());
+          automatic longint start = cycles;
+          while (!u_src.idle() && cycles - start <= timeout) @(posedge clk);
+          if (!u_src.idle()) fail($sformatf("stream still busy after %0d cycles", timeout));
+        end
+
+        "hold": begin
+          automatic int          segment = int'(next_value());
+          automatic int unsigned low = next_value();
+          automatic int unsigned high = next_value();
+          $display("segment %0d held %0d cycles at its first beat", segment,
+                   u_src.hold_cycles[segment]);
+          if (u_src.hold_cycles[segment] < low || u_src.hold_cycles[segment] > high) begin
+            fail($sformatf(
+                 "segment %0d held %0d cycles, expected %0d to %0d",
+                 segment,
+                 u_src.hold_cycles[segment],
+                 low,
+                 high
+                 ));
+          end
+        end
+
+        "wait": begin
+          automatic int unsigned count = next_value();
+          repeat (count) @(posedge clk);
+        end
+
+        "done": wait_done(longint'(next_value()));
+
+        "cpause": cpl_paused = next_value() != 0;
+
+        "inject": begin
+          automatic bit                 write = next_value() != 0;
+          automatic logic        [31:0] id = next_value();
+          automatic int unsigned        nth = next_value();
+          automatic logic        [31:0] low = next_value();
+          automatic logic        [31:0] high = next_value();
+          automatic logic        [ 1:0] resp = 2'(next_value());
+          u_mem.add_inject(write, (id == '1) ? -1 : int'(id), nth, low, high, resp);
+        end
+
+        "range": begin
+          automatic bit          write = next_value() != 0;
+          automatic logic [31:0] low = next_value();
+          automatic logic [31:0] high = next_value();
+          automatic logic [ 1:0] resp = 2'(next_value());
+          u_mem.add_range(write, low, high, resp);
+        end
+
+        "lat": begin
+          automatic logic [31:0] id = next_value();
+          automatic int unsigned low = next_value();
+          automatic int unsigned high = next_value();
+          u_mem.set_latency((id == '1) ? -1 : int'(id), low, high);
+        end
+
+        "bp": begin
+          automatic int unsigned aw = next_value();
+          automatic int unsigned w = next_value();
+          automatic int unsigned ar = next_value();
+          automatic int unsigned r = next_value();
+          automatic int unsigned b = next_value();
+          u_mem.set_backpressure(aw, w, ar, r, b);
+        end
+
+        "reset": begin
+          automatic int unsigned event_kind = next_value();
+          automatic longint nth = longint'(next_value());
+          automatic int unsigned hold = next_value();
+          do_reset(event_kind, nth, hold);
+        end
+
+        "jump": u_timer.jump(next_value());
+
+        "mark": begin
+          mark_cycle = cycle_count;
+          reg_write(REG_CNT_BUSY0, '0);
+          reg_write(REG_CNT_BUSY1, '0);
+        end
+
+        "latency": begin
+          automatic int segment = int'(next_value());
+          automatic int low = int'(next_value());
+          automatic int high = int'(next_value());
+          automatic int unsigned target = next_value();
+          automatic
+          logic [31:0]
+          span = last_completion(
+              low, high
+          ) - 32'(u_src.last_beat_at[segment]);
+          $display(
+              "RESULT latency: jobs %0d to %0d reported %0d cycles after the last LLR (target %0d)",
+              low, high, span, target);
+          if (!u_src.finished[segment]) fail($sformatf("segment %0d never finished", segment));
+          if (span > target)
+            fail($sformatf("latency %0d cycles exceeds the target %0d", span, target));
+        end
+
+        "util": begin
+          automatic int            low = int'(next_value());
+          automatic int            high = int'(next_value());
+          automatic logic   [31:0] span = last_completion(low, high) - mark_cycle;
+          automatic longint        decode_sum = 0;
+          logic             [31:0] busy0;
+          logic             [31:0] busy1;
+          reg_read(REG_CNT_BUSY0, busy0);
+          reg_read(REG_CNT_BUSY1, busy1);
+          for (int id = low; id <= high; id++)
+          if (jobs.exists(id)) decode_sum += jobs[id].record_cycles;
+          $display(
+              "RESULT utilization: %0d cycles, core 0 busy %0d, core 1 busy %0d (%0.1f %%), decode cycles %0d",
+              span, busy0, busy1,
+              100.0 * real'(busy0 + busy1) / (2.0 * real'(span == 0 ? 1 : span)), decode_sum);
+        end
+
+        "order": begin
+          automatic int first = int'(next_value());
+          automatic int second = int'(next_value());
+          if (!jobs.exists(
+                  first
+              ) || !jobs.exists(
+                  second
+              ) || !jobs[first].seen || !jobs[second].seen) begin
+            fail($sformatf("order check of jobs %0d and %0d without both completions", first, second
+                 ));
+          end else if (cycle_after(jobs[first].cpl_cycle, jobs[second].cpl_cycle)) begin
+            fail($sformatf("job %0d completed after job %0d", first, second));
+          end
+        end
+
+        "cycmax": begin
+          automatic int          id = int'(next_value());
+          automatic int unsigned limit = next_value();
+          if (!jobs.exists(id) || !jobs[id].seen) begin
+            fail($sformatf("job %0d has no record to measure", id));
+          end else begin
+            $display("RESULT decode time: job %0d took %0d cycles (target at most %0d)", id,
+                     jobs[id].record_cycles, limit);
+            if (jobs[id].record_cycles > limit)
+              fail($sformatf("job %0d decode time over its target", id));
+          end
+        end
+
+        "end": break;
+
+        default: begin
+          fail($sformatf("unknown scenario command %s", keyword));
+          void'($fgets(rest, fd));
+        end
+      endcase
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+
+  initial begin : main
+    logic [31:0] value;
+    int total_errors;
+
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b0;
+    s_axil_awaddr  = '0;
+    s_axil_wdata   = '0;
+    s_axil_wstrb   = '0;
+    s_axil_araddr  = '0;
+
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      $display("ERROR: no +scenario= file given");
+      $display("TEST FAILED");
+      $finish;
+    end
+    fd = $fopen(scenario, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open %s", scenario);
+      $display("TEST FAILED");
+      $finish;
+    end
+
+    // a falling edge before the first clock lets every asynchronous reset act
+    #1 rst_ni = 1'b0;
+    repeat (10) @(posedge clk);
+    rst_ni <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    run_scenario();
+    $fclose(fd);
+
+    // final checks
+    wait_done(0);
+    reg_read(REG_ERR_STATUS, value);
+    err_seen |= value;
+    if ((err_seen & ~err_allow) != '0)
+      fail($sformatf("unexpected ERR_STATUS bits %08h", err_seen & ~err_allow));
+
+    total_errors = errors + u_mem.errors + u_src.errors;
+    $display(
+        "summary: %0d completions checked, %0d jobs ran, %0d with predicted equal to actual, %0d lost at %0d resets",
+        checked, ran, finish_equal, lost_at_reset, resets);
+    $display("summary: %0d memory error bursts injected, %0d cycles", u_mem.error_bursts, cycles);
+    if (total_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", total_errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,140 @@
+# Top-level testbench
+
+## 1. Design
+
+The testbench `tb_top` drives `gw_top` from a scenario file and checks every
+completion entry and result record against values that the reference model
+(`model/gwmodel`) computed when the scenario was written. No expected value
+comes from the design. The testbench contains the following models, all
+reset by `rst_ni` in the same cycle as the block.
+
+| Model | File | Behaviour |
+|---|---|---|
+| Host | `tb_top.sv` | AXI4-Lite driver (AW and W together or in either order, random BREADY and RREADY), descriptor rings, completion ring consumer driven by `irq_o` |
+| Memory | `tb_axi_mem.sv` | Sparse byte memory, random latency per ID, random READY and VALID gaps on all five channels, read data interleaved across IDs and in order per ID, SLVERR or DECERR by address range or by burst number |
+| Demodulator | `tb_llr_source.sv` | Queued segments with tag and TLAST, random TVALID gaps, hold time at each first beat |
+| Slot timer | `tb_slot_timer.sv` | Free-running cycle count from a chosen start value, slot strobe every 48,000 cycles by default |
+
+The memory model flags any burst that is not INCR with 16-byte beats, that
+crosses a 4 KB boundary, or whose WLAST is misplaced. Assertions in `tb_top`
+check that VALID and payload stay stable until READY on the memory and
+register ports, and that every READY and VALID output of the block is low
+during reset and for two cycles after it.
+
+## 2. Checks
+
+Each completion entry is matched to its job by job_id. A completion for an
+unknown job, a second completion for one job, and a job still missing at
+the end of the scenario are errors. For every entry the testbench checks
+the status, type, ring, descriptor index and result address, then the
+32-byte record. A job that ran must have its predicted finish equal to its
+actual finish, no later than its deadline. A rejected job must have both
+finish cycles zero. Where the model decoded the job, the RNTI index,
+metric, gap, decode cycle count and payload must match bit for bit, and
+for an encode job the cycle count and the coded bits at out_addr. A record
+or completion entry that the memory never received is an error, because
+the testbench forgets each line after checking it.
+
+The consumer waits for `irq_o`. Completion entries that are found after a
+wait longer than one slot period plus 5,000 cycles without an interrupt
+are an error. At the end, any ERR_STATUS bit outside the scenario's allowed
+set fails the test, and so does a non-zero CNT_MISS.
+
+The run ends with `TEST PASSED` or `TEST FAILED`. A cycle watchdog fails a
+run that hangs.
+
+## 3. Scenario files
+
+`gen_scenarios.py` writes `scenario.txt` into `build/cases/<test>/`. It
+imports the reference model for every payload, codeword, LLR buffer,
+expected record and expected encoder output, and it cross-checks the
+model's DCI and PBCH encoder against py3gpp wherever py3gpp applies (N =
+512 with repetition). py3gpp has no UCI channel interleaver, PC bits,
+puncturing or shortening, so UCI codewords come from the model alone.
+
+A scenario file is a sequence of whitespace-separated tokens, read with
+`$fscanf`. Every command is a keyword followed by hexadecimal numbers. A
+`#` token makes the rest of its line a comment. The commands are listed in
+the following table.
+
+| Command | Arguments | Action |
+|---|---|---|
+| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow` |
+| `mem` | addr count words | Write `count` 32-bit words into memory |
+| `zero` | addr bytes | Clear memory |
+| `wr` | addr data strb resp | Register write, check the response |
+| `rd` | addr value mask resp | Register read, check `data & mask` and the response |
+| `poll` | addr op value mask timeout | Read until `data & mask` equals (op 0) or differs from (op 1) `value` |
+| `irq` | level | Check `irq_o` |
+| `ring` | ring addr size | Program a descriptor ring and reset the host's producer index |
+| `cpl` | addr size | Program the completion ring and start the consumer |
+| `exp` | id status flags rnti metric gap cycles metric2 gap2 cycles2 bound nbits words | Expected result of a job, given before it is posted |
+| `post` | ring relative kick 16 words | Place a descriptor at the producer index, add the current cycle to the deadline when `relative` is set, write RING_PROD when `kick` is set |
+| `kick` | ring | Write RING_PROD |
+| `stream` | segment tag gap llrs words | Queue a segment, four LLRs per word, `gap` percent idle cycles |
+| `swait` | timeout | Wait until the stream is idle |
+| `hold` | segment min max | Check the cycles the segment was held at its first beat |
+| `wait` | cycles | Wait |
+| `done` | timeout | Wait until every posted job has completed |
+| `cpause` | flag | Stop or restart the completion consumer |
+| `inject` | write id nth lo hi resp | Error response on the nth burst of the ID (all ones for any ID) that touches [lo, hi) |
+| `range` | write lo hi resp | Error response on every burst that touches [lo, hi), resp 0 clears all ranges |
+| `lat` | id min max | Latency of one ID (all ones for every ID) |
+| `bp` | aw w ar r b | Percent of cycles with READY or VALID withheld on each memory channel |
+| `reset` | event nth hold | Assert reset after the nth beat of AW, W, AR, R, B or the stream (event 1 to 6, 0 at once), hold it, then read ID in the first cycle after release |
+| `jump` | delta | Advance the cycle count while the block is idle |
+| `mark` | | Remember the cycle and clear CNT_BUSY0 and CNT_BUSY1 |
+| `latency` | segment first last target | Report cycles from the segment's last beat to the last completion of jobs first to last |
+| `util` | first last | Report core utilization since `mark` |
+| `order` | first second | Check that job first completed before job second |
+| `cycmax` | id limit | Report a job's decode cycle count and check it against a limit |
+| `end` | | Final checks |
+
+The `exp` flags are: 1 check the model fields and payload, 2 no record
+(misaligned result address), 4 check that a DEADLINE rejection came no
+earlier than `bound` cycles before the deadline, 8 completion optional,
+16 check the encoder cycle count, 32 segmented record, 64 no completion
+allowed (record write failed).
+
+The cycle count jump stands in for more than 2^31 idle cycles, which no
+simulation can afford. It is used only while STATUS reports idle.
+
+## 4. Tests
+
+The tests are declared in `tests.toml` and run with
+`python3 scripts/run_tests.py top_`. Their scenarios are listed in the
+following table.
+
+| Test | Build | Scenario |
+|---|---|---|
+| `top_registers`, `top_registers_smallcell` | both | ID, BUILD, reset values, SLVERR on unmapped offsets, read-only writes, WSTRB, ERR_REG and the interrupt mask, counters cleared by writes |
+| `top_decode_full`, `top_decode_shortcuts` | handset | DCI at N = 64 to 512 and L = 1 to 8, PBCH, shortcuts off and on, random RNTI lists and SNR |
+| `top_py3gpp_handset`, `top_py3gpp_smallcell` | both | py3gpp codewords decoded by the block, block encoder output against the model |
+| `top_backpressure`, `top_backpressure_smallcell` | both | 40 % gaps on every channel and the register port, stream gaps |
+| `top_ring_wrap` | handset | Rings of 4 and 2 entries, completion ring of 4 |
+| `top_priorities`, `top_pool_full` | handset | All four rings loaded at once |
+| `top_cpl_full` | handset | Completion ring full, writer stalls, nothing dropped |
+| `top_desc_slverr` | handset | SLVERR and DECERR on descriptor fetches, ring halt and retry |
+| `top_invalid`, `top_invalid_smallcell` | both | Every descriptor field out of range, job types outside the build |
+| `top_mem_errors`, `top_mem_errors_smallcell` | both | SLVERR on encoder reads and writes, intake writes and result writes |
+| `top_deadline_admit`, `top_deadline_unreachable` | handset | DEADLINE at admission and at once |
+| `top_dr2_long_short`, `top_dr2_long_short_smallcell` | both | Longest job followed by the shortest code |
+| `top_dr3_pbch_combine` | handset | SS block 2 held while a job on SS block 1 waits, single and combined decodes |
+| `top_dr3_stale_generation`, `top_dr3_rearm_refused` | handset | LLR_TAG on a passed generation, re-arm refused under a reader |
+| `top_dr4_shared_slverr` | handset | SLVERR on the second burst of a shared recovery with both cores busy |
+| `top_dr5_reset_midtraffic`, `top_dr5_reset_midtraffic_smallcell` | both | Reset at a random beat of each channel and of the stream |
+| `top_dr6_pool_reserve`, `top_dr6_tag_expiry` | handset | Ring 3 full of waiting jobs, expiry of jobs whose tag never arrives |
+| `top_dr7_uci_utilization` | small-cell | Core utilization for 40 short UCI jobs |
+| `top_dr8_short_codes`, `top_dr8_short_codes_smallcell` | both | N = 64 (handset) and N = 32 and 64 (small-cell) |
+| `top_dr9_pdcch48` | handset | 48 PDCCH candidates with PBCH combining in parallel, target 48,000 cycles from the last LLR |
+| `top_sr1_uci_encode_n1024` | handset | UCI encode at N = 1,024 |
+| `top_sr2_overwrite_retires_generation` | handset | Job on a generation being overwritten gets LLR_TAG |
+| `top_sr3_segment_hold` | handset | Segment held until the previous one has all its responses |
+| `top_sr4_idle_core_wrap` | handset | New jobs after more than 2^31 idle cycles |
+| `top_sr5_segmented_deadline` | small-cell | Segmented UCI rejected as a whole before either segment runs |
+| `top_uci_smallcell` | small-cell | PC payloads, CRC-11, segmentation with and without filler |
+| `top_n1024_latency` | small-cell | N = 1,024 rate 1/2 at L = 8, target 3,500 cycles |
+
+The handset build has no decode code with N = 32, because a DCI payload of
+12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
+build.
