@@ -21,7 +21,7 @@ setup:
 lint:
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint: verilator $$build"; \
-	  verilator --lint-only -Wall -Wno-UNUSED lint/verilator.vlt -f rtl/gw_$$build.f --top-module gw_top; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/gw_$$build.f --top-module gw_top; \
 	  echo "lint: slang $$build"; \
 	  slang -q --top gw_top -f rtl/gw_$$build.f; \
 	done

@@ -14,3 +14,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/gw_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // Scheduler queues leave status and data outputs open where a queue's user has no use for them.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/sched/*"
+// Units receive whole packed structs and shared buses and read only the fields
+// they need, so partly used signals are expected across unit boundaries.
+lint_off -rule UNUSEDSIGNAL
+// Module parameters kept for reduced layout configurations may go unused in
+// some submodules.
+lint_off -rule UNUSEDPARAM -file "*rtl/select/gw_select_trace.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/path/gw_path_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/construct/gw_construct_pkg.sv"

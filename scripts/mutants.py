@@ -52,7 +52,12 @@ def rtl_lines(units):
                 if re.match(r"^(input|output|logic|localparam|parameter|typedef|import|module|endmodule|end|begin)\b",
                             stripped):
                     continue
-                if any(re.search(op[1], line.split("//")[0]) for op in OPERATORS):
+                code = line.split("//")[0]
+                if re.search(r"assert|\|->|\|=>|GW_|function|genvar|for\s*\(|rst_ni\)|^\s*\)|^\s*[a-z_]+_t\b", code):
+                    continue
+                if not re.search(r"<=|[^=!<>]=[^=]|\bif\s*\(|\?", code):
+                    continue
+                if any(re.search(op[1], code) for op in OPERATORS):
                     kind = "control" if CONTROL_HINTS.search(line) else "datapath"
                     candidates.append((unit, str(path.relative_to(ROOT)), number, kind, line))
     return candidates
@@ -66,13 +71,14 @@ def draw(opts):
     listing = "\n".join(f"{i}" for i in range(len(candidates)))
     seed_file = ROOT / "build" / "mutants" / "seed"
     seed_file.parent.mkdir(parents=True, exist_ok=True)
-    seed_file.write_bytes((str(opts.seed) * 4096).encode())
+    seed_file.write_bytes(random.Random(opts.seed).randbytes(1 << 16))
     order = subprocess.run(["shuf", f"--random-source={seed_file}"], input=listing, capture_output=True,
                            text=True, check=True).stdout.split()
     control = [candidates[int(i)] for i in order if candidates[int(i)][3] == "control"]
     datapath = [candidates[int(i)] for i in order if candidates[int(i)][3] == "datapath"]
     chooser = random.Random(opts.seed)
-    picked = control[: (opts.count + 1) // 2] + datapath[: opts.count // 2]
+    wanted = opts.control if opts.control is not None else (opts.count + 1) // 2
+    picked = control[:wanted] + datapath[: opts.count - wanted]
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     for unit, file, number, kind, line in picked:
         code = line.split("//")[0]
@@ -166,6 +172,7 @@ def main():
     draw_parser.add_argument("--units", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--control", type=int, default=None, help="how many of them in control logic")
     draw_parser.add_argument("--tests", default="", help="unit=test,...")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
