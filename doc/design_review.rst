@@ -9,8 +9,7 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second set of cases was worked
 through the plan later. Each finding below was shown with a concrete failing
 case. The fix is in the specification and the RTL, and the last column
-names the test or run that covers it. A test marked "not yet written" does
-not exist in the repository yet.
+names the test or run that covers it.
 
 The findings of the first review are listed in the following table.
 
@@ -33,7 +32,7 @@ The findings of the first review are listed in the following table.
        model checks it at wide widths on continuous LLRs and counts the ties.
        One tie rule (interface specification, section 3.5) is followed by
        model and RTL in both walks.
-     - not yet written
+     - model_equivalence (model, both walks on random codes, tie count reported, both directed cases); core_handset_shortcuts, core_handset_full_tree and the small-cell core tests (directed tie jobs in each walk)
    * - DR-2
      - high
      - Traceback shares the path memory with the next job, so a long job
@@ -41,7 +40,7 @@ The findings of the first review are listed in the following table.
        stalls the core.
      - Two path-memory banks per core, one per job slot. Traceback runs
        after selection from the finished job's bank and frees the slot.
-     - not yet written
+     - top_dr2_long_short, top_dr2_long_short_smallcell
    * - DR-3
      - high
      - A PBCH job waiting on SS block 1 reads a buffer that SS block 2 is
@@ -50,7 +49,7 @@ The findings of the first review are listed in the following table.
      - Tag generations in the descriptor and the recovery key, LLR_TAG for
        a passed generation, a reader count that holds the next segment, and
        refusal of a re-arm with readers.
-     - not yet written
+     - top_dr3_pbch_combine, top_dr3_stale_generation, top_dr3_rearm_refused
    * - DR-4
      - high
      - An LLR fetch error freed a shared half, so later jobs decoded another
@@ -59,7 +58,7 @@ The findings of the first review are listed in the following table.
      - Half states free, loading, full and error with a sharer count.
        Recovery drains its outstanding beats, every sharer gets LLR_FETCH
        and the half frees after the last one.
-     - not yet written
+     - top_dr4_shared_slverr (owner and sharer get LLR_FETCH, a job not yet bound recovers again)
    * - DR-5
      - medium
      - A reset in the middle of a burst leaves the memory expecting beats
@@ -68,7 +67,7 @@ The findings of the first review are listed in the following table.
      - rst_ni is the reset of all three AXI interfaces and their peers. No
        port accepts a transfer during reset (interface specification,
        section 8).
-     - not yet written
+     - top_dr5_reset_midtraffic, top_dr5_reset_midtraffic_smallcell
    * - DR-6
      - medium
      - Jobs waiting for LLRs fill the pool, so a ready job of another ring
@@ -76,27 +75,27 @@ The findings of the first review are listed in the following table.
        forever.
      - Two pool entries reserved per ring and eight shared. Every entry is
        checked against its deadline in every cycle.
-     - not yet written
+     - top_dr6_pool_reserve, top_dr6_tag_expiry, sched_formal (pool proof at 4 and 8 entries)
    * - DR-7
      - medium
      - Construction streaming 1,024 reliability entries and writing one CRC
        column per cycle is slower than short uplink decodes on two cores.
      - One stored sequence per N, 8 entries per cycle, 4 columns per cycle.
        Heavy repetition stays bound by recovery at 8 LLRs per cycle.
-     - not yet written
+     - top_dr7_uci_utilization (core utilization); construct unit tests (construction cycles per job)
    * - DR-8
      - medium
      - The channel buffer's read latency was missing from the cost table, so
        N = 64 jobs finished later than predicted.
      - Costs are charged by where operands are stored. Every read of the
        channel buffer pays its latency.
-     - not yet written
+     - top_dr8_short_codes (N = 64), top_dr8_short_codes_smallcell (N = 32 and 64). The handset build has no N = 32 code because its shortest DCI has K = 36.
    * - DR-9
      - low
      - Downlink recovery at 16 LLRs per cycle gets only half the read
        channel while PBCH accumulation also reads.
      - Recovery is budgeted at 8 LLRs per cycle, its guaranteed share.
-     - not yet written
+     - top_dr9_pdcch48
 
 The cases of the second review are listed in the following table.
 
@@ -116,7 +115,7 @@ The cases of the second review are listed in the following table.
        was 512.
      - The largest N is set per job type. The handset build encodes and
        constructs up to N = 1,024 and decodes up to 512.
-     - not yet written
+     - top_sr1_uci_encode_n1024, enc_model_uci
    * - SR-2
      - high
      - A descriptor naming generation g enters the pool after the next
@@ -125,7 +124,7 @@ The cases of the second review are listed in the following table.
      - The current generation is retired when the first beat of a new
        segment is accepted. Jobs naming it get LLR_TAG and arming is refused
        until the segment completes.
-     - not yet written
+     - top_sr2_overwrite_retires_generation
    * - SR-3
      - high
      - A segment starts before the previous segment of its tag has all its
@@ -135,7 +134,7 @@ The cases of the second review are listed in the following table.
      - A new segment is held at its first beat until the previous one has
        every response, its generation has advanced and the jobs bound to it
        are counted as readers.
-     - not yet written
+     - top_sr3_segment_hold
    * - SR-4
      - medium
      - After a core idles for more than 2^31 cycles, its old predicted
@@ -143,11 +142,11 @@ The cases of the second review are listed in the following table.
        rejected with DEADLINE.
      - The previous finish counts only while the core has an admitted job
        that has not finished. Deadlines must lie within 2^30 cycles.
-     - not yet written
+     - top_sr4_idle_core_wrap (the cycle count jumps by more than 2^31 while the block is idle)
    * - SR-5
      - medium
      - The two segments of a UCI job were admitted one at a time, so the
        first could run although the second could not meet the deadline.
      - Both segments are admitted in one decision against the later
        predicted finish, or rejected together.
-     - not yet written
+     - top_sr5_segmented_deadline

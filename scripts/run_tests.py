@@ -116,7 +116,7 @@ def main():
 
     images = {}
     keys = sorted({image_key(t) for t in tests})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 4)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
         futures = {key: pool.submit(compile_image, key, 4) for key in keys}
         for key, future in futures.items():
             images[key] = future.result()

@@ -1,0 +1,3 @@
+formal/path/gw_path_sort_formal.sv
+dv/formal/tb_path_sort_lane.sv
+dv/formal/tb_path_sort_formal.sv

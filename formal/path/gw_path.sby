@@ -1,0 +1,44 @@
+[tasks]
+bmc2
+prove2
+bmc4
+bmc8
+cover2
+
+[options]
+bmc2: mode bmc
+bmc2: depth 12
+prove2: mode prove
+prove2: depth 6
+bmc4: mode bmc
+bmc4: depth 9
+bmc8: mode bmc
+bmc8: depth 8
+cover2: mode cover
+cover2: depth 12
+
+[engines]
+bmc2: smtbmc yices
+prove2: smtbmc yices
+bmc4: abc bmc3
+bmc8: abc bmc3
+cover2: smtbmc yices
+
+[script]
+bmc2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
+prove2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
+cover2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
+bmc4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=4 -G PENALTY_W=2
+bmc8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G PENALTY_W=1
+prep -top gw_path_formal
+
+[files]
+rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_cfg_handset_pkg.sv
+rtl/common/gw_pkg.sv rtl/common/gw_pkg.sv
+rtl/common/gw_assert.svh rtl/common/gw_assert.svh
+rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1p.sv
+rtl/path/gw_path_pkg.sv rtl/path/gw_path_pkg.sv
+rtl/path/gw_path_sort.sv rtl/path/gw_path_sort.sv
+rtl/path/gw_path.sv rtl/path/gw_path.sv
+formal/path/gw_path_check.sv formal/path/gw_path_check.sv
+formal/path/gw_path_formal.sv formal/path/gw_path_formal.sv

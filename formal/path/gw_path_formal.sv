@@ -1,0 +1,123 @@
+// ============================================================================
+// gw_path_formal.sv : path manager proof harness
+// ============================================================================
+
+module gw_path_formal
+  import gw_pkg::*;
+  import gw_path_pkg::*;
+  import gw_cfg_pkg::LMAX;
+#(
+    parameter int unsigned PENALTY_W = PM_W,
+    parameter int unsigned LIST_MAX  = LMAX
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           start_i,
+    input core_job_t                      job_i,
+    input logic                           evt_valid_i,
+    input dec_evt_t                       evt_i,
+    input logic      [LMAX-1:0][PM_W-1:0] pen0_i,
+    input logic      [LMAX-1:0][PM_W-1:0] pen1_i
+);
+
+  logic                                 surv_valid;
+  surv_t       [    LMAX-1:0]           surv;
+  logic        [    LMAX-1:0]           pc_bit;
+  logic        [    LMAX-1:0][PM_W-1:0] pm;
+  logic        [    LMAX-1:0]           infinite;
+  logic        [PM_ABS_W-1:0]           offset;
+  logic        [    ROW_AW:0]           rows;
+  path_row_t                            tb_row;
+  path_uword_t                          tb_uword;
+
+  // the traceback port is idle, the path memory is outside these proofs
+  gw_path u_path (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .job_i          (job_i),
+      .evt_valid_i    (evt_valid_i),
+      .evt_i          (evt_i),
+      .pen0_i         (pen0_i),
+      .pen1_i         (pen1_i),
+      .pc_bit_o       (pc_bit),
+      .surv_valid_o   (surv_valid),
+      .surv_o         (surv),
+      .pm_o           (pm),
+      .inf_o          (infinite),
+      .offset_o       (offset),
+      .rows_o         (rows),
+      .tb_bank_i      (1'b0),
+      .tb_row_re_i    (1'b0),
+      .tb_row_addr_i  ('0),
+      .tb_row_o       (tb_row),
+      .tb_uword_re_i  (1'b0),
+      .tb_uword_addr_i('0),
+      .tb_uword_o     (tb_uword)
+  );
+
+  gw_path_check #(
+      .LMAX(LMAX)
+  ) u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .job_i       (job_i),
+      .evt_valid_i (evt_valid_i),
+      .evt_i       (evt_i),
+      .pen0_i      (pen0_i),
+      .pen1_i      (pen1_i),
+      .surv_valid_o(surv_valid),
+      .surv_o      (surv),
+      .pm_o        (pm),
+      .inf_o       (infinite)
+  );
+
+  // --------------------------------------------------------------------------
+  // Walker and job rules
+  // --------------------------------------------------------------------------
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !init_q);
+    assume (!(start_i && evt_valid_i));
+    assume (!(evt_valid_i && (u_check.fork1_q || u_check.fork2_q)));
+    assume (!(start_i && (u_check.fork1_q || u_check.fork2_q)));
+    if (start_i) assume ((job_i.list_size != '0) && (job_i.list_size <= 4'(LIST_MAX)));
+    for (int unsigned p = 0; p < LMAX; p++) begin
+      assume (pen0_i[p] < (PM_W + 1)'(1 << PENALTY_W));
+      assume (pen1_i[p] < (PM_W + 1)'(1 << PENALTY_W));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Induction lemmas
+  // --------------------------------------------------------------------------
+
+  // Tie the checker history to the pipeline it shadows, so that induction
+  // needs no unrolling past one fork.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (u_check.list_q == u_path.list_q);
+      assert (u_check.fork1_q == u_path.fork1_q);
+      assert (u_check.fork2_q == u_path.fork2_q);
+      assert (u_path.u_sort.s1_valid_q == u_path.fork1_q);
+      assert (u_path.u_sort.s2_valid_q == u_path.fork2_q);
+      assert ((u_path.list_q != '0) && (u_path.list_q <= 4'(LIST_MAX)));
+      assert (!u_check.fork1_q || (u_path.u_sort.s1_list_q == u_check.list1_q));
+      assert (!u_check.fork2_q || (u_path.u_sort.s2_list_q == u_check.list2_q));
+      for (int unsigned c = 0; c < 2 * LMAX; c++) begin
+        if (u_check.fork1_q) assert (u_path.u_sort.s1_inf_q[c] == !u_check.live1_q[c/2]);
+        if (u_check.fork2_q) assert (u_path.u_sort.s2_inf_q[c] == !u_check.live2_q[c/2]);
+      end
+      assert (!u_check.fork1_q || (u_check.list1_q == u_check.list_q));
+      assert (!u_check.fork2_q || (u_check.list2_q == u_check.list_q));
+    end
+  end
+
+endmodule
