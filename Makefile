@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all setup lint elab test mutants model tables synth clean
+.PHONY: all setup lint elab test mutants tables synth bler clean
 
 all: lint elab test
 
@@ -67,3 +67,13 @@ synth:
 	  DESIGN_NAME=$(SYN_TOP) SDC_FILE=$(CURDIR)/syn/constraint.sdc \
 	  WC_LIB_FILES="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
 	  sta -exit $(CURDIR)/syn/sta.tcl | tee timing.rpt
+
+# ----------------------------------------------------------------------------
+# Error-rate sweep of the reference model, outside CI
+# ----------------------------------------------------------------------------
+
+bler:
+	cd model && $(PYTHON) -m gwmodel.bler --n 512 1024 --ebn0 1.25 1.5 1.75 2.0 2.25 2.5 --frames 2000 --processes $(JOBS)
+
+mutants:
+	$(PYTHON) scripts/mutants.py run

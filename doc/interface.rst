@@ -334,7 +334,8 @@ entry, so forks inside the node change only metrics and code bits.
 
 Infinite slots keep their metric, are not charged by frozen, PC or Rate-0
 operations, and their candidates are ordered among themselves by that metric
-and index. Slots L and above are left out of the sort and keep their state.
+and index. Slots L and above are left out of the sort. In every survivor map each of
+them is its own parent with bit 0, and they stay infinite.
 
 A fork forms two candidates per live slot p: candidate 2p takes bit 0 and
 candidate 2p + 1 takes bit 1, each with PM plus its penalty, saturated at
@@ -649,6 +650,7 @@ The following rules complete the register map.
 - TAG_CFG reads back bit 0 only. Bit 31 arms the tag only when byte lane 3
   is strobed. An arm with TAG_LEN of 0 or above 8192 is refused like an arm
   with readers.
+- Reserved register bits read as zero, and so does TAG_CFG bit 31.
 - A write to a counter clears it whatever its strobes.
 - A W1C clear that meets a new event of the same bit in the same cycle
   leaves the bit set. The error interrupt cause sets when an ERR_STATUS bit
@@ -795,8 +797,11 @@ a multiple of 16. A rejected job gets a record with its status, type, segmented 
 job_id and A, every other field 0, and no payload. The record and the
 payload are written as one stream from result_addr, split at 4 KB
 boundaries. A segmented record takes its core from segment 1 and has RNTI
-index 0. An encode job writes its ceil(E / 128) beats of coded bits at
-out_addr and a record without payload.
+index 0. An encode job writes its ceil(E' / 128) beats of coded bits at
+out_addr, with E' = E, or 2 E_r for a segmented UCI job, and a record
+without payload. An encode job whose payload fetch fails still runs to its
+predicted finish, writes no coded bits and reports MEM_ERR with its finish
+cycles.
 
 .. list-table::
    :header-rows: 1

@@ -96,3 +96,46 @@ The following cover points must be hit by the test suite.
 ===============
 
 Each line gives an item that is missing, failing or unmet, and the reason.
+
+- gw_core has not been synthesized or timed. ``make synth`` covers gw_enc
+  and gw_construct only, so the 2.604 ns figure of the decoder core, the
+  scheduler's one-cycle dispatch and the SCL register-source F/G path are
+  unmeasured.
+- The layout (``make pnr``), the gate-level test from X and the synthesized
+  netlist test are not built yet.
+- Coverage collection (``make coverage``) is not built, so the 90 % line and
+  branch goal and the cover points of section 3 are not measured.
+- The formal proofs run inside ``make test`` (``sched_formal``,
+  ``formal_path``) but not yet as a separate ``make formal`` target.
+- The 16-entry pool proof did not finish in 10 minutes. The pool is proven
+  at 4 and 8 entries, and the scheduler's release logic only by assertions
+  and simulation.
+- The full 16-to-8 sorter is not formally proven (no engine closed it in
+  10 minutes). gw_path is proven without bound for list sizes up to 2 and
+  bounded at depth 8 for list size 8.
+- Rate recovery misses its budget of 8 LLRs per cycle (design review DR-9)
+  in some modes: 7.0 LLRs per cycle at N = 1,024 and E = 1,024, 6.8 at
+  N = 512 and E = 864 and with the channel deinterleaver, because each job
+  waits about 18 cycles for its first read (``recovery_rate_handset``).
+- The encoder's uplink channel interleaver delivers one bit per cycle, so a
+  UCI encode with E = 8,192 takes about 8,300 cycles.
+- Only two jobs can share one recovered-LLR half at a time, because a job
+  joins a half only when it gets a job slot on that core. Further jobs on
+  the same key recover again.
+- The descriptor fetch hands one descriptor to the pool every two cycles and
+  keeps at most two fetches in flight per ring.
+- The BLER sweep ran at one input scale against a min-sum floating-point
+  reference, on 6,000 to 10,000 frames. The full 1 % BLER measurement is not
+  done.
+- Reduced layout configurations (fewer lanes or paths, smaller N) pass lint
+  but have not been simulated, because the case generators assume 64 lanes
+  and 8 paths.
+- The intake's one-cycle settle after a generation change is not exercised by
+  any test; removing it went undetected in a probe.
+- A scheduler probe fault (joining a loading half that has no sharers left)
+  was not caught by any test.
+- In the generated core cases the L = 2 tie of design review DR-1 does not
+  change the reported path, so only the L = 1 tie shows a difference
+  between the walks in the RTL tests.
+- The SR-4 test jumps the cycle count by more than 2^31 while the block is
+  idle instead of simulating that many cycles.

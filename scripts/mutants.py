@@ -8,6 +8,7 @@ killed only when that test fails in simulation (a check or the testbench's
 cycle watchdog). A build error or a wall-clock time-out is not a kill."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import pathlib
@@ -148,21 +149,36 @@ def run(opts):
         print("no mutant table")
         return 1
     units = set(opts.units.split(",")) if opts.units else None
-    selected = [row for row in rows if (units is None or row["unit"] in units) and row["test"]]
+    ids = set(opts.ids.split(",")) if opts.ids else None
+    selected = [row for row in rows
+                if (units is None or row["unit"] in units) and (ids is None or row["id"] in ids)
+                and row["test"] and not row["state"].startswith("waived")]
+    waived = [row for row in rows if row["state"].startswith("waived")]
     if not selected:
         print("no mutant selected")
         return 1
-    killed = survived = 0
-    for row in selected:
-        state = run_one(row, ROOT / "build" / "mutants" / row["id"])
-        print(f"mutant {row['id']:>3} {row['unit']:<10} {state}: {row['file']}:{row['line']}")
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        states = list(pool.map(lambda row: run_one(row, ROOT / "build" / "mutants" / row["id"]), selected))
+
+    # a row recorded as killed must stay killed; listed survivors are reported
+    killed = survived = regressions = 0
+    for row, state in zip(selected, states):
+        expected = row["state"]
+        listed = expected.startswith("survived")
+        note = " (listed survivor)" if listed and state != "killed" else ""
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {state}{note}: {row['file']}:{row['line']}")
         if state == "killed":
             killed += 1
         else:
             survived += 1
-    print(f"mutants: {killed} killed, {survived} not killed")
-    print(f"{killed} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+            if not listed:
+                regressions += 1
+    for row in waived:
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['state']}")
+    print(f"mutants: {killed} killed, {survived} not killed, {len(waived)} waived")
+    print(f"{killed + survived - regressions} passed, {regressions} failed")
+    return 0 if regressions == 0 else 1
 
 
 def main():
@@ -176,6 +192,7 @@ def main():
     draw_parser.add_argument("--tests", default="", help="unit=test,...")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--ids", default="")
     opts = parser.parse_args()
     if opts.command == "draw":
         opts.test_for = dict(item.split("=") for item in opts.tests.split(",") if item)

@@ -113,7 +113,13 @@ module tb_enc;
       wr_beat <= 0;
       b_owed  <= 0;
     end else begin
-      if (ar_valid && ar_ready) rd_queue.push_back(ar);
+      if (ar_valid && ar_ready) begin
+        rd_queue.push_back(ar);
+        if ((32'(ar.addr[11:4]) + 32'(ar.len)) > 255) begin
+          $display("TEST FAILED: read burst at %08h of %0d beats crosses 4 KB", ar.addr, ar.len + 1);
+          errors++;
+        end
+      end
       if (r_valid && r_ready) begin
         if (r.last) begin
           void'(rd_queue.pop_front());
@@ -122,7 +128,13 @@ module tb_enc;
           rd_beat <= rd_beat + 1;
         end
       end
-      if (aw_valid && aw_ready) wr_queue.push_back(aw);
+      if (aw_valid && aw_ready) begin
+        wr_queue.push_back(aw);
+        if ((32'(aw.addr[11:4]) + 32'(aw.len)) > 255) begin
+          $display("TEST FAILED: write burst at %08h of %0d beats crosses 4 KB", aw.addr, aw.len + 1);
+          errors++;
+        end
+      end
       if (w_valid && w_ready) begin
         mem_cmd_t cmd;
         logic [31:0] addr;
@@ -248,7 +260,8 @@ module tb_enc;
     job.job_type  = job_type_e'(job_type);
     job.params    = params;
     job.in_addr   = 32'h0001_0000;
-    job.out_addr  = 32'h0002_0000 + 32'(index % 7) * 32'h100 + 32'h0f00 * 32'(index % 2);
+    // output buffers start a few beats before a 4 KB page boundary
+    job.out_addr  = 32'h0002_1000 + 32'(index % 5) * 32'h1000 - 32'(1 + $urandom(seed) % 40) * 32'h10;
     job.rnti      = rnti;
     job.a_len     = A_W'(a_len);
     job.e_len     = E_W'(e_len);

@@ -37,13 +37,48 @@ The test command, which CI runs after installing the Python packages of
 `requirements.txt`, is:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `make test TESTS=name` runs the tests whose names contain `name`.
+`make mutants` applies each deliberate test bug of `dv/mutants/table.tsv`
+to a copy of the tree and runs its catching test. `make synth SYN_TOP=module`
+synthesizes one module for ASAP7 and reports its timing, and `make bler` runs
+the error-rate sweep of the reference model. Neither runs in CI.
 
 ## Status
 
-The features that run today and the results measured so far are listed
-below. Everything else is in the known-issues list of
-doc/verification.rst, section 4.
+All ten units are in RTL and connected in `gw_top` for both builds, and the
+test suite (`make test`, 97 tests) passes. The following features run end to
+end at the top level, checked against the reference model and py3gpp:
+
+- descriptor rings with four priorities, the 16-entry pending pool with
+  per-ring reservation, completion ring, interrupts with coalescing;
+- LLR intake with tag generations, reader hold and saturating combining;
+- rate recovery in every rate-matching mode, with the uplink channel
+  deinterleaver and shared recoveries;
+- code construction at run time with Rate-0, Rate-1 and repetition
+  shortcuts, PC bits and segmentation;
+- CA-SCL decoding at L = 1 to 8 on two cores, bit-exact against the model in
+  the full-tree walk and with shortcuts, with RNTI lists for DCI;
+- exact-time prediction and deadline admission, with the actual finish equal
+  to the predicted finish on every job of every top-level test;
+- encoding of DCI, PBCH and UCI (N up to 1,024, PC bits, segmentation,
+  channel interleaver), bit for bit against py3gpp and the model;
+- memory errors, invalid descriptors, and reset in mid-traffic.
+
+The following table gives the measured results. Each figure names the
+command that measured it.
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,082 cycles | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` |
+| N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles | 3,500 cycles | `make test TESTS=top_n1024_latency` |
+| Jobs with actual finish different from predicted | 0 | 0 | `make test` (every top-level test) |
+| Core utilization, 40 short UCI jobs (small-cell) | 90.2 % | none given | `make test TESTS=top_dr7_uci_utilization` |
+| BLER gap to floating-point CA-SCL at 1 % BLER, L = 8 | 0.0 dB (N = 512), 0.02 dB (N = 1,024), about 0.1 dB uncertainty | 0.25 dB | sweep of model/README.md, section 8 (1,500 to 2,000 frames a point); `make bler` repeats it with 2,000 frames a point |
+| Worst setup slack after synthesis, ASAP7 slow corner, 2.604 ns | gw_enc +230 ps, gw_construct +729 ps (handset) and +654 ps (small-cell) | 0 ps or more | `make synth SYN_TOP=gw_enc`, `make synth SYN_TOP=gw_construct SYN_BUILD=...` |
+
+The full 1 % BLER measurement, coverage, the formal runs in CI, gw_core
+synthesis and the layout are not done yet. The known-issues list in
+doc/verification.rst, section 4, gives these and every other open item.
