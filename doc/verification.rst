@@ -92,7 +92,23 @@ The following cover points must be hit by the test suite.
    * - Reset during a read burst, a write burst and a stream segment
      - top level
 
-4. Known issues
+4. Mutants and proofs
+=====================
+
+The mutant table (dv/mutants/table.tsv) holds 30 deliberate test bugs, one
+line each, drawn with shuf across the ten unit folders, 15 in control logic
+and 15 in datapath logic, each with its catching test. ``make mutants``
+applies each one to a copy of the tree and runs that test. In the run of
+this landing 25 were killed. Two are waived as equivalent (a widened
+part-select whose extra bits the assignment truncates, rows 21 and 29).
+Three survive and are listed below (rows 11, 12 and 26). A mutant recorded as
+killed that survives fails ``make mutants``.
+
+The SymbiYosys proofs are listed in formal/path/README.md and in the
+scheduler's proof files. They run as the tests ``formal_path`` and
+``sched_formal``, which fail on any failed, undecided or timed-out proof.
+
+5. Known issues
 ===============
 
 Each line gives an item that is missing, failing or unmet, and the reason.
@@ -134,6 +150,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   any test; removing it went undetected in a probe.
 - A scheduler probe fault (joining a loading half that has no sharers left)
   was not caught by any test.
+- Mutants 11, 12 and 26 survive. Row 11 removes a guard of gw_result that the
+  single-task writer makes redundant, row 12 widens a payload mask that
+  repeats the core's own zeroing, and row 26 changes a reset value that is
+  overwritten at every job start. Each needs an equivalence proof with eqy
+  or a test before sign-off.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.

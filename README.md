@@ -67,6 +67,12 @@ end at the top level, checked against the reference model and py3gpp:
   channel interleaver), bit for bit against py3gpp and the model;
 - memory errors, invalid descriptors, and reset in mid-traffic.
 
+py3gpp 0.6.0 rate-matches by repetition only and has no puncturing,
+shortening, uplink channel interleaver or PC bits. Codes it covers (N = 512
+downlink, PBCH) are checked against py3gpp directly, and the others against
+the reference model, whose encoder matches py3gpp wherever py3gpp applies
+(`model_py3gpp`).
+
 The following table gives the measured results. Each figure names the
 command that measured it.
 
@@ -77,8 +83,9 @@ command that measured it.
 | Jobs with actual finish different from predicted | 0 | 0 | `make test` (every top-level test) |
 | Core utilization, 40 short UCI jobs (small-cell) | 90.2 % | none given | `make test TESTS=top_dr7_uci_utilization` |
 | BLER gap to floating-point CA-SCL at 1 % BLER, L = 8 | 0.0 dB (N = 512), 0.02 dB (N = 1,024), about 0.1 dB uncertainty | 0.25 dB | sweep of model/README.md, section 8 (1,500 to 2,000 frames a point); `make bler` repeats it with 2,000 frames a point |
+| Mutants killed (deliberate test bugs) | 25 of 30, 2 waived as equivalent, 3 listed survivors | every one killed or proved equivalent | `make mutants` |
 | Worst setup slack after synthesis, ASAP7 slow corner, 2.604 ns | gw_enc +230 ps, gw_construct +729 ps (handset) and +654 ps (small-cell) | 0 ps or more | `make synth SYN_TOP=gw_enc`, `make synth SYN_TOP=gw_construct SYN_BUILD=...` |
 
 The full 1 % BLER measurement, coverage, the formal runs in CI, gw_core
 synthesis and the layout are not done yet. The known-issues list in
-doc/verification.rst, section 4, gives these and every other open item.
+doc/verification.rst, section 5, gives these and every other open item.
