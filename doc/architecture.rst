@@ -217,3 +217,28 @@ K = 512, against the targets of 48 decodes on two cores in 48,000 cycles
 (handset) and 3,500 cycles for the N = 1,024 rate-1/2 decode (small-cell).
 Measured figures are given in the README with the make target that
 produced them.
+
+Rate recovery is budgeted at 8 LLRs per cycle. The following table gives the
+rates measured by the recovery rate tests (``make test
+TESTS=recovery_rate``), four equal jobs back to back with an 8-cycle memory
+latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Cycles between jobs
+     - LLRs per cycle
+   * - Downlink, N = 1,024 or 256, E = 8,192
+     - 1,042
+     - 7.9
+   * - Downlink, N = 1,024, E = 1,024
+     - 146
+     - 7.0
+   * - Downlink, N = 512, E = 864
+     - 127
+     - 6.8
+   * - Uplink with channel deinterleaver, E = 8,192
+     - 1,211
+     - 6.8
+
