@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all setup lint elab test mutants tables synth bler clean
+.PHONY: all setup lint elab test mutants formal tables synth bler clean
 
 all: lint elab test
 
@@ -56,10 +56,10 @@ clean:
 SYN_TOP   ?= gw_core
 SYN_BUILD ?= handset
 SYN_DIR   := build/syn/$(SYN_TOP)_$(SYN_BUILD)
-FLOW_HOME ?= /opt/orfs/flow
 
 synth:
-	@command -v openroad >/dev/null || { echo "synth: openroad not found"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME (the OpenROAD flow scripts) is not set"; exit 1; }
+	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
 	mkdir -p $(SYN_DIR)
 	cd $(SYN_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR) synth
@@ -77,3 +77,7 @@ bler:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run
+
+formal:
+	$(PYTHON) formal/run_formal.py path
+	bash formal/sched/run_proofs.sh

@@ -122,7 +122,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - Coverage collection (``make coverage``) is not built, so the 90 % line and
   branch goal and the cover points of section 3 are not measured.
 - The formal proofs run inside ``make test`` (``sched_formal``,
-  ``formal_path``) but not yet as a separate ``make formal`` target.
+  ``formal_path``). ``make formal`` runs them alone but is not a CI step of
+  its own yet.
+- A clean CI run (``.ci/run``: lint, elab, test and mutants) took about
+  17 minutes on 8 cores, over the 10-minute aim. Compiling the two top-level
+  testbench images takes about 7 minutes of it.
 - The 16-entry pool proof did not finish in 10 minutes. The pool is proven
   at 4 and 8 entries, and the scheduler's release logic only by assertions
   and simulation.
