@@ -28,7 +28,8 @@ DCI and PBCH encoding).
 | model/ | Python reference model (`gwmodel`) |
 | doc/ | Specification (`interface.rst`), architecture, design review, verification plan and known issues |
 | sw/ | Register header for software |
-| syn/ | Synthesis and layout configuration |
+| syn/ | OpenROAD flow configuration and constraints for ASAP7 synthesis |
+| formal/ | SymbiYosys proofs of the scheduler pool and queues and of the path manager |
 | scripts/ | Test runner, elaboration check, table generator, mutant flow |
 
 ## Use
