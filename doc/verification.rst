@@ -113,10 +113,16 @@ scheduler's proof files. They run as the tests ``formal_path`` and
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- gw_core has not been synthesized or timed. ``make synth`` covers gw_enc
-  and gw_construct only, so the 2.604 ns figure of the decoder core, the
-  scheduler's one-cycle dispatch and the SCL register-source F/G path are
-  unmeasured.
+- gw_core misses 2.604 ns after synthesis (``make synth``, handset build,
+  ASAP7 slow corner, before placement): worst setup slack -915 ps, total
+  -353 ns, 702,040 cells. The worst path runs from the job port through the
+  small-stage register crossbar of gw_scl into the Rate-0 and repetition
+  adder tree of the node unit, which needs another pipeline stage. Counted
+  from registers only (a query of the same netlist by hand, not part of
+  the make target), the worst slack is -229 ps, from the walker's n_log2
+  register to the same adder tree. This is
+  the first of the two attempts at the clock. The scheduler, intake,
+  recovery, host and result units have not been synthesized.
 - The layout (``make pnr``), the gate-level test from X and the synthesized
   netlist test are not built yet.
 - Coverage collection (``make coverage``) is not built, so the 90 % line and
