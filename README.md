@@ -86,7 +86,7 @@ command that measured it.
 | BLER gap to floating-point CA-SCL at 1 % BLER, L = 8 | 0.0 dB (N = 512), 0.02 dB (N = 1,024), about 0.1 dB uncertainty | 0.25 dB | sweep of model/README.md, section 8 (1,500 to 2,000 frames a point); `make bler` repeats it with 2,000 frames a point |
 | Rate recovery throughput | 6.8 to 7.9 LLRs per cycle, by mode | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
 | Mutants killed (deliberate test bugs) | 25 of 30, 2 waived as equivalent, 3 listed survivors | every one killed or proved equivalent | `make mutants` |
-| Worst setup slack after synthesis, ASAP7 slow corner, 2.604 ns | gw_core −915 ps with 30 % input delay on its ports, −229 ps register to register (702,040 cells, handset), gw_enc +230 ps, gw_construct +729 ps (handset) and +654 ps (small-cell) | 0 ps or more | `make synth` (gw_core), `make synth SYN_TOP=gw_enc`, `make synth SYN_TOP=gw_construct SYN_BUILD=...` |
+| Worst setup slack after synthesis, ASAP7 slow corner, 2.604 ns | gw_core −915 ps with 30 % input delay on its ports, −229 ps register to register (702,040 cells, handset), gw_enc +230 ps, gw_construct +729 ps (handset) and +654 ps (small-cell) | 0 ps or more | `make synth` (gw_core; the register-to-register figure is a query of the same netlist), `make synth SYN_TOP=gw_enc`, `make synth SYN_TOP=gw_construct SYN_BUILD=...` |
 
 gw_core misses the 2.604 ns clock after synthesis and is not pipelined for
 it yet. The full 1 % BLER measurement, coverage, the formal runs in CI and
