@@ -18,4 +18,7 @@ package gw_cfg_pkg;
   // decoder CRC width (CRC-24C for DCI and PBCH)
   localparam int unsigned DEC_CRC_W     = 24;
 
+  // arrays above this size are tiled from fakeram macros in the layout flow
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+
 endpackage

@@ -16,14 +16,15 @@ module gw_ram_1p #(
 );
 
   // One-cycle read latency, no write mask, read data held until the next
-  // read. With GW_MACROS defined (layout flow), arrays above 4,096 bits are
-  // tiled from ASAP7 fakeram macros; otherwise the array is behavioural and
-  // becomes flops.
+  // read. With GW_MACROS defined (layout flow), arrays above MACRO_MIN_BITS
+  // of the build package are tiled from ASAP7 fakeram macros. Otherwise the
+  // array is behavioural and becomes flops.
 `ifdef GW_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam bit MACROS_ON = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACROS_ON = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACROS_ON && (DEPTH * WIDTH > gw_cfg_pkg::MACRO_MIN_BITS);
 
   if (USE_MACRO) begin : g_macro
 
