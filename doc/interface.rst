@@ -288,7 +288,8 @@ leaves but the last are frozen and the last is an information bit, and
 ordinary otherwise. A Rate-0, Rate-1 or repetition node is decoded as one
 node operation (a shortcut) only when all of the following hold:
 
-- it covers at most 64 leaves and is not the root,
+- it covers at most 64 leaves, and at most P leaves (section 3.8) in a
+  build with fewer lanes, and is not the root,
 - the control register enables that node type,
 - for Rate-1 and repetition nodes, its first leaf comes after the last PC
   position of the code.

@@ -65,14 +65,18 @@ def unpack_params(word):
     return values
 
 
-def walk_order(node, n_size, n_log2):
+def op_cost(stage, n_log2, lanes):
+    if stage == n_log2 or (1 << stage) > lanes:
+        return max(1, (1 << (stage - 1)) // lanes) + 2
+    return 1
+
+
+def walk_order(node, n_size, n_log2, lanes):
     """Decided leaves in decode order and the decode cycle count from the map alone."""
     leaves = []
 
     def op(stage):
-        if stage == n_log2 or stage > 6:
-            return max(1, (1 << (stage - 1)) // 64) + 2
-        return 1
+        return op_cost(stage, n_log2, lanes)
 
     def visit(v, stage):
         size = 1 << stage
@@ -96,7 +100,7 @@ def walk_order(node, n_size, n_log2):
     return leaves, visit(1, n_log2) + 6
 
 
-def code_from_writes(writes):
+def code_from_writes(writes, lanes):
     nodemap = [data for mem, address, data in sorted(writes) if mem == 0]
     infos = [data for mem, address, data in sorted(writes) if mem == 1]
     params_words = [data for mem, address, data in writes if mem == 2]
@@ -113,7 +117,7 @@ def code_from_writes(writes):
         check(word >> 39 == 0 and field(word, 37, 2) == 0, "info entry reserved bits")
         entries.append({"column": field(word, 0, 24), "payload_idx": field(word, 24, 12),
                         "payload": field(word, 36, 1)})
-    leaves, cycles = walk_order(node, n_size, n_log2)
+    leaves, cycles = walk_order(node, n_size, n_log2, lanes)
     check(len(leaves) == len(entries) == p["k"], "decided bits {} entries {} K {}".format(
         len(leaves), len(entries), p["k"]))
     code = types.SimpleNamespace(
@@ -123,7 +127,7 @@ def code_from_writes(writes):
     return code, p
 
 
-def check_node_rules(code, p, flags, label):
+def check_node_rules(code, p, flags, lanes, label):
     """Every shortcut mark follows the rules and no eligible node is left ordinary."""
     n_size = code.n_size
     leaf = code.leaf
@@ -138,7 +142,7 @@ def check_node_rules(code, p, flags, label):
         span = leaf[first:first + size]
         after_pc = not len(pcs) or first > pcs[-1]
         wanted = con.NODE_ORD
-        if stage <= 6:
+        if stage <= 6 and 1 << stage <= lanes:
             if flags[0] and (span == con.LEAF_FROZEN).all():
                 wanted = con.NODE_RATE0
             elif flags[1] and after_pc and (span == con.LEAF_INFO).all():
@@ -189,14 +193,27 @@ def decided_bit(code, u, leaf):
 # Generators
 # ----------------------------------------------------------------------------
 
+# op(s) of the decode cycle count, P = 8 and P = 64 at N = 128
+for lanes, costs in ((8, {7: 10, 6: 6, 5: 4, 4: 3, 3: 1, 1: 1}), (64, {7: 3, 6: 1, 5: 1, 1: 1})):
+    for stage, cost in costs.items():
+        check(op_cost(stage, 7, lanes) == cost == con.op_cost(stage, 7, lanes),
+              "op({}) at P = {} is {}".format(stage, lanes, cost))
+check(con.op_cost(5, 5, 8) == 4, "root of N = 32 at P = 8 pays the read latency")
+
 root = pathlib.Path(tempfile.mkdtemp(prefix="gwcases"))
 runs = [
     ("core", "handset", "all", 30), ("core", "handset", "none", 12), ("core", "smallcell", "random", 30),
+    ("core", "layout", "none", 30), ("core", "layout", "random", 30),
     ("construct", "handset", "random", 40), ("construct", "smallcell", "random", 40),
-    ("recovery", "handset", "all", 30), ("recovery", "smallcell", "all", 30),
+    ("construct", "layout", "random", 30),
+    ("recovery", "handset", "all", 30), ("recovery", "smallcell", "all", 30), ("recovery", "layout", "all", 20),
 ]
 rng = np.random.default_rng(3)
 for kind, build, shortcuts, count in runs:
+    lanes = prm.BUILDS[build]["lanes"]
+    n_max = 1 << prm.BUILDS[build]["n_max_dec"]
+    list_max = prm.BUILDS[build]["list_max"]
+    list_seen = set()
     out = root / "{}_{}_{}".format(kind, build, shortcuts)
     command = [sys.executable, "-m", "gwmodel.cases", kind, "--build", build, "--count", str(count),
                "--seed", "9", "--shortcuts", shortcuts, "--out", str(out)]
@@ -210,9 +227,12 @@ for kind, build, shortcuts, count in runs:
             seen += 1
             label = "{} job {}".format(path.name, block[0][1])
             writes = [(int(w[1]), int(w[2]), int(w[3], 16)) for w in block if w[0] == "wr"]
-            code, p = code_from_writes(writes)
+            code, p = code_from_writes(writes, lanes)
             head = block[1]
             list_size = int(head[5])
+            list_seen.add(list_size)
+            check(1 <= list_size <= list_max, label + " list size within LMAX")
+            check(code.n_size <= n_max, label + " N within NMAX")
             rntis = tuple(int(value, 16) for value in head[8:8 + int(head[7])])
             groups = [w for w in block if w[0] == "llr"]
             check(len(groups) == code.n_size // 8, label + " group count")
@@ -241,13 +261,14 @@ for kind, build, shortcuts, count in runs:
             job_type, a, e = req[2], req[3], req[4]
             flags = tuple(bool(flag) for flag in req[5:8])
             writes = [(int(w[1]), int(w[2]), int(w[3], 16)) for w in block if w[0] == "wr"]
-            code, p = code_from_writes(writes)
+            code, p = code_from_writes(writes, lanes)
+            check(code.n_size <= n_max, label + " N within NMAX")
             expected_params = prm.code_params(job_type, a, e)
             check(all(p[name] == expected_params[name] for name, _ in prm.CODE_PARAMS_FIELDS),
                   label + " code params")
             check(p["job_type"] == job_type, label + " job type")
             check(int([w for w in block if w[0] == "cycles"][0][1]) == code.cycles, label + " cycles")
-            check_node_rules(code, p, flags, label)
+            check_node_rules(code, p, flags, lanes, label)
             check_columns(code, p, job_type, a, e, rng, label)
             n_info = int((code.leaf != con.LEAF_FROZEN).sum())
             check(n_info == p["k"] + p["n_pc"], label + " information set size")
@@ -268,6 +289,7 @@ for kind, build, shortcuts, count in runs:
                     for byte in range(16):
                         image[beat + byte] = field(word, 8 * byte, 8)
             memory = np.array([signed(image[address + i], 8) for i in range(e_len)])
+            check(1 << n_log2 <= n_max, label + " N within NMAX")
 
             # forward map from memory position to code bit, folded in memory order
             n_size = 1 << n_log2
@@ -289,6 +311,9 @@ for kind, build, shortcuts, count in runs:
                 check(lanes == list(y[8 * int(w[1]):8 * int(w[1]) + 8]), "{} group {}".format(label, w[1]))
 
     check(seen == count, "{} holds {} of {} cases".format(path, seen, count))
+    if kind == "core" and count >= 20:
+        check(list_seen == set(range(1, list_max + 1)) if list_max < 8 else list_seen <= {1, 2, 4, 8},
+              "{} list sizes {}".format(path, sorted(list_seen)))
     print("{} {} {}: {} cases read back".format(kind, build, shortcuts, seen))
 
 for text in failures[:40]:

@@ -16,9 +16,23 @@ from . import ratematch
 from . import scl
 from . import tables
 
+
+def case_build(name, list_sizes):
+    build = prm.BUILDS[name]
+    return {
+        "types":      build["decode"],
+        "n_log2":     tuple(range(prm.N_MIN_LOG2, build["n_max_dec"] + 1)),
+        "lanes":      build["lanes"],
+        "list_max":   build["list_max"],
+        "list_sizes": list_sizes,
+    }
+
+
+# default list sizes drawn per build
 BUILDS = {
-    "handset":   {"types": (prm.DEC_DCI, prm.DEC_PBCH), "n_log2": (5, 6, 7, 8, 9)},
-    "smallcell": {"types": (prm.DEC_UCI,), "n_log2": (5, 6, 7, 8, 9, 10)},
+    "handset":   case_build("handset", (1, 2, 4, 8)),
+    "smallcell": case_build("smallcell", (1, 2, 4, 8)),
+    "layout":    case_build("layout", (1, 2, 3, 4)),
 }
 
 SHORTCUT_MODES = ("none", "all", "random")
@@ -102,7 +116,7 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None):
     flags = shortcut_flags(rng, shortcut_mode)
     list_size = int(rng.choice(list_sizes))
     params = prm.code_params(job_type, a, e)
-    code = con.build(job_type, a, e, flags)
+    code = con.build(job_type, a, e, flags, BUILDS[build]["lanes"])
 
     # RNTI list, the transmitted one sometimes absent
     rntis = ()
@@ -167,7 +181,7 @@ def tie_jobs(build, list_sizes):
         else:
             y[residue <= 1] = 3
         for flags in (con.SHORTCUTS_ALL, con.SHORTCUTS_NONE):
-            code = con.Code(job_type, a, n_size, flags, leaf)
+            code = con.Code(job_type, a, n_size, flags, leaf, BUILDS[build]["lanes"])
             result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
             jobs.append({"code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
                          "directed": "dr1"})
@@ -229,7 +243,7 @@ def generate_construct(opts, rng, handle):
             continue
         job_type, a, e = choice
         flags = shortcut_flags(rng, opts.shortcuts)
-        code = con.build(job_type, a, e, flags)
+        code = con.build(job_type, a, e, flags, BUILDS[opts.build]["lanes"])
         lines = ["case {}".format(count),
                  "req {} {} {} {} {} {} {} {}".format(
                      int(rng.integers(0, 2)), int(rng.integers(0, 2)), job_type, a, e,
@@ -310,7 +324,7 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--shortcuts", choices=SHORTCUT_MODES, default="all")
     parser.add_argument("--n-log2", type=int_list, default=None)
-    parser.add_argument("--list-sizes", type=int_list, default=(1, 2, 4, 8))
+    parser.add_argument("--list-sizes", type=int_list, default=None)
     parser.add_argument("--out", required=True)
     opts = parser.parse_args(argv)
 
@@ -318,8 +332,10 @@ def main(argv=None):
     opts.n_log2 = tuple(n for n in (opts.n_log2 or allowed) if n in allowed)
     if not opts.n_log2:
         parser.error("no mother code size of the build selected")
-    if any(not 1 <= size <= prm.LIST_MAX for size in opts.list_sizes):
-        parser.error("list sizes are 1 to 8")
+    list_max = BUILDS[opts.build]["list_max"]
+    opts.list_sizes = opts.list_sizes or BUILDS[opts.build]["list_sizes"]
+    if any(not 1 <= size <= list_max for size in opts.list_sizes):
+        parser.error("list sizes are 1 to {} in this build".format(list_max))
 
     folder = pathlib.Path(opts.out)
     folder.mkdir(parents=True, exist_ok=True)

@@ -23,7 +23,6 @@ LEAF_INFO   = 1
 LEAF_PC     = 2
 
 LANES        = 64
-LANES_LOG2   = 6
 SHORTCUT_MAX = 6
 
 COST_READ_LAT   = 2
@@ -102,7 +101,8 @@ def leaf_types(params):
 class Code:
     """Everything construction writes for one job slot."""
 
-    def __init__(self, job_type, a, e, shortcuts=SHORTCUTS_ALL, leaf=None):
+    def __init__(self, job_type, a, e, shortcuts=SHORTCUTS_ALL, leaf=None, lanes=LANES):
+        self.lanes = lanes
         self.job_type = job_type
         self.a = a
         self.e = e
@@ -116,9 +116,10 @@ class Code:
         self._finish(leaf_types(p) if leaf is None else np.asarray(leaf, dtype=np.int64), shortcuts)
 
     @classmethod
-    def custom(cls, leaf, shortcuts=SHORTCUTS_ALL):
+    def custom(cls, leaf, shortcuts=SHORTCUTS_ALL, lanes=LANES):
         """Uplink-style code on a given leaf pattern, for directed decoder cases."""
         code = cls.__new__(cls)
+        code.lanes = lanes
         leaf = np.asarray(leaf, dtype=np.int64)
         code.job_type = prm.DEC_UCI
         code.k = int((leaf == LEAF_INFO).sum())
@@ -168,6 +169,9 @@ class Code:
         info[n_size:] = self.leaf == LEAF_INFO
         rate0_on, rate1_on, rep_on = self.shortcuts
 
+        # a shortcut node also fits the lanes, its alphas are in registers
+        shortcut_max = min(SHORTCUT_MAX, self.lanes.bit_length() - 1)
+
         for stage in range(1, self.n_log2 + 1):
             size = 1 << stage
             first_node = n_size >> stage
@@ -187,7 +191,7 @@ class Code:
 
                 # shortcut rules
                 after_pc = not self.has_pc or first_leaf > self.last_pc
-                allowed = stage <= SHORTCUT_MAX and v != 1
+                allowed = stage <= shortcut_max and v != 1
                 if kind[v] == NODE_RATE0 and allowed and rate0_on:
                     node[v] = NODE_RATE0
                 elif kind[v] == NODE_RATE1 and allowed and rate1_on and after_pc:
@@ -204,9 +208,7 @@ class Code:
     # ------------------------------------------------------------------------
 
     def op_cost(self, stage):
-        if stage == self.n_log2 or stage > LANES_LOG2:
-            return max(1, (1 << (stage - 1)) // LANES) + COST_READ_LAT
-        return 1
+        return op_cost(stage, self.n_log2, self.lanes)
 
     def _schedule(self):
         entries = []
@@ -293,6 +295,13 @@ class Code:
         return writes
 
 
+def op_cost(stage, n_log2, lanes=LANES):
+    """F or G from source stage s, registers hold stages up to log2 P."""
+    if stage == n_log2 or (1 << stage) > lanes:
+        return max(1, (1 << (stage - 1)) // lanes) + COST_READ_LAT
+    return 1
+
+
 def base_type_dci(job_type):
     return prm.base_type(job_type) == prm.DEC_DCI
 
@@ -307,5 +316,5 @@ def pack_info_entry(entry):
 
 
 @functools.lru_cache(maxsize=256)
-def build(job_type, a, e, shortcuts=SHORTCUTS_ALL):
-    return Code(job_type, a, e, tuple(shortcuts))
+def build(job_type, a, e, shortcuts=SHORTCUTS_ALL, lanes=LANES):
+    return Code(job_type, a, e, tuple(shortcuts), lanes=lanes)

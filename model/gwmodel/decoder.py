@@ -25,9 +25,9 @@ def recover_segment(params, llr_mem, llr_shift=0, arrival="memory"):
 
 
 def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
-           shortcuts=construct.SHORTCUTS_ALL, widths=scl.FIXED):
+           shortcuts=construct.SHORTCUTS_ALL, widths=scl.FIXED, lanes=construct.LANES):
     params, pieces = segment_llrs(job_type, llr_mem, a, e)
-    code = construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts))
+    code = construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes)
 
     results = []
     for piece in pieces:
@@ -55,5 +55,5 @@ def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
     return out
 
 
-def decode_cycles(job_type, a, e, shortcuts=construct.SHORTCUTS_ALL):
-    return construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts)).cycles
+def decode_cycles(job_type, a, e, shortcuts=construct.SHORTCUTS_ALL, lanes=construct.LANES):
+    return construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes).cycles

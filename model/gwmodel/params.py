@@ -24,9 +24,24 @@ RM_PUNCT   = 1
 RM_SHORTEN = 2
 
 JOB_TYPES   = (DEC_DCI, DEC_PBCH, DEC_UCI, ENC_DCI, ENC_PBCH, ENC_UCI)
-BUILD_TYPES = {
-    "handset":   {"decode": (DEC_DCI, DEC_PBCH), "encode": (ENC_UCI,), "n_max_dec": 9, "n_max_enc": 10},
-    "smallcell": {"decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH), "n_max_dec": 10, "n_max_enc": 9},
+
+# ----------------------------------------------------------------------------
+# Builds as the gw_cfg_pkg values
+# ----------------------------------------------------------------------------
+
+BUILDS = {
+    "handset": {
+        "id": 1, "decode": (DEC_DCI, DEC_PBCH), "encode": (ENC_UCI,),
+        "n_max_dec": 9, "n_max_enc": 10, "cores": 2, "list_max": 8, "lanes": 64,
+    },
+    "smallcell": {
+        "id": 2, "decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH),
+        "n_max_dec": 10, "n_max_enc": 9, "cores": 2, "list_max": 8, "lanes": 64,
+    },
+    "layout": {
+        "id": 3, "decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH),
+        "n_max_dec": 8, "n_max_enc": 7, "cores": 1, "list_max": 4, "lanes": 16,
+    },
 }
 
 E_MAX       = 8192
@@ -114,7 +129,7 @@ def fields_ok(job_type, a, e, list_size=1, rnti_count=1, build=None,
     if job_type not in JOB_TYPES:
         return False
     if build is not None:
-        carried = BUILD_TYPES[build]["encode" if is_encode(job_type) else "decode"]
+        carried = BUILDS[build]["encode" if is_encode(job_type) else "decode"]
         if job_type not in carried:
             return False
 
@@ -133,13 +148,18 @@ def fields_ok(job_type, a, e, list_size=1, rnti_count=1, build=None,
         return False
     if params["k"] > 1 << params["n_log2"]:
         return False
+    if build is not None:
+        n_max = BUILDS[build]["n_max_enc" if is_encode(job_type) else "n_max_dec"]
+        if params["n_log2"] > n_max:
+            return False
     if in_addr % 16 or result_addr % 16:
         return False
     if is_encode(job_type) and out_addr % 16:
         return False
 
     if not is_encode(job_type):
-        if not 1 <= list_size <= LIST_MAX:
+        list_max = LIST_MAX if build is None else BUILDS[build]["list_max"]
+        if not 1 <= list_size <= list_max:
             return False
         if job_type == DEC_DCI and not 1 <= rnti_count <= RNTI_MAX:
             return False

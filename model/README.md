@@ -55,11 +55,25 @@ segmented UCI job. The case generators are run as follows.
 python3 -m gwmodel.cases core      --build handset   --count 40 --seed 1 --shortcuts all    --out DIR
 python3 -m gwmodel.cases construct --build smallcell --count 40 --seed 1 --shortcuts random --out DIR
 python3 -m gwmodel.cases recovery  --build smallcell --count 40 --seed 1 --out DIR
+python3 -m gwmodel.cases core      --build layout    --count 40 --seed 1 --shortcuts random --out DIR
 ```
 
 The options `--n-log2 6,7,9` and `--list-sizes 1,2,8` restrict the drawn
 codes and list sizes. The generator exits with status 1 when it cannot draw
 the requested number of cases (a DCI code never has N = 32, for example).
+
+The builds are held in `params.BUILDS` with the values of their build
+packages, listed in the following table. Cases of a build use only its
+decode types, N up to its largest decode N, L up to its list size limit and
+the decode cycle count and shortcut limit of its lane count P. Without
+`--list-sizes`, the full builds draw L from 1, 2, 4 and 8 and the layout
+build from 1 to 4.
+
+| Build       | Decode types | Encode types | Largest N (decode, encode) | Cores | LMAX | P (lanes) |
+|-------------|--------------|--------------|----------------------------|-------|------|-----------|
+| `handset`   | DCI, PBCH    | UCI          | 512, 1024                  | 2     | 8    | 64        |
+| `smallcell` | UCI          | DCI, PBCH    | 1024, 512                  | 2     | 8    | 64        |
+| `layout`    | UCI          | DCI, PBCH    | 256, 128                   | 1     | 4    | 16        |
 
 ## 3. Case files
 
@@ -145,6 +159,7 @@ specification gives none. Each is also reported to the integrator.
 |----------------------------------------|-----------------------------------------------------------------------------|
 | Shortest E                             | INVALID unless E_r >= K + n_PC, below it no frozen set exists               |
 | Repetition folding order (UCI)         | Order of the LLRs in memory (`arrival="selection"` gives the other order)   |
+| Shortcut size with fewer than 64 lanes | At most P leaves, the stages whose F and G sources are registers              |
 | Status CRC_FAIL                        | Slot 0, RNTI index 0                                                         |
 | Metric offset                          | Saturates at 2^20 - 1, like the absolute metric                              |
 | PC register in Rate-1 and repetition shortcuts | Rotated only, it is never read after the last PC position            |
@@ -159,7 +174,8 @@ well under a minute.
 | `model_py3gpp`      | CRC of all three polynomials, information sets, 28 DCI and PBCH codewords at N = 512 and E >= 512, UCI at N = 512 before the channel interleaver |
 | `model_roundtrip`   | Hand-derived 38.212 cases, clean-channel encode and decode in every rate-matching mode, with PC bits and segmentation, wrong RNTI |
 | `model_equivalence` | Shortcut walk against full-tree walk on 160 random codes of both builds (N = 32 to 1024), and the two directed tie cases |
-| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping) |
+| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping), in all three builds, with N, L and the cycle count checked against each build's limits and P |
+| `model_builds`      | `params.BUILDS` against the values of every build package, the build limits in `fields_ok`, and op(s) for each P |
 
 py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
 repetition, without the channel interleaver and without PC bits. It
