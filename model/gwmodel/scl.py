@@ -15,12 +15,13 @@ from . import params as prm
 class Widths:
     """Saturation limits of one number format, None for floating point."""
 
-    def __init__(self, channel, internal, metric, absolute=20, f_rule="minsum"):
+    def __init__(self, channel, internal, metric, absolute=20, f_rule="minsum", metric_rule="hardware"):
         self.channel = channel
         self.internal = internal
         self.metric = metric
         self.floating = channel is None
         self.f_rule = f_rule
+        self.metric_rule = metric_rule
         if self.floating:
             self.llr_max = None
             self.pm_max = None
@@ -36,6 +37,7 @@ FIXED = Widths(6, 8, 12)
 WIDE = Widths(24, 40, 56, absolute=62)
 FLOAT = Widths(None, None, None)
 FLOAT_EXACT = Widths(None, None, None, f_rule="exact")
+FLOAT_LLR = Widths(None, None, None, f_rule="exact", metric_rule="exact")
 
 
 # ----------------------------------------------------------------------------
@@ -74,6 +76,15 @@ class ListDecoder:
             return value + np.log1p(np.exp(-np.abs(total))) - np.log1p(np.exp(-np.abs(diff)))
         magnitude = np.minimum(np.abs(a), np.abs(b))
         return np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
+
+    def penalties(self, alpha):
+        """Penalty of deciding 0 and of deciding 1 at every position."""
+        if self.widths.metric_rule == "exact":
+            soft = np.log1p(np.exp(-np.abs(alpha)))
+            return np.maximum(-alpha, 0) + soft, np.maximum(alpha, 0) + soft
+        magnitude = np.abs(alpha)
+        hard = alpha < 0
+        return np.where(hard, magnitude, 0), np.where(hard, 0, magnitude)
 
     def g_op(self, a, b, beta):
         value = np.where(beta.astype(bool), b - a, b + a)
@@ -158,15 +169,12 @@ class ListDecoder:
         kind = code.node[v]
         if kind == con.NODE_RATE0:
             self.rotate(size)
-            self.charge(np.where(alpha < 0, np.abs(alpha), 0).sum(axis=1))
+            self.charge(self.penalties(alpha)[0].sum(axis=1))
             return np.zeros((self.size, size), dtype=np.int8), identity
 
         if kind == con.NODE_REP:
-            magnitude = np.abs(alpha)
-            negative = alpha < 0
-            pen0 = np.where(negative, magnitude, 0).sum(axis=1)
-            pen1 = np.where(negative, 0, magnitude).sum(axis=1)
-            parent, bit = self.fork(pen0, pen1)
+            pen0, pen1 = self.penalties(alpha)
+            parent, bit = self.fork(pen0.sum(axis=1), pen1.sum(axis=1))
             self.rotate(size)
             self.pc ^= bit
             self.decided(bit)
@@ -192,20 +200,19 @@ class ListDecoder:
         identity = np.arange(self.size)
         self.rotate()
         kind = code.leaf[index]
-        magnitude = np.abs(alpha)
-        hard = alpha < 0
+        pen0, pen1 = self.penalties(alpha)
 
         if kind == con.LEAF_FROZEN:
-            self.charge(np.where(hard, magnitude, 0))
+            self.charge(pen0)
             return np.zeros((self.size, 1), dtype=np.int8), identity
 
         if kind == con.LEAF_PC:
             bit = self.pc & 1
-            self.charge(np.where(bit.astype(bool) != hard, magnitude, 0))
+            self.charge(np.where(bit.astype(bool), pen1, pen0))
             self.u[:, index] = bit
             return bit[:, None].astype(np.int8), identity
 
-        parent, bit = self.fork(np.where(hard, magnitude, 0), np.where(hard, 0, magnitude))
+        parent, bit = self.fork(pen0, pen1)
         self.pc ^= bit
         self.decided(bit)
         self.u[:, index] = bit
@@ -215,10 +222,7 @@ class ListDecoder:
         ancestor = np.arange(self.size)
         x = np.zeros((self.size, size), dtype=np.int8)
         for j in range(size):
-            column = alpha[:, j]
-            hard = column < 0
-            magnitude = np.abs(column)
-            parent, bit = self.fork(np.where(hard, magnitude, 0), np.where(hard, 0, magnitude))
+            parent, bit = self.fork(*self.penalties(alpha[:, j]))
             alpha = alpha[parent]
             x = x[parent]
             x[:, j] = bit
@@ -308,3 +312,157 @@ def decode_segment(code, y, list_size, rntis=(), widths=FIXED):
     result["ties"] = decoder.ties
     result["forks"] = decoder.forks
     return result, decoder
+
+
+# ----------------------------------------------------------------------------
+# Same decoder over a batch of frames, for the error-rate sweep
+# ----------------------------------------------------------------------------
+
+class BatchDecoder(ListDecoder):
+    """ListDecoder with a leading frame axis on every per-path array.
+
+    Every frame walks the same tree, so one pass of the walk serves the whole
+    batch. Selection runs per frame through ListDecoder.select.
+    """
+
+    def __init__(self, code, list_size, frames, widths=FIXED):
+        super().__init__(code, list_size, widths)
+        self.frames = frames
+        self.rows = np.arange(frames)[:, None]
+        self.identity = np.tile(np.arange(list_size), (frames, 1))
+        self.pm = np.tile(self.pm, (frames, 1))
+        self.inf = np.tile(self.inf, (frames, 1))
+        self.offset = np.zeros(frames, dtype=self.dtype)
+        self.pc = np.zeros((frames, list_size), dtype=np.int64)
+        self.syndrome = np.zeros((frames, list_size), dtype=np.int64)
+        self.u = np.zeros((frames, list_size, code.n_size), dtype=np.int8)
+
+    def pick(self, values, slots):
+        return values[self.rows, slots]
+
+    def fork(self, pen0, pen1):
+        size = self.size
+        candidates = np.empty((self.frames, 2 * size), dtype=self.dtype)
+        candidates[:, 0::2] = self.sat_metric(self.pm + self.sat_penalty(pen0))
+        candidates[:, 1::2] = self.sat_metric(self.pm + self.sat_penalty(pen1))
+        infinite = np.repeat(self.inf, 2, axis=1)
+
+        order = np.lexsort((candidates, infinite), axis=-1)[:, :size]
+        self.forks += 1
+        parent = order >> 1
+        bit = order & 1
+
+        self.pm = self.pick(candidates, order)
+        self.inf = self.pick(infinite, order)
+        self.pc = self.pick(self.pc, parent)
+        self.syndrome = self.pick(self.syndrome, parent)
+        self.u = self.pick(self.u, parent)
+
+        best = self.pm[:, :1]
+        self.pm = np.where(self.inf, self.pm, self.pm - best)
+        self.offset = self.offset + best[:, 0]
+        if self.widths.abs_max is not None:
+            self.offset = np.minimum(self.offset, self.widths.abs_max)
+        return parent, bit
+
+    def walk(self, v, stage, alpha):
+        code = self.code
+        size = 1 << stage
+        first_leaf = v * size - code.n_size
+
+        if v >= code.n_size:
+            return self.leaf(first_leaf, alpha[:, :, 0])
+
+        kind = code.node[v]
+        if kind == con.NODE_RATE0:
+            self.rotate(size)
+            self.charge(self.penalties(alpha)[0].sum(axis=2))
+            return np.zeros((self.frames, self.size, size), dtype=np.int8), self.identity
+
+        if kind == con.NODE_REP:
+            pen0, pen1 = self.penalties(alpha)
+            parent, bit = self.fork(pen0.sum(axis=2), pen1.sum(axis=2))
+            self.rotate(size)
+            self.pc ^= bit
+            self.decided(bit)
+            self.u[:, :, first_leaf + size - 1] = bit
+            return np.repeat(bit[:, :, None], size, axis=2).astype(np.int8), parent
+
+        if kind == con.NODE_RATE1:
+            return self.rate1(first_leaf, size, alpha)
+
+        half = size // 2
+        left_in = alpha[:, :, :half]
+        right_in = alpha[:, :, half:]
+        beta_left, ancestor_left = self.walk(2 * v, stage - 1, self.f_op(left_in, right_in))
+        left_in = self.pick(left_in, ancestor_left)
+        right_in = self.pick(right_in, ancestor_left)
+        beta_right, ancestor_right = self.walk(2 * v + 1, stage - 1, self.g_op(left_in, right_in, beta_left))
+        beta_left = self.pick(beta_left, ancestor_right)
+        beta = np.concatenate([beta_left ^ beta_right, beta_right], axis=2)
+        return beta, self.pick(ancestor_left, ancestor_right)
+
+    def leaf(self, index, alpha):
+        self.rotate()
+        kind = self.code.leaf[index]
+        pen0, pen1 = self.penalties(alpha)
+
+        if kind == con.LEAF_FROZEN:
+            self.charge(pen0)
+            return np.zeros((self.frames, self.size, 1), dtype=np.int8), self.identity
+
+        if kind == con.LEAF_PC:
+            bit = self.pc & 1
+            self.charge(np.where(bit.astype(bool), pen1, pen0))
+            self.u[:, :, index] = bit
+            return bit[:, :, None].astype(np.int8), self.identity
+
+        parent, bit = self.fork(pen0, pen1)
+        self.pc ^= bit
+        self.decided(bit)
+        self.u[:, :, index] = bit
+        return bit[:, :, None].astype(np.int8), parent
+
+    def rate1(self, first_leaf, size, alpha):
+        ancestor = self.identity
+        x = np.zeros((self.frames, self.size, size), dtype=np.int8)
+        for j in range(size):
+            parent, bit = self.fork(*self.penalties(alpha[:, :, j]))
+            alpha = self.pick(alpha, parent)
+            x = self.pick(x, parent)
+            x[:, :, j] = bit
+            ancestor = self.pick(ancestor, parent)
+            self.decided(bit)
+
+        self.u[:, :, first_leaf:first_leaf + size] = polar_rows(x)
+        self.rotate(size)
+        return x, ancestor
+
+    def run(self, y):
+        alpha = np.asarray(y, dtype=self.dtype)[:, None, :].repeat(self.size, axis=1)
+        self.walk(1, self.code.n_log2, alpha)
+        return self
+
+    def frame(self, index):
+        """Plain ListDecoder holding the final state of one frame."""
+        single = ListDecoder.__new__(ListDecoder)
+        single.code = self.code
+        single.size = self.size
+        single.widths = self.widths
+        single.dtype = self.dtype
+        single.pm = self.pm[index]
+        single.inf = self.inf[index]
+        single.offset = self.offset[index]
+        single.pc = self.pc[index]
+        single.syndrome = self.syndrome[index]
+        single.u = self.u[index]
+        single.forks = self.forks
+        single.ties = 0
+        return single
+
+
+def decode_batch(code, ys, list_size, rntis=(), widths=FIXED):
+    """Results of decode_segment for every row of ys, without the tie count."""
+    ys = np.asarray(ys)
+    batch = BatchDecoder(code, list_size, len(ys), widths).run(ys)
+    return [batch.frame(index).select(rntis) for index in range(len(ys))]
