@@ -72,8 +72,15 @@ synth:
 # Error-rate sweep of the reference model, outside CI
 # ----------------------------------------------------------------------------
 
+BLER_PROCESSES ?= 3
+BLER_MINUTES   ?= 90
+
 bler:
-	cd model && $(PYTHON) -m gwmodel.bler --n 512 1024 --ebn0 1.25 1.5 1.75 2.0 2.25 2.5 --frames 2000 --processes $(JOBS)
+	mkdir -p build/bler
+	PYTHONPATH=model $(PYTHON) -m gwmodel.bler --n 512 1024 \
+	  --points 512:1.6,1.8,2.0,2.2 1024:1.4,1.55,1.7,1.85 --min-errors 100 --max-frames 60000 \
+	  --processes $(BLER_PROCESSES) --minutes $(BLER_MINUTES) \
+	  --out build/bler/summary.json | tee build/bler/table.txt
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -243,6 +243,14 @@ Every addition saturates to its range. A channel LLR is the memory LLR
 shifted right arithmetically by the descriptor's LLR shift (0 to 7) and then
 saturated to -31 to 31.
 
+The demodulator delivers each LLR as round(s 2y / sigma^2), saturated to
+-128 to 127, with the fixed scale s = 4 and an LLR shift of 0 in the
+descriptor. Here y is the received BPSK sample (+1 for code bit 0) and
+sigma^2 is the noise variance per real dimension. A demodulator that scales
+by 2^k s instead sets the LLR shift to k, which truncates the extra fraction
+bits where the rule rounds them. The error-rate bound of the block applies
+to LLRs delivered by this rule.
+
 3.3 Rate recovery
 -----------------
 
@@ -409,8 +417,9 @@ transmit order, which undoes the input interleaver.
 
 A decode takes exactly D cycles from its start to the end of selection.
 D is the cost of the root node plus the selection cost. The cost of a node is
-given in the following table, where P = 64 is the number of lanes and an F
-or G operation whose source stage is s costs
+given in the following table, where P is the number of lanes of the build
+(64 in the handset and small-cell builds) and an F or G operation whose
+source stage is s costs
 
   op(s) = max(1, 2^(s-1) / P) + 2 when s = n or s > log2 P,
 

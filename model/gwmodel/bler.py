@@ -5,7 +5,7 @@
 import argparse
 import json
 import multiprocessing
-import os
+import pathlib
 import sys
 import time
 
@@ -18,7 +18,7 @@ from . import ratematch
 from . import scl
 
 # ----------------------------------------------------------------------------
-# Codes of the sweep
+# Codes, decoders and the demodulator rule
 # ----------------------------------------------------------------------------
 
 CODES = {
@@ -28,108 +28,325 @@ CODES = {
 
 RNTI = 0x4A3B
 
+# scale s of the demodulator rule in the interface specification
+LLR_SCALE = 4.0
+
+DECODERS = ("fixed", "float", "exact")
+
+REFERENCE = {
+    "fixed": "fixed point as specified (6-bit channel, 8-bit internal, 12-bit metric), "
+             "node shortcuts on",
+    "float": "CA-SCL, L = 8, min-sum F, exact G, hardware-friendly path metric, float64 LLRs, "
+             "node shortcuts on, same CRC, selection, list and tie rule",
+    "exact": "CA-SCL, L = 8, exact F = 2 atanh(tanh(a/2) tanh(b/2)), exact G, "
+             "path metric ln(1 + exp(-(1 - 2u) alpha)), float64 LLRs, full-tree walk, "
+             "same CRC, selection, list and tie rule",
+}
+
+
+def demodulate(received, sigma, scale):
+    """Memory LLRs of BPSK samples, round(s 2y / sigma^2) saturated to a byte."""
+    llr = 2.0 * received / (sigma * sigma)
+    return np.clip(np.round(scale * llr), -128, 127).astype(np.int64)
+
+
+def noise_sigma(ebn0, a, e):
+    esn0 = 10 ** ((ebn0 + 10 * np.log10(a / e)) / 10)
+    return np.sqrt(1 / (2 * esn0))
+
+
+# ----------------------------------------------------------------------------
+# One chunk of frames
+# ----------------------------------------------------------------------------
+
+def frame_failed(result, payload):
+    return int(result["status"] != prm.ST_OK or not np.array_equal(result["payload"], payload))
+
 
 def run_chunk(task):
-    n_size, ebn0, seed, frames, scale, list_size, deadline = task
+    n_size, ebn0, seed, frames, scales, llr_shift, list_size, decoders = task
     job_type, a, e = CODES[n_size]
     params = prm.code_params(job_type, a, e)
-    code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
+    shortcut_code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
+    full_code = con.build(job_type, a, e, con.SHORTCUTS_NONE)
     rntis = (RNTI,) if job_type == prm.DEC_DCI else ()
     rng = np.random.default_rng(seed)
-    esn0 = 10 ** ((ebn0 + 10 * np.log10(a / e)) / 10)
-    sigma = np.sqrt(1 / (2 * esn0))
-    counts = {"frames": 0, "fixed": 0, "float": 0, "seconds": 0.0}
+    sigma = noise_sigma(ebn0, a, e)
+    counts = {"frames": 0, "seconds": 0.0}
+    for name in decoders:
+        if name == "fixed":
+            counts.update({"fixed@{:g}".format(scale): 0 for scale in scales})
+        else:
+            counts[name] = 0
     start = time.process_time()
 
+    # frames drawn in the order of a frame-by-frame run
+    payloads = []
+    samples = []
     for _ in range(frames):
-        if time.time() > deadline:
-            break
         payload = rng.integers(0, 2, a)
         coded = encoder.encode(job_type, payload, e, RNTI)
-        received = 1.0 - 2.0 * coded + sigma * rng.standard_normal(e)
+        payloads.append(payload)
+        samples.append(1.0 - 2.0 * coded + sigma * rng.standard_normal(e))
 
-        # fixed point: received samples scaled into signed bytes
-        memory = np.clip(np.round(received * scale), -128, 127).astype(np.int64)
-        y = ratematch.recover(memory, params["n_log2"], params["rm_mode"], params["uplink"], 0)
-        result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
-        counts["fixed"] += int(result["status"] != prm.ST_OK or not np.array_equal(result["payload"], payload))
+    def failures(code, ys, widths):
+        results = scl.decode_batch(code, np.array(ys), list_size, rntis, widths)
+        return sum(frame_failed(result, payload) for result, payload in zip(results, payloads))
 
-        # floating point on the same frame, min-sum is scale free
-        y = ratematch.recover_float(received, params["n_log2"], params["rm_mode"], params["uplink"])
-        result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FLOAT)
-        counts["float"] += int(result["status"] != prm.ST_OK or not np.array_equal(result["payload"], payload))
-        counts["frames"] += 1
+    if "fixed" in decoders:
+        for scale in scales:
+            ys = [ratematch.recover(demodulate(received, sigma, scale), params["n_log2"], params["rm_mode"],
+                                    params["uplink"], llr_shift) for received in samples]
+            counts["fixed@{:g}".format(scale)] += failures(shortcut_code, ys, scl.FIXED)
+
+    ys = [ratematch.recover_float(2.0 * received / (sigma * sigma), params["n_log2"], params["rm_mode"],
+                                  params["uplink"]) for received in samples]
+    if "float" in decoders:
+        counts["float"] += failures(shortcut_code, ys, scl.FLOAT)
+    if "exact" in decoders:
+        counts["exact"] += failures(full_code, ys, scl.FLOAT_LLR)
+    counts["frames"] += frames
 
     counts["seconds"] = time.process_time() - start
     return n_size, ebn0, counts
 
 
+# ----------------------------------------------------------------------------
+# Interpolation of the 1 % crossing
+# ----------------------------------------------------------------------------
+
+def frames_of(counts, key):
+    return counts["exact_frames"] if key == "exact" else counts["frames"]
+
+
 def crossing(points, key, target=0.01):
-    """Eb/N0 where log BLER crosses the target, by linear interpolation."""
-    ordered = sorted(points.items())
+    """Eb/N0 where log BLER crosses the target, linear between the bracketing points.
+
+    Returns the crossing (None when not bracketed) and the two points as
+    (Eb/N0, errors, frames).
+    """
+    ordered = sorted((ebn0, c) for ebn0, c in points.items() if frames_of(c, key))
     for (x0, c0), (x1, c1) in zip(ordered, ordered[1:]):
-        b0 = c0[key] / max(c0["frames"], 1)
-        b1 = c1[key] / max(c1["frames"], 1)
+        b0 = c0[key] / frames_of(c0, key)
+        b1 = c1[key] / frames_of(c1, key)
         if b0 >= target > b1 and b0 > 0:
+            bracket = [(x0, c0[key], frames_of(c0, key)), (x1, c1[key], frames_of(c1, key))]
             if b1 == 0:
-                return None
+                return None, bracket
             t = (np.log10(b0) - np.log10(target)) / (np.log10(b0) - np.log10(b1))
-            return x0 + t * (x1 - x0)
-    return None
+            return x0 + t * (x1 - x0), bracket
+    return None, []
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(prog="python3 -m gwmodel.bler")
-    parser.add_argument("--n", type=int, nargs="+", default=[512, 1024], choices=sorted(CODES))
-    parser.add_argument("--ebn0", type=float, nargs="+", default=[1.0, 1.5, 2.0, 2.5, 3.0])
-    parser.add_argument("--frames", type=int, default=2000, help="frames per point")
-    parser.add_argument("--chunk", type=int, default=50)
-    parser.add_argument("--scale", type=float, default=8.0, help="memory LLR per unit of received amplitude")
-    parser.add_argument("--list", type=int, default=8)
-    parser.add_argument("--processes", type=int, default=os.cpu_count())
-    parser.add_argument("--minutes", type=float, default=5.0, help="wall-clock limit")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--json", default=None)
-    opts = parser.parse_args(argv)
+# ----------------------------------------------------------------------------
+# Sweep driver
+# ----------------------------------------------------------------------------
 
+def point_done(counts, keys, min_errors, max_frames):
+    if counts["frames"] >= max_frames:
+        return True
+    return all(counts[key] >= min_errors for key in keys)
+
+
+def sweep_points(opts):
+    """Eb/N0 points per code, --points N:x,y,.. overrides --ebn0 for that N."""
+    points = {n_size: list(opts.ebn0) for n_size in opts.n}
+    for item in opts.points or ():
+        n_text, _, values = item.partition(":")
+        if int(n_text) in points:
+            points[int(n_text)] = [float(value) for value in values.split(",")]
+    return points
+
+
+def sweep(opts):
+    fixed_keys = ["fixed@{:g}".format(scale) for scale in opts.scale]
+    other_keys = [name for name in opts.decoders if name != "fixed"]
+    keys = (fixed_keys if "fixed" in opts.decoders else []) + other_keys
+    stop_keys = [key for key in keys if key != "exact" or opts.exact_frames >= opts.max_frames] or keys
+    table = {}
+    issued = {}
+    for n_size, points in sweep_points(opts).items():
+        table[n_size] = {}
+        for ebn0 in points:
+            table[n_size][ebn0] = dict({"frames": 0, "seconds": 0.0, "exact_frames": 0}, **{key: 0 for key in keys})
+            issued[(n_size, ebn0)] = 0
     deadline = time.time() + 60 * opts.minutes
-    tasks = []
-    for chunk in range(-(-opts.frames // opts.chunk)):
-        for n_size in opts.n:
-            for point, ebn0 in enumerate(opts.ebn0):
-                seed = [opts.seed, n_size, point, chunk]
-                tasks.append((n_size, ebn0, seed,
-                              opts.chunk, opts.scale, opts.list, deadline))
+    pending = []
 
-    table = {n_size: {ebn0: {"frames": 0, "fixed": 0, "float": 0, "seconds": 0.0} for ebn0 in opts.ebn0}
-             for n_size in opts.n}
+    def next_task():
+        best = None
+        for (n_size, ebn0), chunks in sorted(issued.items()):
+            counts = table[n_size][ebn0]
+            if point_done(counts, stop_keys, opts.min_errors, opts.max_frames):
+                continue
+            if chunks * opts.chunk >= opts.max_frames:
+                continue
+            # at most two rounds of chunks in flight per point
+            if chunks * opts.chunk > counts["frames"] + 2 * opts.processes * opts.chunk:
+                continue
+            if best is None or chunks < issued[best]:
+                best = (n_size, ebn0)
+        if best is None:
+            return None
+        n_size, ebn0 = best
+        seed = [opts.seed, n_size, int(round(ebn0 * 1000)), issued[best]]
+        decoders = [name for name in opts.decoders
+                    if name != "exact" or issued[best] * opts.chunk < opts.exact_frames]
+        issued[best] += 1
+        return (n_size, ebn0, seed, opts.chunk, tuple(opts.scale), opts.llr_shift, opts.list,
+                tuple(decoders))
+
     with multiprocessing.Pool(opts.processes) as pool:
-        for n_size, ebn0, counts in pool.imap_unordered(run_chunk, tasks):
-            for key, value in counts.items():
-                table[n_size][ebn0][key] += value
+        while True:
+            while time.time() < deadline and len(pending) < 2 * opts.processes:
+                task = next_task()
+                if task is None:
+                    break
+                pending.append(pool.apply_async(run_chunk, (task,)))
+            if not pending:
+                break
+            ready = [job for job in pending if job.ready()]
+            if not ready:
+                time.sleep(0.2)
+                continue
+            for job in ready:
+                pending.remove(job)
+                n_size, ebn0, counts = job.get()
+                if "exact" in counts:
+                    counts["exact_frames"] = counts["frames"]
+                for key, value in counts.items():
+                    table[n_size][ebn0][key] += value
+            if opts.out:
+                write_summary(opts, table, keys, partial=True)
+    return table, keys
 
-    cpu = sum(c["seconds"] for points in table.values() for c in points.values())
-    print("list size {}, scale {}, CPU {:.0f} s".format(opts.list, opts.scale, cpu))
+
+def summarize(opts, table, keys):
+    summary = {
+        "command": "python3 -m gwmodel.bler " + " ".join(opts.argv),
+        "list_size": opts.list,
+        "llr_rule": "memory LLR = round(s * 2y / sigma^2) saturated to -128..127, s = {}, LLR shift {}".format(
+            ",".join("{:g}".format(s) for s in opts.scale), opts.llr_shift),
+        "decoders": {name: REFERENCE[name] for name in opts.decoders},
+        "target_db": 0.25,
+        "min_errors": opts.min_errors,
+        "codes": {},
+    }
     for n_size in opts.n:
         job_type, a, e = CODES[n_size]
         k = prm.code_params(job_type, a, e)["k"]
-        print("N={} type {} A={} K={} E={}".format(n_size, job_type, a, k, e))
-        print("  {:>6} {:>7} {:>7} {:>10} {:>7} {:>10}".format("Eb/N0", "frames", "fixed", "BLER", "float", "BLER"))
-        for ebn0, c in sorted(table[n_size].items()):
-            frames = max(c["frames"], 1)
-            print("  {:6.2f} {:7d} {:7d} {:10.2e} {:7d} {:10.2e}".format(
-                ebn0, c["frames"], c["fixed"], c["fixed"] / frames, c["float"], c["float"] / frames))
-        fixed_at = crossing(table[n_size], "fixed")
-        float_at = crossing(table[n_size], "float")
-        if fixed_at is None or float_at is None:
-            print("  1% BLER not bracketed by the points run")
-        else:
-            print("  1% BLER at {:.2f} dB fixed, {:.2f} dB float, gap {:.2f} dB".format(
-                fixed_at, float_at, fixed_at - float_at))
-    if opts.json:
-        with open(opts.json, "w") as handle:
-            json.dump({str(n): {str(x): c for x, c in points.items()} for n, points in table.items()}, handle,
-                      indent=1)
+        points = table[n_size]
+        entry = {
+            "job_type": job_type, "a": a, "k": k, "e": e,
+            "points": {"{:.3f}".format(x): c for x, c in sorted(points.items())},
+            "crossing_db": {},
+            "bracket": {},
+            "min_errors_met": {},
+        }
+        for key in keys:
+            value, bracket = crossing(points, key)
+            entry["crossing_db"][key] = value
+            entry["bracket"][key] = bracket
+            entry["min_errors_met"][key] = bool(bracket) and all(errors >= opts.min_errors
+                                                                for _, errors, _ in bracket)
+        gaps = {}
+        for key in keys:
+            if key.startswith("fixed@"):
+                for reference in ("float", "exact"):
+                    here, there = entry["crossing_db"][key], entry["crossing_db"].get(reference)
+                    if reference in keys and here is not None and there is not None:
+                        gaps["{} - {}".format(key, reference)] = here - there
+        if "float" in keys and "exact" in keys:
+            here, there = entry["crossing_db"]["float"], entry["crossing_db"]["exact"]
+            if here is not None and there is not None:
+                gaps["float - exact"] = here - there
+        entry["gap_db"] = gaps
+        summary["codes"][str(n_size)] = entry
+    return summary
+
+
+def write_summary(opts, table, keys, partial=False):
+    summary = summarize(opts, table, keys)
+    summary["partial"] = partial
+    path = pathlib.Path(opts.out)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    tmp = path.with_suffix(".tmp")
+    with open(tmp, "w") as handle:
+        json.dump(summary, handle, indent=1)
+    tmp.replace(path)
+    return summary
+
+
+def report(summary, keys):
+    print("list size {}, {}".format(summary["list_size"], summary["llr_rule"]))
+    for name, text in summary["decoders"].items():
+        print("  {:6} {}".format(name, text))
+    for n_size, entry in summary["codes"].items():
+        print("N={} job type {} A={} K={} E={}".format(n_size, entry["job_type"], entry["a"], entry["k"], entry["e"]))
+        header = "  {:>6}".format("Eb/N0")
+        for key in keys:
+            header += " {:>7} {:>10} {:>9}".format("frames", key, "BLER")
+        print(header)
+        for ebn0, c in entry["points"].items():
+            line = "  {:>6}".format(ebn0)
+            for key in keys:
+                frames = frames_of(c, key)
+                line += " {:7d} {:10d} {:9.2e}".format(frames, c[key], c[key] / max(frames, 1))
+            print(line)
+        for key in keys:
+            value = entry["crossing_db"][key]
+            bracket = ", ".join("{:.3f} dB {}/{}".format(*point) for point in entry["bracket"][key])
+            print("  1% BLER {:10} {:>14}   between {}{}".format(
+                key, "not bracketed" if value is None else "{:.3f} dB".format(value), bracket or "-",
+                "" if entry["min_errors_met"][key] else ", fewer than {} errors".format(summary["min_errors"])))
+        for name, gap in entry["gap_db"].items():
+            target = " (target {:.2f} dB)".format(summary["target_db"]) if name.endswith("- float") else ""
+            print("  gap {:18} {:+.3f} dB{}".format(name, gap, target))
+
+
+def main(argv=None):
+    argv = sys.argv[1:] if argv is None else argv
+    parser = argparse.ArgumentParser(prog="python3 -m gwmodel.bler")
+    parser.add_argument("--n", type=int, nargs="+", default=[512, 1024], choices=sorted(CODES))
+    parser.add_argument("--ebn0", type=float, nargs="+", default=[1.5, 1.75, 2.0, 2.25])
+    parser.add_argument("--points", nargs="+", default=None, help="per code, as 512:1.75,2.0")
+    parser.add_argument("--exact-frames", type=int, default=10 ** 9,
+                        help="frames per point that the exact reference also decodes")
+    parser.add_argument("--decoders", nargs="+", choices=DECODERS, default=list(DECODERS))
+    parser.add_argument("--scale", type=float, nargs="+", default=[LLR_SCALE],
+                        help="demodulator scale s, several for a sweep of s")
+    parser.add_argument("--llr-shift", type=int, default=0)
+    parser.add_argument("--list", type=int, default=8)
+    parser.add_argument("--min-errors", type=int, default=100, help="frame errors per point and decoder")
+    parser.add_argument("--max-frames", type=int, default=60000, help="frames per point")
+    parser.add_argument("--chunk", type=int, default=200, help="frames per task, decoded as one batch")
+    parser.add_argument("--processes", type=int, default=3)
+    parser.add_argument("--minutes", type=float, default=60.0, help="wall-clock limit for issuing frames")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default=None, help="JSON summary, rewritten after every chunk")
+    parser.add_argument("--report", default=None, help="summary of an earlier run to evaluate again, no frames")
+    opts = parser.parse_args(argv)
+    opts.argv = argv
+
+    if opts.report:
+        with open(opts.report) as handle:
+            earlier = json.load(handle)
+        opts = parser.parse_args(earlier["command"].split()[3:])
+        opts.argv = earlier["command"].split()[3:]
+        table = {int(n_size): {float(ebn0): counts for ebn0, counts in entry["points"].items()}
+                 for n_size, entry in earlier["codes"].items()}
+        first = next(iter(next(iter(table.values())).values()))
+        keys = [key for key in first if key not in ("frames", "seconds", "exact_frames")]
+        summary = summarize(opts, table, keys)
+        summary["partial"] = earlier.get("partial", False)
+        report(summary, keys)
+        return 0
+
+    table, keys = sweep(opts)
+    summary = summarize(opts, table, keys)
+    if opts.out:
+        summary = write_summary(opts, table, keys)
+    report(summary, keys)
     return 0
 
 

@@ -19,7 +19,7 @@ The modules are listed in the following table.
 | `construct`    | Frozen, information and PC sets, node map, information table, params word, decode cycle count |
 | `encoder`      | CRC attach with RNTI mask, input interleaver, PC bits, polar transform, bit selection, channel interleaver, segmentation, encoder compute time |
 | `ratematch`    | Fixed-point rate recovery, and a floating-point recovery for the error-rate reference |
-| `scl`          | List decoder (fixed point, wide integer or floating point), with or without node shortcuts, selection |
+| `scl`          | List decoder (fixed point, wide integer or floating point), with or without node shortcuts, selection, and the same decoder over a batch of frames |
 | `decoder`      | `decode` and `decode_cycles` for a whole job, both segments of UCI        |
 | `cases`        | Case files of the core, construction and recovery testbenches             |
 | `bler`         | AWGN error-rate sweep, fixed point against floating point                  |
@@ -30,9 +30,16 @@ metrics, all saturating, ordering of candidates by (infinite flag,
 metric, candidate index), normalization to slot 0 after every fork, and
 selection of the lowest-numbered passing slot. The same code runs without
 saturation on wide integers (equivalence test) and on floating point. The
-floating-point CA-SCL uses min-sum F and the same path metric, so the
-error-rate gap measures quantization alone. An exact F (`scl.FLOAT_EXACT`)
-is available.
+floating-point CA-SCL (`scl.FLOAT`) uses min-sum F and the same path
+metric, so the error-rate gap measures quantization alone. `scl.FLOAT_LLR`
+uses the exact F and the exact path metric, and `scl.FLOAT_EXACT` the exact
+F with the hardware-friendly metric.
+
+`scl.decode_batch` runs one walk of the tree for a whole batch of frames of
+the same code, with a leading frame axis on every per-path array, and then
+selects per frame with the frame-by-frame code. It gives the same results
+as `decode_segment` (test `model_batch`) and is about fifteen times faster
+at 200 frames, so the error-rate sweep uses it.
 
 ## 2. Use
 
@@ -175,6 +182,7 @@ well under a minute.
 | `model_roundtrip`   | Hand-derived 38.212 cases, clean-channel encode and decode in every rate-matching mode, with PC bits and segmentation, wrong RNTI |
 | `model_equivalence` | Shortcut walk against full-tree walk on 160 random codes of both builds (N = 32 to 1024), and the two directed tie cases |
 | `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping), in all three builds, with N, L and the cycle count checked against each build's limits and P |
+| `model_batch`       | `decode_batch` against `decode_segment` on 144 frames of six codes from -1 to 4 dB, fixed point at every L and shortcut setting, and both floating-point decoders |
 | `model_builds`      | `params.BUILDS` against the values of every build package, the build limits in `fields_ok`, and op(s) for each P |
 
 py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
@@ -204,38 +212,86 @@ the results in the following table.
 
 ## 8. Error-rate sweep
 
-`python3 -m gwmodel.bler` decodes the same AWGN frames (BPSK) with the
-fixed-point decoder at the default widths and with the floating-point
-CA-SCL, both at L = 8 with node shortcuts. The received samples are scaled
-by 8 per unit amplitude into signed bytes (`--scale`). It is run outside
-CI.
+### 8.1 Method
+
+`make bler` runs `python3 -m gwmodel.bler` on two codes, a DCI with A = 100
+(K = 124, E = N = 512) and a UCI with A = 501 (K = 512, E = N = 1024). Every
+frame carries a random payload, is encoded by the model, sent as BPSK over
+AWGN at the given Eb/N0 (Es/N0 = Eb/N0 A / E) and decoded by the three
+decoders of the following table, all at L = 8 and on the same frames.
+
+| Name    | Decoder                                                                                                       |
+|---------|---------------------------------------------------------------------------------------------------------------|
+| `fixed` | The model at the specified widths (6-bit channel, 8-bit internal, 12-bit metric), node shortcuts on, memory LLRs from the demodulator rule of the interface specification (section 3.2, s = 4, LLR shift 0) and fixed-point rate recovery |
+| `float` | Reference: CA-SCL, L = 8, min-sum F, exact G, hardware-friendly path metric, float64 LLRs 2y / sigma^2, floating-point rate recovery, node shortcuts on, same CRC, selection, list and tie rule |
+| `exact` | CA-SCL, L = 8, exact F = 2 atanh(tanh(a/2) tanh(b/2)), exact G, path metric ln(1 + exp(-(1 - 2u) alpha)), float64 LLRs, full-tree walk, same CRC, selection, list and tie rule |
+
+A frame is in error when the status is not OK or the payload differs. Each
+point runs until every decoder has at least 100 frame errors, or 60,000
+frames. The Eb/N0 at 1 % BLER is interpolated linearly in log BLER between
+the two points that bracket it. The requirement is a gap of at most 0.25 dB
+between `fixed` and `float`. Because the reference uses min-sum F, the gap
+to `exact` is reported beside it.
+
+The sweep decodes batches of 200 frames with `scl.decode_batch`, which
+gives the same results as the frame-by-frame decoder (test `model_batch`,
+and once on 416 further frames of the same six codes). `--report` prints
+the table of an earlier summary again. The sweep is run outside CI.
+
+### 8.2 Results
+
+The figures below were measured by `make bler` (3 processes, s = 4). The
+run decoded 89,200 frames in 906 s of CPU and wrote its summary to
+`build/bler/summary.json`.
+
+| N    | Eb/N0 (dB) | Frames | `fixed` errors | `float` errors | `exact` errors |
+|------|------------|--------|----------------|----------------|----------------|
+| 512  | 1.60       | 2,600  | 113            | 114            | 102            |
+| 512  | 1.80       | 5,000  | 112            | 116            | 107            |
+| 512  | 2.00       | 10,200 | 106            | 113            | 101            |
+| 512  | 2.20       | 21,000 | 114            | 107            | 101            |
+| 1024 | 1.40       | 2,200  | 133            | 134            | 104            |
+| 1024 | 1.55       | 5,200  | 132            | 132            | 106            |
+| 1024 | 1.70       | 10,400 | 126            | 123            | 105            |
+| 1024 | 1.85       | 32,600 | 121            | 126            | 102            |
+
+The Eb/N0 at 1 % BLER and the gaps are given in the following table. Every
+crossing lies between two points with at least 100 errors.
+
+| N    | `fixed` (dB) | `float` (dB) | `exact` (dB) | Gap to `float` (target 0.25 dB) | Gap to `exact` |
+|------|--------------|--------------|--------------|---------------------------------|----------------|
+| 512  | 2.012        | 2.026        | 1.997        | -0.015 dB                       | 0.014 dB       |
+| 1024 | 1.724        | 1.723        | 1.701        | 0.002 dB                        | 0.023 dB       |
+
+The fixed-point model therefore meets the 0.25 dB bound at both lengths.
+A negative gap means that the fixed point reached 1 % at a lower Eb/N0 than
+the reference on these frames. With about 100 errors per point, the BLER of each point is known to about
+plus or minus 20 % (two standard deviations), which moves a single crossing
+by about 0.05 dB at N = 512 and 0.03 dB at N = 1024. The decoders see the
+same frames and mostly fail on the same ones, so the gap is known better
+than either crossing, but figures of a few hundredths of a dB should be
+read as "small" rather than as exact values.
+
+### 8.3 Demodulator scale
+
+The scale s of the demodulator rule was chosen from a sweep of the fixed
+point over s, with every s and the reference on the same frames, at a point
+near 2 to 3 % BLER of each code.
 
 ```
-python3 -m gwmodel.bler --n 512 1024 --ebn0 1.25 1.5 1.75 2.0 --frames 1500 --processes 6
+python3 -m gwmodel.bler --n 512 1024 --points 512:1.8 1024:1.55 --decoders fixed float \
+  --scale 1 2 3 4 6 8 --min-errors 1000000 --max-frames 20000 --out build/bler/scale.json
 ```
 
-The sweep below used the default widths, scale 8, L = 8 and the same
-frames for both decoders. It took 28 minutes of CPU. The first code is a
-DCI with A = 100 (K = 124, E = N = 512) and the second a UCI with A = 501
-(K = 512, E = N = 1024).
+The frame errors of 20,000 frames per code are listed in the following
+table, with the floating-point reference on the same frames.
 
-| N    | Eb/N0 (dB) | Frames | Fixed-point errors | Floating-point errors |
-|------|------------|--------|--------------------|-----------------------|
-| 512  | 1.25       | 1500   | 168                | 176                   |
-| 512  | 1.50       | 1500   | 88                 | 82                    |
-| 512  | 1.75       | 1500   | 43                 | 42                    |
-| 512  | 2.00       | 1500   | 20                 | 20                    |
-| 512  | 2.25       | 2000   | 8                  | 8                     |
-| 512  | 2.50       | 2000   | 4                  | 5                     |
-| 1024 | 1.25       | 1500   | 160                | 147                   |
-| 1024 | 1.50       | 1500   | 54                 | 58                    |
-| 1024 | 1.75       | 1500   | 16                 | 14                    |
-| 1024 | 2.00       | 1500   | 3                  | 3                     |
+| N    | Eb/N0 (dB) | s = 1 | s = 2 | s = 3 | s = 4 | s = 6 | s = 8 | `float` |
+|------|------------|-------|-------|-------|-------|-------|-------|---------|
+| 512  | 1.80       | 711   | 507   | 457   | 432   | 437   | 446   | 427     |
+| 1024 | 1.55       | 752   | 557   | 525   | 506   | 530   | 639   | 513     |
 
-Interpolated on log BLER, 1 % BLER is reached at 2.06 dB by both decoders
-at N = 512, and at 1.76 dB (fixed point) against 1.74 dB (floating point)
-at N = 1024. The gap is therefore about 0.0 dB and 0.02 dB, well inside the
-0.25 dB bound, so the sweep confirms the default widths at this input
-scale. It rests on 10,000 frames at N = 512 and 6,000 at N = 1024, with 16
-to 20 errors at the points next to 1 %, so each crossing is known to about
-0.1 dB. The reference uses min-sum F, and other input scales were not run.
+Below s = 3 the 6-bit channel LLRs are too coarse, and at s = 8 those of
+the rate-1/2 code often saturate at 31. The rule uses s = 4, which gave the
+fewest errors at both lengths. An earlier `make bler` run at s = 3 gave
+gaps of 0.004 dB (N = 512) and 0.007 dB (N = 1024) to `float`.
