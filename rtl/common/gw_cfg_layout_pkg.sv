@@ -8,7 +8,7 @@ package gw_cfg_pkg;
   localparam int unsigned NMAX_DEC      = 256;
   localparam int unsigned NMAX_ENC      = 128;
   localparam int unsigned NUM_CORES     = 1;
-  localparam int unsigned LMAX          = 4;
+  localparam int unsigned LMAX          = 2;
   localparam int unsigned LANES         = 16;
 
   // job type enables, one bit per gw_pkg::job_type_e value
@@ -20,6 +20,6 @@ package gw_cfg_pkg;
 
   // Lowered from 4,096 so that the stage LLR, path row and information
   // memories stay fakeram macros at these sizes, as in the full builds.
-  localparam int unsigned MACRO_MIN_BITS = 2048;
+  localparam int unsigned MACRO_MIN_BITS = 512;
 
 endpackage
