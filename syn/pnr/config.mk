@@ -1,0 +1,42 @@
+# ============================================================================
+# config.mk : layout flow of gw_core, reduced build, ASAP7
+# ============================================================================
+
+export PLATFORM              = asap7
+export DESIGN_NAME           = gw_core
+export DESIGN_NICKNAME       = gw_core_layout
+export GW_ROOT              ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export VERILOG_FILES         = $(addprefix $(GW_ROOT)/,$(shell grep -v '^+' $(GW_ROOT)/rtl/gw_layout.f))
+export VERILOG_INCLUDE_DIRS  = $(GW_ROOT)/rtl/common
+export VERILOG_DEFINES       = -D GW_MACROS
+export SDC_FILE              = $(GW_ROOT)/syn/pnr/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc
+export SYNTH_MEMORY_MAX_BITS = 16384
+export ADDER_MAP_FILE       :=
+
+# Macros of gw_ram_1p
+export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                               $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS       = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export GDS_ALLOW_EMPTY       = fake.*
+export MACRO_PLACE_HALO      = 2 2
+
+# Corners
+export CORNER                = WC
+export CORNERS               = WC BC
+export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION      = 40
+export PLACE_DENSITY         = 0.60
+
+export NUM_CORES             = 4
+
+# Sign-off figures after routing, read by scripts/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(GW_ROOT)/syn/pnr/signoff.tcl

@@ -1,0 +1,22 @@
+# ============================================================================
+# constraint.sdc : gw_core layout, one clock at 384 MHz (ps)
+# ============================================================================
+
+set clk_period 2604
+set io_max     [expr {$clk_period * 0.3}]
+set io_min     20
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# Ports
+set_input_delay  -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay  -min $io_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+# Reset
+# The reset of gw_core comes from the synchronizer in gw_top, outside this
+# block, so its release is timed at the top level where that synchronizer and
+# the reset tree are built. It is cut here to avoid a recovery check against
+# an input delay that does not exist in the chip.
+set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,42 @@
+# ============================================================================
+# signoff.tcl : corner slacks, unrouted nets and core area after routing
+# ============================================================================
+
+set signoff_rpt $::env(REPORTS_DIR)/6_signoff.rpt
+
+proc signoff_puts { line } {
+  set handle [open $::signoff_rpt a]
+  puts $handle $line
+  close $handle
+}
+
+close [open $signoff_rpt w]
+
+# Worst path of each check and corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    signoff_puts "\n=== corner $corner $check"
+    report_checks -scenes $corner -path_delay $delay -group_path_count 1 \
+      -fields {slew cap fanout} -digits 1 >> $signoff_rpt
+  }
+}
+
+# Signal nets with two or more pins and no routed wire
+set block [ord::get_db_block]
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pin_count [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pin_count >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+signoff_puts "\n=== unrouted nets $unrouted"
+
+# Core area
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+set core_area [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
+signoff_puts "=== core area [format %.1f $core_area] um2"
