@@ -32,7 +32,7 @@ def case_build(name, list_sizes):
 BUILDS = {
     "handset":   case_build("handset", (1, 2, 4, 8)),
     "smallcell": case_build("smallcell", (1, 2, 4, 8)),
-    "layout":    case_build("layout", (1, 2, 3, 4)),
+    "layout":    case_build("layout", (1, 2)),
 }
 
 SHORTCUT_MODES = ("none", "all", "random")

@@ -67,13 +67,13 @@ packages, listed in the following table. Cases of a build use only its
 decode types, N up to its largest decode N, L up to its list size limit and
 the decode cycle count and shortcut limit of its lane count P. Without
 `--list-sizes`, the full builds draw L from 1, 2, 4 and 8 and the layout
-build from 1 to 4.
+build from 1 to 2.
 
 | Build       | Decode types | Encode types | Largest N (decode, encode) | Cores | LMAX | P (lanes) |
 |-------------|--------------|--------------|----------------------------|-------|------|-----------|
 | `handset`   | DCI, PBCH    | UCI          | 512, 1024                  | 2     | 8    | 64        |
 | `smallcell` | UCI          | DCI, PBCH    | 1024, 512                  | 2     | 8    | 64        |
-| `layout`    | UCI          | DCI, PBCH    | 256, 128                   | 1     | 4    | 16        |
+| `layout`    | UCI          | DCI, PBCH    | 256, 128                   | 1     | 2    | 16        |
 
 ## 3. Case files
 
