@@ -166,6 +166,7 @@ specification gives none. Each is also reported to the integrator.
 |----------------------------------------|-----------------------------------------------------------------------------|
 | Shortest E                             | INVALID unless E_r >= K + n_PC, below it no frozen set exists               |
 | Repetition folding order (UCI)         | Order of the LLRs in memory (`arrival="selection"` gives the other order)   |
+| N above the build's largest N          | INVALID, in `fields_ok` with a build given (list size above LMAX likewise)    |
 | Shortcut size with fewer than 64 lanes | At most P leaves, the stages whose F and G sources are registers              |
 | Status CRC_FAIL                        | Slot 0, RNTI index 0                                                         |
 | Metric offset                          | Saturates at 2^20 - 1, like the absolute metric                              |
