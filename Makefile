@@ -78,6 +78,12 @@ bler:
 mutants:
 	$(PYTHON) scripts/mutants.py run
 
+# ----------------------------------------------------------------------------
+# Formal: every SymbiYosys proof, at most three solver processes at once
+# ----------------------------------------------------------------------------
+
+FORMAL_JOBS  ?= 3
+FORMAL_LIMIT ?= 300
+
 formal:
-	$(PYTHON) formal/run_formal.py path
-	bash formal/sched/run_proofs.sh
+	$(PYTHON) formal/run_formal.py -j $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)

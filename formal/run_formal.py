@@ -1,37 +1,86 @@
 #!/usr/bin/env python3
 # ============================================================================
-# run_formal.py : run every SymbiYosys proof of one unit
+# run_formal.py : run the SymbiYosys proofs and report each one
 # ============================================================================
 
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 
-def task_names(sby_file):
-    names = []
-    in_tasks = False
+# ----------------------------------------------------------------------------
+# Task list and options of one .sby file
+# ----------------------------------------------------------------------------
+
+def sections(sby_file):
+    found = {}
+    name = None
     for line in sby_file.read_text().splitlines():
-        text = line.split("#", 1)[0].strip()
-        if text.startswith("["):
-            in_tasks = text == "[tasks]"
-            continue
-        if in_tasks and text:
-            name = text.split()[0].rstrip(":")
-            if name != "--":
-                names.append(name)
-    return names or [None]
+        text = line.split("#", 1)[0].rstrip()
+        if text.strip().startswith("["):
+            name = text.strip().strip("[]").split()[0]
+            found.setdefault(name, [])
+        elif name and text.strip():
+            found[name].append(text.strip())
+    return found
 
 
-def run_proof(sby_file, task, out_dir, limit):
-    label = sby_file.stem + (f" {task}" if task else "")
+def task_labels(sby_file):
+    tasks = {}
+    for line in sections(sby_file).get("tasks", []):
+        words = line.replace(":", " ").split()
+        if words and words[0] != "--":
+            tasks[words[0]] = set(words)
+    return tasks or {None: set()}
+
+
+# A line "a b: text" applies to a task that carries label a or b, and
+# "~a: text" to every task that does not carry a.
+def applies(line, labels):
+    match = re.match(r"^(~?\w+(?:\s+~?\w+)*)\s*:\s*(.*)$", line)
+    if not match:
+        return line
+    for cond in match.group(1).split():
+        if cond.startswith("~") and cond[1:] not in labels:
+            return match.group(2)
+        if not cond.startswith("~") and cond in labels:
+            return match.group(2)
+    return None
+
+
+def task_setup(sby_file, labels):
+    found = sections(sby_file)
+    options = {}
+    for line in found.get("options", []):
+        text = applies(line, labels)
+        if text:
+            words = text.split()
+            options[words[0]] = " ".join(words[1:])
+    engines = [text for text in (applies(line, labels) for line in found.get("engines", [])) if text]
+    mode = options.get("mode", "bmc")
+    depth = options.get("depth", "20")
+    if mode == "prove":
+        kind = f"prove k={depth}"
+    else:
+        kind = f"{mode} depth {depth}"
+    return kind, " / ".join(engines)
+
+
+# ----------------------------------------------------------------------------
+# One proof
+# ----------------------------------------------------------------------------
+
+def run_proof(unit, sby_file, task, out_dir, limit):
+    name = f"{unit}/{sby_file.stem}" + (f":{task}" if task else "")
     work = out_dir / (sby_file.stem + (f"_{task}" if task else ""))
     command = ["sby", "-f", "-d", str(work), str(sby_file.relative_to(ROOT))]
     if task:
@@ -68,47 +117,80 @@ def run_proof(sby_file, task, out_dir, limit):
             status = "ERROR"
     else:
         status = "ERROR"
-    return label, status, elapsed, work
+    return name, status, elapsed, work
 
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("unit", help="folder under formal/, for example path")
+    parser.add_argument("units", nargs="*", help="folders under formal/, every one by default")
     parser.add_argument("--only", nargs="*", default=[], help="proof names (file or file:task)")
     parser.add_argument("--limit", type=int, default=300, help="seconds allowed per proof")
+    parser.add_argument("-j", "--jobs", type=int, default=3, help="proofs run at once")
     opts = parser.parse_args()
 
-    unit_dir = ROOT / "formal" / opts.unit
-    sby_files = sorted(unit_dir.glob("*.sby"))
-    if not sby_files:
-        print(f"no proofs found in formal/{opts.unit}")
-        print("TEST FAILED")
-        return 1
-
+    units = opts.units or sorted(p.name for p in (ROOT / "formal").iterdir()
+                                 if p.is_dir() and any(p.glob("*.sby")))
     build = pathlib.Path(os.environ.get("GW_BUILD_DIR", ROOT / "build" / "sim")).resolve()
-    out_dir = build / "formal" / opts.unit
-    out_dir.mkdir(parents=True, exist_ok=True)
 
-    results = []
-    for sby_file in sby_files:
-        for task in task_names(sby_file):
-            key = sby_file.stem + (f":{task}" if task else "")
-            if opts.only and sby_file.stem not in opts.only and key not in opts.only:
-                continue
-            results.append(run_proof(sby_file, task, out_dir, opts.limit))
-            label, status, elapsed, work = results[-1]
-            print(f"{status:8} {label:32} {elapsed:7.1f} s", flush=True)
-            if status != "PASS":
-                print(f"         see {work}")
+    proofs = []
+    for unit in units:
+        sby_files = sorted((ROOT / "formal" / unit).glob("*.sby"))
+        if not sby_files:
+            print(f"no proofs found in formal/{unit}")
+            print("FORMAL FAILED")
+            return 1
+        out_dir = build / "formal" / unit
+        out_dir.mkdir(parents=True, exist_ok=True)
+        for sby_file in sby_files:
+            for task, labels in task_labels(sby_file).items():
+                key = sby_file.stem + (f":{task}" if task else "")
+                if opts.only and sby_file.stem not in opts.only and key not in opts.only:
+                    continue
+                kind, engine = task_setup(sby_file, labels)
+                proofs.append((unit, sby_file, task, out_dir, kind, engine))
 
-    if not results:
+    if not proofs:
         print("no proof matched")
-        print("TEST FAILED")
+        print("FORMAL FAILED")
         return 1
+
+    # Every task runs one engine, and smtbmc proves with two solvers at once
+    # (base case and induction step), so such a task takes two of the jobs.
+    budget = threading.Condition()
+    free = [opts.jobs]
+
+    def run_weighted(unit, sby_file, task, out_dir, kind, engine):
+        weight = min(opts.jobs, 2 if (kind.startswith("prove") and "smtbmc" in engine) else 1)
+        with budget:
+            budget.wait_for(lambda: free[0] >= weight)
+            free[0] -= weight
+        try:
+            return run_proof(unit, sby_file, task, out_dir, opts.limit)
+        finally:
+            with budget:
+                free[0] += weight
+                budget.notify_all()
+
+    start = time.monotonic()
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(proofs)) as pool:
+        futures = {pool.submit(run_weighted, *proof): proof[4:] for proof in proofs}
+        for future in concurrent.futures.as_completed(futures):
+            kind, engine = futures[future]
+            name, status, elapsed, work = future.result()
+            results.append((name, status))
+            print(f"{name:34} {kind:16} {engine:22} {status:8} {elapsed:7.1f} s", flush=True)
+            if status != "PASS":
+                print(f"{'':34} see {work}", flush=True)
 
     failed = [r for r in results if r[1] != "PASS"]
-    print(f"{len(results) - len(failed)} of {len(results)} proofs passed")
-    print("TEST FAILED" if failed else "TEST PASSED")
+    total = time.monotonic() - start
+    print(f"{len(results) - len(failed)} of {len(results)} proofs passed in {total:.0f} s")
+    print("FORMAL FAILED" if failed else "FORMAL PASSED")
     return 1 if failed else 0
 
 
