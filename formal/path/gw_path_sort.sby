@@ -1,7 +1,14 @@
+# ============================================================================
+# gw_path_sort.sby : candidate sorter proofs
+# ============================================================================
+
 [tasks]
 prove2
 bmc4
 cover4
+compare8
+count8
+select8
 
 [options]
 prove2: mode prove
@@ -10,16 +17,30 @@ bmc4: mode bmc
 bmc4: depth 5
 cover4: mode cover
 cover4: depth 6
+compare8: mode prove
+compare8: depth 2
+count8: mode prove
+count8: depth 2
+select8: mode bmc
+select8: depth 4
 
 [engines]
 prove2: smtbmc yices
 bmc4: abc bmc3
 cover4: smtbmc yices
+compare8: smtbmc yices
+count8: smtbmc yices
+select8: smtbmc yices
 
 [script]
-prove2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=2
-bmc4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=4
-cover4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=4
+prove2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=2
+bmc4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=4
+cover4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=4
+compare8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=1
+count8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=2
+select8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=3 -G METRIC_W=4
+count8: cutpoint gw_path_sort_formal/w:u_sort.ahead
+select8: cutpoint gw_path_sort_formal/w:u_sort.rank
 prep -top gw_path_sort_formal
 
 [files]
@@ -28,4 +49,5 @@ rtl/common/gw_pkg.sv rtl/common/gw_pkg.sv
 rtl/common/gw_assert.svh rtl/common/gw_assert.svh
 rtl/path/gw_path_pkg.sv rtl/path/gw_path_pkg.sv
 rtl/path/gw_path_sort.sv rtl/path/gw_path_sort.sv
+formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_spec.sv
 formal/path/gw_path_sort_formal.sv formal/path/gw_path_sort_formal.sv

@@ -5,7 +5,9 @@
 module gw_path_sort_formal
   import gw_pkg::*;
 #(
-    parameter int unsigned LMAX = 4
+    parameter int unsigned LMAX     = 4,
+    parameter int unsigned PART     = 0,
+    parameter int unsigned METRIC_W = PM_W
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -38,8 +40,40 @@ module gw_path_sort_formal
   );
 
   // --------------------------------------------------------------------------
-  // Input copy aligned with the output
+  // Contract
   // --------------------------------------------------------------------------
+
+  logic latency_ok;
+  logic distinct_ok;
+  logic order_ok;
+  logic best_ok;
+  logic fields_ok;
+  logic idle_ok;
+  logic finite_ok;
+  logic tail_ok;
+
+  gw_path_sort_spec #(
+      .LMAX(LMAX)
+  ) u_spec (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (valid_i),
+      .list_size_i  (list_size_i),
+      .cand_inf_i   (cand_inf_i),
+      .cand_pm_i    (cand_pm_i),
+      .valid_o      (valid_o),
+      .sel_o        (sel_o),
+      .sel_inf_o    (sel_inf_o),
+      .sel_pm_o     (sel_pm_o),
+      .latency_ok_o (latency_ok),
+      .distinct_ok_o(distinct_ok),
+      .order_ok_o   (order_ok),
+      .best_ok_o    (best_ok),
+      .fields_ok_o  (fields_ok),
+      .idle_ok_o    (idle_ok),
+      .finite_ok_o  (finite_ok),
+      .tail_ok_o    (tail_ok)
+  );
 
   logic                         valid1_q;
   logic                         valid2_q;
@@ -50,81 +84,14 @@ module gw_path_sort_formal
   logic [NumCand-1:0][PM_W-1:0] pm1_q;
   logic [NumCand-1:0][PM_W-1:0] pm2_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid1_q <= 1'b0;
-      valid2_q <= 1'b0;
-    end else begin
-      valid1_q <= valid_i;
-      valid2_q <= valid1_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      list1_q <= list_size_i;
-      inf1_q  <= cand_inf_i;
-      pm1_q   <= cand_pm_i;
-    end
-    if (valid1_q) begin
-      list2_q <= list1_q;
-      inf2_q  <= inf1_q;
-      pm2_q   <= pm1_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Reference order
-  // --------------------------------------------------------------------------
-
-  // key (infinite flag, metric, candidate index), strictly before
-  function automatic logic precedes(input int unsigned a, input int unsigned b);
-    if (inf2_q[a] != inf2_q[b]) return inf2_q[b];
-    if (pm2_q[a] != pm2_q[b]) return pm2_q[a] < pm2_q[b];
-    return a < b;
-  endfunction
-
-  logic [NumCand-1:0] chosen;
-  logic [        3:0] last;
-  logic               distinct_ok;
-  logic               order_ok;
-  logic               best_ok;
-  logic               fields_ok;
-  logic               idle_ok;
-
-  always_comb begin
-    chosen      = '0;
-    last        = list2_q - 4'd1;
-    distinct_ok = 1'b1;
-    order_ok    = 1'b1;
-    best_ok     = 1'b1;
-    fields_ok   = 1'b1;
-    idle_ok     = 1'b1;
-
-    // the modulo only keeps the index of the last slot in range, r + 1 < L guards it
-    for (int unsigned r = 0; r < LMAX; r++) begin
-      if (4'(r) < list2_q) begin
-        chosen[sel_o[r]] = 1'b1;
-        if ((4'(r + 1) < list2_q) && !precedes(32'(sel_o[r]), 32'(sel_o[(r+1)%LMAX]))) begin
-          order_ok = 1'b0;
-        end
-        if (sel_inf_o[r] != inf2_q[sel_o[r]]) fields_ok = 1'b0;
-        if (sel_pm_o[r] != pm2_q[sel_o[r]]) fields_ok = 1'b0;
-        for (int unsigned s = r + 1; s < LMAX; s++) begin
-          if ((4'(s) < list2_q) && (sel_o[r] == sel_o[s])) distinct_ok = 1'b0;
-        end
-      end else begin
-        if (sel_o[r] != CandW'(2 * r)) idle_ok = 1'b0;
-        if (!sel_inf_o[r]) idle_ok = 1'b0;
-        if (sel_pm_o[r] != pm2_q[2*r]) idle_ok = 1'b0;
-      end
-    end
-
-    // every dropped candidate sorts behind the last survivor
-    for (int unsigned c = 0; c < NumCand; c++) begin
-      if (!chosen[c] && !precedes(32'(sel_o[last[CandW-2:0]]), c)) best_ok = 1'b0;
-    end
-  end
+  assign valid1_q = u_spec.valid1_q;
+  assign valid2_q = u_spec.valid2_q;
+  assign list1_q  = u_spec.list1_q;
+  assign list2_q  = u_spec.list2_q;
+  assign inf1_q   = u_spec.inf1_q;
+  assign inf2_q   = u_spec.inf2_q;
+  assign pm1_q    = u_spec.pm1_q;
+  assign pm2_q    = u_spec.pm2_q;
 
   // stage registers against the input copy
   logic pipe1_ok;
@@ -136,10 +103,80 @@ module gw_path_sort_formal
                     (u_sort.s2_pm_q == pm2_q);
 
   // --------------------------------------------------------------------------
+  // Rank lemmas on the stage 1 registers
+  // --------------------------------------------------------------------------
+
+  function automatic logic precedes1(input int unsigned a, input int unsigned b);
+    if (u_sort.s1_inf_q[a] != u_sort.s1_inf_q[b]) return u_sort.s1_inf_q[b];
+    if (u_sort.s1_pm_q[a] != u_sort.s1_pm_q[b]) return u_sort.s1_pm_q[a] < u_sort.s1_pm_q[b];
+    return a < b;
+  endfunction
+
+  logic compare_ok;
+  logic count_ok;
+  logic rank_once_ok;
+  logic rank_order_ok;
+  logic rank_finite_ok;
+  logic rank_tail_ok;
+
+  always_comb begin
+    logic [CandW:0] finite;
+    logic           tail_idle;
+
+    compare_ok     = 1'b1;
+    count_ok       = 1'b1;
+    rank_once_ok   = 1'b1;
+    rank_order_ok  = 1'b1;
+    rank_finite_ok = 1'b1;
+    rank_tail_ok   = 1'b1;
+
+    finite         = '0;
+    tail_idle      = 1'b1;
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      finite = finite + (CandW + 1)'(!u_sort.s1_inf_q[c]);
+      if ((5'(c) >= 5'(2 * u_sort.s1_list_q)) &&
+          (!u_sort.s1_inf_q[c] || (u_sort.s1_pm_q[c] != PM_W'(PM_MAX)))) begin
+        tail_idle = 1'b0;
+      end
+    end
+
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      int unsigned ahead_count;
+      ahead_count = 0;
+      for (int unsigned j = 0; j < NumCand; j++) begin
+        if (i != j) begin
+          if (u_sort.ahead[j][i]) ahead_count++;
+          if (u_sort.ahead[i][j] != precedes1(i, j)) compare_ok = 1'b0;
+          if (precedes1(i, j) != (u_sort.rank[i] < u_sort.rank[j])) rank_order_ok = 1'b0;
+        end
+      end
+      if (32'(u_sort.rank[i]) != ahead_count) count_ok = 1'b0;
+      if ((u_sort.rank[i] < finite) != !u_sort.s1_inf_q[i]) rank_finite_ok = 1'b0;
+      if (tail_idle && (5'(i) >= 5'(2 * u_sort.s1_list_q)) &&
+          (u_sort.rank[i] < (CandW + 1)'(2 * u_sort.s1_list_q))) begin
+        rank_tail_ok = 1'b0;
+      end
+    end
+
+    for (int unsigned r = 0; r < NumCand; r++) begin
+      logic [NumCand-1:0] holder;
+      for (int unsigned i = 0; i < NumCand; i++) begin
+        holder[i] = (u_sort.rank[i] == (CandW + 1)'(r));
+      end
+      if ((holder == '0) || ((holder & (holder - 1'b1)) != '0)) rank_once_ok = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
 
 `ifdef FORMAL
+  // A narrowed metric keeps 2^METRIC_W - 1 small values and the maximum.
+  function automatic logic narrow(input logic [PM_W-1:0] metric);
+    return (METRIC_W >= PM_W) || (metric < PM_W'((1 << METRIC_W) - 1)) || (metric == PM_W'(PM_MAX));
+  endfunction
+
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -149,27 +186,58 @@ module gw_path_sort_formal
   always_comb begin
     assume (rst_ni == !init_q);
     if (valid_i) assume ((list_size_i != '0) && (list_size_i <= 4'(LMAX)));
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      sort_latency : assert (valid_o == valid2_q);
-      sort_distinct : assert (!valid_o || distinct_ok);
-      sort_order : assert (!valid_o || order_ok);
-      sort_best : assert (!valid_o || best_ok);
-      sort_fields : assert (!valid_o || fields_ok);
-      sort_idle : assert (!valid_o || idle_ok);
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      assume (narrow(cand_pm_i[c]));
     end
   end
 
-  // Tie the pipeline to the input copy, so that induction closes in one step.
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      sort_pipe_valid : assert (u_sort.s1_valid_q == valid1_q);
-      sort_pipe_data1 : assert (!valid1_q || pipe1_ok);
-      sort_pipe_data2 : assert (!valid2_q || pipe2_ok);
-      sort_pipe_list1 : assert (!valid1_q || ((list1_q != '0) && (list1_q <= 4'(LMAX))));
-      sort_pipe_list2 : assert (!valid2_q || ((list2_q != '0) && (list2_q <= 4'(LMAX))));
+  // PART selects the whole proof (0) or one step of the full-size
+  // decomposition: the comparison matrix (1), the rank count on a free
+  // comparison matrix (2) and the rank select on free ranks (3).
+  if (PART == 1) begin : g_compare
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) sort_compare : assert (compare_ok);
+    end
+  end else if (PART == 2) begin : g_count
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) sort_count : assert (count_ok);
+    end
+  end else begin : g_select
+    if (PART == 3) begin : g_rank_free
+      always_comb begin
+        assume (rank_once_ok);
+        assume (rank_order_ok);
+        assume (rank_finite_ok);
+        assume (rank_tail_ok);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        sort_latency : assert (latency_ok);
+        sort_distinct : assert (!valid_o || distinct_ok);
+        sort_order : assert (!valid_o || order_ok);
+        sort_best : assert (!valid_o || best_ok);
+        sort_fields : assert (!valid_o || fields_ok);
+        sort_idle : assert (!valid_o || idle_ok);
+        sort_finite : assert (!valid_o || finite_ok);
+        sort_tail : assert (!valid_o || tail_ok);
+      end
+    end
+
+    // Tie the pipeline to the input copy, so that induction closes in one step.
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        sort_pipe_valid : assert (u_sort.s1_valid_q == valid1_q);
+        sort_pipe_data1 : assert (!valid1_q || pipe1_ok);
+        sort_pipe_data2 : assert (!valid2_q || pipe2_ok);
+        sort_pipe_list1 : assert (!valid1_q || ((list1_q != '0) && (list1_q <= 4'(LMAX))));
+        sort_pipe_list2 : assert (!valid2_q || ((list2_q != '0) && (list2_q <= 4'(LMAX))));
+        for (int unsigned c = 0; c < NumCand; c++) begin
+          assert (!valid1_q || narrow(pm1_q[c]));
+          assert (!valid2_q || narrow(pm2_q[c]));
+        end
+      end
     end
   end
 
@@ -180,6 +248,16 @@ module gw_path_sort_formal
     end
   end
 `else
+  sort_compare_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sort.s1_valid_q |-> compare_ok)
+  else $error("%m: comparison matrix differs from the key order");
+  sort_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sort.s1_valid_q |-> count_ok)
+  else $error("%m: rank is not the number of candidates ahead");
+  sort_rank_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_sort.s1_valid_q |-> rank_once_ok && rank_order_ok && rank_finite_ok && rank_tail_ok)
+  else $error("%m: ranks are not a permutation in key order");
   sort_pipe_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_o == valid2_q))
   else $error("%m: sorter valid pipeline out of step");
@@ -205,6 +283,9 @@ module gw_path_sort_formal
   sort_fields_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> fields_ok)
   else $error("%m: selected flag or metric differs from its candidate");
+  sort_finite_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> finite_ok && tail_ok)
+  else $error("%m: finite survivors are not the finite candidates, or a tail candidate survived");
   sort_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> idle_ok)
   else $error("%m: slot beyond the list size changed");
