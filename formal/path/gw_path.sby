@@ -1,9 +1,16 @@
+# ============================================================================
+# gw_path.sby : path manager slot and metric proofs
+# ============================================================================
+
 [tasks]
 bmc2
 prove2
 bmc4
 bmc8
 cover2
+slots8
+metric8
+cover8
 
 [options]
 bmc2: mode bmc
@@ -16,6 +23,12 @@ bmc8: mode bmc
 bmc8: depth 8
 cover2: mode cover
 cover2: depth 12
+slots8: mode prove
+slots8: depth 6
+metric8: mode bmc
+metric8: depth 12
+cover8: mode cover
+cover8: depth 12
 
 [engines]
 bmc2: smtbmc yices
@@ -23,13 +36,22 @@ prove2: smtbmc yices
 bmc4: abc bmc3
 bmc8: abc bmc3
 cover2: smtbmc yices
+slots8: smtbmc yices
+metric8: abc bmc3
+cover8: smtbmc yices
 
 [script]
-bmc2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
-prove2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
-cover2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
-bmc4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=4 -G PENALTY_W=2
-bmc8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G PENALTY_W=1
+bmc2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
+prove2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
+bmc4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=4 -G PENALTY_W=2
+bmc8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G PENALTY_W=1
+cover2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
+slots8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1 -G METRIC=0
+metric8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1 -G PENALTY_W=1
+cover8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1
+slots8: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
+metric8: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
+cover8: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
 prep -top gw_path_formal
 
 [files]
@@ -40,5 +62,6 @@ rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1p.sv
 rtl/path/gw_path_pkg.sv rtl/path/gw_path_pkg.sv
 rtl/path/gw_path_sort.sv rtl/path/gw_path_sort.sv
 rtl/path/gw_path.sv rtl/path/gw_path.sv
+formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_spec.sv
 formal/path/gw_path_check.sv formal/path/gw_path_check.sv
 formal/path/gw_path_formal.sv formal/path/gw_path_formal.sv

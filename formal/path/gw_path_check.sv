@@ -5,7 +5,9 @@
 module gw_path_check
   import gw_pkg::*;
 #(
-    parameter int unsigned LMAX = gw_cfg_pkg::LMAX
+    parameter int unsigned LMAX   = gw_cfg_pkg::LMAX,
+    parameter bit          SLOTS  = 1'b1,
+    parameter bit          METRIC = 1'b1
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
@@ -163,17 +165,23 @@ module gw_path_check
   // --------------------------------------------------------------------------
 
 `ifdef FORMAL
+  // SLOTS and METRIC select the slot and metric properties, so that a proof
+  // can leave the metric datapath out of its cone.
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       path_fork_latency : assert (surv_valid_o == fork2_q);
-      path_map_once : assert (!surv_valid_o || map_once_ok);
-      path_parent_live : assert (!fork3_q || parent_live_ok);
-      path_finite_count : assert (!fork3_q || finite_count_ok);
-      path_norm_zero : assert (!fork3_q || norm_ok);
-      path_sorted : assert (!fork3_q || sorted_ok);
-      path_metric : assert (!fork3_q || metric_ok);
-      path_inf_order : assert (inf_order_ok);
-      path_inf_list : assert (inf_list_ok);
+      if (SLOTS) begin
+        path_map_once : assert (!surv_valid_o || map_once_ok);
+        path_parent_live : assert (!fork3_q || parent_live_ok);
+        path_finite_count : assert (!fork3_q || finite_count_ok);
+        path_inf_order : assert (inf_order_ok);
+        path_inf_list : assert (inf_list_ok);
+      end
+      if (METRIC) begin
+        path_norm_zero : assert (!fork3_q || norm_ok);
+        path_sorted : assert (!fork3_q || sorted_ok);
+        path_metric : assert (!fork3_q || metric_ok);
+      end
     end
   end
 

@@ -8,7 +8,10 @@ module gw_path_formal
   import gw_cfg_pkg::LMAX;
 #(
     parameter int unsigned PENALTY_W = PM_W,
-    parameter int unsigned LIST_MAX  = LMAX
+    parameter int unsigned LIST_MAX  = LMAX,
+    parameter bit          SORT_CUT  = 1'b0,
+    parameter bit          SLOTS     = 1'b1,
+    parameter bit          METRIC    = 1'b1
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
@@ -57,7 +60,9 @@ module gw_path_formal
   );
 
   gw_path_check #(
-      .LMAX(LMAX)
+      .LMAX  (LMAX),
+      .SLOTS (SLOTS),
+      .METRIC(METRIC)
   ) u_check (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -96,6 +101,101 @@ module gw_path_formal
   end
 
   // --------------------------------------------------------------------------
+  // Sorter contract
+  // --------------------------------------------------------------------------
+
+  // With SORT_CUT the sby script cuts the sorter outputs loose, and the
+  // contract that the sorter proofs establish for any input takes their
+  // place.
+  logic latency_ok;
+  logic distinct_ok;
+  logic order_ok;
+  logic best_ok;
+  logic fields_ok;
+  logic idle_ok;
+  logic finite_ok;
+  logic tail_ok;
+
+  gw_path_sort_spec #(
+      .LMAX(LMAX)
+  ) u_sort_spec (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (u_path.fork_valid),
+      .list_size_i  (u_path.list_q),
+      .cand_inf_i   (u_path.cand_inf),
+      .cand_pm_i    (u_path.cand_pm),
+      .valid_o      (u_path.sort_valid),
+      .sel_o        (u_path.sort_sel),
+      .sel_inf_o    (u_path.sort_inf),
+      .sel_pm_o     (u_path.sort_pm),
+      .latency_ok_o (latency_ok),
+      .distinct_ok_o(distinct_ok),
+      .order_ok_o   (order_ok),
+      .best_ok_o    (best_ok),
+      .fields_ok_o  (fields_ok),
+      .idle_ok_o    (idle_ok),
+      .finite_ok_o  (finite_ok),
+      .tail_ok_o    (tail_ok)
+  );
+
+  if (SORT_CUT) begin : g_sort_cut
+    always_comb begin
+      if (rst_ni) begin
+        assume (latency_ok);
+        if (u_path.sort_valid) begin
+          assume (distinct_ok);
+          assume (fields_ok);
+          assume (idle_ok);
+          assume (finite_ok);
+          assume (tail_ok);
+          if (METRIC) begin
+            assume (order_ok);
+            assume (best_ok);
+          end
+        end
+      end else begin
+        assume (!u_path.sort_valid);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        assert (u_sort_spec.valid1_q == u_check.fork1_q);
+        assert (u_sort_spec.valid2_q == u_check.fork2_q);
+        assert (!u_check.fork1_q || (u_sort_spec.list1_q == u_check.list1_q));
+        assert (!u_check.fork2_q || (u_sort_spec.list2_q == u_check.list2_q));
+        for (int unsigned c = 0; c < 2 * LMAX; c++) begin
+          if (u_check.fork1_q) assert (u_sort_spec.inf1_q[c] == !u_check.live1_q[c/2]);
+          if (u_check.fork2_q) assert (u_sort_spec.inf2_q[c] == !u_check.live2_q[c/2]);
+          if (u_check.fork1_q && (4'(c / 2) < u_check.list1_q)) begin
+            assert (u_sort_spec.pm1_q[c] == u_check.cand1_q[c]);
+          end
+          if (u_check.fork2_q && (4'(c / 2) < u_check.list2_q)) begin
+            assert (u_sort_spec.pm2_q[c] == u_check.cand2_q[c]);
+          end
+          if (u_check.fork3_q && (4'(c / 2) < u_check.list3_q)) begin
+            assert (u_sort_spec.pm2_q[c] == u_check.cand3_q[c]);
+          end
+        end
+      end
+    end
+  end else begin : g_sort_whole
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        assert (u_path.u_sort.s1_valid_q == u_path.fork1_q);
+        assert (u_path.u_sort.s2_valid_q == u_path.fork2_q);
+        assert (!u_check.fork1_q || (u_path.u_sort.s1_list_q == u_check.list1_q));
+        assert (!u_check.fork2_q || (u_path.u_sort.s2_list_q == u_check.list2_q));
+        for (int unsigned c = 0; c < 2 * LMAX; c++) begin
+          if (u_check.fork1_q) assert (u_path.u_sort.s1_inf_q[c] == !u_check.live1_q[c/2]);
+          if (u_check.fork2_q) assert (u_path.u_sort.s2_inf_q[c] == !u_check.live2_q[c/2]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Induction lemmas
   // --------------------------------------------------------------------------
 
@@ -106,15 +206,7 @@ module gw_path_formal
       assert (u_check.list_q == u_path.list_q);
       assert (u_check.fork1_q == u_path.fork1_q);
       assert (u_check.fork2_q == u_path.fork2_q);
-      assert (u_path.u_sort.s1_valid_q == u_path.fork1_q);
-      assert (u_path.u_sort.s2_valid_q == u_path.fork2_q);
       assert ((u_path.list_q != '0) && (u_path.list_q <= 4'(LIST_MAX)));
-      assert (!u_check.fork1_q || (u_path.u_sort.s1_list_q == u_check.list1_q));
-      assert (!u_check.fork2_q || (u_path.u_sort.s2_list_q == u_check.list2_q));
-      for (int unsigned c = 0; c < 2 * LMAX; c++) begin
-        if (u_check.fork1_q) assert (u_path.u_sort.s1_inf_q[c] == !u_check.live1_q[c/2]);
-        if (u_check.fork2_q) assert (u_path.u_sort.s2_inf_q[c] == !u_check.live2_q[c/2]);
-      end
       assert (!u_check.fork1_q || (u_check.list1_q == u_check.list_q));
       assert (!u_check.fork2_q || (u_check.list2_q == u_check.list_q));
     end
