@@ -1,24 +1,34 @@
 # ============================================================================
-# gw_sched_pool.sby : pending pool proof, small sizes
+# gw_sched_pool.sby : pending pool proofs
 # ============================================================================
 
 [tasks]
-prove
-full prove
-cover
+prove4
+prove8
+prove16
+cover16
 
 [options]
-prove: mode prove
-prove: depth 8
-cover: mode cover
-cover: depth 16
+prove4: mode prove
+prove4: depth 8
+prove8: mode prove
+prove8: depth 8
+prove16: mode prove
+prove16: depth 3
+cover16: mode cover
+cover16: depth 20
 
 [engines]
-smtbmc boolector
+prove4: smtbmc boolector
+prove8: smtbmc boolector
+prove16: smtbmc yices
+cover16: smtbmc yices
 
 [script]
-~full: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_pool.sv formal/sched/gw_sched_pool_formal.sv --top gw_sched_pool_formal
-full: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_pool.sv formal/sched/gw_sched_pool_formal.sv --top gw_sched_pool_formal -G SIZE=8 -G RINGS=4 -G RSVD=1
+prove4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_pool.sv formal/sched/gw_sched_pool_formal.sv --top gw_sched_pool_formal -G COUNTS=2
+prove8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_pool.sv formal/sched/gw_sched_pool_formal.sv --top gw_sched_pool_formal -G SIZE=8 -G RINGS=4 -G RSVD=1
+prove16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_pool.sv formal/sched/gw_sched_pool_formal.sv --top gw_sched_pool_formal -G SIZE=16 -G RINGS=4 -G RSVD=2 -G COUNTS=1
+cover16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_pool.sv formal/sched/gw_sched_pool_formal.sv --top gw_sched_pool_formal -G SIZE=16 -G RINGS=4 -G RSVD=2 -G COUNTS=1
 prep -top gw_sched_pool_formal
 
 [files]

@@ -6,6 +6,7 @@ module gw_sched_pool_formal #(
     parameter  int unsigned SIZE   = 4,
     parameter  int unsigned RINGS  = 2,
     parameter  int unsigned RSVD   = 1,
+    parameter  int unsigned COUNTS = 0,
     localparam int unsigned RING_W = $clog2(RINGS)
 ) (
     input logic              clk,
@@ -100,6 +101,55 @@ module gw_sched_pool_formal #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Counting facts
+  // --------------------------------------------------------------------------
+
+  // A ring count moves by its allocation less its releases, and the ring
+  // counts add up to the occupancy. Both hold because every count is a
+  // population count over the valid entries, each entry carrying exactly one
+  // ring. COUNTS = 1 assumes the two facts and COUNTS = 2 proves them.
+  logic [RINGS-1:0][CNT_W-1:0] count_next_q;
+  logic                        count_next_valid_q = 1'b0;
+  logic [RINGS-1:0][CNT_W-1:0] gone;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      gone[r] = '0;
+      for (int e = 0; e < SIZE; e++) begin
+        if (release_vec[e] && (u_pool.ring_q[e] == RING_W'(r))) gone[r] = gone[r] + CNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_next_valid_q <= rst_n;
+    for (int r = 0; r < RINGS; r++) begin
+      count_next_q[r] <= ring_count[r] - gone[r] + CNT_W'(alloc && (offer_ring == RING_W'(r)));
+    end
+  end
+
+  if (COUNTS == 1) begin : g_counts_assumed
+    always_comb begin
+      if (rst_n) begin
+        assume (ring_total(ring_count) == count);
+        for (int r = 0; r < RINGS; r++) begin
+          assume (gone[r] <= ring_count[r]);
+          if (count_next_valid_q) assume (ring_count[r] == count_next_q[r]);
+        end
+      end
+    end
+  end else if (COUNTS == 2) begin : g_counts_proven
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        for (int r = 0; r < RINGS; r++) begin
+          assert (gone[r] <= ring_count[r]);
+          if (count_next_valid_q) assert (ring_count[r] == count_next_q[r]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
 
@@ -120,6 +170,7 @@ module gw_sched_pool_formal #(
       assert (ring_total(ring_count) == count);
       assert ((credit == '0) || (count < CNT_W'(SIZE)));
       assert (u_pool.shared_used <= CNT_W'(SIZE - RINGS * RSVD));
+      assert (!settled || u_pool.active_q);
       for (int r = 0; r < RINGS; r++) begin
         assert (!settled || (ring_count[r] >= CNT_W'(RSVD)) || credit[r]);
       end
@@ -128,7 +179,10 @@ module gw_sched_pool_formal #(
 
   // a watched descriptor that has been taken can still be released
   always_ff @(posedge clk) begin
-    if (rst_n) cover (watch_out == 2'd1);
+    if (rst_n) begin
+      cover (watch_out == 2'd1);
+      cover (count == CNT_W'(SIZE));
+    end
   end
 
 endmodule
