@@ -1,0 +1,213 @@
+// ============================================================================
+// gw_scl_formal.sv : LLR page pointer proof harness
+// ============================================================================
+
+module gw_scl_formal
+  import gw_pkg::*;
+  import gw_scl_pkg::*;
+#(
+    parameter int unsigned N_LOG2_MIN = 5,
+    parameter int unsigned N_LOG2_MAX = 9,
+    parameter int unsigned RATE1_MAX  = 2
+) (
+    input logic                             clk_i,
+    input logic                             start_i,
+    input core_job_t                        job_i,
+    input logic      [          NLOG_W-1:0] n_log2_i,
+    input logic                             split_i,
+    input op_kind_e                         node_kind_i,
+    input leaf_e                            leaf_type_i,
+    input logic      [gw_cfg_pkg::LMAX-1:0] pc_bit_i,
+    input surv_t     [gw_cfg_pkg::LMAX-1:0] surv_i
+);
+
+  localparam int unsigned LMAX = gw_cfg_pkg::LMAX;
+  localparam int unsigned NLOG_MAX = $clog2(gw_cfg_pkg::NMAX_DEC);
+  localparam int unsigned PAGE_W = $clog2(LMAX);
+  localparam int unsigned REG_TOP = $clog2(gw_cfg_pkg::LANES);
+
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    rst_n <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Design
+  // --------------------------------------------------------------------------
+
+  logic                          evt_valid;
+  dec_evt_t                      evt;
+  logic     [LMAX-1:0][PM_W-1:0] pen0;
+  logic     [LMAX-1:0][PM_W-1:0] pen1;
+  logic                          walk_done;
+  logic                          busy;
+  logic                          surv_valid;
+
+  gw_scl u_scl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .slot_wr_valid_i(1'b0),
+      .slot_wr_i      ('0),
+      .llr_wr_valid_i (1'b0),
+      .llr_wr_i       ('0),
+      .start_i        (start_i),
+      .job_i          (job_i),
+      .evt_valid_o    (evt_valid),
+      .evt_o          (evt),
+      .pen0_o         (pen0),
+      .pen1_o         (pen1),
+      .pc_bit_i       (pc_bit_i),
+      .surv_valid_i   (surv_valid),
+      .surv_i         (surv_i),
+      .walk_done_o    (walk_done),
+      .busy_o         (busy)
+  );
+
+  gw_scl_page_check #(
+      .LMAX  (LMAX),
+      .STAGES(NLOG_MAX),
+      .PAGE_W(PAGE_W)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .start_i        (start_i),
+      .surv_valid_i   (surv_valid),
+      .surv_i         (surv_i),
+      .ptr_i          (u_scl.ptr_q),
+      .wr_valid_i     (u_scl.wr_valid),
+      .wr_stage_i     (u_scl.wr_stage),
+      .ram_rd_valid_i (u_scl.pipe_b_q.valid && !u_scl.pipe_b_q.chan),
+      .ram_rd_stage_i (u_scl.pipe_b_q.stage),
+      .reg_rd_valid_i (u_scl.reg_op),
+      .reg_rd_stage_i (u_scl.cur_op.stage),
+      .node_rd_valid_i(u_scl.cur_valid && u_scl.cur_node_op && (u_scl.cur_cnt == '0)),
+      .node_rd_stage_i(u_scl.cur_op.stage)
+  );
+
+  // the path manager answers every fork in the cycle the datapath expects
+  assign surv_valid = u_scl.surv_expected;
+
+  // --------------------------------------------------------------------------
+  // Walk model
+  // --------------------------------------------------------------------------
+
+  // The sby script cuts the walker outputs loose, and this depth-first walk
+  // takes their place. level_q is the stage of the next node, and right_q[k]
+  // is set while the open node of stage k works on its right child. The root
+  // F is issued by the datapath itself.
+  logic              walking_q;
+  logic [NLOG_W-1:0] n_log2_q;
+  logic [NLOG_W-1:0] level_q;
+  logic [      15:0] right_q;
+  op_t               op;
+  logic              ascend;
+  logic              open;
+  logic [NLOG_W-1:0] up;
+
+  always_comb begin
+    ascend = 1'b0;
+    open   = 1'b0;
+    up     = '0;
+    for (int k = 15; k >= 1; k--) begin
+      if ((k > int'(level_q)) && (k <= int'(n_log2_q)) && !right_q[k]) begin
+        open = 1'b1;
+        up   = NLOG_W'(k);
+      end
+    end
+
+    op           = '0;
+    op.leaf_type = leaf_type_i;
+    if (split_i && (level_q != '0)) begin
+      op.kind  = OP_F;
+      op.stage = level_q;
+    end else begin
+      ascend   = 1'b1;
+      op.kind  = (level_q == '0) ? OP_LEAF : node_kind_i;
+      op.stage = level_q;
+    end
+  end
+
+  // a node operation is followed by the G of the lowest open left branch
+  logic              pending_g_q;
+  logic              pending_end_q;
+  logic [NLOG_W-1:0] pending_stage_q;
+  op_t               next_op;
+
+  always_comb begin
+    next_op = op;
+    if (pending_g_q) begin
+      next_op       = '0;
+      next_op.stage = pending_stage_q;
+      next_op.kind  = pending_end_q ? OP_END : OP_G;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      walking_q   <= 1'b0;
+      pending_g_q <= 1'b0;
+      right_q     <= '0;
+    end else if (start_i) begin
+      walking_q   <= 1'b1;
+      n_log2_q    <= n_log2_i;
+      level_q     <= n_log2_i - NLOG_W'(1);
+      right_q     <= '0;
+      pending_g_q <= 1'b0;
+    end else if (u_scl.next_pop) begin
+      if (pending_g_q) begin
+        pending_g_q <= 1'b0;
+        if (pending_end_q) begin
+          walking_q <= 1'b0;
+        end else begin
+          right_q[pending_stage_q] <= 1'b1;
+          level_q                  <= pending_stage_q - NLOG_W'(1);
+        end
+      end else if (ascend) begin
+        pending_g_q     <= 1'b1;
+        pending_end_q   <= !open;
+        pending_stage_q <= up;
+        for (int k = 0; k < 16; k++) begin
+          if (k < int'(up)) right_q[k] <= 1'b0;
+        end
+      end else begin
+        right_q[level_q] <= 1'b0;
+        level_q          <= level_q - NLOG_W'(1);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    assume (u_scl.next_valid);
+    assume (u_scl.next_op == next_op);
+    assume (u_scl.start_n_log2 == n_log2_i);
+    if (start_i) begin
+      assume (rst_n && !u_scl.active_q && !walking_q);
+      assume ((n_log2_i >= NLOG_W'(N_LOG2_MIN)) && (n_log2_i <= NLOG_W'(N_LOG2_MAX)));
+    end
+    if (!pending_g_q && ascend && (level_q != '0)) begin
+      assume ((node_kind_i == OP_RATE0) || (node_kind_i == OP_REP) || (node_kind_i == OP_RATE1));
+      assume (32'(level_q) <= REG_TOP);
+      if (node_kind_i == OP_RATE1) assume (32'(level_q) <= RATE1_MAX);
+    end
+    assume ((leaf_type_i == LEAF_FROZEN) || (leaf_type_i == LEAF_INFO) || (leaf_type_i == LEAF_PC));
+  end
+
+  // --------------------------------------------------------------------------
+  // Reachability
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      cover (u_check.ram_rd_valid_i);
+      cover (u_check.ram_rd_valid_i && u_check.held_q[1][0][u_check.ram_rd_stage_i]);
+      cover (u_check.reg_rd_valid_i && (u_scl.cur_op.kind == OP_G) &&
+             (u_scl.ptr_q[2][u_scl.cur_op.stage] != 3'd2));
+    end
+  end
+
+endmodule

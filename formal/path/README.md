@@ -11,14 +11,15 @@ forms read the same check signals computed in the harness.
 
 The following files are placed in this folder.
 
-| File                     | Contents                                               |
-|--------------------------|--------------------------------------------------------|
-| `gw_path_sort_formal.sv` | Sorter harness with its reference order and properties |
-| `gw_path_check.sv`       | Survivor map and slot checker, bindable into `gw_path` |
-| `gw_path_formal.sv`      | `gw_path` harness with the walker rules and lemmas     |
-| `gw_path_bind.sv`        | Binds `gw_path_check` into every `gw_path` instance    |
-| `gw_path_sort.sby`       | Sorter proofs                                          |
-| `gw_path.sby`            | `gw_path` proofs                                       |
+| File                     | Contents                                                   |
+|--------------------------|------------------------------------------------------------|
+| `gw_path_sort_spec.sv`   | Sorter contract against a delayed copy of the sorter input |
+| `gw_path_sort_formal.sv` | Sorter harness with the rank lemmas of the full-size proof |
+| `gw_path_check.sv`       | Survivor map and slot checker, bindable into `gw_path`     |
+| `gw_path_formal.sv`      | `gw_path` harness with the walker rules and lemmas         |
+| `gw_path_bind.sv`        | Binds `gw_path_check` into every `gw_path` instance        |
+| `gw_path_sort.sby`       | Sorter proofs                                              |
+| `gw_path.sby`            | `gw_path` proofs                                           |
 
 Both harnesses read the RTL with `SYNTHESIS` and `FORMAL` defined, so the
 concurrent assertions inside the RTL itself are not part of the proofs. They
@@ -34,10 +35,12 @@ are checked on every sorter output.
 |-------------------|------------------------------------------------------------------------|
 | `sort_latency`    | A result appears exactly 2 cycles after its input and never otherwise  |
 | `sort_distinct`   | Slots 0 to L - 1 hold distinct candidates                              |
-| `sort_order`      | Slot r sorts strictly before slot r + 1 for r + 1 < L                  |
+| `sort_order`      | Slot r sorts strictly before slot s for r < s < L                      |
 | `sort_best`       | Every candidate not selected sorts after slot L - 1                    |
 | `sort_fields`     | The flag and metric of slot r are those of its candidate               |
 | `sort_idle`       | Slot r at or above L takes candidate 2r, infinite, with its own metric |
+| `sort_finite`     | Slot r below L is infinite exactly when r is at least the number of finite candidates |
+| `sort_tail`       | If every candidate from 2L up is infinite with the largest metric, none of them is selected |
 
 Order and best together mean that slot r holds the candidate of rank r, so
 each slot below L receives exactly one candidate and the set is the L best.
@@ -64,58 +67,110 @@ start never coincides with an event, and the list size of a job is 1 to LMAX.
 The traceback port is held idle because the path memory is outside these
 proofs.
 
-## 3. Proofs
+## 3. Sorter at full size
+
+The 16-to-8 sorter is proven in three parts that meet at the comparison
+matrix `ahead` and the rank vector `rank` of `gw_path_sort`. The sby script
+cuts the signal between two parts with `cutpoint`, so that the later part
+sees it as a free input.
+
+| Part       | Cut      | Statement                                                        |
+|------------|----------|------------------------------------------------------------------|
+| `compare8` | none     | `ahead[i][j]` is the key order for every pair, full metric width |
+| `count8`   | `ahead`  | `rank[i]` is the number of candidates j with `ahead[j][i]`       |
+| `select8`  | `rank`   | With the rank facts below assumed, every sorter property holds   |
+
+The rank facts assumed by `select8` are that every value 0 to 15 is the rank
+of exactly one candidate, that i sorts before j exactly when `rank[i]` is
+below `rank[j]`, that a candidate is finite exactly when its rank is below
+the number of finite candidates, and that a candidate from 2L up is ranked
+at 2L or later when all those candidates are infinite with the largest
+metric. By the first two parts `rank[i]` is the number of candidates ahead of
+i in the key order, which is a strict total order, and each fact is an
+elementary property of such ranks. The comparison matrix is the only place
+where metric values meet the rank select, so `select8` narrows the metric to
+the values 0 to 14 and the largest one. Any 16 keys keep their order, their
+equalities and their largest values under that narrowing.
+
+`select8` is a bounded proof of depth 4 that is complete for this pipeline.
+The sorter output depends only on the input of two cycles before, and the
+harness input is free in every cycle, so depth 4 checks a result computed
+from an arbitrary input vector. The sorter properties are also checked in
+simulation by `formal_path_sort_random`, together with the rank lemmas as
+concurrent assertions.
+
+## 4. Path manager at L = 8
+
+The `gw_path` proofs at L = 8 cut the sorter outputs and assume the contract
+of `gw_path_sort_spec` in their place, which is exactly what the sorter
+proofs establish for any input. The slot properties (`path_map_once`,
+`path_parent_live`, `path_finite_count`, `path_inf_order`, `path_inf_list`)
+then close by k-induction at depth 6 (`slots8`). The lemmas tie the copies
+kept by the checker to those of the contract, and the harness keeps the
+walker rules of section 2.
+
+The metric properties (`path_norm_zero`, `path_metric`, `path_sorted`) did
+not close at L = 8. With the contract and the full metric width, k-induction
+at depth 6 ran out of 10 minutes (smtbmc yices), and with penalties below 2
+it ran out of 2 minutes. With the full metric width they hold to depth 9 by
+bounded model checking, and depth 10 did not finish in 2 minutes (smtbmc
+yices) nor in 1 minute (abc bmc3). With penalties below 2 they hold to
+depth 12 (`metric8`, the state after three forks from reset), and depth 13
+did not finish in 2 minutes. A penalty bound keeps every metric
+small from reset, so saturation is not reached in these bounded runs. The
+metric properties remain proven without bound for list sizes up to 2
+(`prove2`).
+
+## 5. Proofs
 
 `PM_W` is a package constant, so the metric width is reduced by an assumption
 instead. With a penalty bound of w, every penalty of `gw_path` is below 2^w.
 `gw_path` only builds with LMAX = 8, so its proofs bound the list size of a job
-instead. The proofs in the suite are listed below, with the time of one run
-on a shared machine. Under heavy load the times were up to four times longer.
+instead. The proofs are listed below, with the time of one run under
+`make formal` on a shared machine.
 
-| Proof                  | Size                               | Engine       | Kind                 | Time |
-|------------------------|------------------------------------|--------------|----------------------|------|
-| `gw_path_sort prove2`  | LMAX 2, full metric                | smtbmc yices | k-induction, depth 5 | 2 s  |
-| `gw_path_sort bmc4`    | LMAX 4, full metric                | abc bmc3     | bounded, depth 5     | 28 s |
-| `gw_path_sort cover4`  | LMAX 4, full metric                | smtbmc yices | cover, depth 6       | 2 s  |
-| `gw_path bmc2`         | L up to 2, full metric             | smtbmc yices | bounded, depth 12    | 13 s |
-| `gw_path prove2`       | L up to 2, full metric             | smtbmc yices | k-induction, depth 6 | 5 s  |
-| `gw_path bmc4`         | L up to 4, penalty bound 2         | abc bmc3     | bounded, depth 9     | 18 s |
-| `gw_path bmc8`         | L up to 8, penalty bound 1         | abc bmc3     | bounded, depth 8     | 60 s |
-| `gw_path cover2`       | L up to 2, full metric             | smtbmc yices | cover, depth 12      | 6 s  |
+| Proof                     | Size                                   | Engine       | Kind                  | Time |
+|---------------------------|----------------------------------------|--------------|-----------------------|------|
+| `gw_path_sort prove2`     | LMAX 2, full metric                    | smtbmc yices | k-induction, depth 5  | 2 s  |
+| `gw_path_sort bmc4`       | LMAX 4, full metric                    | abc bmc3     | bounded, depth 5      | 25 s |
+| `gw_path_sort cover4`     | LMAX 4, full metric                    | smtbmc yices | cover, depth 6        | 2 s  |
+| `gw_path_sort compare8`   | LMAX 8, full metric                    | smtbmc yices | k-induction, depth 2  | 11 s |
+| `gw_path_sort count8`     | LMAX 8, `ahead` cut                    | smtbmc yices | k-induction, depth 2  | 14 s |
+| `gw_path_sort select8`    | LMAX 8, `rank` cut, 16 metric values   | smtbmc yices | bounded, depth 4      | 13 s |
+| `gw_path bmc2`            | L up to 2, full metric                 | smtbmc yices | bounded, depth 12     | 8 s  |
+| `gw_path prove2`          | L up to 2, full metric                 | smtbmc yices | k-induction, depth 6  | 5 s  |
+| `gw_path bmc4`            | L up to 4, penalty bound 2             | abc bmc3     | bounded, depth 9      | 15 s |
+| `gw_path bmc8`            | L up to 8, penalty bound 1             | abc bmc3     | bounded, depth 8      | 40 s |
+| `gw_path cover2`          | L up to 2, full metric                 | smtbmc yices | cover, depth 12       | 5 s  |
+| `gw_path slots8`          | L up to 8, sorter contract, slot properties | smtbmc yices | k-induction, depth 6 | 6 s |
+| `gw_path metric8`         | L up to 8, sorter contract, penalty bound 1 | abc bmc3 | bounded, depth 12     | 19 s |
+| `gw_path cover8`          | L up to 8, sorter contract             | smtbmc yices | cover, depth 12       | 5 s  |
 
 The sorter holds no state beyond its two pipeline stages, and its harness
-ties both stages to the input copy by lemmas. A bounded depth of 5 therefore
-checks a result computed from an arbitrary input vector, which is every
-behaviour the sorter has. In `gw_path`, depth 8 reaches the state after one
-fork that follows a job start, depth 9 the survivor map of a second fork and
-depth 12 the state after three forks from reset.
+ties both stages to the input copy by lemmas, so the bounded sorter proofs
+of depth 4 and 5 check a result computed from an arbitrary input vector. In
+`gw_path`, depth 8 reaches the state after one fork that follows a job start,
+depth 9 the survivor map of a second fork and depth 12 the state after three
+forks from reset.
 
-Note that the rank select is a counting argument, and SAT solvers scale badly
-on it. At 8-to-4 only abc bmc3 closed, while smtbmc with yices, boolector or
-bitwuzla, btormc and abc pdr ran out of 4 to 5 minutes. The 16-to-8 sorter
-did not finish with smtbmc yices in 5 minutes, nor with abc bmc3 in 10 minutes
-with metrics limited to 0, 1 and 4095. It is covered by the random test
-`formal_path_sort_random`, which runs the harness and its concurrent
-assertions at LMAX 8, 4 and 2 against an independent selection reference.
-For the same reason the unbounded `gw_path` proof is limited to list sizes up
-to 2. abc pdr with list sizes up to 4 did not finish in 8 minutes.
+## 6. Running
 
-## 4. Running
-
-The script `formal/run_formal.py` runs every task of every `.sby` file in
-`formal/<unit>` and fails on any result other than PASS, including a time-out
-(300 s per proof by default) or a crashed tool. Logs and work folders are
-placed under `$GW_BUILD_DIR/formal/<unit>`.
+`make formal` runs every task of every `.sby` file under `formal/` through
+`formal/run_formal.py`, at most three solver processes at once. It prints one
+line per proof (name, mode and depth, engine, result, seconds) and fails on
+any result other than PASS, including a time-out (300 s per proof by
+default) or a crashed tool. Logs and work folders are placed under
+`$GW_BUILD_DIR/formal/<unit>`.
 
 ```
-python3 formal/run_formal.py path
-python3 formal/run_formal.py path --only gw_path_sort:bmc4
+make formal
+python3 formal/run_formal.py path --only gw_path_sort:select8
 ```
 
-The suite entries in `dv/formal/tests.toml` are shown below.
+The simulation entries in `dv/formal/tests.toml` are shown below.
 
 | Test                      | Kind                                                                |
 |---------------------------|---------------------------------------------------------------------|
-| `formal_path`             | Script, every proof of this folder                                  |
 | `formal_path_sort_random` | Verilator, 20,000 random sorts per lane at LMAX 8, 4 and 2          |
 | `formal_path_check_list`  | Verilator, the `gw_path` unit testbench with `gw_path_check` bound  |
+| `formal_scl_page_list8`   | Verilator, the `gw_scl` unit testbench with `gw_scl_page_check` bound |
