@@ -13,6 +13,8 @@ The following files are placed in this folder.
 |----------------------------|-------------------------------------------------|
 | `gw_sched_pool_formal.sv`  | Pool harness with the watched descriptor        |
 | `gw_sched_queue_formal.sv` | Queue harness with its reference order          |
+| `gw_sched_pool_check.sv`   | Pool checker with concurrent assertions         |
+| `gw_sched_pool_bind.sv`    | Binds `gw_sched_pool_check` into `gw_sched_pool` |
 | `gw_sched_pool.sby`        | Pool proofs at 4, 8 and 16 entries              |
 | `gw_sched_queue.sby`       | Queue proofs                                    |
 
@@ -45,7 +47,11 @@ population count over the valid entries, each entry carrying exactly one
 ring, so the assumptions admit every state sequence of the real pool. The
 4-entry proof (`prove4`) proves the two facts instead of assuming them, and
 `cover16` shows that the 16-entry assumptions still allow a full pool and a
-watched descriptor that leaves.
+watched descriptor that leaves. At the real size the facts are checked in
+simulation. `gw_sched_pool_check` states them, with the occupancy, room,
+shared bound and reservation properties, as concurrent assertions, and the
+test `formal_sched_pool_check` runs it bound into the scheduler unit
+testbench. The watched descriptor has no simulation form.
 
 ## 4. Proofs
 
