@@ -68,11 +68,7 @@ def task_setup(sby_file, labels):
     engines = [text for text in (applies(line, labels) for line in found.get("engines", [])) if text]
     mode = options.get("mode", "bmc")
     depth = options.get("depth", "20")
-    if mode == "prove":
-        kind = f"prove k={depth}"
-    else:
-        kind = f"{mode} depth {depth}"
-    return kind, " / ".join(engines)
+    return f"{mode} depth {depth}", " / ".join(engines)
 
 
 # ----------------------------------------------------------------------------

@@ -8,7 +8,8 @@ module gw_scl_formal
 #(
     parameter int unsigned N_LOG2_MIN = 5,
     parameter int unsigned N_LOG2_MAX = 9,
-    parameter int unsigned RATE1_MAX  = 2
+    parameter int unsigned RATE1_MAX  = 2,
+    parameter bit          WALK       = 1'b1
 ) (
     input logic                             clk_i,
     input logic                             start_i,
@@ -17,6 +18,7 @@ module gw_scl_formal
     input logic                             split_i,
     input op_kind_e                         node_kind_i,
     input leaf_e                            leaf_type_i,
+    input op_t                              free_op_i,
     input logic      [gw_cfg_pkg::LMAX-1:0] pc_bit_i,
     input surv_t     [gw_cfg_pkg::LMAX-1:0] surv_i
 );
@@ -65,9 +67,11 @@ module gw_scl_formal
   );
 
   gw_scl_page_check #(
-      .LMAX  (LMAX),
-      .STAGES(NLOG_MAX),
-      .PAGE_W(PAGE_W)
+      .LMAX      (LMAX),
+      .STAGES    (NLOG_MAX),
+      .PAGE_W    (PAGE_W),
+      .READS     (WALK),
+      .PTR_ASSUME(WALK)
   ) u_check (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -75,6 +79,8 @@ module gw_scl_formal
       .surv_valid_i   (surv_valid),
       .surv_i         (surv_i),
       .ptr_i          (u_scl.ptr_q),
+      .own_valid_i    (u_scl.own_stage_valid),
+      .own_stage_i    (u_scl.own_stage),
       .wr_valid_i     (u_scl.wr_valid),
       .wr_stage_i     (u_scl.wr_stage),
       .ram_rd_valid_i (u_scl.pipe_b_q.valid && !u_scl.pipe_b_q.chan),
@@ -183,18 +189,92 @@ module gw_scl_formal
 
   always_comb begin
     assume (u_scl.next_valid);
-    assume (u_scl.next_op == next_op);
     assume (u_scl.start_n_log2 == n_log2_i);
     if (start_i) begin
-      assume (rst_n && !u_scl.active_q && !walking_q);
+      assume (rst_n && !u_scl.active_q);
       assume ((n_log2_i >= NLOG_W'(N_LOG2_MIN)) && (n_log2_i <= NLOG_W'(N_LOG2_MAX)));
     end
-    if (!pending_g_q && ascend && (level_q != '0)) begin
-      assume ((node_kind_i == OP_RATE0) || (node_kind_i == OP_REP) || (node_kind_i == OP_RATE1));
-      assume (32'(level_q) <= REG_TOP);
-      if (node_kind_i == OP_RATE1) assume (32'(level_q) <= RATE1_MAX);
-    end
     assume ((leaf_type_i == LEAF_FROZEN) || (leaf_type_i == LEAF_INFO) || (leaf_type_i == LEAF_PC));
+  end
+
+  if (WALK) begin : g_walk
+    always_comb begin
+      assume (u_scl.next_op == next_op);
+      if (start_i) assume (!walking_q);
+      if (!pending_g_q && ascend && (level_q != '0)) begin
+        assume ((node_kind_i == OP_RATE0) || (node_kind_i == OP_REP) || (node_kind_i == OP_RATE1));
+        assume (32'(level_q) <= REG_TOP);
+        if (node_kind_i == OP_RATE1) assume (32'(level_q) <= RATE1_MAX);
+      end
+    end
+  end else begin : g_free
+    // any operation the walker may issue, in any order
+    always_comb begin
+      assume (u_scl.next_op == free_op_i);
+      assume ((free_op_i.leaf_type == LEAF_FROZEN) || (free_op_i.leaf_type == LEAF_INFO) ||
+              (free_op_i.leaf_type == LEAF_PC));
+      case (free_op_i.kind)
+        OP_F, OP_G: assume ((free_op_i.stage != '0) && (free_op_i.stage <= u_scl.n_log2_q));
+        OP_LEAF: assume (free_op_i.stage == '0);
+        OP_RATE0, OP_REP:
+        assume ((free_op_i.stage != '0) && (32'(free_op_i.stage) <= REG_TOP) &&
+                (free_op_i.stage < u_scl.n_log2_q));
+        OP_RATE1:
+        assume ((free_op_i.stage != '0) && (32'(free_op_i.stage) <= RATE1_MAX) &&
+                (free_op_i.stage < u_scl.n_log2_q));
+        OP_END: ;
+        default: assume (1'b0);
+      endcase
+    end
+
+    // executor state the induction needs, tied to the operation in flight
+    logic [NLOG_W-1:0] own;
+
+    assign own = u_scl.cur_op.stage - NLOG_W'(1);
+
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        if (u_scl.active_q) begin
+          assert ((u_scl.n_log2_q >= NLOG_W'(N_LOG2_MIN)) &&
+                  (u_scl.n_log2_q <= NLOG_W'(N_LOG2_MAX)));
+          assert (u_scl.cnt_q < u_scl.cur_cost);
+          case (u_scl.op_q.kind)
+            OP_F, OP_G: assert ((u_scl.op_q.stage != '0) && (u_scl.op_q.stage <= u_scl.n_log2_q));
+            OP_LEAF: assert (u_scl.op_q.stage == '0);
+            OP_RATE0, OP_REP:
+            assert ((u_scl.op_q.stage != '0) && (32'(u_scl.op_q.stage) <= REG_TOP) &&
+                    (u_scl.op_q.stage < u_scl.n_log2_q));
+            OP_RATE1:
+            assert ((u_scl.op_q.stage != '0) && (32'(u_scl.op_q.stage) <= RATE1_MAX) &&
+                    (u_scl.op_q.stage < u_scl.n_log2_q));
+            OP_END: ;
+            default: assert (1'b0);
+          endcase
+        end
+        if (u_scl.pipe_b_q.valid) begin
+          assert (u_scl.cur_valid && u_scl.cur_fg && u_scl.cur_ram);
+          assert (u_scl.pipe_b_q.stage == u_scl.cur_op.stage);
+          assert (u_scl.pipe_b_q.chan == u_scl.cur_chan);
+          assert (u_scl.cur_cnt == 8'(u_scl.pipe_b_q.row) + 8'd1);
+        end
+        if (u_scl.pipe_c_q.valid) begin
+          assert (u_scl.cur_valid && u_scl.cur_fg && u_scl.cur_ram);
+          assert (u_scl.pipe_c_q.stage == u_scl.cur_op.stage);
+          assert (u_scl.cur_cnt == 8'(u_scl.pipe_c_q.row) + 8'd2);
+        end
+        for (int unsigned t = 0; t < NLOG_MAX; t++) begin
+          if (u_check.pending_q[t]) begin
+            assert (u_scl.cur_valid && u_scl.cur_fg && u_scl.cur_ram && (own == NLOG_W'(t)));
+            assert ((u_scl.cur_cnt == 8'd1) || (u_scl.cur_cnt == 8'd2));
+          end
+        end
+        if (u_scl.cur_valid && u_scl.cur_fg && (u_scl.cur_cnt != '0)) begin
+          for (int unsigned s = 0; s < LMAX; s++) begin
+            assert (u_scl.ptr_q[s][own] == PAGE_W'(s));
+          end
+        end
+      end
+    end
   end
 
   // --------------------------------------------------------------------------

@@ -13,6 +13,8 @@ bind gw_scl gw_scl_page_check #(
     .surv_valid_i   (surv_valid_i),
     .surv_i         (surv_i),
     .ptr_i          (ptr_q),
+    .own_valid_i    (own_stage_valid),
+    .own_stage_i    (own_stage),
     .wr_valid_i     (wr_valid),
     .wr_stage_i     (wr_stage),
     .ram_rd_valid_i (pipe_b_q.valid && !pipe_b_q.chan),

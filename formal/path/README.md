@@ -111,8 +111,9 @@ walker rules of section 2.
 
 The metric properties (`path_norm_zero`, `path_metric`, `path_sorted`) did
 not close at L = 8. With the contract and the full metric width, k-induction
-at depth 6 ran out of 10 minutes (smtbmc yices), and with penalties below 2
-it ran out of 2 minutes. With the full metric width they hold to depth 9 by
+at depth 6 ran out of 10 minutes (smtbmc yices), without the `best` part of
+the contract it ran out of 5 minutes, and with penalties below 2 it ran out
+of 2 minutes. With the full metric width they hold to depth 9 by
 bounded model checking, and depth 10 did not finish in 2 minutes (smtbmc
 yices) nor in 1 minute (abc bmc3). With penalties below 2 they hold to
 depth 12 (`metric8`, the state after three forks from reset), and depth 13
@@ -132,19 +133,19 @@ instead. The proofs are listed below, with the time of one run under
 | Proof                     | Size                                   | Engine       | Kind                  | Time |
 |---------------------------|----------------------------------------|--------------|-----------------------|------|
 | `gw_path_sort prove2`     | LMAX 2, full metric                    | smtbmc yices | k-induction, depth 5  | 2 s  |
-| `gw_path_sort bmc4`       | LMAX 4, full metric                    | abc bmc3     | bounded, depth 5      | 25 s |
-| `gw_path_sort cover4`     | LMAX 4, full metric                    | smtbmc yices | cover, depth 6        | 2 s  |
-| `gw_path_sort compare8`   | LMAX 8, full metric                    | smtbmc yices | k-induction, depth 2  | 11 s |
-| `gw_path_sort count8`     | LMAX 8, `ahead` cut                    | smtbmc yices | k-induction, depth 2  | 14 s |
-| `gw_path_sort select8`    | LMAX 8, `rank` cut, 16 metric values   | smtbmc yices | bounded, depth 4      | 13 s |
-| `gw_path bmc2`            | L up to 2, full metric                 | smtbmc yices | bounded, depth 12     | 8 s  |
-| `gw_path prove2`          | L up to 2, full metric                 | smtbmc yices | k-induction, depth 6  | 5 s  |
-| `gw_path bmc4`            | L up to 4, penalty bound 2             | abc bmc3     | bounded, depth 9      | 15 s |
-| `gw_path bmc8`            | L up to 8, penalty bound 1             | abc bmc3     | bounded, depth 8      | 40 s |
-| `gw_path cover2`          | L up to 2, full metric                 | smtbmc yices | cover, depth 12       | 5 s  |
-| `gw_path slots8`          | L up to 8, sorter contract, slot properties | smtbmc yices | k-induction, depth 6 | 6 s |
-| `gw_path metric8`         | L up to 8, sorter contract, penalty bound 1 | abc bmc3 | bounded, depth 12     | 19 s |
-| `gw_path cover8`          | L up to 8, sorter contract             | smtbmc yices | cover, depth 12       | 5 s  |
+| `gw_path_sort bmc4`       | LMAX 4, full metric                    | abc bmc3     | bounded, depth 5      | 42 s |
+| `gw_path_sort cover4`     | LMAX 4, full metric                    | smtbmc yices | cover, depth 6        | 3 s  |
+| `gw_path_sort compare8`   | LMAX 8, full metric                    | smtbmc yices | k-induction, depth 2  | 14 s |
+| `gw_path_sort count8`     | LMAX 8, `ahead` cut                    | smtbmc yices | k-induction, depth 2  | 16 s |
+| `gw_path_sort select8`    | LMAX 8, `rank` cut, 16 metric values   | smtbmc yices | bounded, depth 4      | 17 s |
+| `gw_path bmc2`            | L up to 2, full metric                 | smtbmc yices | bounded, depth 12     | 17 s |
+| `gw_path prove2`          | L up to 2, full metric                 | smtbmc yices | k-induction, depth 6  | 8 s  |
+| `gw_path bmc4`            | L up to 4, penalty bound 2             | abc bmc3     | bounded, depth 9      | 21 s |
+| `gw_path bmc8`            | L up to 8, penalty bound 1             | abc bmc3     | bounded, depth 8      | 62 s |
+| `gw_path cover2`          | L up to 2, full metric                 | smtbmc yices | cover, depth 12       | 9 s  |
+| `gw_path slots8`          | L up to 8, sorter contract, slot properties | smtbmc yices | k-induction, depth 6 | 7 s |
+| `gw_path metric8`         | L up to 8, sorter contract, penalty bound 1 | abc bmc3 | bounded, depth 12     | 32 s |
+| `gw_path cover8`          | L up to 8, sorter contract             | smtbmc yices | cover, depth 12       | 9 s  |
 
 The sorter holds no state beyond its two pipeline stages, and its harness
 ties both stages to the input copy by lemmas, so the bounded sorter proofs

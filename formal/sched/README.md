@@ -56,16 +56,17 @@ testbench. The watched descriptor has no simulation form.
 ## 4. Proofs
 
 The proofs are listed below, with the time of one run under `make formal`
-on a shared machine.
+on a shared machine. The whole target (23 proofs in four folders) took
+320 s with three solver processes.
 
 | Proof                   | Size                                | Engine           | Kind                  | Time |
 |-------------------------|-------------------------------------|------------------|-----------------------|------|
-| `gw_sched_pool prove4`  | 4 entries, 2 rings, counts proven   | smtbmc boolector | k-induction, depth 8  | 1 s  |
-| `gw_sched_pool prove8`  | 8 entries, 4 rings                  | smtbmc boolector | k-induction, depth 8  | 40 s |
-| `gw_sched_pool prove16` | 16 entries, 4 rings, counts assumed | smtbmc yices     | k-induction, depth 3  | 12 s |
-| `gw_sched_pool cover16` | 16 entries, 4 rings, counts assumed | smtbmc yices     | cover, depth 20       | 3 s  |
-| `gw_sched_queue prove`  | depth 2, 6-bit cycle count          | smtbmc boolector | k-induction, depth 12 | 11 s |
-| `gw_sched_queue cover`  | depth 2, 6-bit cycle count          | smtbmc boolector | cover, depth 24       | 1 s  |
+| `gw_sched_pool prove4`  | 4 entries, 2 rings, counts proven   | smtbmc boolector | k-induction, depth 8  | 2 s  |
+| `gw_sched_pool prove8`  | 8 entries, 4 rings                  | smtbmc boolector | k-induction, depth 8  | 52 s |
+| `gw_sched_pool prove16` | 16 entries, 4 rings, counts assumed | smtbmc yices     | k-induction, depth 3  | 15 s |
+| `gw_sched_pool cover16` | 16 entries, 4 rings, counts assumed | smtbmc yices     | cover, depth 20       | 5 s  |
+| `gw_sched_queue prove`  | depth 2, 6-bit cycle count          | smtbmc boolector | k-induction, depth 12 | 14 s |
+| `gw_sched_queue cover`  | depth 2, 6-bit cycle count          | smtbmc boolector | cover, depth 24       | 2 s  |
 
 Two attempts to close 16 entries without the counting facts did not finish.
 The harness with a lemma that ties `active_q` to the reset ran out of

@@ -23,10 +23,14 @@ The following files are placed in this folder.
 
 ## 2. Properties
 
-The properties below are checked in every cycle after reset.
+A stage is complete once it has been written in the current job, except
+while it is pending, from the reset of its pointers to its first write when
+the two fall in separate cycles (an F or G that reads the channel or a
+memory stage). The properties below are checked in every cycle after reset.
 
 | Property        | Statement                                                                   |
 |-----------------|-----------------------------------------------------------------------------|
+| `page_ptr_live` | For every slot, the pointer of every complete stage names a page of its lineage |
 | `page_ram_live` | A memory stage read at the crossbar uses, for every slot, a page of its lineage |
 | `page_reg_live` | A register stage read uses, for every slot, a page of its lineage           |
 | `page_node_own` | A node operation reads, for every slot, its own page, written along its lineage |
@@ -34,34 +38,45 @@ The properties below are checked in every cycle after reset.
 ## 3. Harness
 
 The sby script cuts the walker outputs (`next_valid`, `next_op` and
-`start_n_log2`), and the harness walks a code tree depth first in their
-place. At every node it chooses freely between a split (F, the left child, G,
-the right child) and a node operation (a leaf at stage 0, or Rate-0,
-repetition or Rate-1 up to stage 6). The path manager answers every fork in
-the cycle the datapath expects it, with a free survivor map. The walk model
-limits Rate-1 nodes to stage 2 or below and N to 32 up to 512, so that a
-bounded run reaches forks followed by reads of shared register and memory
-stages. The covers reach a memory stage read by slot 1 through the page of
-slot 0 (step 15), a G read through a copied pointer (step 11) and the first
-memory stage read (step 7).
+`start_n_log2`). In the `prove` task any legal operation may follow any
+other, and the harness asserts lemmas that tie the read pipeline, the
+operation count and the pending stage to the operation in flight. Only
+`page_ptr_live` is asserted there, because the read properties also depend
+on the walk order.
+
+In the `bmc` and `cover` tasks the harness walks a code tree depth first
+instead. At every node it chooses freely between a split (F, the left child,
+G, the right child) and a node operation (a leaf at stage 0, or Rate-0,
+repetition or Rate-1 up to stage 6). The walk model limits Rate-1 nodes to
+stage 2 or below and N to 32 up to 512, so that a bounded run reaches forks
+followed by reads of shared register and memory stages. The covers reach a
+memory stage read by slot 1 through the page of slot 0 (step 15), a G read
+through a copied pointer (step 11) and the first memory stage read (step 7).
+In both modes the path manager answers every fork in the cycle the datapath
+expects it, with a free survivor map. The walk tasks assume `page_ptr_live`,
+which the `prove` task establishes for every legal operation order and so
+for every walk.
 
 ## 4. Proofs
 
 The proofs are listed below, with the time of one run under `make formal`.
 
-| Proof        | Size                        | Engine       | Kind              | Time |
-|--------------|-----------------------------|--------------|-------------------|------|
-| `gw_scl bmc` | L = 8, handset build        | abc bmc3     | bounded, depth 15 | 22 s |
-| `gw_scl cover` | L = 8, handset build      | smtbmc yices | cover, depth 16   | 22 s |
+| Proof          | Size                                   | Engine       | Kind                 | Time |
+|----------------|----------------------------------------|--------------|----------------------|------|
+| `gw_scl prove` | L = 8, any legal operation order       | smtbmc yices | k-induction, depth 4 | 57 s |
+| `gw_scl bmc`   | L = 8, depth-first walk, read properties | abc bmc3   | bounded, depth 24  | 134 s |
+| `gw_scl cover` | L = 8, depth-first walk                | smtbmc yices | cover, depth 16      | 52 s |
 
-The pointer proof is bounded. Depth 15 covers a job start, the root F,
-memory stage reads (first reached at step 7) and forks followed by register
-stage reads through copied pointers (step 11). The first memory stage read
-through a copied pointer comes at step 15, so it lies just past the bound.
-Depth 16 did not finish in 13 minutes with smtbmc yices. An unbounded
-proof needs invariants that tie the walk model to the executor state and the
-lineage to the pointers between a pointer reset and its write, which are not
-written yet.
+The pointer property holds without bound. The read properties are bounded
+at depth 24, which covers a job start, the root F, memory stage reads and
+forks followed by register and memory stage reads through copied pointers
+(the first such memory read comes at step 15). The best bound reached is
+depth 30, in 8 minutes with abc bmc3 outside `make formal`. Without
+`page_ptr_live` assumed, depth 16 did not finish in 13 minutes with smtbmc
+yices nor in 2 minutes with abc bmc3. With `page_ptr_live` proven, a read is
+correct whenever it targets a complete stage, so the bounded part only
+concerns the walk order, which the page tags inside `gw_scl` and the read
+properties in `formal_scl_page_list8` also check in simulation.
 
 The checker also runs bound into the `gw_scl` unit testbench
 (`formal_scl_page_list8`, list size 8, N = 32, 256, 512 and 1,024) against
