@@ -89,8 +89,10 @@ metric. By the first two parts `rank[i]` is the number of candidates ahead of
 i in the key order, which is a strict total order, and each fact is an
 elementary property of such ranks. The comparison matrix is the only place
 where metric values meet the rank select, so `select8` narrows the metric to
-the values 0 to 14 and the largest one. Any 16 keys keep their order, their
-equalities and their largest values under that narrowing.
+the values 0 to 30 and the largest one (`PM_MAX`). The 16 metrics of one
+sort take at most 16 values, and an order-preserving map onto those 32 values
+that keeps `PM_MAX` keeps every comparison, equality and `PM_MAX` test that
+the properties make.
 
 `select8` is a bounded proof of depth 4 that is complete for this pipeline.
 The sorter output depends only on the input of two cycles before, and the
@@ -137,7 +139,7 @@ instead. The proofs are listed below, with the time of one run under
 | `gw_path_sort cover4`     | LMAX 4, full metric                    | smtbmc yices | cover, depth 6        | 3 s  |
 | `gw_path_sort compare8`   | LMAX 8, full metric                    | smtbmc yices | k-induction, depth 2  | 14 s |
 | `gw_path_sort count8`     | LMAX 8, `ahead` cut                    | smtbmc yices | k-induction, depth 2  | 16 s |
-| `gw_path_sort select8`    | LMAX 8, `rank` cut, 16 metric values   | smtbmc yices | bounded, depth 4      | 17 s |
+| `gw_path_sort select8`    | LMAX 8, `rank` cut, 32 metric values   | smtbmc yices | bounded, depth 4      | 17 s |
 | `gw_path bmc2`            | L up to 2, full metric                 | smtbmc yices | bounded, depth 12     | 17 s |
 | `gw_path prove2`          | L up to 2, full metric                 | smtbmc yices | k-induction, depth 6  | 8 s  |
 | `gw_path bmc4`            | L up to 4, penalty bound 2             | abc bmc3     | bounded, depth 9      | 21 s |
