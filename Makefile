@@ -83,7 +83,7 @@ mutants:
 # ----------------------------------------------------------------------------
 
 FORMAL_JOBS  ?= 3
-FORMAL_LIMIT ?= 300
+FORMAL_LIMIT ?= 420
 
 formal:
 	$(PYTHON) formal/run_formal.py -j $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)

@@ -128,8 +128,9 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=3, help="proofs run at once")
     opts = parser.parse_args()
 
-    units = opts.units or sorted(p.name for p in (ROOT / "formal").iterdir()
-                                 if p.is_dir() and any(p.glob("*.sby")))
+    # The longest proofs sit in scl and sched, so those folders start first.
+    units = opts.units or sorted((p.name for p in (ROOT / "formal").iterdir()
+                                  if p.is_dir() and any(p.glob("*.sby"))), reverse=True)
     build = pathlib.Path(os.environ.get("GW_BUILD_DIR", ROOT / "build" / "sim")).resolve()
 
     proofs = []

@@ -3,9 +3,10 @@
 # ============================================================================
 
 [tasks]
+prove
+prove_small
 bmc
 cover
-prove
 
 [options]
 bmc: mode bmc
@@ -14,20 +15,26 @@ cover: mode cover
 cover: depth 16
 prove: mode prove
 prove: depth 4
+prove_small: mode prove
+prove_small: depth 4
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
 prove: smtbmc yices
+prove_small: smtbmc yices
 
 [script]
-~prove: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
-prove: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0
+bmc: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
+cover: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
+prove: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6
+prove_small: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6 -G N_LOG2_MAX=10
 cutpoint gw_scl_formal/w:u_scl.next_valid gw_scl_formal/w:u_scl.next_op gw_scl_formal/w:u_scl.start_n_log2
 prep -top gw_scl_formal
 
 [files]
 rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_cfg_handset_pkg.sv
+rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_cfg_smallcell_pkg.sv
 rtl/common/gw_pkg.sv rtl/common/gw_pkg.sv
 rtl/common/gw_assert.svh rtl/common/gw_assert.svh
 rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1p.sv

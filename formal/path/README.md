@@ -31,16 +31,16 @@ The sorter key is the tuple (infinite flag, metric, candidate index), compared
 in that order, and L is the list size of the sort. The sorter properties below
 are checked on every sorter output.
 
-| Property          | Statement                                                              |
-|-------------------|------------------------------------------------------------------------|
-| `sort_latency`    | A result appears exactly 2 cycles after its input and never otherwise  |
-| `sort_distinct`   | Slots 0 to L - 1 hold distinct candidates                              |
-| `sort_order`      | Slot r sorts strictly before slot s for r < s < L                      |
-| `sort_best`       | Every candidate not selected sorts after slot L - 1                    |
-| `sort_fields`     | The flag and metric of slot r are those of its candidate               |
-| `sort_idle`       | Slot r at or above L takes candidate 2r, infinite, with its own metric |
-| `sort_finite`     | Slot r below L is infinite exactly when r is at least the number of finite candidates |
-| `sort_tail`       | If every candidate from 2L up is infinite with the largest metric, none of them is selected |
+| Property        | Statement                                                                                   |
+|-----------------|---------------------------------------------------------------------------------------------|
+| `sort_latency`  | A result appears exactly 2 cycles after its input and never otherwise                       |
+| `sort_distinct` | Slots 0 to L - 1 hold distinct candidates                                                   |
+| `sort_order`    | Slot r sorts strictly before slot s for r < s < L                                           |
+| `sort_best`     | Every candidate not selected sorts after slot L - 1                                         |
+| `sort_fields`   | The flag and metric of slot r are those of its candidate                                    |
+| `sort_idle`     | Slot r at or above L takes candidate 2r, infinite, with its own metric                      |
+| `sort_finite`   | Slot r below L is infinite exactly when r is at least the number of finite candidates       |
+| `sort_tail`     | If every candidate from 2L up is infinite with the largest metric, none of them is selected |
 
 Order and best together mean that slot r holds the candidate of rank r, so
 each slot below L receives exactly one candidate and the set is the L best.
@@ -49,17 +49,17 @@ The `gw_path` properties are listed in the next table. A fork is an event of
 kind `DEC_FORK`, and the slot state after a fork is read one cycle after the
 survivor map.
 
-| Property            | Statement                                                                |
-|---------------------|--------------------------------------------------------------------------|
-| `path_fork_latency` | The survivor map appears exactly 2 cycles after its fork, never otherwise |
+| Property            | Statement                                                                                                                             |
+|---------------------|---------------------------------------------------------------------------------------------------------------------------------------|
+| `path_fork_latency` | The survivor map appears exactly 2 cycles after its fork, never otherwise                                                             |
 | `path_map_once`     | The (parent, bit) pairs of all LMAX slots are distinct, slots below L take parents below L and slots at or above L keep (own slot, 0) |
-| `path_parent_live`  | After a fork every finite slot has a parent that was finite at the fork  |
-| `path_finite_count` | After a fork exactly min(L, 2F) slots are finite, F being the finite slots at the fork |
-| `path_norm_zero`    | After a fork slot 0 is finite with metric 0                              |
-| `path_metric`       | After a fork every finite metric is its candidate metric less the best one |
-| `path_sorted`       | After a fork the finite metrics do not decrease with slot number        |
-| `path_inf_order`    | Slot 0 is always finite and no finite slot sits above an infinite one    |
-| `path_inf_list`     | Slots at or above the list size are always infinite                      |
+| `path_parent_live`  | After a fork every finite slot has a parent that was finite at the fork                                                               |
+| `path_finite_count` | After a fork exactly min(L, 2F) slots are finite, F being the finite slots at the fork                                                |
+| `path_norm_zero`    | After a fork slot 0 is finite with metric 0                                                                                           |
+| `path_metric`       | After a fork every finite metric is its candidate metric less the best one                                                            |
+| `path_sorted`       | After a fork the finite metrics do not decrease with slot number                                                                      |
+| `path_inf_order`    | Slot 0 is always finite and no finite slot sits above an infinite one                                                                 |
+| `path_inf_list`     | Slots at or above the list size are always infinite                                                                                   |
 
 The `gw_path` harness assumes the walker rules that `gw_path` asserts on its
 own inputs. No event or job start arrives in the two cycles after a fork, a
@@ -74,11 +74,11 @@ matrix `ahead` and the rank vector `rank` of `gw_path_sort`. The sby script
 cuts the signal between two parts with `cutpoint`, so that the later part
 sees it as a free input.
 
-| Part       | Cut      | Statement                                                        |
-|------------|----------|------------------------------------------------------------------|
-| `compare8` | none     | `ahead[i][j]` is the key order for every pair, full metric width |
-| `count8`   | `ahead`  | `rank[i]` is the number of candidates j with `ahead[j][i]`       |
-| `select8`  | `rank`   | With the rank facts below assumed, every sorter property holds   |
+| Part       | Cut     | Statement                                                        |
+|------------|---------|------------------------------------------------------------------|
+| `compare8` | none    | `ahead[i][j]` is the key order for every pair, full metric width |
+| `count8`   | `ahead` | `rank[i]` is the number of candidates j with `ahead[j][i]`       |
+| `select8`  | `rank`  | With the rank facts below assumed, every sorter property holds   |
 
 The rank facts assumed by `select8` are that every value 0 to 15 is the rank
 of exactly one candidate, that i sorts before j exactly when `rank[i]` is
@@ -132,22 +132,22 @@ instead. With a penalty bound of w, every penalty of `gw_path` is below 2^w.
 instead. The proofs are listed below, with the time of one run under
 `make formal` on a shared machine.
 
-| Proof                     | Size                                   | Engine       | Kind                  | Time |
-|---------------------------|----------------------------------------|--------------|-----------------------|------|
-| `gw_path_sort prove2`     | LMAX 2, full metric                    | smtbmc yices | k-induction, depth 5  | 2 s  |
-| `gw_path_sort bmc4`       | LMAX 4, full metric                    | abc bmc3     | bounded, depth 5      | 42 s |
-| `gw_path_sort cover4`     | LMAX 4, full metric                    | smtbmc yices | cover, depth 6        | 3 s  |
-| `gw_path_sort compare8`   | LMAX 8, full metric                    | smtbmc yices | k-induction, depth 2  | 14 s |
-| `gw_path_sort count8`     | LMAX 8, `ahead` cut                    | smtbmc yices | k-induction, depth 2  | 16 s |
-| `gw_path_sort select8`    | LMAX 8, `rank` cut, 32 metric values   | smtbmc yices | bounded, depth 4      | 17 s |
-| `gw_path bmc2`            | L up to 2, full metric                 | smtbmc yices | bounded, depth 12     | 17 s |
-| `gw_path prove2`          | L up to 2, full metric                 | smtbmc yices | k-induction, depth 6  | 8 s  |
-| `gw_path bmc4`            | L up to 4, penalty bound 2             | abc bmc3     | bounded, depth 9      | 21 s |
-| `gw_path bmc8`            | L up to 8, penalty bound 1             | abc bmc3     | bounded, depth 8      | 62 s |
-| `gw_path cover2`          | L up to 2, full metric                 | smtbmc yices | cover, depth 12       | 9 s  |
-| `gw_path slots8`          | L up to 8, sorter contract, slot properties | smtbmc yices | k-induction, depth 6 | 7 s |
-| `gw_path metric8`         | L up to 8, sorter contract, penalty bound 1 | abc bmc3 | bounded, depth 12     | 32 s |
-| `gw_path cover8`          | L up to 8, sorter contract             | smtbmc yices | cover, depth 12       | 9 s  |
+| Proof                   | Size                                        | Engine       | Kind                 | Time |
+|-------------------------|---------------------------------------------|--------------|----------------------|------|
+| `gw_path_sort prove2`   | LMAX 2, full metric                         | smtbmc yices | k-induction, depth 5 | 2 s  |
+| `gw_path_sort bmc4`     | LMAX 4, full metric                         | abc bmc3     | bounded, depth 5     | 42 s |
+| `gw_path_sort cover4`   | LMAX 4, full metric                         | smtbmc yices | cover, depth 6       | 3 s  |
+| `gw_path_sort compare8` | LMAX 8, full metric                         | smtbmc yices | k-induction, depth 2 | 14 s |
+| `gw_path_sort count8`   | LMAX 8, `ahead` cut                         | smtbmc yices | k-induction, depth 2 | 16 s |
+| `gw_path_sort select8`  | LMAX 8, `rank` cut, 32 metric values        | smtbmc yices | bounded, depth 4     | 15 s |
+| `gw_path bmc2`          | L up to 2, full metric                      | smtbmc yices | bounded, depth 12    | 17 s |
+| `gw_path prove2`        | L up to 2, full metric                      | smtbmc yices | k-induction, depth 6 | 8 s  |
+| `gw_path bmc4`          | L up to 4, penalty bound 2                  | abc bmc3     | bounded, depth 9     | 21 s |
+| `gw_path bmc8`          | L up to 8, penalty bound 1                  | abc bmc3     | bounded, depth 8     | 62 s |
+| `gw_path cover2`        | L up to 2, full metric                      | smtbmc yices | cover, depth 12      | 9 s  |
+| `gw_path slots8`        | L up to 8, sorter contract, slot properties | smtbmc yices | k-induction, depth 6 | 7 s  |
+| `gw_path metric8`       | L up to 8, sorter contract, penalty bound 1 | abc bmc3     | bounded, depth 12    | 32 s |
+| `gw_path cover8`        | L up to 8, sorter contract                  | smtbmc yices | cover, depth 12      | 9 s  |
 
 The sorter holds no state beyond its two pipeline stages, and its harness
 ties both stages to the input copy by lemmas, so the bounded sorter proofs
@@ -161,8 +161,8 @@ forks from reset.
 `make formal` runs every task of every `.sby` file under `formal/` through
 `formal/run_formal.py`, at most three solver processes at once. It prints one
 line per proof (name, mode and depth, engine, result, seconds) and fails on
-any result other than PASS, including a time-out (300 s per proof by
-default) or a crashed tool. Logs and work folders are placed under
+any result other than PASS, including a time-out (420 s per proof under
+`make formal`, `FORMAL_LIMIT`) or a crashed tool. Logs and work folders are placed under
 `$GW_BUILD_DIR/formal/<unit>`.
 
 ```
@@ -172,8 +172,8 @@ python3 formal/run_formal.py path --only gw_path_sort:select8
 
 The simulation entries in `dv/formal/tests.toml` are shown below.
 
-| Test                      | Kind                                                                |
-|---------------------------|---------------------------------------------------------------------|
-| `formal_path_sort_random` | Verilator, 20,000 random sorts per lane at LMAX 8, 4 and 2          |
-| `formal_path_check_list`  | Verilator, the `gw_path` unit testbench with `gw_path_check` bound  |
+| Test                      | Kind                                                                  |
+|---------------------------|-----------------------------------------------------------------------|
+| `formal_path_sort_random` | Verilator, 20,000 random sorts per lane at LMAX 8, 4 and 2            |
+| `formal_path_check_list`  | Verilator, the `gw_path` unit testbench with `gw_path_check` bound    |
 | `formal_scl_page_list8`   | Verilator, the `gw_scl` unit testbench with `gw_scl_page_check` bound |

@@ -9,14 +9,14 @@ descriptor or job through it.
 
 The following files are placed in this folder.
 
-| File                       | Contents                                        |
-|----------------------------|-------------------------------------------------|
-| `gw_sched_pool_formal.sv`  | Pool harness with the watched descriptor        |
-| `gw_sched_queue_formal.sv` | Queue harness with its reference order          |
-| `gw_sched_pool_check.sv`   | Pool checker with concurrent assertions         |
+| File                       | Contents                                         |
+|----------------------------|--------------------------------------------------|
+| `gw_sched_pool_formal.sv`  | Pool harness with the watched descriptor         |
+| `gw_sched_queue_formal.sv` | Queue harness with its reference order           |
+| `gw_sched_pool_check.sv`   | Pool checker with concurrent assertions          |
 | `gw_sched_pool_bind.sv`    | Binds `gw_sched_pool_check` into `gw_sched_pool` |
-| `gw_sched_pool.sby`        | Pool proofs at 4, 8 and 16 entries              |
-| `gw_sched_queue.sby`       | Queue proofs                                    |
+| `gw_sched_pool.sby`        | Pool proofs at 4, 8 and 16 entries               |
+| `gw_sched_queue.sby`       | Queue proofs                                     |
 
 ## 2. Pool properties
 
@@ -24,14 +24,14 @@ A descriptor is only handed over with credit for its ring, and only live
 entries are released. The properties below are checked in every cycle after
 reset.
 
-| Property        | Statement                                                              |
-|-----------------|------------------------------------------------------------------------|
-| Nothing lost    | An accepted descriptor never lands on a live entry                     |
+| Property        | Statement                                                                            |
+|-----------------|--------------------------------------------------------------------------------------|
+| Nothing lost    | An accepted descriptor never lands on a live entry                                   |
 | Nothing doubled | The watched descriptor is held by exactly one entry until it leaves, and leaves once |
-| Occupancy       | The count equals the live entries, and the ring counts add up to it    |
-| Room            | A ring with credit implies a free entry                                |
-| Shared bound    | The entries above the ring reservations never exceed the shared part   |
-| Reservation     | A ring below its reservation always has credit                         |
+| Occupancy       | The count equals the live entries, and the ring counts add up to it                  |
+| Room            | A ring with credit implies a free entry                                              |
+| Shared bound    | The entries above the ring reservations never exceed the shared part                 |
+| Reservation     | A ring below its reservation always has credit                                       |
 
 ## 3. Pool at 16 entries
 
@@ -56,8 +56,8 @@ testbench. The watched descriptor has no simulation form.
 ## 4. Proofs
 
 The proofs are listed below, with the time of one run under `make formal`
-on a shared machine. The whole target (23 proofs in four folders) took
-320 s with three solver processes.
+on a shared machine. The whole target (24 proofs in three folders) took
+328 s with three solver processes.
 
 | Proof                   | Size                                | Engine           | Kind                  | Time |
 |-------------------------|-------------------------------------|------------------|-----------------------|------|

@@ -14,12 +14,12 @@ stage not yet written in the job, is an error.
 
 The following files are placed in this folder.
 
-| File                    | Contents                                            |
-|-------------------------|-----------------------------------------------------|
-| `gw_scl_page_check.sv`  | Lineage checker, bindable into `gw_scl`             |
-| `gw_scl_page_bind.sv`   | Binds `gw_scl_page_check` into every `gw_scl`       |
-| `gw_scl_formal.sv`      | `gw_scl` harness with a depth-first walk model      |
-| `gw_scl.sby`            | Page pointer proofs                                 |
+| File                   | Contents                                       |
+|------------------------|------------------------------------------------|
+| `gw_scl_page_check.sv` | Lineage checker, bindable into `gw_scl`        |
+| `gw_scl_page_bind.sv`  | Binds `gw_scl_page_check` into every `gw_scl`  |
+| `gw_scl_formal.sv`     | `gw_scl` harness with a depth-first walk model |
+| `gw_scl.sby`           | Page pointer proofs                            |
 
 ## 2. Properties
 
@@ -28,19 +28,22 @@ while it is pending, from the reset of its pointers to its first write when
 the two fall in separate cycles (an F or G that reads the channel or a
 memory stage). The properties below are checked in every cycle after reset.
 
-| Property        | Statement                                                                   |
-|-----------------|-----------------------------------------------------------------------------|
+| Property        | Statement                                                                       |
+|-----------------|---------------------------------------------------------------------------------|
 | `page_ptr_live` | For every slot, the pointer of every complete stage names a page of its lineage |
 | `page_ram_live` | A memory stage read at the crossbar uses, for every slot, a page of its lineage |
-| `page_reg_live` | A register stage read uses, for every slot, a page of its lineage           |
+| `page_reg_live` | A register stage read uses, for every slot, a page of its lineage               |
 | `page_node_own` | A node operation reads, for every slot, its own page, written along its lineage |
 
 ## 3. Harness
 
 The sby script cuts the walker outputs (`next_valid`, `next_op` and
-`start_n_log2`). In the `prove` task any legal operation may follow any
-other, and the harness asserts lemmas that tie the read pipeline, the
-operation count and the pending stage to the operation in flight. Only
+`start_n_log2`). In the `prove` tasks any legal operation may follow any
+other (F and G up to stage n, node operations up to stage 6, a leaf at
+stage 0), and the harness asserts lemmas that tie the read pipeline, the
+operation count and the pending stage to the operation in flight. `prove`
+reads the handset build (N up to 512) and `prove_small` the small-cell build
+(N up to 1,024). Only
 `page_ptr_live` is asserted there, because the read properties also depend
 on the walk order.
 
@@ -61,11 +64,12 @@ for every walk.
 
 The proofs are listed below, with the time of one run under `make formal`.
 
-| Proof          | Size                                   | Engine       | Kind                 | Time |
-|----------------|----------------------------------------|--------------|----------------------|------|
-| `gw_scl prove` | L = 8, any legal operation order       | smtbmc yices | k-induction, depth 4 | 57 s |
-| `gw_scl bmc`   | L = 8, depth-first walk, read properties | abc bmc3   | bounded, depth 24  | 134 s |
-| `gw_scl cover` | L = 8, depth-first walk                | smtbmc yices | cover, depth 16      | 52 s |
+| Proof                | Size                                         | Engine       | Kind                 | Time  |
+|----------------------|----------------------------------------------|--------------|----------------------|-------|
+| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc yices | k-induction, depth 4 | 163 s |
+| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc yices | k-induction, depth 4 | 51 s  |
+| `gw_scl bmc`         | L = 8, depth-first walk, read properties     | abc bmc3     | bounded, depth 24    | 99 s  |
+| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices | cover, depth 16      | 47 s  |
 
 The pointer property holds without bound. The read properties are bounded
 at depth 24, which covers a job start, the root F, memory stage reads and
