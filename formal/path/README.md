@@ -135,19 +135,19 @@ instead. The proofs are listed below, with the time of one run under
 | Proof                   | Size                                        | Engine       | Kind                 | Time |
 |-------------------------|---------------------------------------------|--------------|----------------------|------|
 | `gw_path_sort prove2`   | LMAX 2, full metric                         | smtbmc yices | k-induction, depth 5 | 2 s  |
-| `gw_path_sort bmc4`     | LMAX 4, full metric                         | abc bmc3     | bounded, depth 5     | 42 s |
-| `gw_path_sort cover4`   | LMAX 4, full metric                         | smtbmc yices | cover, depth 6       | 3 s  |
+| `gw_path_sort bmc4`     | LMAX 4, full metric                         | abc bmc3     | bounded, depth 5     | 30 s |
+| `gw_path_sort cover4`   | LMAX 4, full metric                         | smtbmc yices | cover, depth 6       | 2 s  |
 | `gw_path_sort compare8` | LMAX 8, full metric                         | smtbmc yices | k-induction, depth 2 | 14 s |
 | `gw_path_sort count8`   | LMAX 8, `ahead` cut                         | smtbmc yices | k-induction, depth 2 | 16 s |
 | `gw_path_sort select8`  | LMAX 8, `rank` cut, 32 metric values        | smtbmc yices | bounded, depth 4     | 15 s |
-| `gw_path bmc2`          | L up to 2, full metric                      | smtbmc yices | bounded, depth 12    | 17 s |
-| `gw_path prove2`        | L up to 2, full metric                      | smtbmc yices | k-induction, depth 6 | 8 s  |
-| `gw_path bmc4`          | L up to 4, penalty bound 2                  | abc bmc3     | bounded, depth 9     | 21 s |
-| `gw_path bmc8`          | L up to 8, penalty bound 1                  | abc bmc3     | bounded, depth 8     | 62 s |
-| `gw_path cover2`        | L up to 2, full metric                      | smtbmc yices | cover, depth 12      | 9 s  |
+| `gw_path bmc2`          | L up to 2, full metric                      | smtbmc yices | bounded, depth 12    | 10 s |
+| `gw_path prove2`        | L up to 2, full metric                      | smtbmc yices | k-induction, depth 6 | 6 s  |
+| `gw_path bmc4`          | L up to 4, penalty bound 2                  | abc bmc3     | bounded, depth 9     | 16 s |
+| `gw_path bmc8`          | L up to 8, penalty bound 1                  | abc bmc3     | bounded, depth 8     | 45 s |
+| `gw_path cover2`        | L up to 2, full metric                      | smtbmc yices | cover, depth 12      | 6 s  |
 | `gw_path slots8`        | L up to 8, sorter contract, slot properties | smtbmc yices | k-induction, depth 6 | 7 s  |
-| `gw_path metric8`       | L up to 8, sorter contract, penalty bound 1 | abc bmc3     | bounded, depth 12    | 32 s |
-| `gw_path cover8`        | L up to 8, sorter contract                  | smtbmc yices | cover, depth 12      | 9 s  |
+| `gw_path metric8`       | L up to 8, sorter contract, penalty bound 1 | abc bmc3     | bounded, depth 12    | 18 s |
+| `gw_path cover8`        | L up to 8, sorter contract                  | smtbmc yices | cover, depth 12      | 8 s  |
 
 The sorter holds no state beyond its two pipeline stages, and its harness
 ties both stages to the input copy by lemmas, so the bounded sorter proofs

@@ -61,16 +61,16 @@ on a shared machine. The whole target (24 proofs in three folders) took
 
 | Proof                   | Size                                | Engine           | Kind                  | Time |
 |-------------------------|-------------------------------------|------------------|-----------------------|------|
-| `gw_sched_pool prove4`  | 4 entries, 2 rings, counts proven   | smtbmc boolector | k-induction, depth 8  | 2 s  |
-| `gw_sched_pool prove8`  | 8 entries, 4 rings                  | smtbmc boolector | k-induction, depth 8  | 52 s |
-| `gw_sched_pool prove16` | 16 entries, 4 rings, counts assumed | smtbmc yices     | k-induction, depth 3  | 15 s |
-| `gw_sched_pool cover16` | 16 entries, 4 rings, counts assumed | smtbmc yices     | cover, depth 20       | 5 s  |
-| `gw_sched_queue prove`  | depth 2, 6-bit cycle count          | smtbmc boolector | k-induction, depth 12 | 14 s |
-| `gw_sched_queue cover`  | depth 2, 6-bit cycle count          | smtbmc boolector | cover, depth 24       | 2 s  |
+| `gw_sched_pool prove4`  | 4 entries, 2 rings, counts proven   | smtbmc boolector | k-induction, depth 8  | 1 s  |
+| `gw_sched_pool prove8`  | 8 entries, 4 rings                  | smtbmc boolector | k-induction, depth 8  | 43 s |
+| `gw_sched_pool prove16` | 16 entries, 4 rings, counts assumed | smtbmc yices     | k-induction, depth 3  | 13 s |
+| `gw_sched_pool cover16` | 16 entries, 4 rings, counts assumed | smtbmc yices     | cover, depth 20       | 3 s  |
+| `gw_sched_queue prove`  | depth 2, 6-bit cycle count          | smtbmc boolector | k-induction, depth 12 | 11 s |
+| `gw_sched_queue cover`  | depth 2, 6-bit cycle count          | smtbmc boolector | cover, depth 24       | 1 s  |
 
 Two attempts to close 16 entries without the counting facts did not finish.
 The harness with a lemma that ties `active_q` to the reset ran out of
-5 minutes by k-induction at depth 3 (smtbmc yices) and by abc pdr, and the
-shared bound alone ran out of 8 minutes. The count step alone (the ring
+5 minutes by k-induction at depth 3 (smtbmc yices) and of 4 minutes by abc
+pdr, and the shared bound alone ran out of 8 minutes. The count step alone (the ring
 counts of the next state against those of the current one) ran out of
 2 minutes by k-induction.
