@@ -85,6 +85,12 @@ bler:
 mutants:
 	$(PYTHON) scripts/mutants.py run
 
+# ----------------------------------------------------------------------------
+# Formal: every SymbiYosys proof, at most three solver processes at once
+# ----------------------------------------------------------------------------
+
+FORMAL_JOBS  ?= 3
+FORMAL_LIMIT ?= 420
+
 formal:
-	$(PYTHON) formal/run_formal.py path
-	bash formal/sched/run_proofs.sh
+	$(PYTHON) formal/run_formal.py -j $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)

@@ -1,0 +1,87 @@
+# LLR Page Pointer Proofs
+
+## 1. Design
+
+Every slot of `gw_scl` reads its LLRs of stage t from the page named by
+`ptr_q[slot][t]`. A stage write gives every slot its own page, and a fork
+copies the pointers of the parent. The checker `gw_scl_page_check` follows
+the lineage of the data instead of the pointers. `held[s][p][t]` is set
+while the path in slot s descends from the path that wrote page p of stage t
+in the current job. A stage write sets `held[s][p][t]` for s = p only, a fork
+hands every slot the row of its parent, and a job start clears it. A read
+through a pointer whose page is outside the lineage of its slot, or of a
+stage not yet written in the job, is an error.
+
+The following files are placed in this folder.
+
+| File                   | Contents                                       |
+|------------------------|------------------------------------------------|
+| `gw_scl_page_check.sv` | Lineage checker, bindable into `gw_scl`        |
+| `gw_scl_page_bind.sv`  | Binds `gw_scl_page_check` into every `gw_scl`  |
+| `gw_scl_formal.sv`     | `gw_scl` harness with a depth-first walk model |
+| `gw_scl.sby`           | Page pointer proofs                            |
+
+## 2. Properties
+
+A stage is complete once it has been written in the current job, except
+while it is pending, from the reset of its pointers to its first write when
+the two fall in separate cycles (an F or G that reads the channel or a
+memory stage). The properties below are checked in every cycle after reset.
+
+| Property        | Statement                                                                       |
+|-----------------|---------------------------------------------------------------------------------|
+| `page_ptr_live` | For every slot, the pointer of every complete stage names a page of its lineage |
+| `page_ram_live` | A memory stage read at the crossbar uses, for every slot, a page of its lineage |
+| `page_reg_live` | A register stage read uses, for every slot, a page of its lineage               |
+| `page_node_own` | A node operation reads, for every slot, its own page, written along its lineage |
+
+## 3. Harness
+
+The sby script cuts the walker outputs (`next_valid`, `next_op` and
+`start_n_log2`). In the `prove` tasks any legal operation may follow any
+other (F and G up to stage n, node operations up to stage 6, a leaf at
+stage 0), and the harness asserts lemmas that tie the read pipeline, the
+operation count and the pending stage to the operation in flight. `prove`
+reads the handset build (N up to 512) and `prove_small` the small-cell build
+(N up to 1,024). Only
+`page_ptr_live` is asserted there, because the read properties also depend
+on the walk order.
+
+In the `bmc` and `cover` tasks the harness walks a code tree depth first
+instead. At every node it chooses freely between a split (F, the left child,
+G, the right child) and a node operation (a leaf at stage 0, or Rate-0,
+repetition or Rate-1 up to stage 6). The walk model limits Rate-1 nodes to
+stage 2 or below and N to 32 up to 512, so that a bounded run reaches forks
+followed by reads of shared register and memory stages. The covers reach a
+memory stage read by slot 1 through the page of slot 0 (step 15), a G read
+through a copied pointer (step 11) and the first memory stage read (step 7).
+In both modes the path manager answers every fork in the cycle the datapath
+expects it, with a free survivor map. The walk tasks assume `page_ptr_live`,
+which the `prove` task establishes for every legal operation order and so
+for every walk.
+
+## 4. Proofs
+
+The proofs are listed below, with the time of one run under `make formal`.
+
+| Proof                | Size                                         | Engine       | Kind                 | Time  |
+|----------------------|----------------------------------------------|--------------|----------------------|-------|
+| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc yices | k-induction, depth 4 | 163 s |
+| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc yices | k-induction, depth 4 | 51 s  |
+| `gw_scl bmc`         | L = 8, depth-first walk, read properties     | abc bmc3     | bounded, depth 24    | 99 s  |
+| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices | cover, depth 16      | 47 s  |
+
+The pointer property holds without bound. The read properties are bounded
+at depth 24, which covers a job start, the root F, memory stage reads and
+forks followed by register and memory stage reads through copied pointers
+(the first such memory read comes at step 15). The best bound reached is
+depth 30, in 8 minutes with abc bmc3 outside `make formal`. Without
+`page_ptr_live` assumed, depth 16 did not finish in 13 minutes with smtbmc
+yices nor in 2 minutes with abc bmc3. With `page_ptr_live` proven, a read is
+correct whenever it targets a complete stage, so the bounded part only
+concerns the walk order, which the page tags inside `gw_scl` and the read
+properties in `formal_scl_page_list8` also check in simulation.
+
+The checker also runs bound into the `gw_scl` unit testbench
+(`formal_scl_page_list8`, list size 8, N = 32, 256, 512 and 1,024) against
+the real walker.
