@@ -36,6 +36,7 @@ ERR_TAG_REARM, ERR_RESULT, ERR_ENC_MEM, ERR_REG = 1 << 4, 1 << 5, 1 << 6, 1 << 7
 
 FLAG_FIELDS, FLAG_NORECORD, FLAG_EXPIRE = 1 << 0, 1 << 1, 1 << 2
 FLAG_OPTIONAL, FLAG_CYCLES, FLAG_SEGMENT, FLAG_NEVER = 1 << 3, 1 << 4, 1 << 5, 1 << 6
+FLAG_ALT_TAG = 1 << 7
 
 EV_NOW, EV_AW, EV_W, EV_AR, EV_R, EV_B, EV_S = range(7)
 ID_DESC, ID_INTAKE, ID_REC, ID_ENC, ID_RESULT = range(5)
@@ -139,6 +140,15 @@ class Scenario:
         self.emit("stream", segment, tag, gap, len(llrs), *pack_bytes(llrs))
         self.generation[tag] = self.generation.get(tag, 0) + 1
         return self.generation[tag]
+
+    def gate(self, closed):
+        self.emit("gate", int(closed))
+
+    def wrgate(self, addr, data, delay, strb=0xF, resp=OKAY):
+        self.emit("wrgate", addr, data, strb, resp, delay)
+
+    def watch(self, slot, requester, low, high):
+        self.emit("watch", slot, requester, low, high)
 
     def reset(self, event, nth, hold):
         self.emit("reset", event, nth, hold)
@@ -1273,6 +1283,438 @@ def scenario_sr5(sc):
     sc.finish()
 
 
+# ----------------------------------------------------------------------------
+# Generation hand-over at the intake
+# ----------------------------------------------------------------------------
+
+def tag_job(sc):
+    if sc.build == "handset":
+        return DEC_DCI, 40, 432, (0x6161,)
+    return DEC_UCI, 40, 432, ()
+
+
+def tag_segment(sc, job_type, a, e, rntis):
+    _, llrs = sc.noisy_job(job_type, a, e, 4.0, rnti=rntis[0] if rntis else 0)
+    return llrs
+
+
+def after_segment(contents, segment, accumulate_mode):
+    return accumulate(contents, segment) if accumulate_mode else segment.copy()
+
+
+def handover_round(sc, tag, contents, accumulate_mode, busy, latency, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    buffer = sc.tag_addr[tag]
+    gen = sc.generation.get(tag, 0)
+    first = tag_segment(sc, job_type, a, e, rntis)
+    second = tag_segment(sc, job_type, a, e, rntis)
+    after_first = after_segment(contents, first, accumulate_mode)
+    after_second = after_segment(after_first, second, accumulate_mode)
+    mode = "accumulate" if accumulate_mode else "overwrite"
+    sc.comment(f"{mode}, cores {'busy' if busy else 'idle'}, intake latency {latency[0]} to {latency[1]}")
+    sc.emit("lat", ID_INTAKE, *latency)
+    if busy:
+        busy_cores(sc)
+        sc.wait(300)
+    sc.watch(0, ID_REC, buffer, buffer + e)
+    job_id, _ = sc.decode(job_type, a, e, 4, 0, llrs=after_first, tag=tag, gen=(gen + 1) & 0xFF, in_addr=buffer,
+                          rntis=rntis)
+    sc.emit("entered", job_id, 20000)
+    sc.comment("generation g+1 then g+2 back to back, no idle cycle between them")
+    sc.stream(segment_id, tag, first, gap=0)
+    sc.stream(segment_id + 1, tag, second, gap=0)
+    sc.emit("swait", 400000)
+    sc.done()
+    sc.emit("after", segment_id + 1, 0)
+    sc.decode(job_type, a, e, 2, 1, llrs=after_second, tag=tag, gen=(gen + 2) & 0xFF, in_addr=buffer, rntis=rntis)
+    sc.done()
+    sc.emit("lat", ID_INTAKE, 2, 24)
+    return after_second
+
+
+def rearm_round(sc, tag, accumulate_mode, delay, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    gen = sc.generation.get(tag, 0)
+    buffer = sc.alloc(e + 64)
+    contents = sc.channel(sc.rng.integers(0, 2, e), 0.0, 20.0)
+    sc.mem(buffer, pack_bytes(contents))
+    first = tag_segment(sc, job_type, a, e, rntis)
+    second = tag_segment(sc, job_type, a, e, rntis)
+    after_first = after_segment(contents, first, accumulate_mode)
+    after_second = after_segment(after_first, second, accumulate_mode)
+    mode = "accumulate" if accumulate_mode else "overwrite"
+    sc.comment(f"re-arm to a new buffer in {mode} mode, stream gate opens {delay} cycles after the arm")
+    sc.watch(0, ID_REC, buffer, buffer + e)
+    job_id, _ = sc.decode(job_type, a, e, 4, 0, llrs=after_first, tag=tag, gen=(gen + 1) & 0xFF, in_addr=buffer,
+                          rntis=rntis)
+    sc.emit("entered", job_id, 20000)
+    sc.gate(True)
+    sc.stream(segment_id, tag, first, gap=0)
+    sc.stream(segment_id + 1, tag, second, gap=0)
+    sc.wr(tag_reg(tag, TAG_ADDR), buffer)
+    sc.wr(tag_reg(tag, TAG_LEN), e)
+    sc.wrgate(tag_reg(tag, TAG_CFG), (1 << 31) | int(accumulate_mode), delay)
+    sc.tag_addr[tag] = buffer
+    sc.emit("swait", 400000)
+    sc.done()
+    sc.emit("beat", segment_id)
+    sc.comment("the arm must not have been refused")
+    sc.rd(REG_ERR_STATUS, 0, ERR_TAG_REARM)
+    sc.wr(REG_ERR_STATUS, ERR_TAG_REARM)
+    sc.emit("after", segment_id + 1, 0)
+    sc.decode(job_type, a, e, 2, 1, llrs=after_second, tag=tag, gen=(gen + 2) & 0xFF, in_addr=buffer, rntis=rntis)
+    sc.done()
+    return after_second
+
+
+def scenario_intake_settle(sc):
+    sc.start()
+    sc.setup()
+    job_type, a, e, rntis = tag_job(sc)
+    segment_id = 1
+    for tag, accumulate_mode in ((10, False), (12, True)):
+        buffer = sc.arm(tag, e, accumulate=accumulate_mode)
+        contents = np.zeros(e, dtype=np.int8)
+        sc.emit("zero", buffer, e + 16)
+        for busy in (False, True):
+            for latency in ((2, 24), (1, 1), (6, 6), (30, 40)):
+                contents = handover_round(sc, tag, contents, accumulate_mode, busy, latency, segment_id)
+                segment_id += 2
+    sc.comment("re-arm while a job waits on the next generation")
+    tag = 13
+    sc.arm(tag, e)
+    for accumulate_mode in (True, False):
+        for delay in (1, 2, 3):
+            rearm_round(sc, tag, accumulate_mode, delay, segment_id)
+            segment_id += 2
+    sc.finish()
+
+
+def scenario_rearm_next_cycle(sc):
+    sc.start()
+    sc.setup()
+    job_type, a, e, rntis = tag_job(sc)
+    sc.comment("segment presented in the first cycle after the arm's register handshake")
+    tag = 13
+    sc.arm(tag, e)
+    segment_id = 1
+    for accumulate_mode in (True, False, True, False):
+        rearm_round(sc, tag, accumulate_mode, 0, segment_id)
+        segment_id += 2
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Half left by its last sharer while loading
+# ----------------------------------------------------------------------------
+
+def scenario_orphan_half(sc):
+    sc.start()
+    sc.setup()
+    tag = 11
+    if sc.build == "handset":
+        job_type, a, e, rntis = DEC_DCI, 40, 8192, (0x7117,)
+    else:
+        job_type, a, e, rntis = DEC_UCI, 40, 8192, ()
+    code = gwparams.code_params(job_type, a, e)
+    if code["rm_mode"] != 0 or e < 8 << code["n_log2"]:
+        raise RuntimeError("the orphan case needs heavy repetition")
+    bound = ADMIT_LATENCY + min_decode_cycles(code["n_log2"])
+    buffer = sc.arm(tag, e)
+    current = tag_segment(sc, job_type, a, e, rntis)
+    segment_id = 1
+    sc.stream(segment_id, tag, current, gap=0)
+    segment_id += 1
+    sc.emit("swait", 100000)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x100 | sc.generation[tag], 0x7FF)
+
+    sc.comment("slow recovery reads keep every half loading for over 1,500 cycles")
+    sc.emit("lat", ID_REC, 1500, 1600)
+    sc.emit("lat", ID_DESC, 2, 2)
+    # the outcome changes within a few cycles around -12, so that range is swept in steps of two
+    rounds = [(offset, False) for offset in (-300, 100, 600)]
+    rounds += [(offset, False) for offset in range(-24, 4, 2)]
+    rounds += [(-100, True), (-14, True)]
+    for offset, slots_full in rounds:
+        gen = sc.generation[tag]
+        following = tag_segment(sc, job_type, a, e, rntis)
+        sc.comment(f"B arrives {offset} cycles after A's deadline becomes unreachable"
+                   + (", every other job slot taken" if slots_full else ""))
+        owner, _ = sc.decode(job_type, a, e, 8, 0, llrs=current, tag=tag, gen=gen, in_addr=buffer, rntis=rntis,
+                             deadline=800, status=ST_DEADLINE, flags=FLAG_EXPIRE, bound=bound)
+        sc.poll(tag_reg(tag, TAG_STATE), 0, 0x1F0000, equal=False, timeout=20000)
+        if slots_full:
+            for _ in range(3):
+                short_decode(sc, ring=2, snr_db=4.0)
+        sc.stream(segment_id, tag, following, gap=0)
+        sc.emit("at", owner, (offset - bound) & 0xFFFFFFFF)
+        joiner, _ = sc.decode(job_type, a, e, 4, 1, llrs=current, tag=tag, gen=gen, in_addr=buffer, rntis=rntis,
+                              flags=FLAG_ALT_TAG, kick=False)
+        sc.emit("watchdesc", 1, joiner)
+        sc.emit("kick", 1)
+        sc.emit("entered", joiner, 20000)
+        sc.emit("swait", 400000)
+        sc.done()
+        sc.emit("tagrule", joiner, segment_id, 1)
+        segment_id += 1
+        current = following
+    sc.emit("lat", ID_REC, 2, 24)
+    sc.emit("lat", ID_DESC, 2, 24)
+    sc.comment("the last generation still decodes")
+    sc.decode(job_type, a, e, 8, 2, llrs=current, tag=tag, gen=sc.generation[tag], in_addr=buffer, rntis=rntis)
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Cover points of the verification plan
+# ----------------------------------------------------------------------------
+
+RM_REPEAT, RM_PUNCT, RM_SHORTEN = 0, 1, 2
+EV_R_INNER, EV_W_INNER, EV_S_INNER = 7, 8, 9
+
+
+def mode_cases(job_type, build):
+    """(A, E, mode) around the puncture/shorten edge and the E = N edge."""
+    cases = []
+    for a in (30, 60, 100):
+        k = gwparams.code_params(job_type, a, 400)["k"]
+        edge = -(-16 * k // 7)
+        for e, mode in ((edge - 1, RM_SHORTEN), (edge, RM_PUNCT), (edge + 1, RM_PUNCT)):
+            cases.append((a, e, mode))
+    for n_size in (128, 256):
+        for e, mode in ((n_size - 1, None), (n_size, RM_REPEAT), (n_size + 1, RM_REPEAT)):
+            cases.append((40, e, mode))
+    cases.append((40, 2000, RM_REPEAT))
+    checked = []
+    for a, e, mode in cases:
+        if not gwparams.fields_ok(job_type, a, e, 1, 1, build):
+            continue
+        code = gwparams.code_params(job_type, a, e)
+        if code["rm_mode"] == RM_REPEAT and mode != RM_REPEAT:
+            continue
+        if mode is None:
+            mode = code["rm_mode"]
+        if code["rm_mode"] != mode:
+            raise RuntimeError(f"type {job_type} A={a} E={e} has mode {code['rm_mode']}, wanted {mode}")
+        checked.append((a, e, mode))
+    if {mode for _, _, mode in checked} != {RM_REPEAT, RM_PUNCT, RM_SHORTEN}:
+        raise RuntimeError(f"type {job_type} misses a rate-matching mode")
+    return [(a, e) for a, e, _ in checked]
+
+
+def scenario_cover_rate_match(sc):
+    sc.start()
+    sc.setup()
+    handset = sc.build == "handset"
+    dec_type = DEC_DCI if handset else DEC_UCI
+    enc_type = ENC_UCI if handset else ENC_DCI
+    rntis = (0x2B2B,) if handset else ()
+    sc.comment("decodes one below and above the puncture/shorten edge and the E = N edge")
+    for a, e in mode_cases(dec_type, sc.build):
+        sc.decode(dec_type, a, e, 8, int(sc.rng.integers(0, 4)), snr_db=4.0, rntis=rntis)
+    sc.comment("encodes at the same edges")
+    for a, e in mode_cases(enc_type, sc.build):
+        sc.encode(enc_type, a, e, int(sc.rng.integers(0, 4)), rnti=0x2B2B if enc_type == ENC_DCI else 0)
+    if handset:
+        code = gwparams.code_params(ENC_UCI, 12, 30)
+        if code["n_log2"] != 5:
+            raise RuntimeError("A=12, E=30 is not an N=32 code")
+        sc.comment("UCI encode at N = 32")
+        sc.encode(ENC_UCI, 12, 30, 0)
+        sc.encode(ENC_UCI, 14, 27, 1)
+    else:
+        sc.comment("PBCH encode, repetition with E above N")
+        sc.encode(ENC_PBCH, 32, 864, 0)
+    sc.finish()
+
+
+def noise_llrs(sc, e, amplitude=20.0):
+    return np.clip(np.round(sc.rng.standard_normal(e) * amplitude), -128, 127).astype(np.int8)
+
+
+def expect_model(sc, job_type, llrs, a, e, list_size, rntis, status, rnti_idx=None):
+    from gwmodel import decoder
+    result = decoder.decode(job_type, llrs, a, e, list_size, list(rntis), shortcuts=sc.shortcuts)
+    if int(result["status"]) != status:
+        return False
+    if rnti_idx is not None and int(result["rnti_idx"]) != rnti_idx:
+        return False
+    return True
+
+
+def scenario_cover_crc_rnti(sc):
+    sc.start()
+    sc.setup()
+    if sc.build == "handset":
+        sc.comment("each of four RNTI entries matching")
+        rntis = (0x1A01, 0x2B02, 0x3C03, 0x4D04)
+        for list_size in (1, 8):
+            for index in range(4):
+                for _ in range(50):
+                    _, llrs = sc.noisy_job(DEC_DCI, 60, 400, 6.0, rnti=rntis[index])
+                    if expect_model(sc, DEC_DCI, llrs, 60, 400, list_size, rntis, ST_OK, index):
+                        break
+                else:
+                    raise RuntimeError("no codeword decodes to RNTI entry {index}")
+                sc.decode(DEC_DCI, 60, 400, list_size, index, llrs=llrs, rntis=rntis)
+        sc.comment("every path fails CRC: RNTI not in the list, and pure noise")
+        for list_size in (1, 4, 8):
+            _, llrs = sc.noisy_job(DEC_DCI, 60, 400, 6.0, rnti=0x7777)
+            if not expect_model(sc, DEC_DCI, llrs, 60, 400, list_size, rntis, ST_CRC_FAIL):
+                raise RuntimeError("a foreign RNTI passes CRC in the model")
+            sc.decode(DEC_DCI, 60, 400, list_size, 0, llrs=llrs, rntis=rntis)
+        for job_type, a, e in ((DEC_DCI, 40, 200), (DEC_PBCH, 32, 864)):
+            for list_size in (2, 8):
+                llrs = noise_llrs(sc, e)
+                rnti_list = rntis if job_type == DEC_DCI else ()
+                if not expect_model(sc, job_type, llrs, a, e, list_size, rnti_list, ST_CRC_FAIL):
+                    raise RuntimeError("noise passes CRC in the model")
+                sc.decode(job_type, a, e, list_size, 1, llrs=llrs, rntis=rnti_list)
+    else:
+        sc.comment("every path fails CRC: pure noise on CRC-11, CRC-6 and a segmented code")
+        for a, e in ((100, 400), (40, 1000), (15, 120), (500, 2000)):
+            for list_size in (1, 8):
+                for _ in range(50):
+                    llrs = noise_llrs(sc, e)
+                    if expect_model(sc, DEC_UCI, llrs, a, e, list_size, (), ST_CRC_FAIL):
+                        break
+                else:
+                    raise RuntimeError("noise keeps passing CRC in the model")
+                sc.decode(DEC_UCI, a, e, list_size, 2, llrs=llrs)
+    sc.finish()
+
+
+def scenario_cover_mem_errors(sc):
+    sc.start()
+    sc.setup()
+    handset = sc.build == "handset"
+    job_type, a, e = (DEC_DCI, 40, 432) if handset else (DEC_UCI, 40, 432)
+    rntis = (0x5151,) if handset else ()
+
+    sc.comment("descriptor fetch: DECERR halts ring 2, a retry after re-enabling decodes")
+    entry = sc.ring_addr[2]
+    sc.emit("inject", 0, ID_DESC, 1, entry, entry + 64, DECERR)
+    sc.decode(job_type, a, e, 4, 2, snr_db=4.0, rntis=rntis)
+    sc.poll(REG_STATUS, 0x4, 0x4)
+    sc.rd(REG_ERR_DESC, entry)
+    sc.wr(REG_CTRL, sc.ctrl_value(rings=0xB))
+    sc.poll(REG_STATUS, 0, 0x4)
+    sc.wr(REG_CTRL, sc.ctrl_value())
+    sc.done()
+
+    sc.comment("LLR fetch by rate recovery")
+    job_id, words = sc.decode(job_type, a, e, 4, 0, rntis=rntis, status=ST_LLR_FETCH, post=False)
+    sc.emit("inject", 0, ID_REC, 1, words[4], words[4] + e, SLVERR)
+    sc.post(0, words)
+    sc.done()
+    sc.rd(REG_ERR_STATUS, ERR_LLR_FETCH, ERR_LLR_FETCH)
+    sc.decode(job_type, a, e, 4, 0, snr_db=4.0, rntis=rntis)
+
+    sc.comment("intake read in accumulate mode puts the tag in error")
+    tag = 14
+    buffer = sc.arm(tag, e, accumulate=True)
+    sc.emit("zero", buffer, e + 16)
+    sc.emit("inject", 0, ID_INTAKE, 1, buffer, buffer + e, SLVERR)
+    sc.decode(job_type, a, e, 4, 1, tag=tag, gen=1, in_addr=buffer, rntis=rntis, status=ST_LLR_TAG)
+    _, llrs = sc.noisy_job(job_type, a, e, 4.0, rnti=rntis[0] if rntis else 0)
+    sc.stream(1, tag, llrs, gap=0)
+    sc.generation[tag] = 0
+    sc.emit("swait", 50000)
+    sc.done()
+    sc.rd(REG_ERR_STATUS, ERR_TAG_MEM, ERR_TAG_MEM)
+    sc.rd(REG_ERR_TAG, tag, 0xF)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x500, 0x700)
+    sc.comment("re-arming clears the error, the next segment lands")
+    sc.emit("zero", buffer, e + 16)
+    sc.arm(tag, e, accumulate=True, addr=buffer)
+    sc.stream(2, tag, llrs, gap=0)
+    sc.emit("swait", 50000)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x101, 0x7FF)
+    sc.decode(job_type, a, e, 4, 1, llrs=llrs, tag=tag, gen=1, in_addr=buffer, rntis=rntis)
+
+    sc.comment("intake write")
+    tag = 15
+    buffer = sc.arm(tag, e)
+    sc.emit("inject", 1, ID_INTAKE, 1, buffer, buffer + e, SLVERR)
+    sc.decode(job_type, a, e, 4, 1, tag=tag, gen=1, in_addr=buffer, rntis=rntis, status=ST_LLR_TAG)
+    sc.stream(3, tag, llrs, gap=0)
+    sc.emit("swait", 50000)
+    sc.done()
+
+    sc.comment("encoder payload fetch and coded-bit write")
+    enc_type, enc_a, enc_e = (ENC_UCI, 40, 300) if handset else (ENC_DCI, 40, 300)
+    sc.encode(enc_type, enc_a, enc_e, 3, status=ST_MEM_ERR,
+              before_post=lambda words: sc.emit("inject", 0, ID_ENC, 1, words[4], words[4] + 16, SLVERR))
+    sc.encode(enc_type, enc_a, enc_e, 3, status=ST_MEM_ERR,
+              before_post=lambda words: sc.emit("inject", 1, ID_ENC, 1, words[6], words[6] + 16, SLVERR))
+    sc.done()
+
+    sc.comment("result writer: payload beat after the record")
+    job_id, words = sc.decode(job_type, a, e, 4, 1, snr_db=4.0, rntis=rntis, flags=FLAG_NEVER, post=False)
+    sc.emit("inject", 1, ID_RESULT, 1, words[5] + 32, words[5] + 48, SLVERR)
+    sc.post(1, words)
+    sc.poll(REG_ERR_STATUS, ERR_RESULT, ERR_RESULT)
+    sc.rd(REG_ERR_RESULT, words[5])
+    sc.wr(REG_ERR_STATUS, ERR_RESULT)
+
+    sc.comment("result writer: the completion entry itself, PROD still advances")
+    sc.done()
+    sc.wait(200)
+    sc.emit("cplfail")
+    sc.decode(job_type, a, e, 4, 0, snr_db=4.0, rntis=rntis, flags=FLAG_NEVER)
+    sc.poll(REG_ERR_STATUS, ERR_RESULT, ERR_RESULT)
+    sc.wait(200)
+    sc.emit("cplerr")
+    sc.comment("traffic after the errors")
+    for _ in range(3):
+        random_decode(sc)
+    random_encode(sc)
+    sc.finish(err_allow=ERR_DESC_FETCH | ERR_LLR_FETCH | ERR_TAG_MEM | ERR_ENC_MEM | ERR_RESULT)
+
+
+def scenario_cover_reset(sc):
+    sc.start()
+    sc.emit("bp", 10, 10, 10, 10, 10)
+    sc.setup()
+    for event in (EV_R_INNER, EV_W_INNER, EV_S_INNER):
+        traffic(sc, 1, 4)
+        sc.reset(event, int(sc.rng.integers(1, 20)), int(sc.rng.integers(1, 6)))
+        sc.rd(REG_CTRL, 0)
+        sc.rd(REG_STATUS, 0x10, 0x1F1F)
+        sc.rd(tag_reg(1, TAG_STATE), 0)
+        sc.rd(REG_ERR_STATUS, 0)
+        sc.setup()
+        traffic(sc, 1, 3)
+        sc.done()
+    sc.finish()
+
+
+def scenario_cover_pool(sc):
+    sc.start()
+    sc.setup()
+    job_type, a, e, rntis = tag_job(sc)
+    tag = 4
+    buffer = sc.arm(tag, e)
+    llrs = tag_segment(sc, job_type, a, e, rntis)
+    sc.comment("ring 0 takes its two entries and the eight shared ones, rings 1 to 3 their two each")
+    for ring, count in ((0, 10), (1, 2), (2, 2), (3, 2)):
+        for _ in range(count):
+            sc.decode(job_type, a, e, int(sc.rng.integers(1, 9)), ring, llrs=llrs, tag=tag, gen=1, in_addr=buffer,
+                      rntis=rntis)
+    sc.poll(REG_POOL, 16, 0x1F)
+    sc.rd(REG_STATUS, 16 << 8, 0x1F00)
+    sc.comment("a third job of ring 1 stays in its ring while the pool is full")
+    sc.decode(job_type, a, e, 8, 1, llrs=llrs, tag=tag, gen=1, in_addr=buffer, rntis=rntis)
+    sc.wait(3000)
+    sc.rd(REG_POOL, 16, 0x1F)
+    sc.rd(ring_reg(1, RING_CONS), 2)
+    sc.stream(1, tag, llrs)
+    sc.emit("swait", 100000)
+    sc.done()
+    sc.rd(REG_POOL, 0, 0x1F)
+    sc.finish()
+
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -1306,6 +1748,14 @@ SCENARIOS = {
     "sr3":                   scenario_sr3,
     "sr4":                   scenario_sr4,
     "sr5":                   scenario_sr5,
+    "intake_settle":         scenario_intake_settle,
+    "orphan_half":           scenario_orphan_half,
+    "rearm_next_cycle":      scenario_rearm_next_cycle,
+    "cover_rate_match":      scenario_cover_rate_match,
+    "cover_crc_rnti":        scenario_cover_crc_rnti,
+    "cover_mem_errors":      scenario_cover_mem_errors,
+    "cover_reset":           scenario_cover_reset,
+    "cover_pool":            scenario_cover_pool,
 }
 
 

@@ -44,6 +44,7 @@ module tb_axi_mem (
 
   localparam int unsigned NUM_IDS = 16;
   localparam int unsigned MAX_PENDING = 32;
+  localparam int unsigned NUM_WATCHES = 4;
   localparam logic [1:0] RESP_OKAY = 2'd0;
 
   typedef struct {
@@ -84,37 +85,48 @@ module tb_axi_mem (
     logic [1:0]  resp;
   } range_t;
 
-  byte unsigned mem               [logic     [31:0]];
-  int unsigned  line_written      [logic     [27:0]];
+  byte unsigned        mem               [logic         [31:0]];
+  int unsigned         line_written      [logic         [27:0]];
 
-  int unsigned  pct_aw = 0;
-  int unsigned  pct_w = 0;
-  int unsigned  pct_ar = 0;
-  int unsigned  pct_r = 0;
-  int unsigned  pct_b = 0;
-  int unsigned  lat_min           [NUM_IDS];
-  int unsigned  lat_max           [NUM_IDS];
-  bit           interleave = 1'b1;
+  int unsigned         pct_aw = 0;
+  int unsigned         pct_w = 0;
+  int unsigned         pct_ar = 0;
+  int unsigned         pct_r = 0;
+  int unsigned         pct_b = 0;
+  int unsigned         lat_min           [    NUM_IDS];
+  int unsigned         lat_max           [    NUM_IDS];
+  bit                  interleave = 1'b1;
 
-  inject_t      injects           [      $];
-  range_t       ranges            [      $];
+  inject_t             injects           [          $];
+  range_t              ranges            [          $];
 
-  int           errors = 0;
-  longint       now = 0;
+  int                  errors = 0;
+  longint              now = 0;
 
   // handshake counts, read by the reset trigger
-  longint       count_aw = 0;
-  longint       count_w = 0;
-  longint       count_ar = 0;
-  longint       count_r = 0;
-  longint       count_b = 0;
-  int unsigned  error_bursts = 0;
+  longint              count_aw = 0;
+  longint              count_w = 0;
+  longint              count_ar = 0;
+  longint              count_r = 0;
+  longint              count_b = 0;
+  longint              count_r_inner = 0;
+  longint              count_w_inner = 0;
+  int unsigned         error_bursts = 0;
 
-  burst_t       aw_queue          [      $];
-  wbeat_t       w_queue           [      $];
-  bresp_t       b_pending         [NUM_IDS]          [$];
-  burst_t       r_pending         [NUM_IDS]          [$];
-  int           r_current = -1;
+  // read beats of one ID into one address range, first and last cycle
+  bit                  watch_on          [NUM_WATCHES];
+  int                  watch_id          [NUM_WATCHES];
+  logic         [31:0] watch_lo          [NUM_WATCHES];
+  logic         [31:0] watch_hi          [NUM_WATCHES];
+  longint              watch_beats       [NUM_WATCHES];
+  logic         [31:0] watch_first       [NUM_WATCHES];
+  logic         [31:0] watch_last        [NUM_WATCHES];
+
+  burst_t              aw_queue          [          $];
+  wbeat_t              w_queue           [          $];
+  bresp_t              b_pending         [    NUM_IDS]          [$];
+  burst_t              r_pending         [    NUM_IDS]          [$];
+  int                  r_current = -1;
 
   // handshake outputs start low, before the first clock edge
   initial begin
@@ -126,6 +138,15 @@ module tb_axi_mem (
     for (int id = 0; id < NUM_IDS; id++) begin
       lat_min[id] = 2;
       lat_max[id] = 24;
+    end
+    for (int slot = 0; slot < NUM_WATCHES; slot++) begin
+      watch_on[slot]    = 1'b0;
+      watch_id[slot]    = 0;
+      watch_lo[slot]    = '0;
+      watch_hi[slot]    = '0;
+      watch_beats[slot] = 0;
+      watch_first[slot] = '0;
+      watch_last[slot]  = '0;
     end
   end
 
@@ -197,6 +218,16 @@ module tb_axi_mem (
     entry.hi    = hi;
     entry.resp  = resp;
     ranges.push_back(entry);
+  endfunction
+
+  function automatic void set_watch(int slot, int id, logic [31:0] lo, logic [31:0] hi);
+    watch_on[slot]    = 1'b1;
+    watch_id[slot]    = id;
+    watch_lo[slot]    = lo;
+    watch_hi[slot]    = hi;
+    watch_beats[slot] = 0;
+    watch_first[slot] = '0;
+    watch_last[slot]  = '0;
   endfunction
 
   function automatic bit pending_injects();
@@ -322,6 +353,7 @@ module tb_axi_mem (
         beat.last = wlast_i;
         w_queue.push_back(beat);
         count_w++;
+        if (!wlast_i) count_w_inner++;
       end
 
       // pair data with addresses in order
@@ -389,7 +421,18 @@ module tb_axi_mem (
       // read data, interleaved across IDs at beat level when enabled
       r_busy = rvalid_o && !rready_i;
       if (rvalid_o && rready_i) begin
+        automatic logic [31:0] seen_addr;
+        seen_addr = beat_addr(r_pending[r_current][0].addr, r_pending[r_current][0].beat);
         count_r++;
+        if (!rlast_o) count_r_inner++;
+        for (int slot = 0; slot < NUM_WATCHES; slot++) begin
+          if (watch_on[slot] && watch_id[slot] == int'(rid_o) && seen_addr < watch_hi[slot] &&
+              seen_addr + 32'd16 > watch_lo[slot]) begin
+            if (watch_beats[slot] == 0) watch_first[slot] = cycle_i;
+            watch_last[slot] = cycle_i;
+            watch_beats[slot]++;
+          end
+        end
         if (r_pending[r_current][0].beat == r_pending[r_current][0].len) begin
           void'(r_pending[r_current].pop_front());
           r_current = -1;

@@ -20,6 +20,7 @@ module tb_top;
   localparam int unsigned FLAG_CYCLES = 1 << 4;
   localparam int unsigned FLAG_SEGMENT = 1 << 5;
   localparam int unsigned FLAG_NEVER = 1 << 6;
+  localparam int unsigned FLAG_ALT_TAG = 1 << 7;
 
   localparam int unsigned EXPIRE_SLACK = 2000;
 
@@ -31,6 +32,10 @@ module tb_top;
   localparam int unsigned EV_R = 4;
   localparam int unsigned EV_B = 5;
   localparam int unsigned EV_S = 6;
+  // beats that are not the last of their burst or segment
+  localparam int unsigned EV_R_INNER = 7;
+  localparam int unsigned EV_W_INNER = 8;
+  localparam int unsigned EV_S_INNER = 9;
 
   // --------------------------------------------------------------------------
   // Clock, reset and ports
@@ -199,10 +204,36 @@ module tb_top;
       .rready_i (m_axi_rready)
   );
 
+  // stream gate release tied to the AW and W handshake of one register write
+  int unsigned        gate_requests = 0;
+  int unsigned        gate_served = 0;
+  bit                 gate_aw_taken = 1'b0;
+  bit                 gate_w_taken = 1'b0;
+  logic        [31:0] gate_write_cycle = '0;
+  logic               gate_pending;
+  logic               gate_fire;
+
+  assign gate_pending = gate_requests != gate_served;
+  assign gate_fire = gate_pending && (gate_aw_taken || (s_axil_awvalid && s_axil_awready)) &&
+      (gate_w_taken || (s_axil_wvalid && s_axil_wready));
+
+  always @(posedge clk) begin
+    if (gate_fire) begin
+      gate_served      <= gate_requests;
+      gate_aw_taken    <= 1'b0;
+      gate_w_taken     <= 1'b0;
+      gate_write_cycle <= cycle_count;
+    end else if (gate_pending) begin
+      if (s_axil_awvalid && s_axil_awready) gate_aw_taken <= 1'b1;
+      if (s_axil_wvalid && s_axil_wready) gate_w_taken <= 1'b1;
+    end
+  end
+
   tb_llr_source u_src (
       .clk_i   (clk),
       .rst_ni  (rst_ni),
       .cycle_i (cycle_count),
+      .gate_release_i(gate_fire),
       .tdata_o (s_axis_tdata),
       .tuser_o (s_axis_tuser),
       .tlast_o (s_axis_tlast),
@@ -246,6 +277,9 @@ module tb_top;
     logic [31:0] actual;
     int unsigned record_cycles;
     int unsigned core;
+    bit          entered;
+    logic [31:0] entered_by;
+    bit          took_tag;
   } job_t;
 
   job_t               jobs                 [int];
@@ -282,6 +316,11 @@ module tb_top;
   longint             resets = 0;
   logic        [31:0] mark_cycle = '0;
 
+  // completion entries whose own write is made to fail
+  bit                 lost_entries         [logic       [31:0]];
+  logic        [31:0] last_lost = '0;
+
+
   // --------------------------------------------------------------------------
   // Reporting
   // --------------------------------------------------------------------------
@@ -312,6 +351,9 @@ module tb_top;
     job.actual        = '0;
     job.record_cycles = 0;
     job.core          = 0;
+    job.entered       = 1'b0;
+    job.entered_by    = '0;
+    job.took_tag      = 1'b0;
     for (int i = 0; i < 16; i++) job.desc[i] = '0;
     return job;
   endfunction
@@ -669,6 +711,14 @@ module tb_top;
   function automatic void check_entry(logic [31:0] entry_addr);
     automatic logic [31:0] word[4];
     automatic int          id;
+    if (lost_entries.exists(entry_addr)) begin
+      lost_entries.delete(entry_addr);
+      if (u_mem.line_was_written(entry_addr))
+        fail($sformatf("completion entry at %08h was written although its write failed", entry_addr
+             ));
+      u_mem.forget_line(entry_addr);
+      return;
+    end
     for (int i = 0; i < 4; i++) word[i] = u_mem.read_word(entry_addr + 32'(4 * i));
     id = int'(word[0][15:0]);
     if (!u_mem.line_was_written(entry_addr))
@@ -690,6 +740,15 @@ module tb_top;
     jobs[id].cpl_cycle = u_mem.write_cycle(entry_addr);
     u_mem.forget_line(entry_addr);
     checked++;
+
+    // a job allowed to lose its generation is checked as a plain LLR_TAG rejection
+    if ((jobs[id].flags & FLAG_ALT_TAG) != 0 && word[0][19:16] == 4'(ST_LLR_TAG)) begin
+      jobs[id].took_tag = 1'b1;
+      jobs[id].status   = ST_LLR_TAG;
+      jobs[id].flags    = jobs[id].flags & ~(FLAG_FIELDS | FLAG_SEGMENT);
+      jobs[id].nbits    = 0;
+      jobs[id].words.delete();
+    end
 
     if (word[0][19:16] != 4'(jobs[id].status)) begin
       fail($sformatf("job %0d: status %0d, expected %0d", id, word[0][19:16], jobs[id].status));
@@ -872,6 +931,9 @@ module tb_top;
       EV_R:    base = u_mem.count_r;
       EV_B:    base = u_mem.count_b;
       EV_S:    base = u_src.count_beats;
+      EV_R_INNER: base = u_mem.count_r_inner;
+      EV_W_INNER: base = u_mem.count_w_inner;
+      EV_S_INNER: base = u_src.count_inner;
       default: base = 0;
     endcase
     if (event_kind != EV_NOW) begin
@@ -883,6 +945,9 @@ module tb_top;
           EV_AR:   count = u_mem.count_ar;
           EV_R:    count = u_mem.count_r;
           EV_B:    count = u_mem.count_b;
+          EV_R_INNER: count = u_mem.count_r_inner;
+          EV_W_INNER: count = u_mem.count_w_inner;
+          EV_S_INNER: count = u_src.count_inner;
           default: count = u_src.count_beats;
         endcase
         if (count - base >= nth) break;
@@ -1253,6 +1318,170 @@ module tb_top;
                      jobs[id].record_cycles, limit);
             if (jobs[id].record_cycles > limit)
               fail($sformatf("job %0d decode time over its target", id));
+          end
+        end
+
+        "gate": begin
+          if (next_value() != 0) u_src.close_gate(0);
+          else u_src.release_gate(0);
+        end
+
+        "beat": begin
+          automatic int segment = int'(next_value());
+          $display("segment %0d first beat presented at %08h, taken at %08h, held %0d cycles",
+                   segment, 32'(u_src.first_cycle[segment]), 32'(u_src.accept_cycle[segment]),
+                   u_src.hold_cycles[segment]);
+        end
+
+        "wrgate": begin
+          automatic logic [11:0] addr = 12'(next_value());
+          automatic logic [31:0] data = next_value();
+          automatic logic [3:0] strb = 4'(next_value());
+          automatic logic [1:0] want = 2'(next_value());
+          automatic int unsigned delay = next_value();
+          logic [1:0] resp;
+          bit ok;
+          lock_bus();
+          u_src.close_gate(delay);
+          gate_requests++;
+          lite_write(addr, data, strb, resp, ok);
+          unlock_bus();
+          if (ok && resp != want)
+            fail($sformatf("write %03h: resp %0d, expected %0d", addr, resp, want));
+          $display("[%0t] host: write of %03h taken at %08h, stream gate opens %0d cycles later",
+                   $time, addr, gate_write_cycle, delay);
+        end
+
+        "cplfail": begin
+          logic [31:0] prod;
+          reg_read(REG_CPL_PROD, prod);
+          last_lost = cpl_addr + 32'(16 * (int'(prod) % cpl_size));
+          lost_entries[last_lost] = 1'b1;
+          u_mem.add_inject(1'b1, 4, 1, last_lost, last_lost + 32'd16, RESP_SLVERR);
+        end
+
+        "cplerr": begin
+          logic [31:0] value;
+          reg_read(REG_ERR_RESULT, value);
+          if (value != last_lost)
+            fail($sformatf("ERR_RESULT %08h, expected the failed entry at %08h", value, last_lost));
+          reg_read(REG_CPL_PROD, value);
+          if (cpl_addr + 32'(16 * (int'(value) % cpl_size)) == last_lost)
+            fail("CPL_PROD did not advance past the failed entry");
+        end
+
+        "watch": begin
+          automatic int          slot = int'(next_value());
+          automatic int          id = int'(next_value());
+          automatic logic [31:0] low = next_value();
+          automatic logic [31:0] high = next_value();
+          u_mem.set_watch(slot, id, low, high);
+        end
+
+        "watchdesc": begin
+          automatic int slot = int'(next_value());
+          automatic int id = int'(next_value());
+          if (!jobs.exists(id) || !jobs[id].posted) begin
+            fail($sformatf("descriptor watch on job %0d, which is not posted", id));
+          end else begin
+            automatic logic [31:0] entry;
+            entry = ring_addr[jobs[id].ring] + 32'(64 * jobs[id].index);
+            u_mem.set_watch(slot, 0, entry, entry + 32'd64);
+          end
+        end
+
+        "at": begin
+          automatic int            id = int'(next_value());
+          automatic logic   [31:0] offset = next_value();
+          automatic logic   [31:0] target;
+          automatic longint        start = cycles;
+          if (!jobs.exists(id) || !jobs[id].posted) begin
+            fail($sformatf("wait on the deadline of job %0d, which is not posted", id));
+          end else begin
+            target = jobs[id].deadline + offset;
+            $display("[%0t] host: waiting for %08h, job %0d deadline %08h", $time, target, id,
+                     jobs[id].deadline);
+            if (!cycle_after(cycle_count, target)) begin
+              while (cycle_count != target && cycles - start < 64'h4000_0000) @(posedge clk);
+            end
+          end
+        end
+
+        "entered": begin
+          automatic int            id = int'(next_value());
+          automatic longint        timeout = longint'(next_value());
+          automatic longint        start = cycles;
+          logic             [31:0] cons;
+          if (!jobs.exists(id) || !jobs[id].posted) begin
+            fail($sformatf("pool entry of job %0d, which is not posted", id));
+          end else begin
+            forever begin
+              reg_read(ring_reg(jobs[id].ring, RING_CONS), cons);
+              if (int'(cons) != jobs[id].index) begin
+                jobs[id].entered    = 1'b1;
+                jobs[id].entered_by = cycle_count;
+                break;
+              end
+              if (cycles - start > timeout) begin
+                fail($sformatf("job %0d did not enter the pool within %0d cycles", id, timeout));
+                break;
+              end
+            end
+          end
+        end
+
+        "after": begin
+          automatic int segment = int'(next_value());
+          automatic int slot = int'(next_value());
+          if (u_src.accept_cycle[segment] < 0) begin
+            fail($sformatf("segment %0d was never accepted", segment));
+          end else if (u_mem.watch_beats[slot] == 0) begin
+            fail($sformatf("no read beats in watch %0d", slot));
+          end else begin
+            automatic logic [31:0] taken = 32'(u_src.accept_cycle[segment]);
+            $display("segment %0d first beat at %08h, last watched read beat at %08h (%0d beats)",
+                     segment, taken, u_mem.watch_last[slot], u_mem.watch_beats[slot]);
+            if (!cycle_after(taken, u_mem.watch_last[slot])) begin
+              fail($sformatf(
+                   "segment %0d taken at %08h, before the reader's last LLR beat at %08h",
+                   segment,
+                   taken,
+                   u_mem.watch_last[slot]
+                   ));
+            end
+          end
+        end
+
+        "tagrule": begin
+          automatic int id = int'(next_value());
+          automatic int segment = int'(next_value());
+          automatic int slot = int'(next_value());
+          if (!jobs.exists(id) || !jobs[id].seen || !jobs[id].entered) begin
+            fail($sformatf("generation rule of job %0d without its completion or pool entry", id));
+          end else if (u_src.accept_cycle[segment] < 0) begin
+            fail($sformatf("segment %0d was never accepted", segment));
+          end else if (u_mem.watch_beats[slot] == 0) begin
+            fail($sformatf("descriptor fetch of job %0d not seen", id));
+          end else begin
+            automatic logic [31:0] taken = 32'(u_src.accept_cycle[segment]);
+            automatic logic [31:0] fetched = u_mem.watch_last[slot];
+            $display(
+                "job %0d: descriptor read at %08h, in the pool by %08h, segment %0d first beat at %08h, %s",
+                id, fetched, jobs[id].entered_by, segment, taken,
+                jobs[id].took_tag ? "LLR_TAG" : "decoded");
+            // LLR_TAG needs the segment to start before entry, a decode needs entry before it
+            if (jobs[id].took_tag && cycle_after(taken, jobs[id].entered_by)) begin
+              fail($sformatf(
+                   "job %0d got LLR_TAG, but its generation was retired only after it entered the pool",
+                   id
+                   ));
+            end
+            if (!jobs[id].took_tag && !cycle_after(taken, fetched)) begin
+              fail($sformatf(
+                   "job %0d decoded, but its generation was retired before its descriptor arrived",
+                   id
+                   ));
+            end
           end
         end
 

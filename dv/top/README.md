@@ -11,8 +11,8 @@ reset by `rst_ni` in the same cycle as the block.
 | Model | File | Behaviour |
 |---|---|---|
 | Host | `tb_top.sv` | AXI4-Lite driver (AW and W together or in either order, random BREADY and RREADY), descriptor rings, completion ring consumer driven by `irq_o` |
-| Memory | `tb_axi_mem.sv` | Sparse byte memory, random latency per ID, random READY and VALID gaps on all five channels, read data interleaved across IDs and in order per ID, SLVERR or DECERR by address range or by burst number |
-| Demodulator | `tb_llr_source.sv` | Queued segments with tag and TLAST, random TVALID gaps, hold time at each first beat |
+| Memory | `tb_axi_mem.sv` | Sparse byte memory, random latency per ID, random READY and VALID gaps on all five channels, read data interleaved across IDs and in order per ID, SLVERR or DECERR by address range or by burst number, first and last read beat of one ID into a watched range |
+| Demodulator | `tb_llr_source.sv` | Queued segments with tag and TLAST, random TVALID gaps, hold time and handshake cycle of each first beat, a gate that keeps the next first beat back |
 | Slot timer | `tb_slot_timer.sv` | Free-running cycle count from a chosen start value, slot strobe every 48,000 cycles by default |
 
 The memory model flags any burst that is not INCR with 16-byte beats, that
@@ -81,12 +81,22 @@ the following table.
 | `range` | write lo hi resp | Error response on every burst that touches [lo, hi), resp 0 clears all ranges |
 | `lat` | id min max | Latency of one ID (all ones for every ID) |
 | `bp` | aw w ar r b | Percent of cycles with READY or VALID withheld on each memory channel |
-| `reset` | event nth hold | Assert reset after the nth beat of AW, W, AR, R, B or the stream (event 1 to 6, 0 at once), hold it, then read ID in the first cycle after release |
+| `reset` | event nth hold | Assert reset after the nth beat of AW, W, AR, R, B or the stream (event 1 to 6, 0 at once), or after the nth beat that is not the last of its read burst, write burst or segment (7 to 9), hold it, then read ID in the first cycle after release |
 | `jump` | delta | Advance the cycle count while the block is idle |
 | `mark` | | Remember the cycle and clear CNT_BUSY0 and CNT_BUSY1 |
 | `latency` | segment first last target | Report cycles from the segment's last beat to the last completion of jobs first to last |
 | `util` | first last | Report core utilization since `mark` |
 | `order` | first second | Check that job first completed before job second |
+| `gate` | closed | Close the stream gate (1) or open it (0) |
+| `wrgate` | addr data strb resp delay | Register write that opens the stream gate `delay` cycles after its AW and W handshake |
+| `watch` | slot id lo hi | Record the first and last read beat of the ID into [lo, hi) |
+| `watchdesc` | slot job | Watch the descriptor fetch (ID 0) of a posted job |
+| `at` | job offset | Wait until the cycle count reaches the job's deadline plus offset |
+| `entered` | job timeout | Read RING_CONS until the job has entered the pool, and keep that cycle as the latest possible entry |
+| `after` | segment slot | Check that the segment's first beat was taken after the last watched read beat |
+| `tagrule` | job segment slot | Check the outcome of a job against the first beat of a segment on its tag: LLR_TAG only if the segment started no later than the job's entry, a decode only if it started after the job's descriptor arrived |
+| `cplfail` | | Make the write of the next completion entry fail and expect no entry there |
+| `cplerr` | | Check ERR_RESULT against the failed entry and that CPL_PROD moved past it |
 | `cycmax` | id limit | Report a job's decode cycle count and check it against a limit |
 | `end` | | Final checks |
 
@@ -94,7 +104,9 @@ The `exp` flags are: 1 check the model fields and payload, 2 no record
 (misaligned result address), 4 check that a DEADLINE rejection came no
 earlier than `bound` cycles before the deadline, 8 completion optional,
 16 check the encoder cycle count, 32 segmented record, 64 no completion
-allowed (record write failed).
+allowed (record write failed), 128 LLR_TAG accepted in place of the
+decode (checked as a rejection, and the timing rule of `tagrule` decides
+whether it was allowed).
 
 The cycle count jump stands in for more than 2^31 idle cycles, which no
 simulation can afford. It is used only while STATUS reports idle.
@@ -134,7 +146,27 @@ following table.
 | `top_sr5_segmented_deadline` | small-cell | Segmented UCI rejected as a whole before either segment runs |
 | `top_uci_smallcell` | small-cell | PC payloads, CRC-11, segmentation with and without filler |
 | `top_n1024_latency` | small-cell | N = 1,024 rate 1/2 at L = 8, target 3,500 cycles |
+| `top_intake_generation_settle`, `top_intake_generation_settle_smallcell` | both | Segments g+1 and g+2 back to back while a job waits for g+1, overwrite and accumulate, idle and busy cores, four intake latencies, and a re-arm to a new buffer and mode with the segment released 0 to 2 cycles after the arm |
+| `top_sched_orphan_loading_half`, `top_sched_orphan_loading_half_smallcell` | both | Job A rejected with DEADLINE while its half loads, job B on the same key arriving 300 cycles before to 600 cycles after, the next segment waiting on the stream |
+| `top_cover_rate_match`, `top_cover_rate_match_smallcell` | both | Decodes and encodes one below, at and one above the puncture/shorten edge and the E = N edge, E far above N, UCI encode at N = 32 |
+| `top_cover_crc_rnti`, `top_cover_crc_rnti_smallcell` | both | Each of four RNTI entries matching at L = 1 and 8 (handset), every path failing CRC |
+| `top_cover_mem_errors`, `top_cover_mem_errors_smallcell` | both | Memory error on the descriptor fetch, LLR fetch, intake read and write, payload fetch, coded-bit write, record payload and completion entry |
+| `top_cover_reset_bursts`, `top_cover_reset_bursts_smallcell` | both | Reset inside a read burst, a write burst and a segment, register read in the first cycle after it |
+| `top_cover_pool_exact` | handset | Pool at 16 entries (ring 0 with ten, the others with two), a further job kept in its ring |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
 build.
+
+## 5. Generation rules
+
+Two rules of the tag generations need more than a comparison with the
+model. A job that waits for generation g+1 is a reader from the cycle in
+which g+1 is complete, so segment g+2 may start only after the last LLR
+beat that the job's recovery reads (`after`). A job that arrives while the
+next segment may already be writing its tag can end in two ways, and which
+one is allowed depends on the order of two events. LLR_TAG is allowed only
+when the segment's first beat was taken no later than the cycle in which
+RING_CONS showed the job in the pool, and a decode only when that beat was
+taken after the job's descriptor arrived. A decode must match the model on
+the data of the generation the job named.
