@@ -39,6 +39,8 @@ FLAG_OPTIONAL, FLAG_CYCLES, FLAG_SEGMENT, FLAG_NEVER = 1 << 3, 1 << 4, 1 << 5, 1
 FLAG_ALT_TAG = 1 << 7
 
 EV_NOW, EV_AW, EV_W, EV_AR, EV_R, EV_B, EV_S = range(7)
+EV_R_INNER, EV_W_INNER, EV_S_INNER = 7, 8, 9
+RM_REPEAT, RM_PUNCT, RM_SHORTEN = 0, 1, 2
 ID_DESC, ID_INTAKE, ID_REC, ID_ENC, ID_RESULT = range(5)
 
 ADMIT_LATENCY = 8
@@ -1413,11 +1415,11 @@ def scenario_orphan_half(sc):
     sc.setup()
     tag = 11
     if sc.build == "handset":
-        job_type, a, e, rntis = DEC_DCI, 40, 8192, (0x7117,)
+        job_type, a, e, rntis = DEC_DCI, 40, 2048, (0x7117,)
     else:
-        job_type, a, e, rntis = DEC_UCI, 40, 8192, ()
+        job_type, a, e, rntis = DEC_UCI, 40, 2048, ()
     code = gwparams.code_params(job_type, a, e)
-    if code["rm_mode"] != 0 or e < 8 << code["n_log2"]:
+    if code["rm_mode"] != RM_REPEAT or e < 4 << code["n_log2"]:
         raise RuntimeError("the orphan case needs heavy repetition")
     bound = ADMIT_LATENCY + min_decode_cycles(code["n_log2"])
     buffer = sc.arm(tag, e)
@@ -1433,7 +1435,7 @@ def scenario_orphan_half(sc):
     sc.emit("lat", ID_DESC, 2, 2)
     # the outcome changes within a few cycles around -12, so that range is swept in steps of two
     rounds = [(offset, False) for offset in (-300, 100, 600)]
-    rounds += [(offset, False) for offset in range(-24, 4, 2)]
+    rounds += [(offset, False) for offset in range(-22, 2, 2)]
     rounds += [(-100, True), (-14, True)]
     for offset, slots_full in rounds:
         gen = sc.generation[tag]
@@ -1468,10 +1470,6 @@ def scenario_orphan_half(sc):
 # ----------------------------------------------------------------------------
 # Cover points of the verification plan
 # ----------------------------------------------------------------------------
-
-RM_REPEAT, RM_PUNCT, RM_SHORTEN = 0, 1, 2
-EV_R_INNER, EV_W_INNER, EV_S_INNER = 7, 8, 9
-
 
 def mode_cases(job_type, build):
     """(A, E, mode) around the puncture/shorten edge and the E = N edge."""

@@ -146,8 +146,9 @@ following table.
 | `top_sr5_segmented_deadline` | small-cell | Segmented UCI rejected as a whole before either segment runs |
 | `top_uci_smallcell` | small-cell | PC payloads, CRC-11, segmentation with and without filler |
 | `top_n1024_latency` | small-cell | N = 1,024 rate 1/2 at L = 8, target 3,500 cycles |
-| `top_intake_generation_settle`, `top_intake_generation_settle_smallcell` | both | Segments g+1 and g+2 back to back while a job waits for g+1, overwrite and accumulate, idle and busy cores, four intake latencies, and a re-arm to a new buffer and mode with the segment released 0 to 2 cycles after the arm |
-| `top_sched_orphan_loading_half`, `top_sched_orphan_loading_half_smallcell` | both | Job A rejected with DEADLINE while its half loads, job B on the same key arriving 300 cycles before to 600 cycles after, the next segment waiting on the stream |
+| `top_intake_generation_settle`, `top_intake_generation_settle_smallcell` | both | Segments g+1 and g+2 back to back while a job waits for g+1, overwrite and accumulate, idle and busy cores, four intake latencies, and a re-arm to a new buffer and mode with TVALID first high two to four cycles after the arm's register handshake |
+| `top_intake_rearm_next_cycle`, `top_intake_rearm_next_cycle_smallcell` | both | The same re-arm with TVALID first high in the cycle right after the arm's register handshake (known issue: the arm is refused) |
+| `top_sched_orphan_loading_half`, `top_sched_orphan_loading_half_smallcell` | both | Job A rejected with DEADLINE while its half loads, job B on the same key arriving 300 cycles before to 600 cycles after, swept in steps of two cycles where the outcome changes, the next segment waiting on the stream |
 | `top_cover_rate_match`, `top_cover_rate_match_smallcell` | both | Decodes and encodes one below, at and one above the puncture/shorten edge and the E = N edge, E far above N, UCI encode at N = 32 |
 | `top_cover_crc_rnti`, `top_cover_crc_rnti_smallcell` | both | Each of four RNTI entries matching at L = 1 and 8 (handset), every path failing CRC |
 | `top_cover_mem_errors`, `top_cover_mem_errors_smallcell` | both | Memory error on the descriptor fetch, LLR fetch, intake read and write, payload fetch, coded-bit write, record payload and completion entry |
