@@ -114,6 +114,24 @@ def save(rows):
         writer.writerows(rows)
 
 
+def seed_images(test_name, build_dir):
+    """Copy the clean image of the test into the mutant's build folder.
+
+    The mutant tree is still verilated from its own sources. The copy only
+    lets make keep the objects of generated files that the mutation left
+    unchanged."""
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import run_tests
+    clean = pathlib.Path(os.environ.get("GW_BUILD_DIR", ROOT / "build" / "sim")).resolve()
+    for test in run_tests.load_tests([test_name], exact=True):
+        key = run_tests.image_key(test)
+        if key[0] == "script":
+            continue
+        source = clean / run_tests.image_name(key)
+        if (source / f"V{key[1]}").is_file():
+            shutil.copytree(source, build_dir / run_tests.image_name(key), symlinks=True, dirs_exist_ok=True)
+
+
 def run_one(row, workdir):
     if workdir.exists():
         shutil.rmtree(workdir)
@@ -128,9 +146,11 @@ def run_one(row, workdir):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    env = dict(os.environ, GW_BUILD_DIR=str(workdir / "build"))
-    result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2", "--exact", row["test"]],
-                            cwd=workdir, capture_output=True, text=True, env=env)
+    # same folder depth as the clean build, so the generated makefiles match
+    seed_images(row["test"], workdir / "build" / "sim")
+    env = dict(os.environ, GW_BUILD_DIR=str(workdir / "build" / "sim"))
+    result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2", "--compile-jobs", "4", "--exact",
+                             row["test"]], cwd=workdir, capture_output=True, text=True, env=env)
     out = result.stdout
     if "compile failed" in out:
         return "does not build"

@@ -5,22 +5,38 @@
 
 import argparse
 import hashlib
-import concurrent.futures
+import json
 import os
 import pathlib
 import subprocess
 import sys
+import threading
+import time
 import tomllib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = pathlib.Path(os.environ.get("GW_BUILD_DIR", ROOT / "build" / "sim")).resolve()
+HISTORY = BUILD / "durations.json"
 
+# Hot code at -O1 and construction code at -O0. A global -CFLAGS -O1 would
+# also lift the large __Slow files to -O1, which costs compile time only.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-O2",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-CFLAGS", "-O1",
 ]
+MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# Verilator concatenates its output into as many compile units as build
+# jobs unless told otherwise. A fixed count keeps an image reusable across
+# job counts, and separate files (0) let a rebuild compile only what changed.
+OUTPUT_GROUPS = "0"
+
+# Images that hold the decoder core take minutes to compile. They start
+# first, with more C++ jobs, and their weights stand in for build times
+# until a run has recorded real ones in durations.json.
+HEAVY_IMAGES = {"tb_top": 420, "tb_core": 300, "tb_scl": 240}
+LIGHT_WEIGHT = 90
 
 
 def load_tests(selection, exact=False):
@@ -49,23 +65,66 @@ def image_key(test):
     return (test["build"], test["top"], tuple(test["filelists"]))
 
 
+def image_name(key):
+    build, top, filelists = key
+    return f"{build}/{top}_{hashlib.sha1(' '.join(filelists).encode()).hexdigest()[:8]}"
+
+
+# ----------------------------------------------------------------------------
+# Image build
+# ----------------------------------------------------------------------------
+
+def snapshot(mdir):
+    """Content digest and time stamp of every generated source left by an earlier build."""
+    files = {}
+    for path in mdir.glob("V*"):
+        if path.suffix in (".cpp", ".h", ".mk") and path.is_file():
+            files[path.name] = (hashlib.sha1(path.read_bytes()).digest(), path.stat().st_mtime_ns)
+    return files
+
+
+def keep_stamps(mdir, before):
+    # Verilator rewrites every file. Giving unchanged ones their old time
+    # stamp back lets make reuse their objects, for example in a mutant tree
+    # seeded with the clean image.
+    kept = 0
+    for name, (digest, stamp) in before.items():
+        path = mdir / name
+        if path.is_file() and hashlib.sha1(path.read_bytes()).digest() == digest:
+            os.utime(path, ns=(stamp, stamp))
+            kept += 1
+    return kept
+
+
 def compile_image(key, jobs):
     build, top, filelists = key
     if build == "script":
         return "script", ""
-    digest = hashlib.sha1(" ".join(filelists).encode()).hexdigest()[:8]
-    mdir = BUILD / build / f"{top}_{digest}"
-    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(mdir),
+    mdir = BUILD / image_name(key)
+    mdir.mkdir(parents=True, exist_ok=True)
+    before = snapshot(mdir)
+    cmd = ["verilator", *VERILATOR_FLAGS, "--output-groups", OUTPUT_GROUPS, "-j", str(jobs), "-Mdir", str(mdir),
            "--top-module", top, "-f", f"rtl/gw_{build}.f"]
     for filelist in filelists:
         cmd += ["-f", filelist.format(build=build)]
-    mdir.mkdir(parents=True, exist_ok=True)
+    log = ""
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    (mdir / "compile.log").write_text(result.stdout + result.stderr)
+    log += result.stdout + result.stderr
+    if result.returncode == 0:
+        kept = keep_stamps(mdir, before)
+        log += f"\n{kept} generated files unchanged\n"
+        make = ["make", "-j", str(jobs), "-C", str(mdir), "-f", f"V{top}.mk", *MAKE_OPTIONS, f"V{top}"]
+        result = subprocess.run(make, cwd=ROOT, capture_output=True, text=True)
+        log += result.stdout + result.stderr
+    (mdir / "compile.log").write_text(log)
     if result.returncode != 0:
-        return None, result.stdout[-2000:] + result.stderr[-4000:]
+        return None, log[-6000:]
     return mdir / f"V{top}", ""
 
+
+# ----------------------------------------------------------------------------
+# Test run
+# ----------------------------------------------------------------------------
 
 def run_test(test, binary):
     logdir = BUILD / "logs"
@@ -102,11 +161,67 @@ def run_test(test, binary):
     return True, ""
 
 
+# ----------------------------------------------------------------------------
+# Scheduler
+# ----------------------------------------------------------------------------
+
+class Scheduler:
+    """Runs compiles and tests on a pool of CPU tokens, longest first.
+
+    A test becomes ready when its image is built, so the short tests of the
+    small images run while the large images still compile."""
+
+    def __init__(self, tokens):
+        self.tokens = tokens
+        self.free = tokens
+        self.ready = []
+        self.running = 0
+        self.lock = threading.Condition()
+
+    def add(self, weight, cost, action):
+        with self.lock:
+            self.ready.append((weight, cost, action))
+            self.ready.sort(key=lambda item: -item[0])
+            self.lock.notify_all()
+
+    def _finish(self, cost, action):
+        try:
+            action()
+        finally:
+            with self.lock:
+                self.free += cost
+                self.running -= 1
+                self.lock.notify_all()
+
+    def run(self):
+        with self.lock:
+            while self.ready or self.running:
+                started = False
+                for index, (weight, cost, action) in enumerate(self.ready):
+                    if cost <= self.free or self.running == 0:
+                        del self.ready[index]
+                        self.free -= cost
+                        self.running += 1
+                        threading.Thread(target=self._finish, args=(cost, action), daemon=True).start()
+                        started = True
+                        break
+                if not started:
+                    self.lock.wait()
+
+
+def load_history():
+    try:
+        return json.loads(HISTORY.read_text())
+    except (OSError, ValueError):
+        return {}
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="substrings of test names")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--exact", action="store_true", help="match whole test names")
+    parser.add_argument("--compile-jobs", type=int, default=None, help="C++ jobs per image build")
     opts = parser.parse_args()
 
     tests = load_tests(opts.select, opts.exact)
@@ -114,28 +229,70 @@ def main():
         print("no test matched")
         return 1
 
-    images = {}
-    keys = sorted({image_key(t) for t in tests})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        futures = {key: pool.submit(compile_image, key, 4) for key in keys}
-        for key, future in futures.items():
-            images[key] = future.result()
-
+    started = time.monotonic()
+    history = load_history()
+    def compile_jobs(key):
+        if opts.compile_jobs:
+            return opts.compile_jobs
+        return max(1, min(8 if key[1] in HEAVY_IMAGES else 4, opts.jobs))
+    scheduler = Scheduler(max(1, opts.jobs))
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = {}
-        for test in tests:
-            binary, error = images[image_key(test)]
+    durations = {}
+    record = threading.Lock()
+
+    def test_weight(test):
+        return history.get(test["name"], test["timeout"] / 6)
+
+    def start_test(test, binary):
+        def action():
+            begin = time.monotonic()
+            outcome = run_test(test, binary)
+            with record:
+                results[test["name"]] = outcome
+                durations[test["name"]] = time.monotonic() - begin
+        scheduler.add(test_weight(test), 1, action)
+
+    by_image = {}
+    for test in tests:
+        by_image.setdefault(image_key(test), []).append(test)
+
+    def start_image(key, members):
+        def action():
+            begin = time.monotonic()
+            binary, error = compile_image(key, compile_jobs(key))
+            with record:
+                durations["compile " + image_name(key)] = time.monotonic() - begin
             if binary is None:
-                results[test["name"]] = (False, "compile failed: " + error.strip().splitlines()[-1] if error.strip() else "compile failed")
-                continue
-            futures[test["name"]] = pool.submit(run_test, test, binary)
-        for name, future in futures.items():
-            results[name] = future.result()
+                last = error.strip().splitlines()[-1] if error.strip() else ""
+                with record:
+                    for test in members:
+                        results[test["name"]] = (False, "compile failed: " + last if last else "compile failed")
+                return
+            for test in members:
+                start_test(test, binary)
+        # an image gates all its tests, so it weighs their sum on top of its own build
+        weight = history.get("compile " + image_name(key), HEAVY_IMAGES.get(key[1], LIGHT_WEIGHT))
+        weight += sum(test_weight(test) for test in members)
+        # verilation runs on one thread and make waits on the largest files,
+        # so a build counts as fewer tokens than its C++ jobs
+        cost = 3 if key[1] in HEAVY_IMAGES else 2
+        scheduler.add(weight, min(cost, scheduler.tokens), action)
+
+    for key, members in by_image.items():
+        if key[0] == "script":
+            for test in members:
+                start_test(test, "script")
+        else:
+            start_image(key, members)
+    scheduler.run()
+
+    history.update({name: round(value, 1) for name, value in durations.items()})
+    BUILD.mkdir(parents=True, exist_ok=True)
+    HISTORY.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
     passed = failed = known_pass = known_fail = 0
     for test in tests:
-        ok, why = results[test["name"]]
+        ok, why = results.get(test["name"], (False, "not run"))
         known = test.get("known_issue")
         if known:
             state = "PASS" if ok else "FAIL"
@@ -149,6 +306,7 @@ def main():
 
     if known_pass or known_fail:
         print(f"known-issue tests: {known_pass} passed, {known_fail} failed (listed, not counted)")
+    print(f"wall time {time.monotonic() - started:.0f} s on {opts.jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
