@@ -177,7 +177,7 @@ def run(opts):
     if not selected:
         print("no mutant selected")
         return 1
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = opts.jobs or max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         states = list(pool.map(lambda row: run_one(row, ROOT / "build" / "mutants" / row["id"]), selected))
 
@@ -213,6 +213,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("-j", "--jobs", type=int, default=0, help="mutants at a time")
     opts = parser.parse_args()
     if opts.command == "draw":
         opts.test_for = dict(item.split("=") for item in opts.tests.split(",") if item)
