@@ -1392,6 +1392,42 @@ def scenario_intake_settle(sc):
     sc.finish()
 
 
+def first_arm_round(sc, tag, delay, segment_id):
+    """First arm of a tag after reset while a job on generation 0 waits."""
+    job_type, a, e, rntis = tag_job(sc)
+    buffer = sc.alloc(e + 64)
+    present = tag_segment(sc, job_type, a, e, rntis)
+    following = tag_segment(sc, job_type, a, e, rntis)
+    sc.mem(buffer, pack_bytes(present))
+    sc.comment(f"first arm of tag {tag} with a job waiting on generation 0, segment {delay} cycles later")
+    sc.wr(tag_reg(tag, TAG_ADDR), buffer)
+    sc.wr(tag_reg(tag, TAG_LEN), e)
+    sc.watch(0, ID_REC, buffer, buffer + e)
+    job_id, _ = sc.decode(job_type, a, e, 4, 0, llrs=present, tag=tag, gen=0, in_addr=buffer, rntis=rntis,
+                          flags=FLAG_ALT_TAG)
+    sc.emit("entered", job_id, 20000)
+    sc.wait(50)
+    sc.gate(True)
+    sc.stream(segment_id, tag, following, gap=0)
+    sc.wrgate(tag_reg(tag, TAG_CFG), 1 << 31, delay)
+    sc.emit("swait", 400000)
+    sc.done()
+    sc.emit("armrule", job_id, segment_id, 0)
+    sc.wr(REG_ERR_STATUS, ERR_TAG_LEN | ERR_TAG_REARM)
+
+
+def scenario_first_arm(sc):
+    sc.start()
+    sc.setup()
+    segment_id = 1
+    for delay in (1, 2, 3, 1, 2, 3):
+        first_arm_round(sc, 9, delay, segment_id)
+        segment_id += 1
+        sc.reset(EV_NOW, 0, 3)
+        sc.setup()
+    sc.finish(err_allow=ERR_TAG_LEN | ERR_TAG_REARM)
+
+
 def scenario_rearm_next_cycle(sc):
     sc.start()
     sc.setup()
@@ -1749,6 +1785,7 @@ SCENARIOS = {
     "intake_settle":         scenario_intake_settle,
     "orphan_half":           scenario_orphan_half,
     "rearm_next_cycle":      scenario_rearm_next_cycle,
+    "first_arm":             scenario_first_arm,
     "cover_rate_match":      scenario_cover_rate_match,
     "cover_crc_rnti":        scenario_cover_crc_rnti,
     "cover_mem_errors":      scenario_cover_mem_errors,

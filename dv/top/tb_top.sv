@@ -1452,6 +1452,35 @@ module tb_top;
           end
         end
 
+        "armrule": begin
+          automatic int id = int'(next_value());
+          automatic int segment = int'(next_value());
+          automatic int slot = int'(next_value());
+          logic [31:0] value;
+          reg_read(REG_ERR_STATUS, value);
+          err_seen |= value;
+          if (!jobs.exists(id) || !jobs[id].seen) begin
+            fail($sformatf("arm rule of job %0d without its completion", id));
+          end else begin
+            $display("job %0d: %s, ERR_STATUS %08h", id, jobs[id].took_tag ? "LLR_TAG" : "decoded",
+                     value);
+            // a refused arm leaves the segment on an unarmed tag, an accepted one makes the job a reader
+            if (jobs[id].took_tag && !value[4])
+              fail($sformatf("job %0d got LLR_TAG although the arm was accepted", id));
+            if (!jobs[id].took_tag && value[4])
+              fail($sformatf("job %0d decoded although the arm was refused", id));
+            if (!jobs[id].took_tag) begin
+              if (u_src.accept_cycle[segment] < 0 || u_mem.watch_beats[slot] == 0) begin
+                fail($sformatf("segment %0d or the reads of job %0d not seen", segment, id));
+              end else if (!cycle_after(
+                      32'(u_src.accept_cycle[segment]), u_mem.watch_last[slot]
+                  )) begin
+                fail($sformatf("segment %0d taken before job %0d finished its reads", segment, id));
+              end
+            end
+          end
+        end
+
         "tagrule": begin
           automatic int id = int'(next_value());
           automatic int segment = int'(next_value());

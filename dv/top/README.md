@@ -94,6 +94,7 @@ the following table.
 | `at` | job offset | Wait until the cycle count reaches the job's deadline plus offset |
 | `entered` | job timeout | Read RING_CONS until the job has entered the pool, and keep that cycle as the latest possible entry |
 | `after` | segment slot | Check that the segment's first beat was taken after the last watched read beat |
+| `armrule` | job segment slot | Check a job against the arm before it: LLR_TAG only with ERR_STATUS bit 4 set, a decode only without it and with the segment taken after the job's last watched read beat |
 | `tagrule` | job segment slot | Check the outcome of a job against the first beat of a segment on its tag: LLR_TAG only if the segment started no later than the job's entry, a decode only if it started after the job's descriptor arrived |
 | `cplfail` | | Make the write of the next completion entry fail and expect no entry there |
 | `cplerr` | | Check ERR_RESULT against the failed entry and that CPL_PROD moved past it |
@@ -148,6 +149,7 @@ following table.
 | `top_n1024_latency` | small-cell | N = 1,024 rate 1/2 at L = 8, target 3,500 cycles |
 | `top_intake_generation_settle`, `top_intake_generation_settle_smallcell` | both | Segments g+1 and g+2 back to back while a job waits for g+1, overwrite and accumulate, idle and busy cores, four intake latencies, and a re-arm to a new buffer and mode with TVALID first high two to four cycles after the arm's register handshake |
 | `top_intake_rearm_next_cycle`, `top_intake_rearm_next_cycle_smallcell` | both | The same re-arm with TVALID first high in the cycle right after the arm's register handshake (known issue: the arm is refused) |
+| `top_intake_first_arm_waiting`, `top_intake_first_arm_waiting_smallcell` | both | First arm of a tag after reset while a job on generation 0 waits, segment 2 to 4 cycles after the arm: either the arm is refused and the job gets LLR_TAG, or the arm is taken and the job decodes the buffer before the segment starts |
 | `top_sched_orphan_loading_half`, `top_sched_orphan_loading_half_smallcell` | both | Job A rejected with DEADLINE while its half loads, job B on the same key arriving 300 cycles before to 600 cycles after, swept in steps of two cycles where the outcome changes, the next segment waiting on the stream |
 | `top_cover_rate_match`, `top_cover_rate_match_smallcell` | both | Decodes and encodes one below, at and one above the puncture/shorten edge and the E = N edge, E far above N, UCI encode at N = 32 |
 | `top_cover_crc_rnti`, `top_cover_crc_rnti_smallcell` | both | Each of four RNTI entries matching at L = 1 and 8 (handset), every path failing CRC |
