@@ -1,0 +1,502 @@
+// ============================================================================
+// gw_cover.sv : verification plan cover points on unit ports
+// ============================================================================
+
+`include "gw_assert.svh"
+
+// ----------------------------------------------------------------------------
+// Rate matching and PC points of one code
+// ----------------------------------------------------------------------------
+
+// The points of construction and encoder sit in their own modules so that
+// each keeps its own counters. The boundary is 16 K = 7 E. One E more would
+// puncture a shortened code, and one E less would shorten a punctured one.
+`define GW_COVER_CODE(fire, params, clk, rst_n) \
+  logic [gw_pkg::E_W+7:0] rm_k16; \
+  logic [gw_pkg::E_W+7:0] rm_e7; \
+  logic [gw_pkg::E_W+7:0] rm_e; \
+  logic [gw_pkg::E_W+7:0] rm_n; \
+  assign rm_k16 = (gw_pkg::E_W + 8)'(params.k) * (gw_pkg::E_W + 8)'(16); \
+  assign rm_e7  = (gw_pkg::E_W + 8)'(params.e_seg) * (gw_pkg::E_W + 8)'(7); \
+  assign rm_e   = (gw_pkg::E_W + 8)'(params.e_seg); \
+  assign rm_n   = (gw_pkg::E_W + 8)'(1) << params.n_log2; \
+  `GW_COVER(rm_repeat_e_equal_n, fire && (params.rm_mode == gw_pkg::RM_REPEAT) && (rm_e == rm_n), clk, rst_n) \
+  `GW_COVER(rm_repeat_e_above_n, fire && (params.rm_mode == gw_pkg::RM_REPEAT) && (rm_e > rm_n), clk, rst_n) \
+  `GW_COVER(rm_puncture, fire && (params.rm_mode == gw_pkg::RM_PUNCT), clk, rst_n) \
+  `GW_COVER(rm_shorten, fire && (params.rm_mode == gw_pkg::RM_SHORTEN), clk, rst_n) \
+  `GW_COVER(rm_shorten_below_boundary, \
+            fire && (params.rm_mode == gw_pkg::RM_SHORTEN) && (rm_k16 <= rm_e7 + (gw_pkg::E_W + 8)'(7)), clk, rst_n) \
+  `GW_COVER(rm_puncture_above_boundary, \
+            fire && (params.rm_mode == gw_pkg::RM_PUNCT) && (rm_k16 + (gw_pkg::E_W + 8)'(7) > rm_e7), clk, rst_n) \
+  `GW_COVER(uci_segmented, fire && params.uplink && params.segmented, clk, rst_n) \
+  `GW_COVER(pc_with_row_weight, fire && (params.n_pc != '0) && params.n_pc_wm, clk, rst_n) \
+  `GW_COVER(pc_without_row_weight, fire && (params.n_pc != '0) && !params.n_pc_wm, clk, rst_n)
+
+// ----------------------------------------------------------------------------
+// Code construction requests
+// ----------------------------------------------------------------------------
+
+module gw_cover_construct (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             req_valid_i,
+    input logic             req_ready_o,
+    input gw_pkg::con_req_t req_i
+);
+
+  import gw_pkg::*;
+
+
+  logic take;
+
+  assign take = req_valid_i && req_ready_o;
+
+  `GW_COVER_CODE(take, req_i.params, clk_i, rst_ni)
+
+  // code lengths
+  `GW_COVER(n_32, take && (req_i.params.n_log2 == NLOG_W'(5)), clk_i, rst_ni)
+  `GW_COVER(n_64, take && (req_i.params.n_log2 == NLOG_W'(6)), clk_i, rst_ni)
+  `GW_COVER(n_128, take && (req_i.params.n_log2 == NLOG_W'(7)), clk_i, rst_ni)
+  `GW_COVER(n_256, take && (req_i.params.n_log2 == NLOG_W'(8)), clk_i, rst_ni)
+  `GW_COVER(n_512, take && (req_i.params.n_log2 == NLOG_W'(9)), clk_i, rst_ni)
+  `GW_COVER(n_1024, take && (req_i.params.n_log2 == NLOG_W'(10)), clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Encoder jobs
+// ----------------------------------------------------------------------------
+
+module gw_cover_enc (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             job_valid_i,
+    input logic             job_ready_o,
+    input gw_pkg::enc_job_t job_i
+);
+
+  logic take;
+
+  assign take = job_valid_i && job_ready_o;
+
+  `GW_COVER_CODE(take, job_i.params, clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Rate recovery requests
+// ----------------------------------------------------------------------------
+
+// The request carries no K, so the boundary points are taken at construction
+// and the encoder only.
+module gw_cover_recovery (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             req_valid_i,
+    input logic             req_ready_o,
+    input gw_pkg::rec_req_t req_i
+);
+
+  import gw_pkg::*;
+
+
+  logic              take;
+  logic [E_W+1:0]    e_len;
+  logic [E_W+1:0]    n_len;
+
+  assign take  = req_valid_i && req_ready_o;
+  assign e_len = (E_W + 2)'(req_i.e_len);
+  assign n_len = (E_W + 2)'(1) << req_i.n_log2;
+
+  `GW_COVER(rm_repeat_e_equal_n, take && (req_i.rm_mode == RM_REPEAT) && (e_len == n_len), clk_i, rst_ni)
+  `GW_COVER(rm_repeat_e_above_n, take && (req_i.rm_mode == RM_REPEAT) && (e_len > n_len), clk_i, rst_ni)
+  `GW_COVER(rm_puncture, take && (req_i.rm_mode == RM_PUNCT), clk_i, rst_ni)
+  `GW_COVER(rm_shorten, take && (req_i.rm_mode == RM_SHORTEN), clk_i, rst_ni)
+  `GW_COVER(rm_channel_deinterleave, take && req_i.ibil, clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Decoder core jobs and results
+// ----------------------------------------------------------------------------
+
+module gw_cover_core (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              slot_wr_valid_i,
+    input gw_pkg::slot_wr_t  slot_wr_i,
+    input logic              start_i,
+    input gw_pkg::core_job_t job_i,
+    input logic              res_valid_o,
+    input logic              res_ready_i,
+    input gw_pkg::core_res_t res_o
+);
+
+  import gw_pkg::*;
+
+
+  slot_params_t [JOB_SLOTS-1:0] loaded_q;
+  job_type_e    [JOB_SLOTS-1:0] running_q;
+  slot_params_t                 params_word;
+  slot_params_t                 start_params;
+  logic                         res_take;
+  logic                         res_dci_ok;
+
+  assign params_word  = slot_params_t'(slot_wr_i.data[$bits(slot_params_t)-1:0]);
+  assign start_params = loaded_q[job_i.slot];
+  assign res_take     = res_valid_o && res_ready_i;
+  assign res_dci_ok   = res_take && (res_o.status == ST_OK) && (running_q[res_o.slot] == JOB_DEC_DCI);
+
+  // slot parameters as loaded, and the job type of the job running in a slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q  <= '0;
+      running_q <= {JOB_SLOTS{JOB_DEC_PBCH}};
+    end else begin
+      if (slot_wr_valid_i && (slot_wr_i.mem == SLOT_MEM_PARAMS) && (slot_wr_i.addr == '0)) begin
+        loaded_q[slot_wr_i.slot] <= params_word;
+      end
+      if (start_i) running_q[job_i.slot] <= start_params.job_type;
+    end
+  end
+
+  // segmentation and PC bits of the started job
+  `GW_COVER(uci_segmented, start_i && start_params.params.uplink && start_params.params.segmented, clk_i, rst_ni)
+  `GW_COVER(pc_with_row_weight, start_i && (start_params.params.n_pc != '0) && start_params.params.n_pc_wm, clk_i,
+            rst_ni)
+  `GW_COVER(pc_without_row_weight, start_i && (start_params.params.n_pc != '0) && !start_params.params.n_pc_wm,
+            clk_i, rst_ni)
+
+  // list sizes
+  `GW_COVER(list_1, start_i && (job_i.list_size == 4'd1), clk_i, rst_ni)
+  `GW_COVER(list_2, start_i && (job_i.list_size == 4'd2), clk_i, rst_ni)
+  `GW_COVER(list_4, start_i && (job_i.list_size == 4'd4), clk_i, rst_ni)
+  `GW_COVER(list_8, start_i && (job_i.list_size == 4'd8), clk_i, rst_ni)
+
+  // results
+  `GW_COVER(all_paths_crc_fail, res_take && (res_o.status == ST_CRC_FAIL), clk_i, rst_ni)
+  `GW_COVER(dci_rnti_0, res_dci_ok && (res_o.rnti_idx == 2'd0), clk_i, rst_ni)
+  `GW_COVER(dci_rnti_1, res_dci_ok && (res_o.rnti_idx == 2'd1), clk_i, rst_ni)
+  `GW_COVER(dci_rnti_2, res_dci_ok && (res_o.rnti_idx == 2'd2), clk_i, rst_ni)
+  `GW_COVER(dci_rnti_3, res_dci_ok && (res_o.rnti_idx == 2'd3), clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Tree walker: code lengths and node types
+// ----------------------------------------------------------------------------
+
+// A node is counted as walked when all its leaves leave the walker one by one
+// as leaf operations, and its type follows from their leaf types.
+module gw_cover_walk (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       start_i,
+    input logic [gw_pkg::NLOG_W-1:0]  start_n_log2_o,
+    input logic                       op_valid_o,
+    input gw_scl_pkg::op_t            op_o,
+    input logic                       op_pop_i
+);
+
+  import gw_pkg::*;
+  import gw_scl_pkg::*;
+
+
+  localparam int unsigned SPAN_MAX = 6;
+  localparam int unsigned RUN_W = SPAN_MAX + 1;
+  localparam logic [RUN_W-1:0] RUN_BROKEN = '1;
+
+  logic                                 pop;
+  logic                                 pop_leaf;
+  logic [SPAN_MAX:1][RUN_W-1:0]         run_q;
+  logic [SPAN_MAX:1]                    frozen_q;
+  logic [SPAN_MAX:1]                    info_q;
+  logic [SPAN_MAX:1][RUN_W-1:0]         pos;
+  logic [SPAN_MAX:1]                    block_done;
+  logic                                 walked_rate0;
+  logic                                 walked_rate1;
+  logic                                 walked_rep;
+  logic                                 leaf_frozen;
+  logic                                 leaf_info;
+
+  assign pop         = op_valid_o && op_pop_i;
+  assign pop_leaf    = pop && (op_o.kind == OP_LEAF);
+  assign leaf_frozen = (op_o.leaf_type == LEAF_FROZEN);
+  assign leaf_info   = (op_o.leaf_type == LEAF_INFO);
+
+  always_comb begin
+    walked_rate0 = 1'b0;
+    walked_rate1 = 1'b0;
+    walked_rep   = 1'b0;
+    for (int unsigned span = 1; span <= SPAN_MAX; span++) begin
+      pos[span]        = RUN_W'(op_o.leaf) & ((RUN_W'(1) << span) - RUN_W'(1));
+      block_done[span] = pop_leaf && (pos[span] == (RUN_W'(1) << span) - RUN_W'(1)) && (run_q[span] == pos[span]);
+      if (block_done[span] && frozen_q[span] && leaf_frozen) walked_rate0 = 1'b1;
+      if (block_done[span] && info_q[span] && leaf_info) walked_rate1 = 1'b1;
+      if (block_done[span] && frozen_q[span] && leaf_info) walked_rep = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q    <= {SPAN_MAX{RUN_BROKEN}};
+      frozen_q <= '0;
+      info_q   <= '0;
+    end else if (start_i) begin
+      run_q <= {SPAN_MAX{RUN_BROKEN}};
+    end else if (pop_leaf) begin
+      for (int unsigned span = 1; span <= SPAN_MAX; span++) begin
+        if (pos[span] == '0) begin
+          run_q[span]    <= RUN_W'(1);
+          frozen_q[span] <= leaf_frozen;
+          info_q[span]   <= leaf_info;
+        end else if (run_q[span] == pos[span]) begin
+          run_q[span]    <= run_q[span] + RUN_W'(1);
+          frozen_q[span] <= frozen_q[span] && leaf_frozen;
+          info_q[span]   <= info_q[span] && leaf_info;
+        end else begin
+          run_q[span] <= RUN_BROKEN;
+        end
+      end
+    end else if (pop && (op_o.kind inside {OP_RATE0, OP_RATE1, OP_REP})) begin
+      run_q <= {SPAN_MAX{RUN_BROKEN}};
+    end
+  end
+
+  // code lengths at job start
+  `GW_COVER(n_32, start_i && (start_n_log2_o == NLOG_W'(5)), clk_i, rst_ni)
+  `GW_COVER(n_64, start_i && (start_n_log2_o == NLOG_W'(6)), clk_i, rst_ni)
+  `GW_COVER(n_128, start_i && (start_n_log2_o == NLOG_W'(7)), clk_i, rst_ni)
+  `GW_COVER(n_256, start_i && (start_n_log2_o == NLOG_W'(8)), clk_i, rst_ni)
+  `GW_COVER(n_512, start_i && (start_n_log2_o == NLOG_W'(9)), clk_i, rst_ni)
+  `GW_COVER(n_1024, start_i && (start_n_log2_o == NLOG_W'(10)), clk_i, rst_ni)
+
+  // node types
+  `GW_COVER(rate0_shortcut, pop && (op_o.kind == OP_RATE0), clk_i, rst_ni)
+  `GW_COVER(rate1_shortcut, pop && (op_o.kind == OP_RATE1), clk_i, rst_ni)
+  `GW_COVER(rep_shortcut, pop && (op_o.kind == OP_REP), clk_i, rst_ni)
+  `GW_COVER(rate0_walked, walked_rate0, clk_i, rst_ni)
+  `GW_COVER(rate1_walked, walked_rate1, clk_i, rst_ni)
+  `GW_COVER(rep_walked, walked_rep, clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Path sorter ties
+// ----------------------------------------------------------------------------
+
+// A tie decides survival when one candidate of an equal-metric pair is kept
+// and the other one is dropped, so the tie rule alone chose between them.
+module gw_cover_sort #(
+    parameter int unsigned LMAX = 8
+) (
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   valid_i,
+    input logic [3:0]                             list_size_i,
+    input logic [2*LMAX-1:0]                      cand_inf_i,
+    input logic [2*LMAX-1:0][gw_pkg::PM_W-1:0]    cand_pm_i
+);
+
+
+  localparam int unsigned CANDS = 2 * LMAX;
+
+  logic [CANDS-1:0]                 live;
+  logic [CANDS-1:0][$clog2(CANDS):0] rank;
+  logic                             tie_metric;
+  logic                             tie_parent;
+  logic                             tie_bit;
+
+  always_comb begin
+    for (int unsigned cand = 0; cand < CANDS; cand++) begin
+      live[cand] = !cand_inf_i[cand] && ((cand >> 1) < 32'(list_size_i));
+    end
+    for (int unsigned cand = 0; cand < CANDS; cand++) begin
+      rank[cand] = '0;
+      for (int unsigned other = 0; other < CANDS; other++) begin
+        if (live[other] && ((cand_pm_i[other] < cand_pm_i[cand]) ||
+                            ((cand_pm_i[other] == cand_pm_i[cand]) && (other < cand)))) begin
+          rank[cand] = rank[cand] + 1'b1;
+        end
+      end
+    end
+
+    tie_metric = 1'b0;
+    tie_parent = 1'b0;
+    tie_bit    = 1'b0;
+    for (int unsigned first = 0; first < CANDS; first++) begin
+      for (int unsigned second = first + 1; second < CANDS; second++) begin
+        if (live[first] && live[second] && (cand_pm_i[first] == cand_pm_i[second])) begin
+          tie_metric = 1'b1;
+          if ((32'(rank[first]) < 32'(list_size_i)) && (32'(rank[second]) >= 32'(list_size_i))) begin
+            if ((first >> 1) == (second >> 1)) tie_bit = 1'b1;
+            else tie_parent = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  `GW_COVER(tie_on_metric, valid_i && tie_metric, clk_i, rst_ni)
+  `GW_COVER(tie_decided_by_parent, valid_i && tie_parent, clk_i, rst_ni)
+  `GW_COVER(tie_decided_by_bit, valid_i && tie_bit, clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Scheduler pool
+// ----------------------------------------------------------------------------
+
+module gw_cover_sched (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [4:0] pool_count_o
+);
+
+
+  `GW_COVER(pool_full, pool_count_o == 5'(gw_pkg::POOL_SIZE), clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Completion ring
+// ----------------------------------------------------------------------------
+
+module gw_cover_result (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic [gw_pkg::RING_IDX_W-1:0]   cpl_size_i,
+    input logic [gw_pkg::RING_IDX_W-1:0]   cpl_cons_i,
+    input logic [gw_pkg::RING_IDX_W-1:0]   cpl_prod_o
+);
+
+  import gw_pkg::*;
+
+
+  logic [RING_IDX_W-1:0] mask;
+  logic [RING_IDX_W-1:0] prod_q;
+
+  assign mask = cpl_size_i - RING_IDX_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) prod_q <= '0;
+    else prod_q <= cpl_prod_o;
+  end
+
+  `GW_COVER(cpl_ring_full,
+            (cpl_size_i != '0) && (((cpl_prod_o + RING_IDX_W'(1)) & mask) == cpl_cons_i), clk_i, rst_ni)
+  `GW_COVER(cpl_ring_wrap, (prod_q != '0) && (cpl_prod_o == '0), clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Descriptor rings
+// ----------------------------------------------------------------------------
+
+module gw_cover_fetch (
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic [gw_pkg::NUM_RINGS-1:0][gw_pkg::RING_IDX_W-1:0]  ring_cons_o
+);
+
+  import gw_pkg::*;
+
+
+  logic [NUM_RINGS-1:0][RING_IDX_W-1:0] cons_q;
+  logic [NUM_RINGS-1:0]                 wrap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cons_q <= '0;
+    else cons_q <= ring_cons_o;
+  end
+
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_ring
+    assign wrap[ring] = (cons_q[ring] != '0) && (ring_cons_o[ring] == '0);
+  end
+
+  `GW_COVER(desc_ring_wrap, wrap != '0, clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Top-level ports: memory errors and reset in mid-transfer
+// ----------------------------------------------------------------------------
+
+// The reset points run without a disable. They fire in the first cycle with
+// rst_ni low, on the transfer state left by the cycle before.
+module gw_cover_top (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           m_axi_awvalid_o,
+    input logic                           m_axi_awready_i,
+    input logic                           m_axi_wlast_o,
+    input logic                           m_axi_wvalid_o,
+    input logic                           m_axi_wready_i,
+    input logic [gw_pkg::MEM_ID_W-1:0]    m_axi_bid_i,
+    input logic [1:0]                     m_axi_bresp_i,
+    input logic                           m_axi_bvalid_i,
+    input logic                           m_axi_bready_o,
+    input logic [gw_pkg::MEM_ID_W-1:0]    m_axi_rid_i,
+    input logic [1:0]                     m_axi_rresp_i,
+    input logic                           m_axi_rlast_i,
+    input logic                           m_axi_rvalid_i,
+    input logic                           m_axi_rready_o,
+    input logic                           s_axis_tlast_i,
+    input logic                           s_axis_tvalid_i,
+    input logic                           s_axis_tready_o
+);
+
+  import gw_pkg::*;
+
+
+  localparam int unsigned IDS = 1 << MEM_ID_W;
+
+  logic            r_beat;
+  logic            w_beat;
+  logic            b_take;
+  logic            s_beat;
+  logic            r_err;
+  logic            b_err;
+  logic [IDS-1:0]  r_open_q = '0;
+  logic            w_open_q = 1'b0;
+  logic            s_open_q = 1'b0;
+  logic            rst_q = 1'b0;
+  logic            reset_edge;
+
+  assign r_beat     = m_axi_rvalid_i && m_axi_rready_o;
+  assign w_beat     = m_axi_wvalid_o && m_axi_wready_i;
+  assign b_take     = m_axi_bvalid_i && m_axi_bready_o;
+  assign s_beat     = s_axis_tvalid_i && s_axis_tready_o;
+  assign r_err      = r_beat && m_axi_rresp_i[1];
+  assign b_err      = b_take && m_axi_bresp_i[1];
+  assign reset_edge = !rst_ni && rst_q;
+
+  // bursts and segments that have started and not ended
+  always_ff @(posedge clk_i) begin
+    rst_q <= rst_ni;
+    if (!rst_ni) begin
+      r_open_q <= '0;
+      w_open_q <= 1'b0;
+      s_open_q <= 1'b0;
+    end else begin
+      if (r_beat) r_open_q[m_axi_rid_i] <= !m_axi_rlast_i;
+      if (w_beat) w_open_q <= !m_axi_wlast_o;
+      if (s_beat) s_open_q <= !s_axis_tlast_i;
+    end
+  end
+
+  // memory error per requester and channel
+  `GW_COVER(mem_err_desc_read, r_err && (m_axi_rid_i == MEM_ID_W'(REQ_DESC)), clk_i, rst_ni)
+  `GW_COVER(mem_err_intake_read, r_err && (m_axi_rid_i == MEM_ID_W'(REQ_INTAKE)), clk_i, rst_ni)
+  `GW_COVER(mem_err_intake_write, b_err && (m_axi_bid_i == MEM_ID_W'(REQ_INTAKE)), clk_i, rst_ni)
+  `GW_COVER(mem_err_recovery_read, r_err && (m_axi_rid_i == MEM_ID_W'(REQ_REC)), clk_i, rst_ni)
+  `GW_COVER(mem_err_enc_read, r_err && (m_axi_rid_i == MEM_ID_W'(REQ_ENC)), clk_i, rst_ni)
+  `GW_COVER(mem_err_enc_write, b_err && (m_axi_bid_i == MEM_ID_W'(REQ_ENC)), clk_i, rst_ni)
+  `GW_COVER(mem_err_result_write, b_err && (m_axi_bid_i == MEM_ID_W'(REQ_RESULT)), clk_i, rst_ni)
+
+  // reset in mid-transfer
+  reset_in_read_burst : cover property (@(posedge clk_i) reset_edge && (r_open_q != '0));
+  reset_in_write_burst : cover property (@(posedge clk_i) reset_edge && w_open_q);
+  reset_in_stream_segment : cover property (@(posedge clk_i) reset_edge && s_open_q);
+
+endmodule

@@ -1,0 +1,102 @@
+// ============================================================================
+// gw_cover_bind.sv : binds of the cover point modules
+// ============================================================================
+
+bind gw_top gw_cover_top u_cover_top (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_bid_i    (m_axi_bid_i),
+    .m_axi_bresp_i  (m_axi_bresp_i),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .m_axi_rid_i    (m_axi_rid_i),
+    .m_axi_rresp_i  (m_axi_rresp_i),
+    .m_axi_rlast_i  (m_axi_rlast_i),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_o (m_axi_rready_o),
+    .s_axis_tlast_i (s_axis_tlast_i),
+    .s_axis_tvalid_i(s_axis_tvalid_i),
+    .s_axis_tready_o(s_axis_tready_o)
+);
+
+bind gw_construct gw_cover_construct u_cover_construct (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(req_valid_i),
+    .req_ready_o(req_ready_o),
+    .req_i      (req_i)
+);
+
+bind gw_enc gw_cover_enc u_cover_enc (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_valid_i(job_valid_i),
+    .job_ready_o(job_ready_o),
+    .job_i      (job_i)
+);
+
+bind gw_recovery gw_cover_recovery u_cover_recovery (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(req_valid_i),
+    .req_ready_o(req_ready_o),
+    .req_i      (req_i)
+);
+
+bind gw_core gw_cover_core u_cover_core (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .slot_wr_valid_i(slot_wr_valid_i),
+    .slot_wr_i      (slot_wr_i),
+    .start_i        (start_i),
+    .job_i          (job_i),
+    .res_valid_o    (res_valid_o),
+    .res_ready_i    (res_ready_i),
+    .res_o          (res_o)
+);
+
+bind gw_scl_walk gw_cover_walk u_cover_walk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (start_i),
+    .start_n_log2_o(start_n_log2_o),
+    .op_valid_o    (op_valid_o),
+    .op_o          (op_o),
+    .op_pop_i      (op_pop_i)
+);
+
+bind gw_path_sort gw_cover_sort #(
+    .LMAX(LMAX)
+) u_cover_sort (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    (valid_i),
+    .list_size_i(list_size_i),
+    .cand_inf_i (cand_inf_i),
+    .cand_pm_i  (cand_pm_i)
+);
+
+bind gw_sched gw_cover_sched u_cover_sched (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pool_count_o(pool_count_o)
+);
+
+bind gw_result gw_cover_result u_cover_result (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .cpl_size_i(cpl_size_i),
+    .cpl_cons_i(cpl_cons_i),
+    .cpl_prod_o(cpl_prod_o)
+);
+
+bind gw_host_fetch gw_cover_fetch u_cover_fetch (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .ring_cons_o(ring_cons_o)
+);
