@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all setup lint elab test mutants formal tables synth bler clean
+.PHONY: all setup lint elab test coverage mutants formal tables synth bler clean
 
 all: lint elab test
 
@@ -42,6 +42,15 @@ elab:
 
 test:
 	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(TESTS)
+
+# ----------------------------------------------------------------------------
+# Coverage of rtl/ over the simulation tests, outside CI
+# ----------------------------------------------------------------------------
+
+COV_JOBS ?= 3
+
+coverage:
+	$(PYTHON) scripts/coverage.py -j $(COV_JOBS) $(TESTS)
 
 tables:
 	$(PYTHON) scripts/gen_tables.py
