@@ -8,6 +8,7 @@ import collections
 import contextlib
 import concurrent.futures
 import hashlib
+import json
 import os
 import pathlib
 import re
@@ -23,12 +24,14 @@ COVER = ROOT / "dv" / "cover"
 EXCLUSIONS = COVER / "exclusions.txt"
 
 # Same flags as the test runner, plus coverage. Testbench files are switched
-# off in coverage.vlt and filtered again in the report.
+# off in coverage.vlt and filtered again in the report. The start-up code of
+# a coverage image holds one insert per point, so it is compiled without
+# optimization, which saves most of the compile time of a top-level image.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-CFLAGS", "-O1",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
     "--coverage-line", "--coverage-toggle", "--coverage-user",
 ]
 EXPR_FLAGS = ["--coverage-expr"]
@@ -36,6 +39,77 @@ COVER_FILES = ["dv/cover/coverage.vlt", "-f", "dv/cover/gw_cover.f"]
 
 # coverage runs are slower than plain ones
 TIMEOUT_SCALE = 3
+
+# Cover points of the verification plan, section 3: for each row, where it
+# must be hit, the tests that count for that place, and its cover points.
+RM_ALL = ["rm_repeat_e_equal_n", "rm_repeat_e_above_n", "rm_puncture", "rm_shorten",
+          "rm_shorten_below_boundary", "rm_puncture_above_boundary"]
+RM_REC = RM_ALL[:4]
+N_ALL = ["n_32", "n_64", "n_128", "n_256", "n_512", "n_1024"]
+PC_ALL = ["uci_segmented", "pc_with_row_weight", "pc_without_row_weight"]
+PLACES = {
+    "recovery": ("recovery_",),
+    "construction": ("construct_",),
+    "encoder": ("enc_",),
+    "core": ("core_", "scl_"),
+    "core (small-cell)": ("core_smallcell", "scl_"),
+    "sorter": ("path_", "formal_path_sort"),
+    "top level": ("top_",),
+}
+PLAN = [
+    ("Every rate-matching mode, E next to the puncture/shorten boundary, E above N", [
+        ("recovery", "gw_cover_recovery", RM_REC),
+        ("construction", "gw_cover_construct", RM_ALL),
+        ("encoder", "gw_cover_enc", RM_ALL),
+        ("top level", "gw_cover_construct", RM_ALL),
+        ("top level", "gw_cover_recovery", RM_REC),
+    ]),
+    ("N = 32, 64, 128, 256, 512 and 1024", [
+        ("core", "gw_cover_walk", N_ALL),
+        ("construction", "gw_cover_construct", N_ALL),
+        ("top level", "gw_cover_construct", N_ALL),
+        ("top level", "gw_cover_walk", N_ALL),
+    ]),
+    ("L = 1, 2, 4 and 8", [
+        ("core", "gw_cover_core", ["list_1", "list_2", "list_4", "list_8"]),
+        ("top level", "gw_cover_core", ["list_1", "list_2", "list_4", "list_8"]),
+    ]),
+    ("Each node type taken as a shortcut and walked", [
+        ("core", "gw_cover_walk", ["rate0_shortcut", "rate1_shortcut", "rep_shortcut",
+                                   "rate0_walked", "rate1_walked", "rep_walked"]),
+    ]),
+    ("Sorter ties on metric, on parent slot and on bit", [
+        ("sorter", "gw_cover_sort", ["tie_on_metric", "tie_decided_by_parent", "tie_decided_by_bit"]),
+        ("core", "gw_cover_sort", ["tie_on_metric", "tie_decided_by_parent", "tie_decided_by_bit"]),
+    ]),
+    ("All paths failing CRC", [
+        ("core", "gw_cover_core", ["all_paths_crc_fail"]),
+        ("top level", "gw_cover_core", ["all_paths_crc_fail"]),
+    ]),
+    ("DCI with each of four RNTI list entries matching", [
+        ("core", "gw_cover_core", ["dci_rnti_0", "dci_rnti_1", "dci_rnti_2", "dci_rnti_3"]),
+        ("top level", "gw_cover_core", ["dci_rnti_0", "dci_rnti_1", "dci_rnti_2", "dci_rnti_3"]),
+    ]),
+    ("Segmented UCI and PC bits with and without the row-weight bit", [
+        ("construction", "gw_cover_construct", PC_ALL),
+        ("encoder", "gw_cover_enc", PC_ALL),
+        ("core (small-cell)", "gw_cover_core", PC_ALL),
+    ]),
+    ("Pool full, completion ring full, ring wrap-around", [
+        ("top level", "gw_cover_sched", ["pool_full"]),
+        ("top level", "gw_cover_result", ["cpl_ring_full", "cpl_ring_wrap"]),
+        ("top level", "gw_cover_fetch", ["desc_ring_wrap"]),
+    ]),
+    ("Memory error on each requester", [
+        ("top level", "gw_cover_top", ["mem_err_desc_read", "mem_err_intake_read", "mem_err_intake_write",
+                                       "mem_err_recovery_read", "mem_err_enc_read", "mem_err_enc_write",
+                                       "mem_err_result_write"]),
+    ]),
+    ("Reset during a read burst, a write burst and a stream segment", [
+        ("top level", "gw_cover_top", ["reset_in_read_burst", "reset_in_write_burst",
+                                       "reset_in_stream_segment"]),
+    ]),
+]
 
 BRANCH_ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 KINDS = ("line", "branch", "toggle", "expr")
@@ -77,6 +151,13 @@ def local_paths(text):
     return text.replace("build/cases/", "build/coverage/cases/")
 
 
+def newest_source():
+    # an image is built again when any source or file list changed
+    paths = [*ROOT.glob("rtl/**/*"), *ROOT.glob("dv/**/*")]
+    return max(path.stat().st_mtime for path in paths if path.is_file() and path.suffix in
+               (".sv", ".svh", ".v", ".f", ".vlt"))
+
+
 def compile_image(key, jobs, flags):
     build, top, filelists = key
     digest = hashlib.sha1(" ".join([*filelists, *flags]).encode()).hexdigest()[:8]
@@ -87,6 +168,9 @@ def compile_image(key, jobs, flags):
         cmd += ["-f", filelist.format(build=build)]
     cmd += COVER_FILES
     mdir.mkdir(parents=True, exist_ok=True)
+    binary = mdir / f"V{top}"
+    if binary.is_file() and binary.stat().st_mtime > newest_source():
+        return binary, "", 0.0
     start = time.time()
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     (mdir / "compile.log").write_text(result.stdout + result.stderr)
@@ -414,7 +498,7 @@ def user_points(data_files):
         for fields, count in parse_data(data):
             if point_kind(fields) != "user":
                 continue
-            module = fields["page"].split("/", 1)[1]
+            module = fields["page"].split("/", 1)[1].split("__", 1)[0]
             key = (module, fields.get("o", ""), fields["f"], int(fields["l"]))
             entry = found.setdefault(key, {"count": 0, "tests": collections.Counter()})
             entry["count"] += count
@@ -472,15 +556,52 @@ def write_summary(totals, excluded, rules, regions, found, runs, scripts, took):
         out.append(f"Goal {goal:.0f} % of {label}: {percent(hit, total).strip()}, {state}")
     out.append("")
 
-    out.append("Cover points")
-    out.append("------------")
+    out.append("Cover points of the verification plan")
+    out.append("--------------------------------------")
     out.append("")
-    for (module, name, path, line), entry in sorted(found.items()):
+    by_name = {}
+    for (module, name, _, _), entry in found.items():
+        merged = by_name.setdefault((module, name), {"count": 0, "tests": collections.Counter()})
+        merged["count"] += entry["count"]
+        merged["tests"].update(entry["tests"])
+    planned = set()
+    plan_hit = plan_total = 0
+    for title, places in PLAN:
+        out.append(title)
+        for place, module, names in places:
+            prefixes = PLACES[place]
+            for name in names:
+                planned.add((module, name))
+                entry = by_name.get((module, name))
+                plan_total += 1
+                if entry is None:
+                    out.append(f"  {'ABSENT':<7} {place:<18} {module + '.' + name:<46} {0:>8}  (not in any image that ran)")
+                    continue
+                tests = {test: count for test, count in entry["tests"].items() if test.startswith(prefixes)}
+                if tests:
+                    plan_hit += 1
+                    ranked = sorted(tests.items(), key=lambda item: (-item[1], item[0]))
+                    shown = ", ".join(f"{test} {count}" for test, count in ranked[:4])
+                    more = f" and {len(ranked) - 4} more tests" if len(ranked) > 4 else ""
+                    out.append(f"  {'hit':<7} {place:<18} {module + '.' + name:<46} {sum(tests.values()):>8}  {shown}{more}")
+                else:
+                    out.append(f"  {'MISSED':<7} {place:<18} {module + '.' + name:<46} {0:>8}")
+        out.append("")
+    out.append(f"Plan cover points hit at their place: {plan_hit} of {plan_total}")
+    out.append("")
+    out.append("Other cover points (design and extra)")
+    out.append("-------------------------------------")
+    out.append("")
+    for (module, name), entry in sorted(by_name.items()):
+        if (module, name) in planned:
+            continue
         if entry["count"]:
-            tests = ", ".join(f"{test} ({count})" for test, count in sorted(entry["tests"].items()))
-            out.append(f"{'hit':<6} {module}.{name:<28} {entry['count']:>9}  {tests}")
+            ranked = sorted(entry["tests"].items(), key=lambda item: (-item[1], item[0]))
+            shown = ", ".join(f"{test} {count}" for test, count in ranked[:4])
+            more = f" and {len(ranked) - 4} more tests" if len(ranked) > 4 else ""
+            out.append(f"  {'hit':<7} {module + '.' + name:<46} {entry['count']:>9}  {shown}{more}")
         else:
-            out.append(f"{'MISSED':<6} {module}.{name:<28} {0:>9}")
+            out.append(f"  {'MISSED':<7} {module + '.' + name:<46} {0:>9}")
     out.append("")
 
     out.append("Exclusions")
@@ -510,7 +631,10 @@ def write_summary(totals, excluded, rules, regions, found, runs, scripts, took):
     for name in scripts:
         out.append(f"SKIP {name:<40} script test, no simulation image")
     out.append("")
-    out.append(f"Wall-clock time of the whole run: {took / 60:.1f} minutes")
+    if took is None:
+        out.append("Report made again from the stored data files and run records (--report).")
+    else:
+        out.append(f"Wall-clock time of the whole run: {took / 60:.1f} minutes")
     return "\n".join(out) + "\n"
 
 
@@ -538,13 +662,24 @@ def main():
         (BUILD / folder).mkdir(parents=True, exist_ok=True)
     rules = load_exclusions()
 
+    record = BUILD / "runs.json"
     runs = {}
     if not opts.report:
         runs = build_and_run(tests, opts.jobs, EXPR_FLAGS if opts.expr else [])
+        known = json.loads(record.read_text()) if record.is_file() else {}
+        known.update(runs)
+        record.write_text(json.dumps(known, indent=1))
     else:
+        # outcome of the last coverage run of each test
+        known = json.loads(record.read_text()) if record.is_file() else {}
         for test in tests:
             present = (BUILD / "data" / f"{test['name']}.dat").is_file()
-            runs[test["name"]] = (present, "" if present else "no coverage data file", 0.0)
+            if test["name"] in known:
+                runs[test["name"]] = tuple(known[test["name"]])
+            else:
+                runs[test["name"]] = (False, "no record of a coverage run", 0.0)
+            if not present:
+                runs[test["name"]] = (False, "no coverage data file", runs[test["name"]][2])
 
     data_files = [BUILD / "data" / f"{test['name']}.dat" for test in tests]
     missing = [str(path.relative_to(ROOT)) for path in data_files if not path.is_file()]
@@ -558,7 +693,8 @@ def main():
     totals, excluded, misses = code_figures(merged, rules)
     regions = uncovered_regions(misses, opts.regions)
     found = user_points(present)
-    summary = write_summary(totals, excluded, rules, regions, found, runs, scripts, time.time() - began)
+    summary = write_summary(totals, excluded, rules, regions, found, runs, scripts,
+                            None if opts.report else time.time() - began)
     (BUILD / "summary.txt").write_text(summary)
     print(summary)
 
