@@ -63,6 +63,7 @@ PLAN = [
         ("encoder", "gw_cover_enc", RM_ALL),
         ("top level", "gw_cover_construct", RM_ALL),
         ("top level", "gw_cover_recovery", RM_REC),
+        ("top level", "gw_cover_enc", RM_ALL),
     ]),
     ("N = 32, 64, 128, 256, 512 and 1024", [
         ("core", "gw_cover_walk", N_ALL),
@@ -94,6 +95,7 @@ PLAN = [
         ("construction", "gw_cover_construct", PC_ALL),
         ("encoder", "gw_cover_enc", PC_ALL),
         ("core (small-cell)", "gw_cover_core", PC_ALL),
+        ("top level", "gw_cover_construct", PC_ALL),
     ]),
     ("Pool full, completion ring full, ring wrap-around", [
         ("top level", "gw_cover_sched", ["pool_full"]),
@@ -482,11 +484,14 @@ def uncovered_regions(misses, limit):
 
 
 def describe(lines, start, text):
-    # nearest enclosing label: a case item, an if condition or a block name
-    for number in range(start - 1, max(0, start - 40), -1):
+    # name the enclosing function, if any, ahead of the first uncovered line
+    for number in range(start, max(0, start - 80), -1):
         candidate = lines[number - 1].strip()
-        if re.match(r"^(if|end else|else if|case|unique case|always_|[A-Z_0-9]+\s*:|default\s*:)", candidate):
-            return f"{text[:60]}  (under: {candidate[:60]})"
+        if candidate.startswith("endfunction"):
+            break
+        match = re.match(r"^function\s+automatic\s+.*?(\w+)\s*\(", candidate)
+        if match:
+            return f"in function {match.group(1)}: {text[:70]}"
     return text[:90]
 
 
