@@ -701,6 +701,8 @@ def main():
     summary = write_summary(totals, excluded, rules, regions, found, runs, scripts,
                             None if opts.report else time.time() - began)
     (BUILD / "summary.txt").write_text(summary)
+    start = summary.index("Largest uncovered regions per unit")
+    (BUILD / "uncovered.txt").write_text(summary[start:summary.index("Runs\n----", start)])
     print(summary)
 
     if failed or missing:
