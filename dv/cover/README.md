@@ -28,7 +28,9 @@ The following table gives the figures of the summary.
 | toggles  | Each bit of each signal in each direction, within Verilator's width limit   |
 | expr     | Expression terms, with `--expr` only, not part of the goal                  |
 
-The goal is 90 % of lines and of branches over `rtl/`.
+A continuous assignment without ?: has no line or branch point, so it counts
+through its toggles only. The goal is 90 % of lines and of branches over
+`rtl/`.
 
 ## 2. Exclusions
 
