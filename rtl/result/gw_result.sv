@@ -107,7 +107,6 @@ module gw_result
   logic      [  NUM_CTX-1:0]              done_q;
   logic      [  NUM_CTX-1:0]              head_q;
   logic      [  NUM_CTX-1:0]              pay_q;
-  logic      [  NUM_CTX-1:0]              wip_q;
   res_job_t  [  NUM_CTX-1:0]              job_q;
   core_res_t [  NUM_CTX-1:0]              res_q;
   logic      [  NUM_CTX-1:0][CYCLE_W-1:0] actual_q;
@@ -118,7 +117,6 @@ module gw_result
   logic                                   enc_busy_q;
   logic                                   enc_done_q;
   logic                                   enc_head_q;
-  logic                                   enc_wip_q;
   res_job_t                               enc_job_q;
   logic      [  CYCLE_W-1:0]              enc_actual_q;
   status_e                                enc_status_q;
@@ -252,16 +250,13 @@ module gw_result
         done_q[ctx] <= 1'b0;
         head_q[ctx] <= 1'b0;
         pay_q[ctx]  <= 1'b0;
-        wip_q[ctx]  <= 1'b0;
       end else if (admit) begin
         busy_q[ctx] <= 1'b1;
         done_q[ctx] <= 1'b0;
         head_q[ctx] <= 1'b0;
         pay_q[ctx]  <= 1'b0;
-        wip_q[ctx]  <= 1'b0;
       end else if (release_ctx[ctx]) begin
         busy_q[ctx] <= 1'b0;
-        wip_q[ctx]  <= 1'b0;
       end else begin
         if (core_done_i[CORE] && (done_slot[CORE] == SLOT)) begin
           done_q[ctx] <= 1'b1;
@@ -271,9 +266,6 @@ module gw_result
         end
         if (core_pay_valid_i[CORE] && core_pay_last_i[CORE] && (pay_slot[CORE] == SLOT)) begin
           pay_q[ctx] <= 1'b1;
-        end
-        if (pick_load && pick_ctx[ctx]) begin
-          wip_q[ctx] <= 1'b1;
         end
       end
     end
@@ -326,24 +318,18 @@ module gw_result
       enc_busy_q <= 1'b0;
       enc_done_q <= 1'b0;
       enc_head_q <= 1'b0;
-      enc_wip_q  <= 1'b0;
     end else if (take && (job_i.kind == RES_ADMIT_ENC)) begin
       enc_busy_q <= 1'b1;
       enc_done_q <= 1'b0;
       enc_head_q <= 1'b0;
-      enc_wip_q  <= 1'b0;
     end else if (release_enc) begin
       enc_busy_q <= 1'b0;
-      enc_wip_q  <= 1'b0;
     end else begin
       if (enc_done_i) begin
         enc_done_q <= 1'b1;
       end
       if (enc_res_valid_i) begin
         enc_head_q <= 1'b1;
-      end
-      if (pick_load && (pick == src_idx_t'(SRC_ENC))) begin
-        enc_wip_q <= 1'b1;
       end
     end
   end
@@ -382,12 +368,12 @@ module gw_result
   logic                    miss_q;
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ready
-    assign complete[ctx] = busy_q[ctx] && done_q[ctx] && head_q[ctx] && pay_q[ctx] && !wip_q[ctx];
+    assign complete[ctx] = busy_q[ctx] && done_q[ctx] && head_q[ctx] && pay_q[ctx];
     assign ready[ctx]    = complete[ctx] &&
                            (!job_q[ctx].segmented || (!job_q[ctx].seg2 && complete[partner_q[ctx]]));
   end
 
-  assign ready[SRC_ENC] = enc_busy_q && enc_done_q && enc_head_q && !enc_wip_q;
+  assign ready[SRC_ENC] = enc_busy_q && enc_done_q && enc_head_q;
   assign ready[SRC_REJ] = !rej_empty;
   assign pick           = rr_pick(ready, last_q);
   assign pick_load      = !offer_valid_q && !in_writer_q && (|ready);
@@ -602,6 +588,7 @@ module gw_result
                    rst_ni)
   `GW_ASSERT_NEVER(a_enc_done_idle, enc_done_i && !(enc_busy_q && !enc_done_q), clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_enc_res_idle, enc_res_valid_i && !(enc_busy_q && !enc_head_q), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_release_idle, task_done && !in_writer_q, clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_kind_known, job_valid_i && (job_i.kind == 2'd3), clk_i, rst_ni)
   `GW_ASSERT_HANDSHAKE(a_job_in, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_input_early,

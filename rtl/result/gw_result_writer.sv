@@ -93,14 +93,6 @@ module gw_result_writer
     return 9'd256 - 9'(addr[PAGE_W-1:4]);
   endfunction
 
-  function automatic logic [BEAT_BITS-1:0] low_mask(input logic [NBITS_W-1:0] bits);
-    logic [BEAT_BITS-1:0] mask;
-    for (int unsigned index = 0; index < BEAT_BITS; index++) begin
-      mask[index] = (NBITS_W'(index) < bits);
-    end
-    return mask;
-  endfunction
-
   // --------------------------------------------------------------------------
   // Completion ring pointers and live results
   // --------------------------------------------------------------------------
@@ -333,8 +325,9 @@ module gw_result_writer
   logic                   out_last;
 
   // The filler bit of segment 1 is its bit 0, so the first chunk is shifted
-  // down by one before it joins the stream.
-  assign chunk    = (pay_rdata_i[s2_core_q] >> s2_drop_q) & low_mask(s2_bits_q);
+  // down by one before it joins the stream. The core clears payload bits past
+  // A, so the chunk needs no mask.
+  assign chunk    = pay_rdata_i[s2_core_q] >> s2_drop_q;
   assign joined   = {{BEAT_BITS{1'b0}}, acc_q} | ({{BEAT_BITS{1'b0}}, chunk} << fill_q);
   assign fill_sum = (NBITS_W + 1)'(fill_q) + (NBITS_W + 1)'(s2_bits_q);
 
@@ -565,6 +558,9 @@ module gw_result_writer
   `GW_ASSERT_NEVER(a_pending_overflow, resolve_ok && pend_full, clk_i, rst_ni)
   `GW_ASSERT_HANDSHAKE(a_aw_out, mem_aw_valid_o, mem_aw_ready_i, mem_aw_o, clk_i, rst_ni)
   `GW_ASSERT_HANDSHAKE(a_w_out, mem_w_valid_o, mem_w_ready_i, mem_w_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_chunk_clear,
+                   s2_valid_q && (s2_kind_q == ITEM_CHUNK) && ((chunk >> s2_bits_q) != '0), clk_i,
+                   rst_ni)
   `GW_ASSERT(a_task_hold, (task_valid_i && !task_ready_o) |=> task_valid_i, clk_i, rst_ni)
   `GW_ASSERT(a_pay_beats, (issue && (phase_q == PH_PAY)) |-> (32'(beat_q) < PAY_BEATS), clk_i,
              rst_ni)

@@ -30,10 +30,9 @@ module tb_gw_result;
       $display(
           "  ctx_free %b enc_free %b idle %b job_valid %b job_ready %b prod %0d cons %0d completed %0d",
           ctx_free, enc_free, idle, job_valid, job_ready, cpl_prod, host_cons, completed);
-      $display("  queues %0d %0d enc %0d busy %b done %b head %b pay %b wip %b offer %b inw %b",
+      $display("  queues %0d %0d enc %0d busy %b done %b head %b pay %b offer %b inw %b",
                core_queue[0].size(), core_queue[NCORES-1].size(), enc_queue.size(), u_dut.busy_q,
-               u_dut.done_q, u_dut.head_q, u_dut.pay_q, u_dut.wip_q, u_dut.offer_valid_q,
-               u_dut.in_writer_q);
+               u_dut.done_q, u_dut.head_q, u_dut.pay_q, u_dut.offer_valid_q, u_dut.in_writer_q);
       $finish;
     end
   end
