@@ -17,11 +17,17 @@ export SYNTH_HDL_FRONTEND    = slang
 export SYNTH_HIERARCHICAL    = 1
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# ASAP7 macros used by gw_ram_1p
+# ASAP7 macros used by gw_ram_1p and gw_ram_1r1w
 export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-                               $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+                               $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                               $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                               $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                               $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS       = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
-                               $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+                               $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export CORNER                = WC
 export CORNERS               = WC BC
 export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
