@@ -53,20 +53,39 @@ clean:
 # Synthesis and timing of one module (default gw_core) in ASAP7
 # ----------------------------------------------------------------------------
 
-SYN_TOP   ?= gw_core
-SYN_BUILD ?= handset
-SYN_DIR   := build/syn/$(SYN_TOP)_$(SYN_BUILD)
+# gw_top is synthesized with its decoder cores, encoder and scheduler as
+# black boxes, each synthesized alone. A whole top does not fit the memory of
+# one run (the encoder's technology mapping alone passes 7 GB), and mapping
+# the scheduler's pool takes more than 15 minutes. Each black box is timed
+# against a Liberty budget model that gives its pins the SDC input and
+# output delays of its own run.
+SYN_TOP       ?= gw_core
+SYN_BUILD     ?= handset
+SYN_BLACKBOX  ?= $(if $(filter gw_top,$(SYN_TOP)),gw_core gw_enc gw_sched)
+SYN_DIR       := build/syn/$(SYN_TOP)_$(SYN_BUILD)
+SYN_BASE      := $(SYN_DIR)/results/asap7/$(SYN_TOP)_$(SYN_BUILD)/base
+SYN_BOX_NETS  ?= $(foreach box,$(SYN_BLACKBOX),build/syn/$(box)_$(SYN_BUILD)/results/asap7/$(box)_$(SYN_BUILD)/base/1_2_yosys.v)
+SYN_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                 DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME (the OpenROAD flow scripts) is not set"; exit 1; }
 	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
 	mkdir -p $(SYN_DIR)
-	cd $(SYN_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR) synth
-	cd $(SYN_DIR) && NETLIST=$$(ls results/asap7/$(SYN_TOP)_$(SYN_BUILD)/base/1_synth.v results/asap7/$(SYN_TOP)_$(SYN_BUILD)/base/1_2_yosys.v 2>/dev/null | head -1) \
-	  DESIGN_NAME=$(SYN_TOP) SDC_FILE=$(CURDIR)/syn/constraint.sdc \
-	  WC_LIB_FILES="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
-	  sta -exit $(CURDIR)/syn/sta.tcl | tee timing.rpt
+	cd $(SYN_DIR) && $(SYN_FLOW) WORK_HOME=$(CURDIR)/$(SYN_DIR) SYNTH_BLACKBOXES="$(SYN_BLACKBOX)" \
+	  $(if $(SYN_BLACKBOX),SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl) synth
+	rm -f $(SYN_DIR)/budget.lib
+	$(if $(SYN_BLACKBOX),$(PYTHON) syn/box_budget.py --rtlil $(SYN_BASE)/1_1_yosys_canonicalize.rtlil \
+	  --module $(SYN_BLACKBOX) --sdc syn/constraint.sdc --out $(SYN_DIR)/budget.lib)
+	cd $(SYN_DIR) && NETLIST=$(CURDIR)/$(SYN_BASE)/1_2_yosys.v DESIGN_NAME=$(SYN_TOP) \
+	  SDC_FILE=$(CURDIR)/syn/constraint.sdc BUDGET_LIB=$(if $(SYN_BLACKBOX),$(CURDIR)/$(SYN_DIR)/budget.lib) \
+	  BLACKBOXES="$(SYN_BLACKBOX)" \
+	  WC_LIB_FILES="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+	  sta -exit $(CURDIR)/syn/sta.tcl > timing.rpt 2>&1; status=$$?; cat timing.rpt; exit $$status
+	$(PYTHON) syn/summary.py --top $(SYN_TOP) --netlist $(SYN_BASE)/1_2_yosys.v --timing $(SYN_DIR)/timing.rpt \
+	  --libs "$$(cd $(SYN_DIR) && $(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+	  --blackboxes "$(SYN_BLACKBOX)" --box-netlists "$(SYN_BOX_NETS)" > $(SYN_DIR)/summary.txt; \
+	  status=$$?; cat $(SYN_DIR)/summary.txt; exit $$status
 
 # ----------------------------------------------------------------------------
 # Error-rate sweep of the reference model, outside CI

@@ -15,5 +15,13 @@ set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
 # The asynchronous reset goes through gw_rst_sync and is not buffered before
-# placement, so it is not timed here.
+# placement, so neither the port nor the synchronized reset is timed here.
 set_false_path -from [get_ports rst_ni]
+set rst_sync_out [get_pins -quiet u_rst_sync/rst_no]
+if {[llength $rst_sync_out] > 0} {
+  set_false_path -through $rst_sync_out
+}
+set rst_sync_regs [get_cells -quiet {u_rst_sync.*}]
+if {[llength $rst_sync_regs] > 0} {
+  set_false_path -from $rst_sync_regs
+}

@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+# ============================================================================
+# summary.py : cells, macros and slack of one synthesis run
+# ============================================================================
+
+import argparse
+import gzip
+import pathlib
+import re
+import sys
+
+MACRO_PREFIX = "fake"
+TIMING_CLASSES = [
+    ("reg2reg", "register to register", True),
+    ("macro_out", "out of RAM macro", False),
+    ("macro_in", "into RAM macro", False),
+    ("box_out", "out of black box (budget model)", False),
+    ("box_in", "into black box (budget model)", False),
+    ("input", "input port to register", True),
+    ("output", "register to output port", True),
+    ("through", "input port to output port", False),
+]
+
+
+class Missing(Exception):
+    pass
+
+
+# ----------------------------------------------------------------------------
+# Netlist and libraries
+# ----------------------------------------------------------------------------
+
+def read_netlist(path):
+    text = pathlib.Path(path).read_text()
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    text = re.sub(r"//[^\n]*", "", text)
+    text = re.sub(r"\(\*.*?\*\)", "", text, flags=re.S)
+    modules = {}
+    for match in re.finditer(r"\bmodule\s+(\\\S+|[\w$]+)\s*\((.*?)\bendmodule\b", text, re.S):
+        name = match.group(1).lstrip("\\")
+        body = match.group(2)
+        instances = []
+        for statement in body.split(";"):
+            words = statement.split()
+            if len(words) < 2 or words[0] in ("input", "output", "inout", "wire", "reg", "assign", "supply0",
+                                              "supply1"):
+                continue
+            kind = words[0].lstrip("\\")
+            instance = words[1].lstrip("\\")
+            if "(" in statement and re.match(r"[\w$\\]", kind):
+                instances.append((kind, instance))
+        modules[name] = instances
+    if not modules:
+        raise Missing(f"no module in {path}")
+    return modules
+
+
+def read_areas(lib_files):
+    areas = {}
+    for lib in lib_files:
+        path = pathlib.Path(lib)
+        if not path.exists():
+            raise Missing(f"library {lib} not found")
+        opener = gzip.open if lib.endswith(".gz") else open
+        with opener(path, "rt") as handle:
+            cell = None
+            for line in handle:
+                found = re.match(r"\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)", line)
+                if found:
+                    cell = found.group(1)
+                    continue
+                found = re.match(r"\s*area\s*:\s*([0-9.eE+-]+)", line)
+                if found and cell and cell not in areas:
+                    areas[cell] = float(found.group(1))
+    return areas
+
+
+def tally(modules, areas, module, cache, boxes=()):
+    if module in cache:
+        return cache[module]
+    cells = 0
+    area = 0.0
+    for kind, _ in modules.get(module, []):
+        if kind in modules:
+            sub_cells, sub_area = tally(modules, areas, kind, cache, boxes)
+            cells += sub_cells
+            area += sub_area
+        elif kind in boxes:
+            continue
+        else:
+            if kind not in areas:
+                raise Missing(f"cell {kind} has no area in the libraries")
+            cells += 1
+            area += areas[kind]
+    cache[module] = (cells, area)
+    return cells, area
+
+
+def macros_under(modules, module, prefix):
+    found = []
+    for kind, instance in modules.get(module, []):
+        path = f"{prefix}{instance}"
+        if kind in modules:
+            found += macros_under(modules, kind, path + "/")
+        elif kind.startswith(MACRO_PREFIX):
+            found.append((prefix.rstrip("/"), kind))
+    return found
+
+
+def unit_rows(modules, areas, top, boxes=()):
+    rows = []
+    cache = {}
+    total = tally(modules, areas, top, cache, boxes)
+    rows.append((top, top, total[0], total[1]))
+    for kind, instance in modules[top]:
+        if kind in modules:
+            cells, area = tally(modules, areas, kind, cache, boxes)
+            rows.append((f"  {instance}", kind.split("$")[0], cells, area))
+        elif kind in boxes:
+            rows.append((f"  {instance}", kind, None, None))
+    return rows
+
+
+# ----------------------------------------------------------------------------
+# Timing report
+# ----------------------------------------------------------------------------
+
+def read_timing(path):
+    text = pathlib.Path(path).read_text()
+    paths = {}
+    for match in re.finditer(r"^GW_PATH (\S+) (.*)$", text, re.M):
+        tag, rest = match.group(1), match.group(2).split()
+        if rest == ["none"]:
+            paths[tag] = None
+        elif len(rest) == 3:
+            paths[tag] = (float(rest[0]), rest[1], rest[2])
+        else:
+            raise Missing(f"unparsed timing line: {match.group(0)}")
+    totals = {}
+    for tag in ("TNS", "WNS"):
+        found = re.search(rf"^GW_{tag} (-?[0-9.]+)$", text, re.M)
+        if not found:
+            raise Missing(f"GW_{tag} line missing from {path}")
+        totals[tag] = float(found.group(1))
+    return paths, totals
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--timing", required=True)
+    parser.add_argument("--libs", required=True, help="space-separated Liberty files")
+    parser.add_argument("--blackboxes", default="", help="space-separated modules kept as black boxes")
+    parser.add_argument("--box-netlists", default="", help="space-separated netlists of their own runs")
+    opts = parser.parse_args()
+
+    status = 0
+    try:
+        lib_files = opts.libs.split()
+        areas = read_areas(lib_files)
+        modules = read_netlist(opts.netlist)
+        if opts.top not in modules:
+            raise Missing(f"top {opts.top} not in {opts.netlist}")
+        paths, totals = read_timing(opts.timing)
+    except (Missing, OSError) as error:
+        print(f"summary: {error}")
+        return 1
+
+    print(f"Synthesis summary of {opts.top}")
+    print()
+    boxes = opts.blackboxes.split()
+    print(f"{'Instance':<34} {'Module':<22} {'Cells':>10} {'Area um2':>12}")
+    for name, kind, cells, area in unit_rows(modules, areas, opts.top, boxes):
+        if cells is None:
+            print(f"{name:<34} {kind:<22} {'black box':>10} {'':>12}")
+        else:
+            print(f"{name:<34} {kind:<22} {cells:>10,} {area:>12,.1f}")
+    found = {}
+    for path in opts.box_netlists.split():
+        if pathlib.Path(path).exists():
+            found.update({box: path for box in boxes if box in read_netlist(path)})
+    for box in boxes:
+        if box not in found:
+            print(f"{box} was not synthesized in this run and no netlist of its own run was found,")
+            print(f"so its cells are left out of the totals above (make synth SYN_TOP={box}).")
+            status = 1
+            continue
+        print(f"{box} from its own run, one instance:")
+        for name, kind, cells, area in unit_rows(read_netlist(found[box]), areas, box):
+            print(f"  {name:<32} {kind:<22} {cells:>10,} {area:>12,.1f}")
+    print()
+    macros = macros_under(modules, opts.top, "")
+    print(f"{'RAM instance':<58} {'Macro':<20} {'Count':>5} {'Area um2':>10}")
+    if not macros:
+        print("no RAM macros")
+    grouped = {}
+    for owner, kind in macros:
+        grouped[(owner, kind)] = grouped.get((owner, kind), 0) + 1
+    for (owner, kind), count in sorted(grouped.items()):
+        print(f"{owner:<58} {kind:<20} {count:>5} {count * areas[kind]:>10,.1f}")
+
+    print()
+    print(f"{'Worst path':<44} {'Slack ps':>9}  Start -> end")
+    for tag, label, required in TIMING_CLASSES:
+        if tag not in paths:
+            if required:
+                print(f"summary: timing class {tag} missing from {opts.timing}")
+                status = 1
+            continue
+        if paths[tag] is None:
+            if required:
+                print(f"{label:<44} {'no path':>9}")
+                status = 1
+            continue
+        slack, start, end = paths[tag]
+        print(f"{label:<44} {slack:>9.1f}  {start} -> {end}")
+    print(f"{'worst slack, all paths':<44} {totals['WNS']:>9.1f}")
+    print(f"{'total negative slack':<44} {totals['TNS']:>9.1f}")
+    if boxes:
+        print()
+        print(f"Black boxes ({' '.join(boxes)}) are timed with a Liberty budget model: each of their inputs")
+        print("must arrive within the SDC input delay after the clock, and each output appears at the")
+        print("period less the SDC output delay, as in the constraints of their own runs.")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
