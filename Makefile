@@ -58,7 +58,8 @@ clean:
 # one run (the encoder's technology mapping alone passes 7 GB), and mapping
 # the scheduler's pool takes more than 15 minutes. Each black box is timed
 # against a Liberty budget model that gives its pins the SDC input and
-# output delays of its own run.
+# output delays of its own run. Such a run stops at the netlist, because the
+# database step needs a LEF view of every black box.
 SYN_TOP       ?= gw_core
 SYN_BUILD     ?= handset
 SYN_BLACKBOX  ?= $(if $(filter gw_top,$(SYN_TOP)),gw_core gw_enc gw_sched)
@@ -73,7 +74,7 @@ synth:
 	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
 	mkdir -p $(SYN_DIR)
 	cd $(SYN_DIR) && $(SYN_FLOW) WORK_HOME=$(CURDIR)/$(SYN_DIR) SYNTH_BLACKBOXES="$(SYN_BLACKBOX)" \
-	  $(if $(SYN_BLACKBOX),SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl) synth
+	  $(if $(SYN_BLACKBOX),SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl $(CURDIR)/$(SYN_BASE)/1_2_yosys.v,synth)
 	rm -f $(SYN_DIR)/budget.lib
 	$(if $(SYN_BLACKBOX),$(PYTHON) syn/box_budget.py --rtlil $(SYN_BASE)/1_1_yosys_canonicalize.rtlil \
 	  --module $(SYN_BLACKBOX) --sdc syn/constraint.sdc --out $(SYN_DIR)/budget.lib)
