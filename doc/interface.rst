@@ -959,9 +959,12 @@ clears after its last response, and the error flag stays until the tag is
 armed again. Bytes past TAG_LEN are never written, and after an early TLAST
 the remaining beats of the segment's bursts are written with all strobes
 off. Writing rises at the handshake of the first beat. An arm of a tag with
-any segment open, including a segment being dropped, is refused. An arm and
-a first beat of the same tag in the same cycle resolve in favour of the arm,
-and the beat waits.
+any segment open, including a segment being dropped, is refused. An arm
+counts from the cycle after the later of the AW and W handshakes of its
+TAG_CFG write. From that cycle on, a segment on the tag does not open until
+the arm has taken effect, so an arm and a first beat that meet resolve in
+favour of the arm and the beat waits. A segment that opened before that
+cycle is in progress, and the arm is refused.
 
 The readers of tag t are the pool jobs on t with d = 0 that have not yet
 finished rate recovery. TAG_STATE shows their number. Arming a tag that

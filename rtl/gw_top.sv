@@ -127,6 +127,8 @@ module gw_top #(
   logic                             tag_cfg_we;
   logic [3:0]                       tag_cfg_idx;
   tag_cfg_t                         tag_cfg;
+  logic                             tag_arm_wait;
+  logic [3:0]                       tag_arm_wait_idx;
   tag_state_t [NUM_TAGS-1:0]        tag_state;
   logic [NUM_TAGS-1:0][4:0]         tag_readers;
 
@@ -308,6 +310,8 @@ module gw_top #(
     .tag_cfg_we_o      (tag_cfg_we),
     .tag_cfg_idx_o     (tag_cfg_idx),
     .tag_cfg_o         (tag_cfg),
+    .tag_arm_wait_o    (tag_arm_wait),
+    .tag_arm_wait_idx_o(tag_arm_wait_idx),
     .tag_state_i       (tag_state),
     .tag_readers_i     (tag_readers),
     .desc_valid_o      (desc_valid),
@@ -388,6 +392,8 @@ module gw_top #(
     .tag_cfg_we_i    (tag_cfg_we),
     .tag_cfg_idx_i   (tag_cfg_idx),
     .tag_cfg_i       (tag_cfg),
+    .tag_arm_wait_i  (tag_arm_wait),
+    .tag_arm_wait_idx_i(tag_arm_wait_idx),
     .tag_state_o     (tag_state),
     .tag_readers_i   (tag_readers),
     .mem_ar_valid_o  (req_ar_valid[REQ_INTAKE]),

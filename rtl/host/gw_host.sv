@@ -97,6 +97,8 @@ module gw_host
     output logic tag_cfg_we_o,
     output logic [3:0] tag_cfg_idx_o,
     output gw_pkg::tag_cfg_t tag_cfg_o,
+    output logic tag_arm_wait_o,
+    output logic [3:0] tag_arm_wait_idx_o,
     input gw_pkg::tag_state_t [gw_pkg::NUM_TAGS-1:0] tag_state_i,
     input logic [gw_pkg::NUM_TAGS-1:0][4:0] tag_readers_i,
 
@@ -172,6 +174,8 @@ module gw_host
       .tag_cfg_we_o     (tag_cfg_we_o),
       .tag_cfg_idx_o    (tag_cfg_idx_o),
       .tag_cfg_o        (tag_cfg_o),
+      .tag_arm_wait_o   (tag_arm_wait_o),
+      .tag_arm_wait_idx_o(tag_arm_wait_idx_o),
       .tag_state_i      (tag_state_i),
       .tag_readers_i    (tag_readers_i),
       .pool_count_i     (pool_count_i),

@@ -54,6 +54,8 @@ module gw_host_regs
     output logic                           tag_cfg_we_o,
     output logic       [         3:0]      tag_cfg_idx_o,
     output tag_cfg_t                       tag_cfg_o,
+    output logic                           tag_arm_wait_o,
+    output logic       [         3:0]      tag_arm_wait_idx_o,
     input  tag_state_t [NUM_TAGS-1:0]      tag_state_i,
     input  logic       [NUM_TAGS-1:0][4:0] tag_readers_i,
 
@@ -418,6 +420,11 @@ module gw_host_regs
 
   // Staged values are read one cycle after the CFG write, so the pulse sees
   // the accumulate bit of that same write.
+  // An arm counts from the cycle after its AW and W handshakes, so the
+  // intake holds new segments on that tag while the write waits here.
+  assign tag_arm_wait_o       = aw_have_q && w_have_q && (write_dec.sel == SEL_TAG) &&
+                                (write_dec.field == 2'd2) && wstrb_q[3] && wdata_q[31];
+  assign tag_arm_wait_idx_o   = write_dec.unit;
   assign tag_cfg_we_o         = tag_we_q;
   assign tag_cfg_idx_o        = tag_idx_q;
   assign tag_cfg_o.addr       = tag_addr_q[tag_idx_q];

@@ -19,6 +19,8 @@ module gw_intake (
     input logic tag_cfg_we_i,
     input logic [3:0] tag_cfg_idx_i,
     input gw_pkg::tag_cfg_t tag_cfg_i,
+    input logic tag_arm_wait_i,
+    input logic [3:0] tag_arm_wait_idx_i,
     output gw_pkg::tag_state_t [gw_pkg::NUM_TAGS-1:0] tag_state_o,
     input logic [gw_pkg::NUM_TAGS-1:0][4:0] tag_readers_i,
 
@@ -99,7 +101,8 @@ module gw_intake (
   logic               first_hold;
 
   assign tag = s_axis_tuser_i;
-  assign arm_here = tag_cfg_we_i && (tag_cfg_idx_i == tag);
+  assign arm_here = (tag_cfg_we_i && (tag_cfg_idx_i == tag)) ||
+                    (tag_arm_wait_i && (tag_arm_wait_idx_i == tag));
   assign open_expect = COUNT_W'((cfg_q[tag].len + (E_W + 1)'(BEAT_LLRS - 1)) >> 3);
 
   // The reader count follows a tag state change one cycle late, so a tag

@@ -208,6 +208,8 @@ module tb_gw_host;
       .tag_cfg_we_o     (tag_cfg_we),
       .tag_cfg_idx_o    (tag_cfg_idx),
       .tag_cfg_o        (tag_cfg),
+      .tag_arm_wait_o   (),
+      .tag_arm_wait_idx_o(),
       .tag_state_i      (tag_state),
       .tag_readers_i    (tag_readers),
       .desc_valid_o     (desc_valid),

@@ -58,6 +58,8 @@ module tb_intake;
       .tag_cfg_we_i   (cfg_we),
       .tag_cfg_idx_i  (cfg_idx),
       .tag_cfg_i      (cfg),
+      .tag_arm_wait_i (1'b0),
+      .tag_arm_wait_idx_i('0),
       .tag_state_o    (state),
       .tag_readers_i  (readers),
       .mem_ar_valid_o (ar_valid),
