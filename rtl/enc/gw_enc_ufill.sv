@@ -25,12 +25,25 @@ module gw_enc_ufill (
   logic [63:0][6:0] prefix;
   logic [63:0][4:0] class_xor;
 
-  // position classes, modulo 5 of the leaf index
+  // leaf index within the row, modulo 5
+  function automatic logic [63:0][2:0] row_residues();
+    logic [63:0][2:0] residue;
+    for (int unsigned pos = 0; pos < 64; pos++) begin
+      residue[pos] = 3'(pos % 5);
+    end
+    return residue;
+  endfunction
+
+  localparam logic [63:0][2:0] ROW_RESIDUE = row_residues();
+
+  // position classes, the row residues rotated by the base class
   always_comb begin
     for (int unsigned pos = 0; pos < 64; pos++) begin
-      is_info[pos] = (leaf_type_i[pos] == LEAF_INFO);
-      is_pc[pos]   = (leaf_type_i[pos] == LEAF_PC);
-      pos_class[pos] = 3'((32'(class_base_i) + pos) % 5);
+      logic [3:0] class_sum;
+      is_info[pos]   = (leaf_type_i[pos] == LEAF_INFO);
+      is_pc[pos]     = (leaf_type_i[pos] == LEAF_PC);
+      class_sum      = 4'(class_base_i) + 4'(ROW_RESIDUE[pos]);
+      pos_class[pos] = (class_sum >= 4'd5) ? 3'(class_sum - 4'd5) : 3'(class_sum);
     end
   end
 

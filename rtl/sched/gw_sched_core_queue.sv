@@ -42,8 +42,14 @@ module gw_sched_core_queue #(
   logic [ PTR_W-1:0]             wr_second;
   logic [       1:0]             push_count;
 
+  // Pointers run over twice the depth, so the depth must be a power of two
+  // and the slot is the pointer without its top bit.
+  if ((DEPTH < 2) || ((DEPTH & (DEPTH - 1)) != 0)) begin : g_depth_check
+    $error("gw_sched_core_queue: DEPTH must be a power of two");
+  end
+
   function automatic logic [IDX_W-1:0] slot_of(input logic [PTR_W-1:0] ptr);
-    return IDX_W'(ptr % PTR_W'(DEPTH));
+    return ptr[IDX_W-1:0];
   endfunction
 
   // --------------------------------------------------------------------------
