@@ -21,6 +21,11 @@ rtl/sched/gw_sched_core_queue.sv
 rtl/sched/gw_sched_intake.sv
 rtl/sched/gw_sched_records.sv
 rtl/sched/gw_sched_enc.sv
+rtl/sched/gw_sched_entries.sv
+rtl/sched/gw_sched_check.sv
+rtl/sched/gw_sched_dispatch.sv
+rtl/sched/gw_sched_admit.sv
+rtl/sched/gw_sched_retire.sv
 rtl/sched/gw_sched.sv
 rtl/intake/gw_intake_fifo.sv
 rtl/intake/gw_intake_pack.sv
@@ -49,7 +54,11 @@ rtl/scl/gw_scl_node.sv
 rtl/scl/gw_scl_psum.sv
 rtl/scl/gw_scl.sv
 rtl/core/gw_core.sv
+rtl/enc/gw_enc_xform.sv
+rtl/enc/gw_enc_ilv.sv
 rtl/enc/gw_enc_ufill.sv
+rtl/enc/gw_enc_out.sv
+rtl/enc/gw_enc_mem.sv
 rtl/enc/gw_enc.sv
 rtl/result/gw_result_pkg.sv
 rtl/result/gw_result_irq.sv

@@ -55,16 +55,13 @@ module gw_enc #(
   // --------------------------------------------------------------------------
 
   localparam int unsigned VEC_W      = NMAX_ENC;
-  localparam int unsigned ROWS       = VEC_W / 64;
   localparam int unsigned PAY_BEATS  = 14;
   localparam int unsigned PAY_W      = PAY_BEATS * MEM_DATA_W;
   localparam int unsigned ILV_MAX    = 164;
   localparam int unsigned ILV_GROUPS = (ILV_MAX + 7) / 8;
   localparam int unsigned OUT_WORDS  = EMAX / MEM_DATA_W;
-  localparam int unsigned MAX_BURST  = 16;
   localparam int unsigned MAP_WORDS  = 2 * VEC_W / NODES_PER_WR;
   localparam int unsigned VEC_AW     = $clog2(VEC_W);
-  localparam int unsigned ROW_AW     = $clog2(ROWS);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -130,10 +127,6 @@ module gw_enc #(
   endfunction
 
   localparam logic [23:0] CRC_ONES = crc_ones();
-
-  // --------------------------------------------------------------------------
-  // Transform and interleaver helpers
-  // --------------------------------------------------------------------------
 
   // --------------------------------------------------------------------------
   // State
@@ -211,60 +204,18 @@ module gw_enc #(
   // Transform and sub-block interleaver networks
   // --------------------------------------------------------------------------
 
-  logic [VEC_W-1:0]                       xform_rows;
-  logic [ROW_AW-1:0][VEC_W-1:0]           xform_across;
-  logic [VEC_W-1:0]                       xform_next;
-  logic [10-5:0][VEC_W-1:0]               subblock_by_n;
-  logic [VEC_W-1:0]                       subblock_next;
+  logic [VEC_W-1:0] xform_next;
+  logic [VEC_W-1:0] subblock_next;
 
-  // G_64 inside every row
-  for (genvar row = 0; row < ROWS; row++) begin : g_row
-    logic [6:0][63:0] stage_bits;
-    assign stage_bits[0] = vec_q[64*row+:64];
-    for (genvar stage = 0; stage < 6; stage++) begin : g_stage
-      for (genvar position = 0; position < 64; position++) begin : g_bit
-        if ((position & (1 << stage)) == 0) begin : g_xor
-          assign stage_bits[stage+1][position] = stage_bits[stage][position] ^
-                                                 stage_bits[stage][position+(1<<stage)];
-        end else begin : g_pass
-          assign stage_bits[stage+1][position] = stage_bits[stage][position];
-        end
-      end
-    end
-    assign xform_rows[64*row+:64] = stage_bits[6];
-  end
-
-  // one stage across rows
-  for (genvar level = 0; level < ROW_AW; level++) begin : g_level
-    for (genvar row = 0; row < ROWS; row++) begin : g_row
-      if ((row & (1 << level)) == 0) begin : g_xor
-        assign xform_across[level][64*row+:64] = vec_q[64*row+:64] ^ vec_q[64*(row+(1<<level))+:64];
-      end else begin : g_pass
-        assign xform_across[level][64*row+:64] = vec_q[64*row+:64];
-      end
-    end
-  end
-
-  assign xform_next = (count_q == '0) ? xform_rows : xform_across[ROW_AW'(count_q - 13'd1)];
-
-  // y(n) = x(J(n)) for each N the encoder supports
-  for (genvar stage = 5; stage <= 10; stage++) begin : g_subblock
-    if ((1 << stage) <= VEC_W) begin : g_size
-      localparam int unsigned BLOCK = 1 << (stage - 5);
-      for (genvar position = 0; position < VEC_W; position++) begin : g_bit
-        if (position < (1 << stage)) begin : g_map
-          assign subblock_by_n[stage-5][position] =
-            vec_q[32'(gw_tables_pkg::SUBBLOCK_PATTERN[position/BLOCK]) * BLOCK + position % BLOCK];
-        end else begin : g_zero
-          assign subblock_by_n[stage-5][position] = 1'b0;
-        end
-      end
-    end else begin : g_none
-      assign subblock_by_n[stage-5] = '0;
-    end
-  end
-
-  assign subblock_next = subblock_by_n[params.n_log2-NLOG_W'(5)];
+  gw_enc_xform #(
+    .VEC_W (VEC_W)
+  ) u_xform (
+    .vec_i      (vec_q),
+    .step_i     (count_q),
+    .n_log2_i   (params.n_log2),
+    .xform_o    (xform_next),
+    .subblock_o (subblock_next)
+  );
 
   // --------------------------------------------------------------------------
   // Frozen map
@@ -320,81 +271,71 @@ module gw_enc #(
   // Input interleaver group
   // --------------------------------------------------------------------------
 
-  logic [7:0]       ilv_valid;
-  logic [7:0]       ilv_bits;
-  logic [7:0][3:0]  ilv_prefix;
-  logic [3:0]       ilv_count;
+  logic [3:0]         ilv_count;
   logic [ILV_MAX-1:0] cil_next;
 
-  always_comb begin
-    logic [3:0] running;
-    running = '0;
-    for (int unsigned member = 0; member < 8; member++) begin
-      int unsigned entry;
-      logic [7:0]  pattern;
-      entry   = 32'(count_q[4:0]) * 8 + member;
-      pattern = (entry < ILV_MAX) ? gw_tables_pkg::INPUT_IL_PATTERN[entry] : 8'd0;
-      ilv_valid[member]  = (entry < ILV_MAX) && (pattern >= ilv_skip);
-      ilv_bits[member]   = ilv_valid[member] & c_q[VEC_AW'(pattern - ilv_skip)];
-      ilv_prefix[member] = running;
-      running            = running + 4'(ilv_valid[member]);
-    end
-    ilv_count = running;
+  gw_enc_ilv #(
+    .VEC_W   (VEC_W),
+    .ILV_MAX (ILV_MAX)
+  ) u_ilv (
+    .group_i     (count_q[4:0]),
+    .skip_i      (ilv_skip),
+    .c_i         (c_q),
+    .cil_i       (cil_q),
+    .cil_count_i (cil_count_q),
+    .cil_o       (cil_next),
+    .count_o     (ilv_count)
+  );
 
-    cil_next = cil_q;
-    for (int unsigned member = 0; member < 8; member++) begin
-      if (ilv_valid[member]) begin
-        cil_next[8'(cil_count_q + 8'(ilv_prefix[member]))] = ilv_bits[member];
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
-  // Output selection
+  // Output selection and buffer
   // --------------------------------------------------------------------------
 
-  logic [63:0]  out_chunk;
-  logic [6:0]   out_chunk_bits;
-  logic         out_bit;
-  logic [63:0]  row_low;
-  logic [63:0]  row_high;
-  logic [ROW_AW-1:0] row_index;
-  logic [63:0]  pair_unused;
-  logic [E_W:0] tri_next_idx;
-  logic         tri_stay;
-  logic [7:0]   tri_size;
+  logic [E_W:0]                  tri_next_idx;
+  logic                          tri_stay;
+  logic [7:0]                    tri_size;
+  logic                          out_we;
+  logic                          out_re;
+  logic [$clog2(OUT_WORDS)-1:0]  out_raddr;
+  logic [MEM_DATA_W-1:0]         out_rdata;
+  logic [MEM_DATA_W-1:0]         pack_next;
+  logic [6:0]                    pack_fill_next;
+  logic                          pack_full;
 
-  // downlink: 64 bits a cycle from the circular buffer, two rows funnel-shifted
-  always_comb begin
-    logic [127:0] pair;
-    row_index = ROW_AW'(out_pos_q >> 6);
-    if (params.n_log2 == 4'd5) begin
-      row_low  = {vec_q[31:0], vec_q[31:0]};
-      row_high = row_low;
-      pair     = {row_high, row_low} >> offset[4:0];
-    end else begin
-      row_low  = vec_q[64*row_index+:64];
-      row_high = (row_index == ROW_AW'(rows - 5'd1)) ? vec_q[63:0] : vec_q[64*(32'(row_index)+1)+:64];
-      pair     = {row_high, row_low} >> offset[5:0];
-    end
-    out_chunk      = pair[63:0];
-    pair_unused    = pair[127:64];
-    out_chunk_bits = ((13'(params.e_seg) - 13'(count_q) * 13'd64) >= 13'd64) ? 7'd64 :
-                     7'(13'(params.e_seg) - 13'(count_q) * 13'd64);
-    for (int unsigned position = 0; position < 64; position++) begin
-      if (7'(position) >= out_chunk_bits) out_chunk[position] = 1'b0;
-    end
-  end
-
-  // uplink: triangular channel interleaver read by columns, one bit a cycle
-  always_comb begin
-    logic [VEC_AW-1:0] position;
-    position     = VEC_AW'(tri_idx_q) + VEC_AW'(offset);
-    out_bit      = vec_q[position & VEC_AW'(n_full - 11'd1)];
-    tri_next_idx = (E_W + 1)'(tri_idx_q) + (E_W + 1)'(tri_size_q) - (E_W + 1)'(tri_row_q);
-    tri_stay     = (tri_row_q + 8'd1 <= tri_size_q - 8'd1 - tri_col_q) &&
-                   (tri_next_idx < (E_W + 1)'(params.e_seg));
-  end
+  gw_enc_out #(
+    .VEC_W (VEC_W)
+  ) u_out (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .vec_i            (vec_q),
+    .n_log2_i         (params.n_log2),
+    .uplink_i         (params.uplink),
+    .e_seg_i          (params.e_seg),
+    .n_full_i         (n_full),
+    .rows_i           (rows),
+    .offset_i         (offset),
+    .count_i          (count_q),
+    .out_pos_i        (out_pos_q),
+    .tri_idx_i        (tri_idx_q),
+    .tri_size_i       (tri_size_q),
+    .tri_row_i        (tri_row_q),
+    .tri_col_i        (tri_col_q),
+    .tri_next_idx_o   (tri_next_idx),
+    .tri_stay_o       (tri_stay),
+    .out_i            ((state_q == ST_RUN) && (phase_q == PH_OUT)),
+    .flush_i          ((state_q == ST_RUN) && (phase_q == PH_FLUSH)),
+    .pack_i           (pack_q),
+    .pack_fill_i      (pack_fill_q),
+    .out_words_i      (out_words_q),
+    .pack_next_o      (pack_next),
+    .pack_fill_next_o (pack_fill_next),
+    .pack_full_o      (pack_full),
+    .out_we_o         (out_we),
+    .out_re_i         (out_re),
+    .out_raddr_i      (out_raddr),
+    .out_rdata_o      (out_rdata)
+  );
 
   // smallest T with T (T + 1) / 2 >= E
   always_comb begin
@@ -403,53 +344,6 @@ module gw_enc #(
       if ((side * (side + 1)) / 2 < 32'(params.e_seg)) tri_size = 8'(side + 1);
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Output buffer
-  // --------------------------------------------------------------------------
-
-  logic                          out_we;
-  logic [MEM_DATA_W-1:0]         out_wdata;
-  logic                          out_re;
-  logic [$clog2(OUT_WORDS)-1:0]  out_raddr;
-  logic [MEM_DATA_W-1:0]         out_rdata;
-  logic [MEM_DATA_W-1:0]         pack_next;
-  logic [6:0]                    pack_fill_next;
-  logic                          pack_full;
-
-  gw_ram_1r1w #(
-    .DEPTH (OUT_WORDS),
-    .WIDTH (MEM_DATA_W)
-  ) u_out (
-    .clk_i   (clk_i),
-    .we_i    (out_we),
-    .waddr_i (out_words_q[$clog2(OUT_WORDS)-1:0]),
-    .wdata_i (out_wdata),
-    .re_i    (out_re),
-    .raddr_i (out_raddr),
-    .rdata_o (out_rdata)
-  );
-
-  always_comb begin
-    logic [7:0] fill_sum;
-    pack_next = pack_q;
-    fill_sum  = {1'b0, pack_fill_q};
-    if ((state_q == ST_RUN) && (phase_q == PH_OUT)) begin
-      if (params.uplink) begin
-        pack_next[pack_fill_q] = out_bit;
-        fill_sum = {1'b0, pack_fill_q} + 8'd1;
-      end else begin
-        pack_next[64*pack_fill_q[6]+:64] = out_chunk;
-        fill_sum = {1'b0, pack_fill_q} + 8'(out_chunk_bits);
-      end
-    end
-    pack_full      = fill_sum[7];
-    pack_fill_next = fill_sum[6:0];
-  end
-
-  assign out_we    = ((state_q == ST_RUN) && (phase_q == PH_OUT) && pack_full) ||
-                     ((state_q == ST_RUN) && (phase_q == PH_FLUSH) && (pack_fill_q != '0));
-  assign out_wdata = (phase_q == PH_FLUSH) ? pack_q : pack_next;
 
   // --------------------------------------------------------------------------
   // Phase sequencing
@@ -725,51 +619,37 @@ module gw_enc #(
   // Memory port
   // --------------------------------------------------------------------------
 
-  logic [ADDR_W-1:0] fetch_addr;
-  logic [7:0]        fetch_left;
-  logic [8:0]        fetch_room;
-  logic [ADDR_W-1:0] write_addr;
-  logic [7:0]        write_left;
-  logic [8:0]        write_room;
+  gw_enc_mem u_mem (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .fetch_i        (state_q == ST_FETCH),
+    .write_i        (state_q == ST_WRITE),
+    .resp_i         (state_q == ST_RESP),
+    .in_addr_i      (job_q.in_addr),
+    .out_addr_i     (job_q.out_addr),
+    .pay_beats_i    (pay_beats),
+    .out_beats_i    (out_beats),
+    .ar_beats_i     (ar_beats_q),
+    .wr_beats_i     (wr_beats_q),
+    .aw_done_i      (aw_done_q),
+    .w_pending_i    (w_pending_q),
+    .burst_left_i   (burst_left_q),
+    .out_re_o       (out_re),
+    .out_raddr_o    (out_raddr),
+    .out_rdata_i    (out_rdata),
+    .mem_ar_valid_o (mem_ar_valid_o),
+    .mem_ar_ready_i (mem_ar_ready_i),
+    .mem_ar_o       (mem_ar_o),
+    .mem_r_ready_o  (mem_r_ready_o),
+    .mem_aw_valid_o (mem_aw_valid_o),
+    .mem_aw_ready_i (mem_aw_ready_i),
+    .mem_aw_o       (mem_aw_o),
+    .mem_w_valid_o  (mem_w_valid_o),
+    .mem_w_ready_i  (mem_w_ready_i),
+    .mem_w_o        (mem_w_o),
+    .mem_b_ready_o  (mem_b_ready_o)
+  );
 
-  assign fetch_addr = job_q.in_addr + ADDR_W'({ar_beats_q, 4'd0});
-  assign fetch_left = 8'(pay_beats) - 8'(ar_beats_q);
-  assign fetch_room = 9'd256 - 9'(fetch_addr[11:4]);
-
-  assign mem_ar_valid_o = (state_q == ST_FETCH) && (7'(ar_beats_q) < pay_beats);
-  always_comb begin
-    logic [8:0] beats;
-    beats = 9'(fetch_left);
-    if (beats > 9'(MAX_BURST)) beats = 9'(MAX_BURST);
-    if (beats > fetch_room) beats = fetch_room;
-    mem_ar_o.addr = fetch_addr;
-    mem_ar_o.len  = 8'(beats - 9'd1);
-  end
-  assign mem_r_ready_o = (state_q == ST_FETCH);
-
-  assign write_addr = job_q.out_addr + ADDR_W'({wr_beats_q, 4'd0});
-  assign write_left = 8'(out_beats) - 8'(wr_beats_q);
-  assign write_room = 9'd256 - 9'(write_addr[11:4]);
-
-  assign mem_aw_valid_o = (state_q == ST_WRITE) && !aw_done_q && (wr_beats_q < out_beats);
-  always_comb begin
-    logic [8:0] beats;
-    beats = 9'(write_left);
-    if (beats > 9'(MAX_BURST)) beats = 9'(MAX_BURST);
-    if (beats > write_room) beats = write_room;
-    mem_aw_o.addr = write_addr;
-    mem_aw_o.len  = 8'(beats - 9'd1);
-  end
-
-  // one beat every other cycle: read the buffer, then offer the beat
-  assign out_re    = (state_q == ST_WRITE) && aw_done_q && !w_pending_q && (burst_left_q != '0);
-  assign out_raddr = wr_beats_q[$clog2(OUT_WORDS)-1:0];
-
-  assign mem_w_valid_o  = (state_q == ST_WRITE) && w_pending_q;
-  assign mem_w_o.data   = out_rdata;
-  assign mem_w_o.strb   = '1;
-  assign mem_w_o.last   = (burst_left_q == 5'd1);
-  assign mem_b_ready_o  = (state_q == ST_WRITE) || (state_q == ST_RESP);
 
   // --------------------------------------------------------------------------
   // Control outputs
@@ -789,7 +669,7 @@ module gw_enc #(
   end
 
   logic unused;
-  assign unused = ^{mem_r_i.last, mem_b_resp_i[0], pair_unused, map_wr_i.slot, map_wr_i.data[SLOT_WR_W-1:MEM_DATA_W],
+  assign unused = ^{mem_r_i.last, mem_b_resp_i[0], map_wr_i.slot, map_wr_i.data[SLOT_WR_W-1:MEM_DATA_W],
                     job_q.a_len[0]};
 
   // --------------------------------------------------------------------------
@@ -800,13 +680,6 @@ module gw_enc #(
   `GW_ASSERT(done_not_late, ((state_q == ST_RUN) && !done_o) |-> (countdown_q > CYCLES_W'(1)), clk_i,
              rst_ni)
   `GW_ASSERT(start_when_loaded, start_i |-> (state_q == ST_LOADED), clk_i, rst_ni)
-  `GW_ASSERT(no_burst_4k, mem_ar_valid_o |-> ((12'(mem_ar_o.addr[11:4]) + 12'(mem_ar_o.len)) < 12'd256),
-             clk_i, rst_ni)
-  `GW_ASSERT(no_wburst_4k, mem_aw_valid_o |-> ((12'(mem_aw_o.addr[11:4]) + 12'(mem_aw_o.len)) < 12'd256),
-             clk_i, rst_ni)
-  `GW_ASSERT_HANDSHAKE(ar_hold, mem_ar_valid_o, mem_ar_ready_i, mem_ar_o, clk_i, rst_ni)
-  `GW_ASSERT_HANDSHAKE(aw_hold, mem_aw_valid_o, mem_aw_ready_i, mem_aw_o, clk_i, rst_ni)
-  `GW_ASSERT_HANDSHAKE(w_hold, mem_w_valid_o, mem_w_ready_i, mem_w_o, clk_i, rst_ni)
   `GW_ASSERT_HANDSHAKE(res_hold, res_valid_o, res_ready_i, res_o, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,225 @@
+// ============================================================================
+// gw_sched_dispatch.sv : selection and binding of waiting jobs
+// ============================================================================
+
+module gw_sched_dispatch
+  import gw_pkg::*;
+  import gw_sched_pkg::*;
+#(
+    parameter  int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES,
+    localparam int unsigned NUM_HALF  = NUM_CORES * HALVES,
+    localparam int unsigned HALF_W    = $clog2(NUM_HALF),
+    localparam int unsigned NUM_SLOT  = NUM_CORES * JOB_SLOTS + 1,
+    localparam int unsigned NUM_UNITS = NUM_CORES + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // pool entries
+    input entry_state_e [POOL_SIZE-1:0]                state_i,
+    input job_t         [POOL_SIZE-1:0]                job_i,
+    input derived_t     [POOL_SIZE-1:0]                derived_i,
+    input logic         [POOL_SIZE-1:0][ NUM_SEGS-1:0] bound_i,
+    input logic         [POOL_SIZE-1:0]                is_enc_i,
+    input logic         [POOL_SIZE-1:0]                is_seg_i,
+    input logic         [POOL_SIZE-1:0]                tag_ready_i,
+    input logic         [POOL_SIZE-1:0]                tag_reject_i,
+    input logic         [POOL_SIZE-1:0][POOL_SIZE-1:0] precedes_i,
+
+    // resources
+    input half_state_e [ NUM_HALF-1:0]               half_state_i,
+    input rec_key_t    [ NUM_HALF-1:0]               half_key_i,
+    input logic        [ NUM_HALF-1:0][SHARER_W-1:0] half_sharers_i,
+    input slot_state_e [ NUM_SLOT-1:0]               slot_state_i,
+    input logic        [NUM_UNITS-1:0]               unit_free_valid_i,
+    input logic        [NUM_UNITS-1:0][ CYCLE_W-1:0] unit_free_time_i,
+
+    // encoder
+    input logic       enc_owner_i,
+    input logic       enc_offer_i,
+    input logic       enc_drop_pending_i,
+    input logic [1:0] enc_queue_count_i,
+    input logic       enc_idle_i,
+
+    // grants
+    output logic     [ POOL_SIZE-1:0] grant_dec_o,
+    output logic     [ POOL_SIZE-1:0] grant_enc_o,
+    output logic     [POOL_IDX_W-1:0] dec_idx_o,
+    output logic     [POOL_IDX_W-1:0] enc_idx_o,
+    output logic                      dec_seg_o,
+    output binding_t                  dec_binding_o,
+
+    // half and slot requests
+    output logic                                    half_alloc_o,
+    output logic     [  HALF_W-1:0]                 half_alloc_idx_o,
+    output rec_key_t                                half_alloc_key_o,
+    output logic     [NUM_HALF-1:0]                 half_join_o,
+    output logic     [NUM_SLOT-1:0]                 slot_alloc_o,
+    output logic     [NUM_SLOT-1:0][POOL_IDX_W-1:0] slot_owner_o
+);
+
+  `include "gw_assert.svh"
+
+  localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
+  localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
+
+  typedef logic [POOL_SIZE-1:0] pool_vec_t;
+
+  rec_key_t  [ POOL_SIZE-1:0]               entry_key;
+  logic      [ POOL_SIZE-1:0][NUM_HALF-1:0] entry_match;
+  pool_vec_t                                any_match;
+  pool_vec_t                                join_ok;
+  pool_vec_t                                cand_dec;
+  pool_vec_t                                cand_enc;
+  pool_vec_t                                grant_dec;
+  pool_vec_t                                grant_enc;
+  logic      [POOL_IDX_W-1:0]               dec_idx;
+  logic      [POOL_IDX_W-1:0]               enc_idx;
+  logic      [ NUM_CORES-1:0]               core_half_free;
+  logic      [ NUM_CORES-1:0]               core_slot_free;
+  logic      [ NUM_CORES-1:0]               free_half_idx;
+  logic      [ NUM_CORES-1:0]               free_slot_idx;
+  logic      [ NUM_CORES-1:0]               core_usable;
+  logic                                     alloc_ok;
+  logic                                     best_core;
+  logic                                     partial_lock;
+  logic                                     enc_avail;
+  binding_t                                 dec_binding;
+
+  // core resources
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_half_free[c] = 1'b0;
+      free_half_idx[c]  = 1'b0;
+      core_slot_free[c] = 1'b0;
+      free_slot_idx[c]  = 1'b0;
+      for (int k = HALVES - 1; k >= 0; k--) begin
+        if (half_state_i[c*HALVES+k] == HALF_FREE) begin
+          core_half_free[c] = 1'b1;
+          free_half_idx[c]  = 1'(k);
+        end
+      end
+      for (int k = JOB_SLOTS - 1; k >= 0; k--) begin
+        if (slot_state_i[c*JOB_SLOTS+k] == SLOT_FREE) begin
+          core_slot_free[c] = 1'b1;
+          free_slot_idx[c]  = 1'(k);
+        end
+      end
+      core_usable[c] = core_half_free[c] && core_slot_free[c];
+    end
+  end
+
+  // The core whose last admitted job finishes first takes a new half. A core
+  // with nothing admitted counts as free now, and core 0 wins a tie.
+  always_comb begin
+    logic core1_first;
+    core1_first = unit_free_valid_i[0] &&
+        (!unit_free_valid_i[1] || cycle_after(unit_free_time_i[0], unit_free_time_i[1]));
+    alloc_ok = |core_usable;
+    if (core_usable[0] && core_usable[1]) best_core = core1_first;
+    else best_core = core_usable[1];
+  end
+
+  // Only one segmented job may hold its first segment without the second.
+  // Two such jobs could otherwise hold every half between them and wait on
+  // each other until their deadlines.
+  always_comb begin
+    partial_lock = 1'b0;
+    for (int i = 0; i < POOL_SIZE; i++) begin
+      if ((state_i[i] != ENT_FREE) && is_seg_i[i] && bound_i[i][0] && !bound_i[i][1])
+        partial_lock = 1'b1;
+    end
+  end
+
+  // recovery key match against every live half
+
+  // A loading half whose sharers have all been rejected is not joined. Its
+  // tag may already be taking a new segment, so its data can be stale.
+  always_comb begin
+    for (int i = 0; i < POOL_SIZE; i++) begin
+      logic [NUM_HALF-1:0] first;
+      entry_key[i] = make_key(job_i[i], derived_i[i], is_seg_i[i] && bound_i[i][0]);
+      for (int h = 0; h < NUM_HALF; h++) begin
+        entry_match[i][h] = ((half_state_i[h] == HALF_LOADING) || (half_state_i[h] == HALF_FULL)) &&
+                            (half_sharers_i[h] != '0) && (half_key_i[h] == entry_key[i]);
+      end
+      first          = entry_match[i] & (~entry_match[i] + NUM_HALF'(1));
+      entry_match[i] = first;
+      any_match[i]   = |first;
+      join_ok[i]     = 1'b0;
+      for (int h = 0; h < NUM_HALF; h++) begin
+        if (first[h] && core_slot_free[h/HALVES]) join_ok[i] = 1'b1;
+      end
+
+      cand_dec[i] = (state_i[i] == ENT_WAIT) && !is_enc_i[i] && tag_ready_i[i] && !tag_reject_i[i] &&
+                    (any_match[i] ? join_ok[i] : alloc_ok) &&
+                    !(is_seg_i[i] && !bound_i[i][0] && partial_lock);
+      cand_enc[i] = (state_i[i] == ENT_WAIT) && is_enc_i[i] && enc_avail;
+    end
+  end
+
+  assign enc_avail = !enc_owner_i && !enc_offer_i && !enc_drop_pending_i && (enc_queue_count_i == '0) &&
+                     enc_idle_i && (slot_state_i[ENC_SLOT] == SLOT_FREE);
+
+  assign grant_dec = pick_first(cand_dec, precedes_i);
+  assign grant_enc = pick_first(cand_enc, precedes_i);
+  assign dec_idx = onehot_index(grant_dec);
+  assign enc_idx = onehot_index(grant_enc);
+
+  // binding of the granted decode segment
+  always_comb begin
+    logic [NUM_HALF-1:0] match;
+    match            = entry_match[dec_idx];
+    dec_seg_o        = is_seg_i[dec_idx] && bound_i[dec_idx][0];
+    half_alloc_o     = 1'b0;
+    half_alloc_key_o = entry_key[dec_idx];
+    half_join_o      = '0;
+    dec_binding      = '0;
+    if (grant_dec != '0) begin
+      if (any_match[dec_idx]) begin
+        half_join_o = match;
+        for (int h = 0; h < NUM_HALF; h++) begin
+          if (match[h]) begin
+            dec_binding.core = 1'(h / HALVES);
+            dec_binding.half = 1'(h % HALVES);
+          end
+        end
+      end else begin
+        half_alloc_o     = 1'b1;
+        dec_binding.core = best_core;
+        dec_binding.half = free_half_idx[best_core];
+      end
+      dec_binding.slot = free_slot_idx[dec_binding.core];
+    end
+    half_alloc_idx_o = {dec_binding.core, dec_binding.half};
+  end
+
+  always_comb begin
+    slot_alloc_o = '0;
+    slot_owner_o = '0;
+    if (grant_dec != '0) begin
+      slot_alloc_o[SLOT_W'({dec_binding.core, dec_binding.slot})] = 1'b1;
+      slot_owner_o[SLOT_W'({dec_binding.core, dec_binding.slot})] = dec_idx;
+    end
+    if (grant_enc != '0) begin
+      slot_alloc_o[ENC_SLOT] = 1'b1;
+      slot_owner_o[ENC_SLOT] = enc_idx;
+    end
+  end
+
+  assign grant_dec_o   = grant_dec;
+  assign grant_enc_o   = grant_enc;
+  assign dec_idx_o     = dec_idx;
+  assign enc_idx_o     = enc_idx;
+  assign dec_binding_o = dec_binding;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `GW_ASSERT_ONEHOT0(sched_grant_dec, grant_dec, clk_i, rst_ni)
+  `GW_ASSERT_ONEHOT0(sched_grant_enc, grant_enc, clk_i, rst_ni)
+  `GW_ASSERT(dispatch_alloc_free, half_alloc_o |-> (half_state_i[half_alloc_idx_o] == HALF_FREE),
+             clk_i, rst_ni)
+
+endmodule
