@@ -52,6 +52,8 @@ module gw_sched_check
   pool_vec_t                                reject_now;
   status_e   [POOL_SIZE-1:0]                reject_status;
   logic      [POOL_SIZE-1:0][TAG_GEN_W-1:0] gen_diff;
+  logic      [  POOL_SIZE:0]                reader;
+  logic      [  POOL_SIZE:0][          3:0] reader_tag;
   logic      [ NUM_TAGS-1:0][          4:0] readers_q;
   logic      [ NUM_TAGS-1:0][          4:0] readers_d;
 
@@ -123,17 +125,32 @@ module gw_sched_check
   // Counting the descriptor in its cycle of entry makes the register show
   // it by the time the entry can be selected.
   always_comb begin
-    readers_d = '0;
     for (int i = 0; i < POOL_SIZE; i++) begin
-      if ((state_i[i] inside {ENT_NEW, ENT_WAIT, ENT_BOUND}) && job_i[i].tag_en && !is_enc[i] &&
-          (gen_diff[i] == '0) && !recovered[i]) begin
-        readers_d[job_i[i].tag] = readers_d[job_i[i].tag] + 5'd1;
-      end
+      reader[i] = (state_i[i] inside {ENT_NEW, ENT_WAIT, ENT_BOUND}) && job_i[i].tag_en && !is_enc[i] &&
+          (gen_diff[i] == '0) && !recovered[i];
+      reader_tag[i] = job_i[i].tag;
     end
-    if (accept_i && desc_i.desc.tag_en && !is_encode(
-            desc_i.desc.job_type
-        ) && (desc_i.desc.tag_gen == tag_state_i[desc_i.desc.tag].gen)) begin
-      readers_d[desc_i.desc.tag] = readers_d[desc_i.desc.tag] + 5'd1;
+    reader[POOL_SIZE] = accept_i && desc_i.desc.tag_en && !is_encode(desc_i.desc.job_type) &&
+        (desc_i.desc.tag_gen == tag_state_i[desc_i.desc.tag].gen);
+    reader_tag[POOL_SIZE] = desc_i.desc.tag;
+  end
+
+  // The counts are adder trees rather than one running sum, which would
+  // chain seventeen increments per tag.
+  function automatic logic [4:0] count_ones(input logic [POOL_SIZE:0] bits);
+    logic [4:0] level[POOL_SIZE+1];
+    for (int i = 0; i <= POOL_SIZE; i++) level[i] = 5'(bits[i]);
+    for (int step = 1; step <= POOL_SIZE; step = step * 2) begin
+      for (int i = 0; i + step <= POOL_SIZE; i = i + 2 * step) level[i] = level[i] + level[i+step];
+    end
+    return level[0];
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic [POOL_SIZE:0] hit;
+      for (int i = 0; i <= POOL_SIZE; i++) hit[i] = reader[i] && (reader_tag[i] == 4'(t));
+      readers_d[t] = count_ones(hit);
     end
   end
 

@@ -38,16 +38,25 @@ module gw_sched_pool #(
   // Occupancy
   // --------------------------------------------------------------------------
 
-  always_comb begin
-    ring_count  = '0;
-    shared_used = '0;
-    total       = '0;
-    for (int e = 0; e < SIZE; e++) begin
-      if (valid_q[e]) begin
-        ring_count[ring_q[e]] = ring_count[ring_q[e]] + CNT_W'(1);
-        total                 = total + CNT_W'(1);
-      end
+  // Counts are adder trees over the entries. A running sum over the entries
+  // would chain one increment per entry in front of the credit.
+  function automatic logic [CNT_W-1:0] count_ones(input logic [SIZE-1:0] bits);
+    logic [CNT_W-1:0] level[SIZE];
+    for (int e = 0; e < SIZE; e++) level[e] = CNT_W'(bits[e]);
+    for (int step = 1; step < SIZE; step = step * 2) begin
+      for (int e = 0; e + step < SIZE; e = e + 2 * step) level[e] = level[e] + level[e+step];
     end
+    return level[0];
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      logic [SIZE-1:0] on_ring;
+      for (int e = 0; e < SIZE; e++) on_ring[e] = valid_q[e] && (ring_q[e] == RING_W'(r));
+      ring_count[r] = count_ones(on_ring);
+    end
+    total       = count_ones(valid_q);
+    shared_used = '0;
     for (int r = 0; r < RINGS; r++) begin
       if (ring_count[r] > CNT_W'(RSVD)) shared_used = shared_used + ring_count[r] - CNT_W'(RSVD);
     end
