@@ -177,6 +177,20 @@ module gw_sched
   enc_job_t                                                   enc_grant_job;
 
   // ==========================================================================
+  // Cycle count
+  // ==========================================================================
+
+  // The count is registered one ahead, so cycle_q equals cycle_count_i in
+  // every cycle while the count advances by one per cycle and no input cone
+  // starts at the port. A load or jump of the count reaches the scheduler one
+  // cycle late, which only happens while the block is idle.
+  logic         [   CYCLE_W-1:0]                              cycle_q;
+
+  always_ff @(posedge clk_i) begin
+    cycle_q <= cycle_count_i + CYCLE_W'(1);
+  end
+
+  // ==========================================================================
   // Pool
   // ==========================================================================
 
@@ -205,7 +219,7 @@ module gw_sched
   ) u_intake (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .cycle_i        (cycle_count_i),
+      .cycle_i        (cycle_q),
       .accept_i       (accept),
       .accept_idx_i   (alloc_idx),
       .accept_job_i   (accept_job),
@@ -284,7 +298,7 @@ module gw_sched
   ) u_check (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .cycle_i        (cycle_count_i),
+      .cycle_i        (cycle_q),
       .state_i        (state_q),
       .job_i          (job_q),
       .derived_i      (derived_q),
@@ -319,7 +333,6 @@ module gw_sched
       .is_enc_i          (is_enc),
       .is_seg_i          (is_seg),
       .tag_ready_i       (tag_ready),
-      .tag_reject_i      (tag_reject),
       .precedes_i        (precedes),
       .half_state_i      (half_state),
       .half_key_i        (half_key),
@@ -412,7 +425,7 @@ module gw_sched
   ) u_admit (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cycle_i          (cycle_count_i),
+      .cycle_i          (cycle_q),
       .enable_i         (ctrl_i.enable),
       .state_i          (state_q),
       .job_i            (job_q),
@@ -527,7 +540,7 @@ module gw_sched
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .cycle_i     (cycle_count_i),
+        .cycle_i     (cycle_q),
         .push_i      (queue_push[c]),
         .push_start_i(queue_push_start[c]),
         .push_data_i (queue_push_data[c]),
@@ -557,7 +570,7 @@ module gw_sched
   ) u_enc_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cycle_i     (cycle_count_i),
+      .cycle_i     (cycle_q),
       .push_i      (enc_queue_push),
       .push_start_i({commit_start[0], commit_start[0]}),
       .push_data_i ('0),

@@ -47,6 +47,7 @@ module gw_sched_check
   pool_vec_t                                tag_ready;
   pool_vec_t                                tag_reject;
   pool_vec_t                                expired;
+  pool_vec_t                                gen_same;
   pool_vec_t                                half_error;
   pool_vec_t                                recovered;
   pool_vec_t                                reject_now;
@@ -71,12 +72,13 @@ module gw_sched_check
       is_enc[i] = is_encode(job_i[i].job_type);
       is_seg[i] = derived_i[i].params.segmented && !is_enc[i];
       gen_diff[i] = job_i[i].tag_gen - tag.gen;
+      gen_same[i] = (job_i[i].tag_gen == tag.gen);
       tag_wait = job_i[i].tag_en && !is_enc[i];
 
       // signed distance to the tag's generation
       tag_reject[i] = tag_wait && (tag.error || gen_diff[i][TAG_GEN_W-1] ||
                                    ((gen_diff[i] == '0) && tag.writing));
-      tag_ready[i] = !tag_wait || ((gen_diff[i] == '0) && tag.armed && !tag.writing && !tag.error);
+      tag_ready[i] = !tag_wait || (gen_same[i] && tag.armed && !tag.writing && !tag.error);
 
       expired[i] = !cycle_after(derived_i[i].limit, cycle_i);
 
@@ -127,7 +129,7 @@ module gw_sched_check
   always_comb begin
     for (int i = 0; i < POOL_SIZE; i++) begin
       reader[i] = (state_i[i] inside {ENT_NEW, ENT_WAIT, ENT_BOUND}) && job_i[i].tag_en && !is_enc[i] &&
-          (gen_diff[i] == '0) && !recovered[i];
+          gen_same[i] && !recovered[i];
       reader_tag[i] = job_i[i].tag;
     end
     reader[POOL_SIZE] = accept_i && desc_i.desc.tag_en && !is_encode(desc_i.desc.job_type) &&
@@ -169,6 +171,7 @@ module gw_sched_check
   // ==========================================================================
 
   `GW_ASSERT(check_enc_not_seg, (is_enc & is_seg) == '0, clk_i, rst_ni)
+  `GW_ASSERT(check_ready_not_reject, (tag_ready & tag_reject) == '0, clk_i, rst_ni)
 
   for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag_assert
     `GW_ASSERT(check_readers_bound, readers_q[t] <= 5'(POOL_SIZE), clk_i, rst_ni)

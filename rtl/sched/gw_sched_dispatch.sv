@@ -23,7 +23,6 @@ module gw_sched_dispatch
     input logic         [POOL_SIZE-1:0]                is_enc_i,
     input logic         [POOL_SIZE-1:0]                is_seg_i,
     input logic         [POOL_SIZE-1:0]                tag_ready_i,
-    input logic         [POOL_SIZE-1:0]                tag_reject_i,
     input logic         [POOL_SIZE-1:0][POOL_SIZE-1:0] precedes_i,
 
     // resources
@@ -151,7 +150,8 @@ module gw_sched_dispatch
         if (first[h] && core_slot_free[h/HALVES]) join_ok[i] = 1'b1;
       end
 
-      cand_dec[i] = (state_i[i] == ENT_WAIT) && !is_enc_i[i] && tag_ready_i[i] && !tag_reject_i[i] &&
+      // A ready tag is never a rejecting one, so the reject check is left out.
+      cand_dec[i] = (state_i[i] == ENT_WAIT) && !is_enc_i[i] && tag_ready_i[i] &&
                     (any_match[i] ? join_ok[i] : alloc_ok) &&
                     !(is_seg_i[i] && !bound_i[i][0] && partial_lock);
       cand_enc[i] = (state_i[i] == ENT_WAIT) && is_enc_i[i] && enc_avail;
@@ -166,31 +166,39 @@ module gw_sched_dispatch
   assign dec_idx = onehot_index(grant_dec);
   assign enc_idx = onehot_index(grant_enc);
 
-  // binding of the granted decode segment
+  // Binding of the granted decode segment. The grant is one-hot, so its
+  // fields are gathered by AND-OR rather than through the index.
   always_comb begin
     logic [NUM_HALF-1:0] match;
-    match            = entry_match[dec_idx];
-    dec_seg_o        = is_seg_i[dec_idx] && bound_i[dec_idx][0];
-    half_alloc_o     = 1'b0;
-    half_alloc_key_o = entry_key[dec_idx];
-    half_join_o      = '0;
-    dec_binding      = '0;
-    if (grant_dec != '0) begin
-      if (any_match[dec_idx]) begin
-        half_join_o = match;
-        for (int h = 0; h < NUM_HALF; h++) begin
-          if (match[h]) begin
-            dec_binding.core = 1'(h / HALVES);
-            dec_binding.half = 1'(h % HALVES);
-          end
-        end
-      end else begin
-        half_alloc_o     = 1'b1;
-        dec_binding.core = best_core;
-        dec_binding.half = free_half_idx[best_core];
+    logic                joins;
+    match            = '0;
+    joins            = 1'b0;
+    dec_seg_o        = 1'b0;
+    half_alloc_key_o = '0;
+    for (int i = 0; i < POOL_SIZE; i++) begin
+      if (grant_dec[i]) begin
+        match            = match | entry_match[i];
+        joins            = joins | any_match[i];
+        dec_seg_o        = dec_seg_o | (is_seg_i[i] && bound_i[i][0]);
+        half_alloc_key_o = half_alloc_key_o | entry_key[i];
       end
-      dec_binding.slot = free_slot_idx[dec_binding.core];
     end
+    half_alloc_o = (grant_dec != '0) && !joins;
+    half_join_o  = match;
+    dec_binding  = '0;
+    if (joins) begin
+      for (int h = 0; h < NUM_HALF; h++) begin
+        if (match[h]) begin
+          dec_binding.core = 1'(h / HALVES);
+          dec_binding.half = 1'(h % HALVES);
+        end
+      end
+    end else begin
+      dec_binding.core = best_core;
+      dec_binding.half = free_half_idx[best_core];
+    end
+    if (grant_dec != '0) dec_binding.slot = free_slot_idx[dec_binding.core];
+    else dec_binding = '0;
     half_alloc_idx_o = {dec_binding.core, dec_binding.half};
   end
 

@@ -33,6 +33,11 @@ module gw_sched_pool #(
   logic [CNT_W-1:0]             shared_used;
   logic [CNT_W-1:0]             total;
   logic [ SIZE-1:0]             alloc_onehot;
+  logic [ SIZE-1:0]             valid_d;
+  logic [ SIZE-1:0][RING_W-1:0] ring_d;
+  logic [RINGS-1:0]             credit_d;
+  logic [RINGS-1:0]             credit_q;
+  logic [CNT_W-1:0]             total_q;
 
   // --------------------------------------------------------------------------
   // Occupancy
@@ -49,28 +54,58 @@ module gw_sched_pool #(
     return level[0];
   endfunction
 
-  always_comb begin
+  function automatic logic [RINGS-1:0][CNT_W-1:0] ring_counts(
+      input logic [SIZE-1:0] valid, input logic [SIZE-1:0][RING_W-1:0] ring);
+    logic [RINGS-1:0][CNT_W-1:0] counts;
     for (int r = 0; r < RINGS; r++) begin
       logic [SIZE-1:0] on_ring;
-      for (int e = 0; e < SIZE; e++) on_ring[e] = valid_q[e] && (ring_q[e] == RING_W'(r));
-      ring_count[r] = count_ones(on_ring);
+      for (int e = 0; e < SIZE; e++) on_ring[e] = valid[e] && (ring[e] == RING_W'(r));
+      counts[r] = count_ones(on_ring);
     end
-    total       = count_ones(valid_q);
-    shared_used = '0;
+    return counts;
+  endfunction
+
+  function automatic logic [CNT_W-1:0] shared_of(input logic [RINGS-1:0][CNT_W-1:0] counts);
+    logic [CNT_W-1:0] used;
+    used = '0;
     for (int r = 0; r < RINGS; r++) begin
-      if (ring_count[r] > CNT_W'(RSVD)) shared_used = shared_used + ring_count[r] - CNT_W'(RSVD);
+      if (counts[r] > CNT_W'(RSVD)) used = used + counts[r] - CNT_W'(RSVD);
     end
+    return used;
+  endfunction
+
+  always_comb begin
+    ring_count  = ring_counts(valid_q, ring_q);
+    shared_used = shared_of(ring_count);
+    total       = count_ones(valid_q);
   end
 
   // A ring inside its own reservation always has credit, and the shared
-  // part is only handed out while some of it is left.
+  // part is only handed out while some of it is left. Credit and count are
+  // taken from the next state and registered, so they leave the unit from
+  // flops with the same values as the current state would give.
   always_comb begin
+    logic [RINGS-1:0][CNT_W-1:0] counts;
+    logic [CNT_W-1:0]            used;
+    counts = ring_counts(valid_d, ring_d);
+    used   = shared_of(counts);
     for (int r = 0; r < RINGS; r++) begin
-      credit_o[r] = active_q && ((ring_count[r] < CNT_W'(RSVD)) || (shared_used < CNT_W'(SHARED)));
+      credit_d[r] = (counts[r] < CNT_W'(RSVD)) || (used < CNT_W'(SHARED));
     end
   end
 
-  assign count_o      = total;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+      total_q  <= '0;
+    end else begin
+      credit_q <= credit_d;
+      total_q  <= count_ones(valid_d);
+    end
+  end
+
+  assign credit_o     = active_q ? credit_q : '0;
+  assign count_o      = total_q;
   assign ring_count_o = ring_count;
   assign valid_o      = valid_q;
 
@@ -86,6 +121,12 @@ module gw_sched_pool #(
     end
   end
 
+  always_comb begin
+    valid_d = (valid_q & ~release_i) | (alloc_i ? alloc_onehot : '0);
+    ring_d  = ring_q;
+    if (alloc_i) ring_d[alloc_idx_o] = alloc_ring_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= '0;
@@ -93,8 +134,8 @@ module gw_sched_pool #(
       active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
-      valid_q  <= (valid_q & ~release_i) | (alloc_i ? alloc_onehot : '0);
-      if (alloc_i) ring_q[alloc_idx_o] <= alloc_ring_i;
+      valid_q  <= valid_d;
+      ring_q   <= ring_d;
     end
   end
 
@@ -109,5 +150,12 @@ module gw_sched_pool #(
   `GW_ASSERT(pool_shared_bound, shared_used <= CNT_W'(SHARED), clk_i, rst_ni)
   `GW_ASSERT_ONEHOT0(pool_alloc_onehot, alloc_onehot, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(pool_valid_known, valid_q, clk_i, rst_ni)
+  `GW_ASSERT(pool_count_state, total_q == total, clk_i, rst_ni)
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring_assert
+    `GW_ASSERT(pool_credit_state,
+               active_q |-> (credit_q[r] == ((ring_count[r] < CNT_W'(RSVD)) || (shared_used < CNT_W'(SHARED)))),
+               clk_i, rst_ni)
+  end
 
 endmodule
