@@ -200,6 +200,15 @@ module gw_enc #(
   assign coded_bits = params.segmented ? {params.e_seg, 1'b0} : {1'b0, job_q.e_len};
   assign out_beats  = 7'((coded_bits + (E_W + 1)'(127)) >> 7);
 
+  // The write bursts start long after the job is taken, so they use a
+  // registered copy of the beat count and the adder stays out of the output
+  // cone.
+  logic [6:0] out_beats_q;
+
+  always_ff @(posedge clk_i) begin
+    out_beats_q <= out_beats;
+  end
+
   // --------------------------------------------------------------------------
   // Transform and sub-block interleaver networks
   // --------------------------------------------------------------------------
@@ -508,7 +517,7 @@ module gw_enc #(
             wr_beats_q   <= wr_beats_q + 7'd1;
             burst_left_q <= burst_left_q - 5'd1;
             if (mem_w_o.last) aw_done_q <= 1'b0;
-            if (wr_beats_q + 7'd1 == out_beats) state_q <= ST_RESP;
+            if (wr_beats_q + 7'd1 == out_beats_q) state_q <= ST_RESP;
           end
           if (mem_b_valid_i && mem_b_resp_i[1]) mem_err_q <= 1'b1;
           b_pending_q <= b_pending_q + 4'(mem_aw_valid_o && mem_aw_ready_i) - 4'(mem_b_valid_i);
@@ -628,7 +637,7 @@ module gw_enc #(
     .in_addr_i      (job_q.in_addr),
     .out_addr_i     (job_q.out_addr),
     .pay_beats_i    (pay_beats),
-    .out_beats_i    (out_beats),
+    .out_beats_i    (out_beats_q),
     .ar_beats_i     (ar_beats_q),
     .wr_beats_i     (wr_beats_q),
     .aw_done_i      (aw_done_q),
