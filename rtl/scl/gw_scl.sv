@@ -77,8 +77,8 @@ module gw_scl
   // Executor
   // ---------------------------------------------------------------------------
 
-  // The root F starts in the cycle of start_i, so the current operation is
-  // taken from the job inputs in that cycle and from op_q afterwards.
+  // The root F issues its first read from the job inputs in the start cycle
+  // and runs from the executor registers after that, at count 1.
   logic              active_q;
   op_t               op_q;
   logic [ CNT_W-1:0] cnt_q;
@@ -107,11 +107,11 @@ module gw_scl
     root_op.node  = NODE_W'(1);
   end
 
-  assign cur_valid = start_i || active_q;
-  assign cur_op = start_i ? root_op : op_q;
-  assign cur_cnt = start_i ? '0 : cnt_q;
-  assign cur_n_log2 = start_i ? start_n_log2 : n_log2_q;
-  assign cur_half = start_i ? job_i.half : half_q;
+  assign cur_valid = active_q;
+  assign cur_op = op_q;
+  assign cur_cnt = cnt_q;
+  assign cur_n_log2 = n_log2_q;
+  assign cur_half = half_q;
 
   assign cur_fg = (cur_op.kind == OP_F) || (cur_op.kind == OP_G);
   assign cur_chan = (cur_op.stage == cur_n_log2);
@@ -147,10 +147,12 @@ module gw_scl
       half_q   <= 1'b0;
     end else begin
       if (start_i) begin
+        active_q <= 1'b1;
+        op_q     <= root_op;
+        cnt_q    <= CNT_W'(1);
         n_log2_q <= start_n_log2;
         half_q   <= job_i.half;
-      end
-      if (cur_valid) begin
+      end else if (cur_valid) begin
         if (cur_op.kind == OP_END) begin
           active_q <= 1'b0;
         end else begin
@@ -170,7 +172,7 @@ module gw_scl
   end
 
   assign walk_done_o = active_q && (op_q.kind == OP_END);
-  assign busy_o      = cur_valid;
+  assign busy_o      = start_i || active_q;
 
   // ---------------------------------------------------------------------------
   // LLR pointers
@@ -183,7 +185,7 @@ module gw_scl
   logic                                        own_stage_valid;
   logic [NLOG_W-1:0]                           own_stage;
 
-  assign own_stage_valid = cur_valid && cur_fg && (cur_cnt == '0);
+  assign own_stage_valid = cur_valid && cur_fg && ((cur_cnt == '0) || (cur_op.node == NODE_W'(1)));
   assign own_stage       = cur_op.stage - NLOG_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,12 +225,12 @@ module gw_scl
 
   always_comb begin
     issue       = '0;
-    issue.valid = cur_valid && cur_fg && cur_ram && (cur_cnt < CNT_W'(cur_rows));
-    issue.g_op  = (cur_op.kind == OP_G);
-    issue.chan  = cur_chan;
-    issue.stage = cur_op.stage;
-    issue.row   = NLOG_W'(cur_cnt);
-    issue.node  = cur_op.node;
+    issue.valid = start_i || (cur_valid && cur_fg && cur_ram && (cur_cnt < CNT_W'(cur_rows)));
+    issue.g_op  = !start_i && (cur_op.kind == OP_G);
+    issue.chan  = start_i || cur_chan;
+    issue.stage = start_i ? start_n_log2 : cur_op.stage;
+    issue.row   = start_i ? '0 : NLOG_W'(cur_cnt);
+    issue.node  = start_i ? NODE_W'(1) : cur_op.node;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -254,8 +256,8 @@ module gw_scl
       .llr_wr_valid_i(llr_wr_valid_i),
       .llr_wr_i      (llr_wr_i),
       .rd_valid_i    (issue.valid && issue.chan),
-      .rd_half_i     (cur_half),
-      .rd_n_log2_i   (cur_n_log2),
+      .rd_half_i     (start_i ? job_i.half : cur_half),
+      .rd_n_log2_i   (start_i ? start_n_log2 : cur_n_log2),
       .rd_row_i      (issue.row),
       .a_o           (chan_a),
       .b_o           (chan_b)
@@ -317,7 +319,7 @@ module gw_scl
   logic  [  LMAX-1:0][PAGE_W-1:0] reg_page;
   bank_t                          reg_a;
   bank_t                          reg_b;
-  bank_t                          node_llr;
+  bank_t                          node_llr_q;
   bank_t                          lane_a;
   bank_t                          lane_b;
   logic  [  LMAX-1:0][ LANES-1:0] lane_beta;
@@ -336,16 +338,14 @@ module gw_scl
       .LMAX   (LMAX),
       .NUM_REG(NUM_REG)
   ) u_regs (
-      .clk_i       (clk_i),
-      .wr_valid_i  (wr_valid && !wr_sram),
-      .wr_stage_i  (wr_stage),
-      .wr_data_i   (lane_out),
-      .rd_stage_i  (cur_op.stage),
-      .rd_page_i   (reg_page),
-      .a_o         (reg_a),
-      .b_o         (reg_b),
-      .node_stage_i(cur_op.stage),
-      .node_o      (node_llr)
+      .clk_i     (clk_i),
+      .wr_valid_i(wr_valid && !wr_sram),
+      .wr_stage_i(wr_stage),
+      .wr_data_i (lane_out),
+      .rd_stage_i(cur_op.stage),
+      .rd_page_i (reg_page),
+      .a_o       (reg_a),
+      .b_o       (reg_b)
   );
 
   // partial sums are read at the crossbar stage of a RAM source, or at once
@@ -397,7 +397,7 @@ module gw_scl
       .rst_ni      (rst_ni),
       .kind_i      (cur_op.kind),
       .leaf_type_i (cur_op.leaf_type),
-      .node_llr_i  (node_llr),
+      .node_llr_i  (node_llr_q),
       .sum_load_i  ((is_rate0 || is_rep) && (cur_cnt == '0)),
       .sum_hold_i  (is_rep && (cur_cnt == CNT_W'(1))),
       .r1_first_i  (is_rate1 && (cur_cnt == '0)),
@@ -481,6 +481,29 @@ module gw_scl
       end
       default: ;
     endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Node LLR copy
+  // ---------------------------------------------------------------------------
+
+  // Node LLRs are taken from the lanes as they are written. Every node
+  // operation follows the F or G that writes its stage in one row, and no
+  // write comes while it runs, so the copy equals the stage register.
+  logic [LANES-1:0] wr_mask;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_mask
+    assign wr_mask[lane] = (32'(lane) < (32'(1) << wr_stage));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid && !wr_sram) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          node_llr_q[slot][lane] <= wr_mask[lane] ? lane_out[slot][lane] : '0;
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

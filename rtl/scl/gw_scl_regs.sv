@@ -19,17 +19,13 @@ module gw_scl_regs
     input  logic [NLOG_W-1:0]                        rd_stage_i,
     input  logic [  LMAX-1:0][PAGE_W-1:0]            rd_page_i,
     output logic [  LMAX-1:0][ LANES-1:0][LLR_W-1:0] a_o,
-    output logic [  LMAX-1:0][ LANES-1:0][LLR_W-1:0] b_o,
-
-    input  logic [NLOG_W-1:0]                       node_stage_i,
-    output logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] node_o
+    output logic [  LMAX-1:0][ LANES-1:0][LLR_W-1:0] b_o
 );
 
   typedef logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] bank_t;
 
   bank_t [NUM_REG-1:0] view_a;
   bank_t [NUM_REG-1:0] view_b;
-  bank_t [NUM_REG-1:0] view_node;
 
   // ---------------------------------------------------------------------------
   // Stage registers
@@ -51,11 +47,9 @@ module gw_scl_regs
     end
 
     always_comb begin
-      view_a[stage]    = '0;
-      view_b[stage]    = '0;
-      view_node[stage] = '0;
+      view_a[stage] = '0;
+      view_b[stage] = '0;
       for (int unsigned page = 0; page < LMAX; page++) begin
-        view_node[stage][page][WIDTH-1:0] = llr_q[page];
         if (WIDTH > 1) begin
           view_a[stage][page][HALF-1:0] = llr_q[page][HALF-1:0];
           view_b[stage][page][HALF-1:0] = llr_q[page][WIDTH-1:WIDTH-HALF];
@@ -72,16 +66,12 @@ module gw_scl_regs
   bank_t src_b;
 
   always_comb begin
-    src_a  = '0;
-    src_b  = '0;
-    node_o = '0;
+    src_a = '0;
+    src_b = '0;
     for (int unsigned stage = 0; stage < NUM_REG; stage++) begin
       if (rd_stage_i == NLOG_W'(stage)) begin
         src_a = view_a[stage];
         src_b = view_b[stage];
-      end
-      if (node_stage_i == NLOG_W'(stage)) begin
-        node_o = view_node[stage];
       end
     end
   end
