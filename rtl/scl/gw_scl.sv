@@ -547,7 +547,7 @@ module gw_scl
     end else if (wr_valid) begin
       for (int unsigned page = 0; page < LMAX; page++) begin
         if (wr_sram) begin
-          ram_tag_q[wr_stage[0]][u_sram.wr_bank][int'(u_sram.wr_addr)][page] <= value;
+          ram_tag_q[u_sram.wr_group][u_sram.wr_bank][int'(u_sram.wr_addr)][page] <= value;
         end else begin
           reg_tag_q[int'(wr_stage)][page] <= value;
         end
@@ -560,7 +560,7 @@ module gw_scl
     if (issue.valid && !issue.chan) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
         for (int unsigned bank = 0; bank < 2; bank++) begin
-          if (ram_tag_q[issue.stage[0]][bank][int'(u_sram.rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
+          if (ram_tag_q[u_sram.rd_group][bank][int'(u_sram.rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
             tag_ok = 1'b0;
           end
         end

@@ -30,12 +30,21 @@ module gw_scl_sram
   localparam int unsigned NLOG_MAX = $clog2(NMAX_DEC);
   localparam int unsigned WORD_W = LMAX * LANES * LLR_W;
 
-  // rows in one half of the largest stage of this parity, doubled
-  function automatic int unsigned parity_depth(input int unsigned parity);
+  // rows in one half of the largest stage
+  localparam int unsigned TOP_ROWS = (NLOG_MAX > LANES_LOG2 + 2) ? 1 << (NLOG_MAX - 2 - LANES_LOG2) : 1;
+
+  // Stages share one pair of memories when no F or G reads a row while the
+  // one before it is still being written, which holds up to two rows per
+  // half. Larger stages split the memories by stage parity.
+  localparam bit SPLIT = (TOP_ROWS > COST_READ_LAT);
+  localparam int unsigned GROUPS = SPLIT ? 2 : 1;
+
+  // rows in one half of the largest stage of this group, doubled
+  function automatic int unsigned group_depth(input int unsigned group);
     int unsigned depth;
     depth = 2;
     for (int unsigned stage = LANES_LOG2 + 1; stage < NLOG_MAX; stage++) begin
-      if ((stage % 2) == parity) depth = 2 * (1 << (stage - 1 - LANES_LOG2));
+      if (!SPLIT || ((stage % 2) == group)) depth = 2 * (1 << (stage - 1 - LANES_LOG2));
     end
     return depth;
   endfunction
@@ -51,30 +60,34 @@ module gw_scl_sram
   logic [NLOG_W-1:0] rd_addr;
   logic [NLOG_W-1:0] wr_addr;
   logic              wr_bank;
+  logic              rd_group;
+  logic              wr_group;
 
   assign rd_half_rows = NLOG_W'(1) << (rd_stage_i - NLOG_W'(LANES_LOG2 + 1));
   assign wr_half_rows = NLOG_W'(1) << (wr_stage_i - NLOG_W'(LANES_LOG2 + 1));
   assign rd_addr      = rd_half_rows | rd_row_i;
   assign wr_addr      = wr_half_rows | (wr_row_i & (wr_half_rows - NLOG_W'(1)));
   assign wr_bank      = |(wr_row_i & wr_half_rows);
+  assign rd_group     = SPLIT && rd_stage_i[0];
+  assign wr_group     = SPLIT && wr_stage_i[0];
 
   // ---------------------------------------------------------------------------
   // Memories
   // ---------------------------------------------------------------------------
 
-  logic [1:0][1:0][WORD_W-1:0] rdata;
-  logic                        rd_parity_q;
+  logic [GROUPS-1:0][1:0][WORD_W-1:0] rdata;
+  logic                               rd_group_q;
 
-  for (genvar parity = 0; parity < 2; parity++) begin : g_parity
-    localparam int unsigned DEPTH = parity_depth(parity);
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    localparam int unsigned DEPTH = group_depth(group);
     localparam int unsigned AW = $clog2(DEPTH);
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       logic rd_hit;
       logic wr_hit;
 
-      assign rd_hit = rd_valid_i && (rd_stage_i[0] == 1'(parity));
-      assign wr_hit = wr_valid_i && (wr_stage_i[0] == 1'(parity)) && (wr_bank == 1'(bank));
+      assign rd_hit = rd_valid_i && (rd_group == 1'(group));
+      assign wr_hit = wr_valid_i && (wr_group == 1'(group)) && (wr_bank == 1'(bank));
 
       gw_ram_1p #(
           .DEPTH(DEPTH),
@@ -85,7 +98,7 @@ module gw_scl_sram
           .we_i   (wr_hit),
           .addr_i (AW'(wr_hit ? wr_addr : rd_addr)),
           .wdata_i(wr_data_i),
-          .rdata_o(rdata[parity][bank])
+          .rdata_o(rdata[group][bank])
       );
 
       `GW_ASSERT_NEVER(port_clash_a, rd_hit && wr_hit, clk_i, rst_ni)
@@ -94,14 +107,19 @@ module gw_scl_sram
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_parity_q <= 1'b0;
+      rd_group_q <= 1'b0;
     end else if (rd_valid_i) begin
-      rd_parity_q <= rd_stage_i[0];
+      rd_group_q <= rd_group;
     end
   end
 
-  assign lower_o = rdata[rd_parity_q][0];
-  assign upper_o = rdata[rd_parity_q][1];
+  if (SPLIT) begin : g_split
+    assign lower_o = rdata[rd_group_q][0];
+    assign upper_o = rdata[rd_group_q][1];
+  end else begin : g_shared
+    assign lower_o = rdata[0][0];
+    assign upper_o = rdata[0][1];
+  end
 
   // ---------------------------------------------------------------------------
   // Checks
