@@ -45,7 +45,7 @@ module gw_scl_node
   typedef logic [LMAX-1:0][PM_W-1:0] pens_t;
 
   function automatic logic [PM_W-1:0] saturate(input logic [TOTAL_W-1:0] value);
-    return (value > TOTAL_W'(PM_MAX)) ? PM_W'(PM_MAX) : PM_W'(value);
+    return ({1'b0, value} > (TOTAL_W + 1)'(PM_MAX)) ? PM_W'(PM_MAX) : PM_W'(value);
   endfunction
 
   function automatic logic [MAG_W-1:0] magnitude(input logic [LLR_W-1:0] value);
@@ -71,30 +71,36 @@ module gw_scl_node
   // Rate-0 and repetition sums
   // ---------------------------------------------------------------------------
 
-  // The first cycle reduces each quarter of the lanes, the second adds the
-  // quarters. Lanes past the node length read zero.
+  // One adder tree per slot serves both sums. The load cycle reduces each
+  // quarter of the negative lanes into part0_q, and the next cycle reduces the
+  // positive lanes while part0_q is added up. Lanes past the node length read
+  // zero.
+  logic                                    second_q;
   logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part0_q;
-  logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part1_q;
   pens_t                                   sum_pen0;
   pens_t                                   sum_pen1;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else begin
+      second_q <= sum_load_i;
+    end
+  end
+
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_sum
-    logic [  PARTS-1:0][PART_W-1:0] part0;
-    logic [  PARTS-1:0][PART_W-1:0] part1;
+    logic [  PARTS-1:0][PART_W-1:0] part;
     logic [TOTAL_W-1:0]             total0;
     logic [TOTAL_W-1:0]             total1;
 
     always_comb begin
-      part0 = '0;
-      part1 = '0;
-      for (int unsigned part = 0; part < PARTS; part++) begin
+      part = '0;
+      for (int unsigned index = 0; index < PARTS; index++) begin
         for (int unsigned lane = 0; lane < PART_LANES; lane++) begin
           logic [LLR_W-1:0] alpha;
-          alpha = node_llr_i[slot][part*PART_LANES+lane];
-          if (alpha[LLR_W-1]) begin
-            part0[part] = part0[part] + PART_W'(magnitude(alpha));
-          end else begin
-            part1[part] = part1[part] + PART_W'(magnitude(alpha));
+          alpha = node_llr_i[slot][index*PART_LANES+lane];
+          if (alpha[LLR_W-1] != second_q) begin
+            part[index] = part[index] + PART_W'(magnitude(alpha));
           end
         end
       end
@@ -102,17 +108,16 @@ module gw_scl_node
 
     always_ff @(posedge clk_i) begin
       if (sum_load_i) begin
-        part0_q[slot] <= part0;
-        part1_q[slot] <= part1;
+        part0_q[slot] <= part;
       end
     end
 
     always_comb begin
       total0 = '0;
       total1 = '0;
-      for (int unsigned part = 0; part < PARTS; part++) begin
-        total0 = total0 + TOTAL_W'(part0_q[slot][part]);
-        total1 = total1 + TOTAL_W'(part1_q[slot][part]);
+      for (int unsigned index = 0; index < PARTS; index++) begin
+        total0 = total0 + TOTAL_W'(part0_q[slot][index]);
+        total1 = total1 + TOTAL_W'(part[index]);
       end
     end
 
@@ -235,5 +240,6 @@ module gw_scl_node
 
   `GW_ASSERT_NEVER(pen_select_a, pen_fork_i && pen_sum_i, clk_i, rst_ni)
   `GW_ASSERT_NEVER(sum_rate1_a, sum_hold_i && (r1_first_i || r1_step), clk_i, rst_ni)
+  `GW_ASSERT(sum_hold_second_a, sum_hold_i |-> second_q, clk_i, rst_ni)
 
 endmodule
