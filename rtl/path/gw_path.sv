@@ -114,12 +114,12 @@ module gw_path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       list_q <= 4'd1;
-      bank_q <= 1'b0;
     end else if (start_i) begin
       list_q <= job_i.list_size;
-      bank_q <= job_i.slot;
     end
   end
+
+  always_ff @(posedge clk_i) if (start_i) bank_q <= job_i.slot;
 
   // --------------------------------------------------------------------------
   // Candidates and sorter
@@ -409,6 +409,9 @@ module gw_path
   // --------------------------------------------------------------------------
   // Path memory banks, one per job slot
   // --------------------------------------------------------------------------
+
+  // The bank register has no reset because every write follows the start
+  // that sets it.
 
   logic                        row_rd_bank_q;
   logic                        uword_rd_bank_q;
