@@ -12,6 +12,7 @@ package gw_path_pkg;
   // --------------------------------------------------------------------------
 
   localparam int unsigned SLOT_W = 3;
+  localparam int unsigned PATH_W = (LMAX > 1) ? $clog2(LMAX) : 1;
   localparam int unsigned CAND_N = 2 * LMAX;
   localparam int unsigned CAND_W = $clog2(CAND_N);
   localparam int unsigned NODE_LEAVES = 64;

@@ -52,8 +52,13 @@ module gw_scl_chan
   logic [COL_AW-1:0] wr_addr;
 
   assign wr_group_row = GROW_W'(llr_wr_i.addr >> GPR_LOG2);
-  assign wr_col       = {^wr_group_row, llr_wr_i.addr[GPR_LOG2-1:0]};
   assign wr_addr      = COL_AW'({llr_wr_i.half, ROW_AW'(wr_group_row >> 1)});
+
+  if (GPR_LOG2 > 0) begin : g_cols
+    assign wr_col = {^wr_group_row, llr_wr_i.addr[GPR_LOG2-1:0]};
+  end else begin : g_col_pair
+    assign wr_col = ^wr_group_row;
+  end
 
   // ---------------------------------------------------------------------------
   // Read addresses

@@ -148,9 +148,9 @@ module gw_select_trace
       TB_ROW: begin
         if (!tb_row_i.rate1) begin
           emit     = 1'b1;
-          emit_bit = tb_row_i.ubit[path_q];
+          emit_bit = tb_row_i.ubit[path_q[PATH_W-1:0]];
           dec_d    = dec_q - 1'b1;
-          path_d   = tb_row_i.parent[path_q];
+          path_d   = tb_row_i.parent[path_q[PATH_W-1:0]];
           if (row_q == '0) begin
             state_d = TB_FLUSH;
           end else begin
@@ -182,7 +182,7 @@ module gw_select_trace
         emit_bit = ubits_q[bit_q];
         dec_d    = dec_q - 1'b1;
         if (bit_q == '0) begin
-          path_d = node_q.parent[path_q];
+          path_d = node_q.parent[path_q[PATH_W-1:0]];
           if (row_q == '0) begin
             state_d = TB_FLUSH;
           end else begin
@@ -253,7 +253,7 @@ module gw_select_trace
       node_q <= tb_row_i;
     end
     if (uword_take) begin
-      ubits_q[uword_q*UWORD_BITS+:UWORD_BITS] <= tb_uword_i[path_q];
+      ubits_q[uword_q*UWORD_BITS+:UWORD_BITS] <= tb_uword_i[path_q[PATH_W-1:0]];
     end
   end
 
@@ -312,10 +312,15 @@ module gw_select_trace
 
   assign res_valid_o     = (state_q == TB_HEAD);
   assign pay_valid_o     = (state_q == TB_BEATS);
-  assign pay_data_o      = payload_q[beat_q[BEAT_W-1:0]*MEM_DATA_W+:MEM_DATA_W];
   assign pay_last_o      = (beat_q + 1'b1 == beats);
   assign slot_free_o     = pop;
   assign slot_free_idx_o = ctx.slot;
+
+  if (PAY_BEATS > 1) begin : g_beats
+    assign pay_data_o = payload_q[beat_q[BEAT_W-1:0]*MEM_DATA_W+:MEM_DATA_W];
+  end else begin : g_one_beat
+    assign pay_data_o = MEM_DATA_W'(payload_q);
+  end
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -21,7 +21,8 @@ NODE_ORD, NODE_RATE0, NODE_RATE1, NODE_REP = 0, 1, 2, 3
 LEAF_FROZEN, LEAF_INFO, LEAF_PC = 0, 1, 2
 DEC_FROZEN, DEC_PC, DEC_RATE0, DEC_FORK = 0, 1, 2, 3
 
-NMAX_DEC = {"handset": 512, "smallcell": 1024}
+# NMAX_DEC, LANES and LMAX of each build
+BUILDS = {"handset": (512, 64, 8), "smallcell": (1024, 64, 8), "layout": (128, 8, 4)}
 
 
 # ----------------------------------------------------------------------------
@@ -300,7 +301,7 @@ def write_case(out, index, rng, n, list_size, shortcuts):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", default="handset", choices=sorted(NMAX_DEC))
+    parser.add_argument("--build", default="handset", choices=sorted(BUILDS))
     parser.add_argument("--count", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--n-log2", default="")
@@ -309,10 +310,14 @@ def main():
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
+    global LANES, LANES_LOG2, LMAX
+    nmax_dec, LANES, LMAX = BUILDS[opts.build]
+    LANES_LOG2 = LANES.bit_length() - 1
+
     rng = random.Random(opts.seed)
-    n_max = NMAX_DEC[opts.build].bit_length() - 1
+    n_max = nmax_dec.bit_length() - 1
     n_list = [int(v) for v in opts.n_log2.split(",")] if opts.n_log2 else list(range(5, n_max + 1))
-    list_sizes = [int(v) for v in opts.list_sizes.split(",")]
+    list_sizes = [int(v) for v in opts.list_sizes.split(",") if int(v) <= LMAX]
     if max(n_list) > n_max:
         raise SystemExit(f"N above the {opts.build} build limit")
 
