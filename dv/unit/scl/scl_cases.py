@@ -7,12 +7,14 @@ import argparse
 import copy
 import pathlib
 import random
+import re
 
 import numpy as np
 
 LANES = 64
 LANES_LOG2 = 6
 LMAX = 8
+FILE_SLOTS = 8
 PM_MAX = 4095
 LLR_MAX = 127
 CH_MAX = 31
@@ -21,8 +23,19 @@ NODE_ORD, NODE_RATE0, NODE_RATE1, NODE_REP = 0, 1, 2, 3
 LEAF_FROZEN, LEAF_INFO, LEAF_PC = 0, 1, 2
 DEC_FROZEN, DEC_PC, DEC_RATE0, DEC_FORK = 0, 1, 2, 3
 
-# NMAX_DEC, LANES and LMAX of each build
-BUILDS = {"handset": (512, 64, 8), "smallcell": (1024, 64, 8), "layout": (128, 8, 4)}
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+
+
+def build_sizes(build):
+    """NMAX_DEC, LANES and LMAX from the build's configuration package."""
+    text = (ROOT / "rtl" / "common" / f"gw_cfg_{build}_pkg.sv").read_text()
+    sizes = {}
+    for name in ("NMAX_DEC", "LANES", "LMAX"):
+        match = re.search(rf"localparam\s+int\s+unsigned\s+{name}\s*=\s*(\d+)\s*;", text)
+        if match is None:
+            raise SystemExit(f"{name} not found in the {build} configuration")
+        sizes[name] = int(match.group(1))
+    return sizes["NMAX_DEC"], sizes["LANES"], sizes["LMAX"]
 
 
 # ----------------------------------------------------------------------------
@@ -285,15 +298,17 @@ def write_case(out, index, rng, n, list_size, shortcuts):
         for j in range(8):
             value |= (int(channel[8 * group + j]) & 0x3F) << (6 * j)
         out.append(f"llr {group:x} {value:012x}")
+    # slot fields are always written for eight slots, zero past the list size
+    pad = [0] * (FILE_SLOTS - LMAX)
     for at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1 in walk.events:
-        pens = " ".join(f"{p:03x}" for p in pen0 + pen1)
+        pens = " ".join(f"{p:03x}" for p in list(pen0) + pad + list(pen1) + pad)
         out.append(f"evt {at} {kind} {crc} {first} {last} {stage} {rotate} {leaf} {pens}")
     for at, bits in walk.pcs:
         mask = sum(bit << s for s, bit in enumerate(bits))
         out.append(f"pc {at} {mask:02x}")
     for at, parents, bits in walk.survs:
         mask = sum(bit << s for s, bit in enumerate(bits))
-        out.append(f"surv {at} {' '.join(str(p) for p in parents)} {mask:02x}")
+        out.append(f"surv {at} {' '.join(str(p) for p in list(parents) + pad)} {mask:02x}")
     out.append(f"done {walk.cycle}")
     out.append("end")
     return walk.cycle
@@ -301,7 +316,7 @@ def write_case(out, index, rng, n, list_size, shortcuts):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", default="handset", choices=sorted(BUILDS))
+    parser.add_argument("--build", default="handset")
     parser.add_argument("--count", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--n-log2", default="")
@@ -311,7 +326,7 @@ def main():
     opts = parser.parse_args()
 
     global LANES, LANES_LOG2, LMAX
-    nmax_dec, LANES, LMAX = BUILDS[opts.build]
+    nmax_dec, LANES, LMAX = build_sizes(opts.build)
     LANES_LOG2 = LANES.bit_length() - 1
 
     rng = random.Random(opts.seed)

@@ -12,6 +12,7 @@ module tb_scl;
   localparam int unsigned LMAX = gw_cfg_pkg::LMAX;
   localparam int unsigned NMAX_DEC = gw_cfg_pkg::NMAX_DEC;
   localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned FILE_SLOTS = 8;
 
   // ---------------------------------------------------------------------------
   // Case storage
@@ -164,7 +165,7 @@ module tb_scl;
         "evt": begin
           expect_evt_t item;
           int unsigned at, kind, crc, first, last, stage, rotate, leaf;
-          int unsigned p[2*LMAX];
+          int unsigned p[2*FILE_SLOTS];
           void'($sscanf(
               line,
               "evt %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
@@ -204,7 +205,7 @@ module tb_scl;
           item.leaf   = LEAF_W'(leaf);
           for (int slot = 0; slot < LMAX; slot++) begin
             item.pen0[slot] = PM_W'(p[slot]);
-            item.pen1[slot] = PM_W'(p[LMAX+slot]);
+            item.pen1[slot] = PM_W'(p[FILE_SLOTS+slot]);
           end
           current.events.push_back(item);
         end
@@ -217,7 +218,7 @@ module tb_scl;
         "surv": begin
           expect_surv_t item;
           int unsigned at;
-          int unsigned q[LMAX];
+          int unsigned q[FILE_SLOTS];
           int unsigned mask;
           void'($sscanf(
               line,
