@@ -71,58 +71,69 @@ module gw_scl_node
   // Rate-0 and repetition sums
   // ---------------------------------------------------------------------------
 
-  // One adder tree per slot serves both sums. The load cycle reduces each
-  // quarter of the negative lanes into part0_q, and the next cycle reduces the
-  // positive lanes while part0_q is added up. Lanes past the node length read
-  // zero.
-  logic                                    second_q;
+  // The first cycle reduces each quarter of the lanes, the second adds the
+  // quarters. Lanes past the node length read zero. The sums are written as
+  // balanced trees because a running sum through the sign selects maps to a
+  // chain of adders that does not fit in one cycle.
+  function automatic logic [PART_W-1:0] part_sum(input logic [PART_LANES-1:0][MAG_W-1:0] terms);
+    logic [PART_LANES-1:0][PART_W-1:0] level;
+    for (int unsigned lane = 0; lane < PART_LANES; lane++) begin
+      level[lane] = PART_W'(terms[lane]);
+    end
+    for (int unsigned width = PART_LANES / 2; width >= 1; width /= 2) begin
+      for (int unsigned lane = 0; lane < width; lane++) begin
+        level[lane] = level[2*lane] + level[2*lane+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic [TOTAL_W-1:0] total_sum(input logic [PARTS-1:0][PART_W-1:0] parts);
+    logic [PARTS-1:0][TOTAL_W-1:0] level;
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      level[part] = TOTAL_W'(parts[part]);
+    end
+    for (int unsigned width = PARTS / 2; width >= 1; width /= 2) begin
+      for (int unsigned part = 0; part < width; part++) begin
+        level[part] = level[2*part] + level[2*part+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part0_q;
+  logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part1_q;
   pens_t                                   sum_pen0;
   pens_t                                   sum_pen1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      second_q <= 1'b0;
-    end else begin
-      second_q <= sum_load_i;
-    end
-  end
-
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_sum
-    logic [  PARTS-1:0][PART_W-1:0] part;
-    logic [TOTAL_W-1:0]             total0;
-    logic [TOTAL_W-1:0]             total1;
+    logic [PARTS-1:0][PART_W-1:0] part0;
+    logic [PARTS-1:0][PART_W-1:0] part1;
 
     always_comb begin
-      part = '0;
-      for (int unsigned index = 0; index < PARTS; index++) begin
+      for (int unsigned part = 0; part < PARTS; part++) begin
+        logic [PART_LANES-1:0][MAG_W-1:0] negative;
+        logic [PART_LANES-1:0][MAG_W-1:0] positive;
         for (int unsigned lane = 0; lane < PART_LANES; lane++) begin
           logic [LLR_W-1:0] alpha;
-          alpha = node_llr_i[slot][index*PART_LANES+lane];
-          if (alpha[LLR_W-1] != second_q) begin
-            part[index] = part[index] + PART_W'(magnitude(alpha));
-          end
+          alpha          = node_llr_i[slot][part*PART_LANES+lane];
+          negative[lane] = alpha[LLR_W-1] ? magnitude(alpha) : '0;
+          positive[lane] = alpha[LLR_W-1] ? '0 : MAG_W'(alpha);
         end
+        part0[part] = part_sum(negative);
+        part1[part] = part_sum(positive);
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (sum_load_i) begin
-        part0_q[slot] <= part;
+        part0_q[slot] <= part0;
+        part1_q[slot] <= part1;
       end
     end
 
-    always_comb begin
-      total0 = '0;
-      total1 = '0;
-      for (int unsigned index = 0; index < PARTS; index++) begin
-        total0 = total0 + TOTAL_W'(part0_q[slot][index]);
-        total1 = total1 + TOTAL_W'(part[index]);
-      end
-    end
-
-    assign sum_pen0[slot] = saturate(total0);
-    assign sum_pen1[slot] = saturate(total1);
+    assign sum_pen0[slot] = saturate(total_sum(part0_q[slot]));
+    assign sum_pen1[slot] = saturate(total_sum(part1_q[slot]));
   end
 
   // ---------------------------------------------------------------------------
@@ -240,6 +251,5 @@ module gw_scl_node
 
   `GW_ASSERT_NEVER(pen_select_a, pen_fork_i && pen_sum_i, clk_i, rst_ni)
   `GW_ASSERT_NEVER(sum_rate1_a, sum_hold_i && (r1_first_i || r1_step), clk_i, rst_ni)
-  `GW_ASSERT(sum_hold_second_a, sum_hold_i |-> second_q, clk_i, rst_ni)
 
 endmodule
