@@ -45,7 +45,7 @@ module gw_scl_node
   typedef logic [LMAX-1:0][PM_W-1:0] pens_t;
 
   function automatic logic [PM_W-1:0] saturate(input logic [TOTAL_W-1:0] value);
-    return (value > TOTAL_W'(PM_MAX)) ? PM_W'(PM_MAX) : PM_W'(value);
+    return ({1'b0, value} > (TOTAL_W + 1)'(PM_MAX)) ? PM_W'(PM_MAX) : PM_W'(value);
   endfunction
 
   function automatic logic [MAG_W-1:0] magnitude(input logic [LLR_W-1:0] value);
@@ -72,31 +72,56 @@ module gw_scl_node
   // ---------------------------------------------------------------------------
 
   // The first cycle reduces each quarter of the lanes, the second adds the
-  // quarters. Lanes past the node length read zero.
+  // quarters. Lanes past the node length read zero. The sums are written as
+  // balanced trees because a running sum through the sign selects maps to a
+  // chain of adders that does not fit in one cycle.
+  function automatic logic [PART_W-1:0] part_sum(input logic [PART_LANES-1:0][MAG_W-1:0] terms);
+    logic [PART_LANES-1:0][PART_W-1:0] level;
+    for (int unsigned lane = 0; lane < PART_LANES; lane++) begin
+      level[lane] = PART_W'(terms[lane]);
+    end
+    for (int unsigned width = PART_LANES / 2; width >= 1; width /= 2) begin
+      for (int unsigned lane = 0; lane < width; lane++) begin
+        level[lane] = level[2*lane] + level[2*lane+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic [TOTAL_W-1:0] total_sum(input logic [PARTS-1:0][PART_W-1:0] parts);
+    logic [PARTS-1:0][TOTAL_W-1:0] level;
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      level[part] = TOTAL_W'(parts[part]);
+    end
+    for (int unsigned width = PARTS / 2; width >= 1; width /= 2) begin
+      for (int unsigned part = 0; part < width; part++) begin
+        level[part] = level[2*part] + level[2*part+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part0_q;
   logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part1_q;
   pens_t                                   sum_pen0;
   pens_t                                   sum_pen1;
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_sum
-    logic [  PARTS-1:0][PART_W-1:0] part0;
-    logic [  PARTS-1:0][PART_W-1:0] part1;
-    logic [TOTAL_W-1:0]             total0;
-    logic [TOTAL_W-1:0]             total1;
+    logic [PARTS-1:0][PART_W-1:0] part0;
+    logic [PARTS-1:0][PART_W-1:0] part1;
 
     always_comb begin
-      part0 = '0;
-      part1 = '0;
       for (int unsigned part = 0; part < PARTS; part++) begin
+        logic [PART_LANES-1:0][MAG_W-1:0] negative;
+        logic [PART_LANES-1:0][MAG_W-1:0] positive;
         for (int unsigned lane = 0; lane < PART_LANES; lane++) begin
           logic [LLR_W-1:0] alpha;
-          alpha = node_llr_i[slot][part*PART_LANES+lane];
-          if (alpha[LLR_W-1]) begin
-            part0[part] = part0[part] + PART_W'(magnitude(alpha));
-          end else begin
-            part1[part] = part1[part] + PART_W'(magnitude(alpha));
-          end
+          alpha          = node_llr_i[slot][part*PART_LANES+lane];
+          negative[lane] = alpha[LLR_W-1] ? magnitude(alpha) : '0;
+          positive[lane] = alpha[LLR_W-1] ? '0 : MAG_W'(alpha);
         end
+        part0[part] = part_sum(negative);
+        part1[part] = part_sum(positive);
       end
     end
 
@@ -107,17 +132,8 @@ module gw_scl_node
       end
     end
 
-    always_comb begin
-      total0 = '0;
-      total1 = '0;
-      for (int unsigned part = 0; part < PARTS; part++) begin
-        total0 = total0 + TOTAL_W'(part0_q[slot][part]);
-        total1 = total1 + TOTAL_W'(part1_q[slot][part]);
-      end
-    end
-
-    assign sum_pen0[slot] = saturate(total0);
-    assign sum_pen1[slot] = saturate(total1);
+    assign sum_pen0[slot] = saturate(total_sum(part0_q[slot]));
+    assign sum_pen1[slot] = saturate(total_sum(part1_q[slot]));
   end
 
   // ---------------------------------------------------------------------------
