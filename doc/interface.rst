@@ -629,9 +629,10 @@ The multi-field registers are laid out as follows.
      - Bits
      - Field
    * - BUILD
-     - [3:0], [7:4], [11:8], [15:12], [19:16], [27:20]
-     - Build (1 handset, 2 small-cell), log2 of the largest decode N,
-       log2 of the largest encode N, cores, list size limit, lanes
+     - [3:0], [7:4], [11:8], [15:12], [19:16], [27:20], [31:28]
+     - Build (1 handset, 2 small-cell, 3 layout), log2 of the largest
+       decode N, log2 of the largest encode N, cores, list size limit,
+       lanes, release (1 for version 1.0)
    * - CTRL
      - [0]
      - Enable. Descriptor fetch and admission run only while it is set.

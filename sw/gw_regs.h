@@ -59,6 +59,7 @@
 #define GW_NUM_RINGS            4u
 #define GW_NUM_TAGS             16u
 #define GW_ID_VALUE             0x47575343u
+#define GW_RELEASE              1u
 
 /* --------------------------------------------------------------------------
  * Register fields
@@ -77,6 +78,8 @@
 #define GW_BUILD_LMAX_MASK      0xFu
 #define GW_BUILD_LANES_SHIFT    20u
 #define GW_BUILD_LANES_MASK     0xFFu
+#define GW_BUILD_RELEASE_SHIFT  28u
+#define GW_BUILD_RELEASE_MASK   0xFu
 #define GW_BUILD_HANDSET        1u
 #define GW_BUILD_SMALLCELL      2u
 

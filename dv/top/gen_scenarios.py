@@ -26,6 +26,7 @@ RING_ADDR, RING_SIZE, RING_PROD, RING_CONS = 0x0, 0x4, 0x8, 0xC
 TAG_ADDR, TAG_LEN, TAG_CFG, TAG_STATE = 0x0, 0x4, 0x8, 0xC
 
 ID_VALUE = 0x47575343
+RELEASE = 1
 OKAY, SLVERR, DECERR = 0, 2, 3
 
 DEC_DCI, DEC_PBCH, DEC_UCI, ENC_DCI, ENC_PBCH, ENC_UCI = 0, 1, 2, 4, 5, 6
@@ -376,11 +377,11 @@ def short_decode(sc, ring=1, list_size=8, **kwargs):
 def scenario_registers(sc):
     cfg = sc.cfg
     sc.start(slot=1 << 24)
-    build = cfg["id"] | cfg["n_dec"] << 4 | cfg["n_enc"] << 8 | 2 << 12 | 8 << 16 | LANES << 20
+    build = cfg["id"] | cfg["n_dec"] << 4 | cfg["n_enc"] << 8 | 2 << 12 | 8 << 16 | LANES << 20 | RELEASE << 28
 
     sc.comment("identity and reset values")
     sc.rd(REG_ID, ID_VALUE)
-    sc.rd(REG_BUILD, build, 0x0FFFFFFF)
+    sc.rd(REG_BUILD, build)
     sc.rd(REG_CTRL, 0)
     sc.rd(REG_STATUS, 0x10, 0x1F1F)
     for addr in (REG_IRQ_STATUS, REG_IRQ_MASK, REG_IRQ_COALESCE, REG_ERR_STATUS, REG_ERR_DESC, REG_ERR_RESULT,
@@ -404,7 +405,7 @@ def scenario_registers(sc):
     sc.wr(REG_ID, 0)
     sc.rd(REG_ID, ID_VALUE)
     sc.wr(REG_BUILD, 0)
-    sc.rd(REG_BUILD, build, 0x0FFFFFFF)
+    sc.rd(REG_BUILD, build)
     sc.wr(REG_STATUS, 0xFFFFFFFF)
     sc.rd(REG_STATUS, 0x10, 0x1F1F)
     sc.wr(ring_reg(2, RING_CONS), 0x5)

@@ -538,6 +538,7 @@ module gw_host_regs
         rdata[15:12] = 4'(NUM_CORES);
         rdata[19:16] = 4'(gw_cfg_pkg::LMAX);
         rdata[27:20] = 8'(gw_cfg_pkg::LANES);
+        rdata[31:28] = GW_RELEASE;
       end
       SEL_CTRL: begin
         rdata[CTRL_ENABLE]             = ctrl_q.enable;

@@ -108,6 +108,7 @@ def main():
         elif name.startswith("ERR_"):
             expect("GW_" + name + "_BIT", value)
     expect("GW_ID_VALUE", values["GW_ID_VALUE"])
+    expect("GW_RELEASE", values["GW_RELEASE"])
     expect("GW_NUM_RINGS", values["NUM_RINGS"])
     expect("GW_NUM_TAGS", values["NUM_TAGS"])
     expect("GW_DESC_BYTES", values["DESC_BYTES"])
