@@ -9,10 +9,17 @@ set io_min     20
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # Ports
-set_input_delay  -max $io_max -clock clk [all_inputs -no_clocks]
-set_input_delay  -min $io_min -clock clk [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+# Every port is driven or sampled by a flop of gw_top on the same clock tree,
+# so the port delays are taken from the clock at a leaf flop of this block.
+# Against the ideal clock the inputs would need about 500 ps of hold buffers
+# each once the tree is built, which the placer cannot fit.
+set io_flop      [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 0]
+set io_reference [get_pins [get_full_name $io_flop]/CLK]
+
+set_input_delay  -max $io_max -clock clk -reference_pin $io_reference [all_inputs -no_clocks]
+set_input_delay  -min $io_min -clock clk -reference_pin $io_reference [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk -reference_pin $io_reference [all_outputs]
+set_output_delay -min $io_min -clock clk -reference_pin $io_reference [all_outputs]
 
 # Reset
 # The reset of gw_core comes from the synchronizer in gw_top, outside this
