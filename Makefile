@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all setup lint elab test mutants formal tables synth bler clean
+.PHONY: all setup lint lint-layout elab test mutants formal tables synth pnr gatesim bler clean
 
 all: lint elab test
 
@@ -26,6 +26,12 @@ lint:
 	  slang -q --top gw_top -f rtl/gw_$$build.f; \
 	done
 	@echo "lint: clean"
+
+# Layout build at gw_core, since gw_sched and gw_result need two cores
+lint-layout:
+	verilator --lint-only -Wall lint/verilator.vlt -f rtl/gw_layout.f --top-module gw_core
+	slang -q --top gw_core -f rtl/gw_layout.f
+	@echo "lint-layout: clean"
 
 # ----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
@@ -67,6 +73,24 @@ synth:
 	  DESIGN_NAME=$(SYN_TOP) SDC_FILE=$(CURDIR)/syn/constraint.sdc \
 	  WC_LIB_FILES="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
 	  sta -exit $(CURDIR)/syn/sta.tcl | tee timing.rpt
+
+# ----------------------------------------------------------------------------
+# Layout of gw_core in the reduced build, ASAP7 (syn/pnr)
+# ----------------------------------------------------------------------------
+
+PNR_DIR    := build/pnr
+PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME (the OpenROAD flow scripts) is not set"; exit 1; }
+	mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) GW_ROOT=$(CURDIR) \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) finish
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
+
+# Reset check in Icarus and tb_core in Verilator on the layout netlist
+gatesim:
+	$(PYTHON) scripts/gatesim.py
 
 # ----------------------------------------------------------------------------
 # Error-rate sweep of the reference model, outside CI

@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : sign-off figures of the routed gw_core layout
+# ============================================================================
+
+import pathlib
+import re
+import sys
+
+PLATFORM = "asap7"
+NICKNAME = "gw_core_layout"
+CORNERS = ("WC", "BC")
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise Missing(f"{path} not found")
+    return path.read_text(errors="replace")
+
+
+def last_match(pattern, text, where):
+    found = re.findall(pattern, text, re.M)
+    if not found:
+        raise Missing(f"no '{pattern}' in {where}")
+    return found[-1]
+
+
+# ----------------------------------------------------------------------------
+# Sections
+# ----------------------------------------------------------------------------
+
+def corner_paths(text):
+    paths = {}
+    sections = re.split(r"^=== ", text, flags=re.M)
+    for section in sections:
+        head = re.match(r"corner (\w+) (setup|hold)\s*$", section.splitlines()[0] if section else "")
+        if not head:
+            continue
+        start = re.search(r"^Startpoint: (\S+)", section, re.M)
+        end = re.search(r"^Endpoint: (\S+)", section, re.M)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", section, re.M)
+        if not (start and end and slack):
+            raise Missing(f"corner {head.group(1)} {head.group(2)} section not parsed")
+        paths[(head.group(1), head.group(2))] = (float(slack.group(1)), start.group(1), end.group(1))
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in paths:
+                raise Missing(f"no {check} path for corner {corner} in 6_signoff.rpt")
+    return paths
+
+
+def cell_usage(text):
+    table = text[text.rfind("Cell type report"):] if "Cell type report" in text else ""
+    if not table:
+        raise Missing("no cell type report in 6_report.log")
+    counts = {}
+    for name in ("Macro", "Fill cell", "Tap cell", "Total"):
+        found = re.search(rf"^\s*{name}\s+(\d+)\s", table, re.M)
+        if found:
+            counts[name] = int(found.group(1))
+    for name in ("Macro", "Total"):
+        if name not in counts:
+            raise Missing(f"no '{name}' line in the cell type report")
+    return counts
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+def main():
+    work = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
+    logs = work / "logs" / PLATFORM / NICKNAME / "base"
+    reports = work / "reports" / PLATFORM / NICKNAME / "base"
+
+    try:
+        signoff = read(reports / "6_signoff.rpt")
+        paths = corner_paths(signoff)
+        unrouted = int(last_match(r"^=== unrouted nets (\d+)$", signoff, "6_signoff.rpt"))
+        core_area = float(last_match(r"^=== core area ([\d.]+) um2$", signoff, "6_signoff.rpt"))
+
+        route_log = read(logs / "5_2_route.log")
+        drc = int(last_match(r"Number of violations = (\d+)", route_log, "5_2_route.log"))
+
+        final_log = read(logs / "6_report.log")
+        cells = cell_usage(final_log)
+        area, util = last_match(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization", final_log, "6_report.log")
+    except Missing as error:
+        print(f"pnr: {error}")
+        return 1
+
+    std_cells = cells["Total"] - cells["Macro"] - cells.get("Fill cell", 0) - cells.get("Tap cell", 0)
+    rows = []
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            slack, start, end = paths[(corner, check)]
+            rows.append((f"{check} worst slack {corner}", f"{slack:.1f} ps", slack >= 0.0))
+    rows += [
+        ("detailed-route DRC", str(drc), drc == 0),
+        ("unrouted nets", str(unrouted), unrouted == 0),
+        ("standard cells", str(std_cells), None),
+        ("macros", str(cells["Macro"]), None),
+        ("core area", f"{core_area:.1f} um2", None),
+        ("design area", f"{float(area):.1f} um2", None),
+        ("utilization", f"{float(util):.1f} %", None),
+    ]
+
+    print(f"{'figure':<24} {'value':>14}  result")
+    for name, value, ok in rows:
+        state = "" if ok is None else ("met" if ok else "MISSED")
+        print(f"{name:<24} {value:>14}  {state}")
+    for (corner, check), (slack, start, end) in sorted(paths.items()):
+        if slack < 0.0:
+            print(f"failing {check} path {corner}: {start} -> {end}, slack {slack:.1f} ps")
+
+    missed = [name for name, _, ok in rows if ok is False]
+    print(f"pnr: {'sign-off met' if not missed else 'missed: ' + ', '.join(missed)}")
+    return 1 if missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
