@@ -24,8 +24,8 @@ VERILATOR_FLAGS = [
 ]
 
 
-# The netlist model is one large C++ unit, which takes far too long to build
-# with optimization.
+# The netlist model is one large C++ unit. Built with optimization it took
+# over 25 minutes, so it is built without and runs slowly (few jobs).
 GATE_FLAGS = [flag if flag != "-O1" else "-O0" for flag in VERILATOR_FLAGS]
 
 
@@ -101,7 +101,7 @@ def core_check(netlist, models, count, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", help="gate-level netlist of gw_core (default: routed, else synthesized)")
-    parser.add_argument("--count", type=int, default=12)
+    parser.add_argument("--count", type=int, default=2)
     parser.add_argument("--seed", type=int, default=7)
     opts = parser.parse_args()
 

@@ -1,0 +1,123 @@
+# Layout of the decoder core
+
+## 1. Design
+
+The layout flow places and routes `gw_core` in ASAP7 with the stock OpenROAD
+flow scripts at 384 MHz (2,604 ps). A full handset `gw_core` synthesizes to
+about 702,000 cells, which is far beyond what can be routed on the build
+machine, so the layout is made of a reduced build of the same RTL. The
+reduced build differs from the full builds only in its package values. The
+full builds are signed off by synthesis timing (`make synth`).
+
+`make pnr` runs the flow from synthesis to the final report in `build/pnr`
+and then `scripts/pnr_report.py`, which reads the routed design's reports
+and fails when a figure is missing or a sign-off criterion is missed.
+
+## 2. Reduced build
+
+The build package is `rtl/common/gw_cfg_layout_pkg.sv` and the file list is
+`rtl/gw_layout.f`, which holds only the files of `gw_core`. Its values are
+listed below next to the small-cell build.
+
+| Value | Layout | Small-cell |
+|---|---|---|
+| LANES | 16 | 64 |
+| LMAX | 2 | 8 |
+| NMAX_DEC | 256 | 1,024 |
+| NMAX_ENC | 128 | 512 |
+| NUM_CORES | 1 | 2 |
+| Decode types, DEC_CRC_W | UCI, 11 | UCI, 11 |
+| MACRO_MIN_BITS | 512 | 4,096 |
+
+The values are the smallest that the RTL elaborates with. At 8 lanes
+`gw_scl_chan` selects a negative bit range (it needs two LLR groups per
+row), at NMAX_DEC = 128 `gw_select_trace` has a one-beat payload buffer
+and a zero-width beat index, and at LMAX = 1 `gw_path` selects a parent
+field out of range. With LMAX = 4 the core synthesized to 144,084 cells,
+and with LMAX = 2 to 65,502 cells, so LMAX = 2 was taken.
+
+`gw_ram_1p` tiles an array from fakeram macros when its size is above
+MACRO_MIN_BITS of the build package and `GW_MACROS` is defined. The layout
+build lowers the threshold to 512 bits, so every `gw_ram_1p` array of the
+core is a macro, as the large arrays are in the full builds.
+
+| Memory | Full handset | Layout |
+|---|---|---|
+| Stage LLR memories (`gw_scl_sram`) | fakeram7_64x256, 64 | fakeram7_64x256, 4 |
+| Path rows (`gw_path`) | fakeram7_256x256, 4 | fakeram7_256x256, 2 |
+| Path u-bit words (`gw_path`) | fakeram7_256x256, 2 | fakeram7_64x256, 2 |
+| Information table (`gw_select`) | fakeram7_256x256, 2 | fakeram7_64x256, 2 |
+
+The full-handset counts follow from the RTL parameters. The channel LLR
+memories and the tree map go through `gw_ram_1r1w` and are flops in every
+build.
+
+## 3. Flow settings
+
+The flow configuration is `syn/pnr/config.mk` with the constraints in
+`syn/pnr/constraint.sdc`.
+
+| Setting | Value |
+|---|---|
+| Platform, top | asap7, `gw_core` |
+| Clock | `clk_i`, 2,604 ps |
+| Corners | WC (setup sign-off corner) and BC, both with the macro libraries |
+| Input and output delay | 781.2 ps maximum (30 % of the period), 20 ps minimum, every port, from the clock at a leaf flop |
+| Reset | `rst_ni` false path |
+| Synthesis | slang front end, `-noabc`, no adder map, `GW_MACROS` defined |
+| Floorplan | 40 % core utilization, placement density 0.60, macro halo 2 um |
+| Threads | 4 |
+
+Every port of `gw_core` is driven or sampled by a flop of `gw_top` on the
+same clock tree, so the port delays are given with `-reference_pin` at the
+clock pin of a flop of the block. Against the ideal clock, every input
+needed about 550 ps of hold delay once the tree was built (the tree
+insertion delay at the fast corner), and the hold buffers could not be
+placed. The reset of `gw_core` is driven by the synchronizer in `gw_top`,
+so its release is timed at the top level and not against an input delay
+here.
+
+## 4. Results
+
+No run has reached routing yet, so the routed sign-off figures are missing.
+The first complete attempt (`make pnr`, with the port delays still taken
+from the ideal clock) stopped in clock-tree synthesis, after the hold repair
+had inserted buffers for 8,319 failing endpoints (worst hold slack -607 ps
+at the fast corner) and detailed placement could not place them
+(DPL-0036). The figures it reached are listed below.
+
+| Figure | Value | Stage |
+|---|---|---|
+| Standard cells | 65,502 | synthesis |
+| Flops | 8,886 | synthesis |
+| Macros | 8 fakeram7_64x256, 2 fakeram7_256x256 | synthesis |
+| Cell area | 26,260 um2, of which 18,035 um2 macros | synthesis, floorplan |
+| Core area | 66,542 um2 | floorplan |
+| Utilization | 40 % | floorplan |
+| Worst setup slack, both corners | +89.5 ps | detailed placement |
+| Total negative setup slack | 0 | detailed placement |
+| Worst hold slack, ideal clock | -6.3 ps | detailed placement |
+| Peak memory of one step | 1.5 GB | global placement |
+| Run time to the failure | about 1 h 40 min | shared machine |
+
+The second attempt, with the port delays taken from the clock at a leaf
+flop, was started after that failure and had not reached routing when this
+table was written.
+
+## 5. Gate-level check
+
+`make gatesim` takes the routed netlist (the synthesized one when no routed
+netlist exists) with the ASAP7 RVT cell models of the flow installation and
+the fakeram models in `dv/gate` (one-cycle read, read data held through
+writes, no write mask). It runs two checks.
+
+| Check | Simulator | Pass condition |
+|---|---|---|
+| Reset (`tb_gate_reset`) | Icarus | From X in every flop and macro, with data inputs held at X, `done_o`, `busy_o`, `slot_free_o`, `res_valid_o` and `pay_valid_o` are known for 200 cycles after reset and low at the end, and `slot_free_idx_o` and `pay_last_o` are known whenever their valid is high |
+| Core test (`tb_core`) | Verilator | The same model case file and seed pass on the RTL and on the netlist with the same verdict |
+
+On the synthesized netlist of the first attempt the reset check passed.
+`slot_free_idx_o` and `pay_last_o` stay X while their valids are low, since
+they come from registers without reset. The core test passed on the RTL
+(12 jobs) but did not finish on the netlist in the time available, because
+the netlist model runs without C++ optimization.
