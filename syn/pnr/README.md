@@ -79,12 +79,15 @@ here.
 
 ## 4. Results
 
-No run has reached routing yet, so the routed sign-off figures are missing.
-The first complete attempt (`make pnr`, with the port delays still taken
-from the ideal clock) stopped in clock-tree synthesis, after the hold repair
-had inserted buffers for 8,319 failing endpoints (worst hold slack -607 ps
-at the fast corner) and detailed placement could not place them
-(DPL-0036). The figures it reached are listed below.
+No run has reached detailed routing yet, so the routed sign-off figures
+(slack per corner after routing, router DRC count, unrouted nets) are
+missing. The first attempt, with the port delays taken from the ideal
+clock, stopped in clock-tree synthesis after the hold repair had inserted
+buffers for 8,319 failing endpoints (worst hold slack -607 ps) and
+detailed placement could not place them (DPL-0036). The second attempt,
+with the port delays taken from a leaf flop, passed clock-tree synthesis
+and was in global routing when this table was written. Its figures are
+listed below.
 
 | Figure | Value | Stage |
 |---|---|---|
@@ -95,14 +98,14 @@ at the fast corner) and detailed placement could not place them
 | Core area | 66,542 um2 | floorplan |
 | Utilization | 40 % | floorplan |
 | Worst setup slack, both corners | +89.5 ps | detailed placement |
-| Total negative setup slack | 0 | detailed placement |
-| Worst hold slack, ideal clock | -6.3 ps | detailed placement |
+| Worst setup slack, both corners | +9.3 ps | clock-tree synthesis |
+| Total negative setup slack | 0 | clock-tree synthesis |
+| Worst hold slack, both corners | 0.0 ps, after 1,897 hold buffers | clock-tree synthesis |
 | Peak memory of one step | 1.5 GB | global placement |
-| Run time to the failure | about 1 h 40 min | shared machine |
+| Run time to global routing | 36 min | second attempt |
 
-The second attempt, with the port delays taken from the clock at a leaf
-flop, was started after that failure and had not reached routing when this
-table was written.
+The worst setup path after clock-tree synthesis runs from `start_i` to the
+stage LLR memory (`gw_scl_sram`, parity 1, bank 0).
 
 ## 5. Gate-level check
 
@@ -116,8 +119,10 @@ writes, no write mask). It runs two checks.
 | Reset (`tb_gate_reset`) | Icarus | From X in every flop and macro, with data inputs held at X, `done_o`, `busy_o`, `slot_free_o`, `res_valid_o` and `pay_valid_o` are known for 200 cycles after reset and low at the end, and `slot_free_idx_o` and `pay_last_o` are known whenever their valid is high |
 | Core test (`tb_core`) | Verilator | The same model case file and seed pass on the RTL and on the netlist with the same verdict |
 
-On the synthesized netlist of the first attempt the reset check passed.
-`slot_free_idx_o` and `pay_last_o` stay X while their valids are low, since
-they come from registers without reset. The core test passed on the RTL
-(12 jobs) but did not finish on the netlist in the time available, because
-the netlist model runs without C++ optimization.
+On the synthesized netlist the reset check passed. `slot_free_idx_o` and
+`pay_last_o` stay X while their valids are low, since they come from
+registers without reset. The core test has no netlist result yet. The RTL
+passed a 12-job and a one-job case file, but on the netlist neither run
+reached a verdict (the one-job file, N = 32, ran 20 minutes). Whether the
+netlist model is only slow or waits for a result that never comes is not
+known, because the testbench prints its verdict only at the end.
