@@ -142,11 +142,24 @@ its own pages. Because all slots write a stage in the same cycles, no page
 that a live slot still needs is overwritten. In simulation every page is
 tagged with the node it holds and every read is checked against it.
 
-The SRAM stages are split by stage parity, so the stage being read and the
-stage being written are never in one macro, and into upper and lower banks,
-so every F or G output row is one whole-word write. One word holds the same
-row of every slot's page, and a crossbar per slot after the read picks the
-slot's page.
+One stage-memory word holds the same row of all eight slot pages (64 LLRs
+each, 4,096 bits), so every F or G output row is one whole-word write and
+no write mask is needed, and a crossbar per slot after the read picks the
+slot's page. An F or G reads one lower and one upper row per cycle, so
+lower rows sit in one memory and upper rows in the other, with stage k at
+address 2^(k-7) plus the row.
+
+In the handset build the largest memory stage has two rows per half. Its
+reads are over before the first output row leaves the two-cycle lane
+pipeline, and the next operation starts after the last write, so a read
+and a write never meet in one single-port memory. All stages therefore
+share one pair of memories, 4 rows deep, tiled from 32 fakeram7_64x256
+macros. Reading two 4,096-bit rows per cycle needs 32 macros of 256 bits in
+any organization, so no arrangement uses less macro area. Where the
+largest stage has four or more rows per half (small-cell and layout
+builds), reads overlap the first writes, and the memories are split by
+stage parity as well, so the stage being read and the stage being written
+are never in one macro (64 macros in the small-cell build).
 
 3.3 Partial sums, PC, CRC and path memory
 -----------------------------------------
@@ -179,8 +192,11 @@ the node map, the information table and the parameters.
 ===========
 
 The following table gives the memories per core in the small-cell build.
-Arrays over 4,096 bits map to ASAP7 macros in the layout flow and smaller
-ones to flops.
+With GW_MACROS defined (synthesis and layout), a single-port array above the
+build's MACRO_MIN_BITS (4,096 bits in the handset and small-cell builds)
+is tiled from fakeram7 macros, and a one-read one-write array becomes
+fakeregfile macros where they take less than half the area of flops.
+Smaller arrays become flops.
 
 .. list-table::
    :header-rows: 1

@@ -95,50 +95,123 @@ The following cover points must be hit by the test suite.
 4. Mutants and proofs
 =====================
 
-The mutant table (dv/mutants/table.tsv) holds 30 deliberate test bugs, one
-line each, drawn with shuf across the ten unit folders, 15 in control logic
-and 15 in datapath logic, each with its catching test. ``make mutants``
-applies each one to a copy of the tree and runs that test. In the run of
-this landing 25 were killed. Two are waived as equivalent (a widened
-part-select whose extra bits the assignment truncates, rows 21 and 29).
-Three survive and are listed below (rows 11, 12 and 26). A mutant recorded as
-killed that survives fails ``make mutants``.
+The mutant table (dv/mutants/table.tsv) holds deliberate test bugs, one
+line each. Rows 1 to 30 were drawn with shuf across the ten unit folders,
+15 in control logic and 15 in datapath logic, each with its catching test.
+Rows 31 and 32 apply two faults that a probe planted without detection (the
+intake's one-cycle settle after a generation change, and the scheduler's
+refusal to join a loading half that has no sharers left), with the directed
+tests written for them. ``make mutants`` applies each row to a copy of the
+tree and runs its test. A mutant is killed only when the test fails in
+simulation or by its cycle watchdog. A mutant recorded as killed that
+survives fails the target.
 
-The SymbiYosys proofs are listed in formal/path/README.md and in the
-scheduler's proof files. They run as the tests ``formal_path`` and
-``sched_formal``, which fail on any failed, undecided or timed-out proof.
+Three rows left the table because their lines are gone. Rows 11 and 12 (a
+re-pick guard and a payload mask of the result writer) and row 26 (a reset
+value of the path-memory bank register that every job start overwrote) were
+redundant logic, which was removed from the RTL. They stay in the table as
+comment lines. Rows 21 and 29 widen a part-select whose extra bits the
+assignment truncates, and they are waived as equivalent. ``make mutants``
+proves each waived row equivalent to the original module with Yosys'
+equivalence passes and fails if a proof does not close.
 
-5. Known issues
+``make formal`` runs every SymbiYosys proof and fails on any failed,
+undecided or timed-out proof. It prints one line per proof with its mode,
+depth, engine, result and time. The proofs, their assumptions and the
+arguments for each abstraction are given in the README of each folder under
+formal/. The following table summarizes them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Property
+     - Result
+   * - Pending pool, 16 entries
+     - Nothing lost or duplicated, ring reservations kept
+     - k-induction, with two counting facts assumed (each ring count moves
+       by its allocations minus its releases, and the ring counts add up to
+       the occupancy). The facts are proven at 4 entries and checked in
+       simulation at 16 (``formal_sched_pool_check``).
+   * - Pending pool, 4 and 8 entries
+     - Same, without assumed facts
+     - k-induction
+   * - Core job queue
+     - Nothing lost or duplicated, order kept
+     - k-induction
+   * - Path manager, L = 8
+     - Exactly LMAX slots, each index once, parents valid, infinite flags
+       consistent
+     - k-induction with the sorter's proven contract assumed
+   * - Path manager, L = 8
+     - Normalization, metrics, sorted survivors
+     - Bounded, depth 12 with penalties below 2 and depth 9 at full width.
+       Unbounded for L up to 2.
+   * - 16-to-8 sorter
+     - The 8 best candidates under the tie rule, each once
+     - Comparison matrix proven at full width. Rank count and select
+       proven with the signal between them cut, at 32 metric values, which
+       covers any 16 keys. The select part is bounded at depth 4, which
+       covers every input of the stateless pipeline.
+   * - LLR page pointers (gw_scl), L = 8
+     - Every complete stage's pointer names a page of its slot's lineage
+     - k-induction, both builds
+   * - LLR page reads (gw_scl)
+     - Every read in a depth-first walk finds the page it expects
+     - Bounded, depth 24
+
+5. Coverage
+===========
+
+``make coverage`` builds every simulation test with Verilator line, branch
+and toggle coverage of rtl/, merges the data and writes a per-unit summary
+to build/coverage/summary.txt. The cover points of section 3 are cover
+properties in dv/cover, bound to module ports, and the summary reports each
+one hit or missed. Excluded regions and their reasons are listed in
+dv/cover/exclusions.txt. The method is described in dv/cover/README.md.
+
+The last run covered 99.0 % of lines (3,930 of 3,968) and 98.4 % of
+branches (1,708 of 1,735) of rtl/, and 95.7 % of toggles, against a goal of
+90 % of lines and branches. 106 of the 112 cover points were hit where the
+plan names them. That run was made on the tree before the timing and area
+changes of release 1.0 and before the last directed tests were added, and
+it took 30 minutes with three jobs, so ``make coverage`` is not part of CI.
+
+6. Known issues
 ===============
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- gw_core misses 2.604 ns after synthesis (``make synth``, handset build,
-  ASAP7 slow corner, before placement): worst setup slack -915 ps, total
-  -353 ns, 702,040 cells. The worst path runs from the job port through the
-  small-stage register crossbar of gw_scl into the Rate-0 and repetition
-  adder tree of the node unit, which needs another pipeline stage. Counted
-  from registers only (a query of the same netlist by hand, not part of
-  the make target), the worst slack is -229 ps, from the walker's n_log2
-  register to the same adder tree. This is
-  the first of the two attempts at the clock. The scheduler, intake,
-  recovery, host and result units have not been synthesized.
-- The layout (``make pnr``), the gate-level test from X and the synthesized
-  netlist test are not built yet.
-- Coverage collection (``make coverage``) is not built, so the 90 % line and
-  branch goal and the cover points of section 3 are not measured.
-- The formal proofs run inside ``make test`` (``sched_formal``,
-  ``formal_path``). ``make formal`` runs them alone but is not a CI step of
-  its own yet.
-- A clean CI run (``.ci/run``: lint, elab, test and mutants) took about
-  17 minutes on 8 cores, over the 10-minute aim. Compiling the two top-level
-  testbench images takes about 7 minutes of it.
-- The 16-entry pool proof did not finish in 10 minutes. The pool is proven
-  at 4 and 8 entries, and the scheduler's release logic only by assertions
-  and simulation.
-- The full 16-to-8 sorter is not formally proven (no engine closed it in
-  10 minutes). gw_path is proven without bound for list sizes up to 2 and
-  bounded at depth 8 for list size 8.
+- The whole block is not timed as one netlist. gw_core, gw_sched, gw_enc,
+  gw_construct, gw_host, gw_intake, gw_recovery and gw_result each meet
+  2.604 ns register to register alone (``make synth SYN_TOP=<unit>``), and
+  gw_top meets it with the two cores, gw_enc and gw_sched as black boxes
+  (+590 ps handset, +806 ps small-cell). A whole gw_top did not fit the
+  machine (yosys reached 12.5 GB in the technology mapping of gw_enc's
+  1,792-bit shifters). At the black-box boundary the 30 % input and output
+  budgets do not add up on a direct wire between two black boxes, so every
+  scheduler-to-core and scheduler-to-encoder wire shows -1,042 ps by
+  construction, and these paths also fail at that boundary: the memory
+  arbiter's request ready depends on the request valids (-1,449 ps from
+  gw_enc), gw_result's job ready depends on the job's kind (-1,166 ps), and
+  gw_sched's tag readers feed deep into gw_intake (-313 ps). The total
+  negative slack of the black-boxed top is -358 ns.
+- ``s_axis_tready_o`` does not come from a flop. It meets the 30 % output
+  delay only if gw_sched's tag reader counts are registered, which was not
+  done because it changes the stream handshake timing.
+- gw_sched's tag_state_i input cone is 1,789 ps, over the 1,573 ps that a
+  30 % budget with 250 ps of margin allows.
+- gw_enc was last synthesized before its output beat count was registered,
+  and the regfile macros that gw_ram_1r1w now uses under GW_MACROS (walk map
+  of each core, encoder buffers) were not in the gw_core and gw_enc runs.
+- The default ``make synth`` does not finish on gw_sched, because yosys' own
+  abc pass runs for more than 25 minutes on the pool. Its figures, and those
+  of gw_enc, gw_construct and gw_core, were taken with SYNTH_ARGS=-noabc.
+- Area: the small-cell core is 793,421 cells and the handset core 649,869.
+  The page crossbar and the F/G lanes were not narrowed. The recovery fold
+  banks, the host descriptor buffers, the result FIFOs and the core's
+  channel columns stay in flops, because a macro gave less than a twofold
+  saving or they are read in parallel.
 - Rate recovery misses its budget of 8 LLRs per cycle (design review DR-9)
   in some modes: 7.0 LLRs per cycle at N = 1,024 and E = 1,024, 6.8 at
   N = 512 and E = 864 and with the channel deinterleaver, because each job
@@ -150,21 +223,26 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   the same key recover again.
 - The descriptor fetch hands one descriptor to the pool every two cycles and
   keeps at most two fetches in flight per ring.
-- The BLER sweep ran at one input scale against a min-sum floating-point
-  reference, on 6,000 to 10,000 frames. The full 1 % BLER measurement is not
-  done.
-- Reduced layout configurations (fewer lanes or paths, smaller N) pass lint
-  but have not been simulated, because the case generators assume 64 lanes
-  and 8 paths.
-- The intake's one-cycle settle after a generation change is not exercised by
-  any test; removing it went undetected in a probe.
-- A scheduler probe fault (joining a loading half that has no sharers left)
-  was not caught by any test.
-- Mutants 11, 12 and 26 survive. Row 11 removes a guard of gw_result that the
-  single-task writer makes redundant, row 12 widens a payload mask that
-  repeats the core's own zeroing, and row 26 changes a reset value that is
-  overwritten at every job start. Each needs an equivalence proof with eqy
-  or a test before sign-off.
+- Proofs not closed without bound: the path manager's metric properties at
+  L = 8 (depth 12), the page reads of gw_scl (depth 24), and the sorter's
+  select part, which is complete only by the argument in its README. The
+  16-entry pool proof assumes two counting facts that are proven at 4
+  entries only. The pool's watched-descriptor properties and the core queue
+  properties have no concurrent SVA form in simulation.
+- Coverage was not measured on this release's RTL (section 5). In the last
+  run the encoder cover points E = N and E next to the puncture/shorten
+  boundary and the intake-read memory error were missed. Directed tests for
+  them were added afterwards (``top_cover_rate_match``,
+  ``top_cover_mem_errors``) but have not been measured. The clear path of
+  the intake's small FIFO is never exercised. Expression coverage is not
+  part of the figures, because it makes the top-level image too large.
+- The error-rate bound was measured on two codes (DCI at N = 512 and UCI at
+  N = 1,024, both with E = N) over BPSK and AWGN. Codes with puncturing,
+  shortening or repetition were not measured. Each crossing is known to
+  about 0.03 to 0.05 dB.
+- The top-level scenario generator has no layout build, so the layout
+  configuration is tested by the core, SCL and path unit tests only.
+- The 10-minute aim for CI is not met. A CI run takes about LAYOUT_CI_TIME.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.

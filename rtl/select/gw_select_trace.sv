@@ -64,15 +64,21 @@ module gw_select_trace
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (pop) begin
-      queue_q[0] <= queue_q[1];
-    end
-    if (ctx_push_i) begin
+  // The head entry drives the payload and slot-free outputs, so it is reset
+  // to keep them known while their valids are low.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q <= '0;
+    end else begin
       if (pop) begin
-        queue_q[queue_cnt_q-2'd1] <= ctx_i;
-      end else begin
-        queue_q[queue_cnt_q[0]] <= ctx_i;
+        queue_q[0] <= queue_q[1];
+      end
+      if (ctx_push_i) begin
+        if (pop) begin
+          queue_q[queue_cnt_q-2'd1] <= ctx_i;
+        end else begin
+          queue_q[queue_cnt_q[0]] <= ctx_i;
+        end
       end
     end
   end
