@@ -98,18 +98,21 @@ The following cover points must be hit by the test suite.
 The mutant table (dv/mutants/table.tsv) holds deliberate test bugs, one
 line each. Rows 1 to 30 were drawn with shuf across the ten unit folders,
 15 in control logic and 15 in datapath logic, each with its catching test.
-Rows 31 and 32 apply two faults that a probe planted without detection (the
-intake's one-cycle settle after a generation change, and the scheduler's
-refusal to join a loading half that has no sharers left), with the directed
-tests written for them. ``make mutants`` applies each row to a copy of the
+Row 32 applies a fault that a probe planted without detection (the
+scheduler joining a loading half that has no sharers left) and names the
+directed test written for it, ``top_sched_orphan_loading_half``. A second
+probe fault removed the intake's one-cycle hold after a generation change.
+Its directed test, ``top_intake_generation_settle``, did not kill it (row
+31), because the first beat of a segment checks the reader count again, so
+that hold was redundant and has been removed. ``make mutants`` applies each row to a copy of the
 tree and runs its test. A mutant is killed only when the test fails in
 simulation or by its cycle watchdog. A mutant recorded as killed that
 survives fails the target.
 
-Three rows left the table because their lines are gone. Rows 11 and 12 (a
-re-pick guard and a payload mask of the result writer) and row 26 (a reset
-value of the path-memory bank register that every job start overwrote) were
-redundant logic, which was removed from the RTL. They stay in the table as
+Four rows left the table because their lines are gone. Rows 11 and 12 (a
+re-pick guard and a payload mask of the result writer), row 26 (a reset
+value of the path-memory bank register that every job start overwrote) and
+row 31 were redundant logic, which was removed from the RTL. They stay in the table as
 comment lines. Rows 21 and 29 widen a part-select whose extra bits the
 assignment truncates, and they are waived as equivalent. ``make mutants``
 proves each waived row equivalent to the original module with Yosys'

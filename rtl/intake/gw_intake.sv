@@ -105,8 +105,9 @@ module gw_intake (
                     (tag_arm_wait_i && (tag_arm_wait_idx_i == tag));
   assign open_expect = COUNT_W'((cfg_q[tag].len + (E_W + 1)'(BEAT_LLRS - 1)) >> 3);
 
-  // The reader count follows a tag state change one cycle late, so a tag
-  // whose generation or arming has just changed is left alone for that cycle.
+  // The reader count follows an arm one cycle late, so a tag armed in the
+  // last cycle is left alone for that cycle. A generation change needs no
+  // such hold, because the first beat checks the readers again.
   assign tag_busy = writing_q[tag] || (tag_readers_i[tag] != '0) || settle_q[tag] || arm_here;
 
   // Opening a segment takes one cycle with TREADY low. The packer then
@@ -300,7 +301,6 @@ module gw_intake (
       // a segment with any error keeps its generation
       if (done_valid) begin
         writing_q[done_tag] <= 1'b0;
-        settle_q[done_tag]  <= 1'b1;
         if (done_ok && !bad_q[done_tag]) begin
           gen_q[done_tag] <= gen_q[done_tag] + TAG_GEN_W'(1);
         end
