@@ -43,14 +43,15 @@ core is a macro, as the large arrays are in the full builds.
 
 | Memory | Full handset | Layout |
 |---|---|---|
-| Stage LLR memories (`gw_scl_sram`) | fakeram7_64x256, 64 | fakeram7_64x256, 4 |
+| Stage LLR memories (`gw_scl_sram`) | fakeram7_64x256, 32 | fakeram7_64x256, 4 |
 | Path rows (`gw_path`) | fakeram7_256x256, 4 | fakeram7_256x256, 2 |
 | Path u-bit words (`gw_path`) | fakeram7_256x256, 2 | fakeram7_64x256, 2 |
 | Information table (`gw_select`) | fakeram7_256x256, 2 | fakeram7_64x256, 2 |
 
 The full-handset counts follow from the RTL parameters. The channel LLR
-memories and the tree map go through `gw_ram_1r1w` and are flops in every
-build.
+memories and the tree map go through `gw_ram_1r1w`. They were flops in the
+layout run, which predates the mapping of `gw_ram_1r1w` arrays to
+fakeregfile macros where those take less than half the area of flops.
 
 ## 3. Flow settings
 
