@@ -5,7 +5,8 @@
 """Deliberate test bugs. Each row of dv/mutants/table.tsv is a one-line fault
 applied to a copy of the tree and run against its catching test. A mutant is
 killed only when that test fails in simulation (a check or the testbench's
-cycle watchdog). A build error or a wall-clock time-out is not a kill."""
+cycle watchdog). A build error or a wall-clock time-out is not a kill.
+A waived row must instead pass an equivalence proof against the clean RTL."""
 
 import argparse
 import concurrent.futures
@@ -132,20 +133,68 @@ def seed_images(test_name, build_dir):
             shutil.copytree(source, build_dir / run_tests.image_name(key), symlinks=True, dirs_exist_ok=True)
 
 
+def mutate(row, tree):
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def prove_one(row, workdir):
+    """Prove a waived mutant equivalent to the clean RTL with the Yosys equiv passes.
+
+    The module is elaborated on its own with its default parameters, so a
+    waiver on a module whose parent overrides them needs a proof at the parent.
+    Registers are matched by name, so the proof is sequential over the same
+    state."""
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    for side in ["gold", "gate"]:
+        shutil.copytree(ROOT / "rtl", workdir / side / "rtl")
+    if not mutate(row, workdir / "gate"):
+        return "line gone"
+    module = re.search(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.M).group(1)
+    build = "handset" if row["file"] in (ROOT / "rtl" / "gw_handset.f").read_text().split() else "smallcell"
+
+    # the widened select may run past the vector, which slang rejects by default
+    script = []
+    for side in ["gold", "gate"]:
+        script += [f"read_slang -D SYNTHESIS -Wno-error=range-oob --dir-prefix {side}/ -I {side}/rtl/common "
+                   f"-f {side}/rtl/gw_{build}.f --top {module}",
+                   "proc", "flatten", f"rename {module} {side}", f"design -stash {side}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "memory_map", "async2sync", "opt_clean",
+               "equiv_make gold gate equiv", "hierarchy -top equiv",
+               "equiv_simple", "equiv_induct", "equiv_status -assert"]
+    (workdir / "equiv.ys").write_text("\n".join(script) + "\n")
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", "equiv.log", "-s", "equiv.ys"], cwd=workdir,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "proof timed out"
+    except FileNotFoundError:
+        return "no yosys"
+    log = (workdir / "equiv.log").read_text() if (workdir / "equiv.log").exists() else ""
+    if result.returncode == 0 and "Equivalence successfully proven!" in log:
+        return "proven equivalent"
+    if re.search(r"Found \d+ unproven \$equiv cells in 'equiv_status -assert'", log):
+        return "not proven equivalent"
+    return "proof failed to run"
+
+
 def run_one(row, workdir):
     if workdir.exists():
         shutil.rmtree(workdir)
     workdir.mkdir(parents=True)
     for part in ["rtl", "dv", "model", "scripts", "lint"]:
         shutil.copytree(ROOT / part, workdir / part)
-    target = workdir / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not mutate(row, workdir):
         return "line gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
     # same folder depth as the clean build, so the generated makefiles match
     seed_images(row["test"], workdir / "build" / "sim")
     env = dict(os.environ, GW_BUILD_DIR=str(workdir / "build" / "sim"))
@@ -170,16 +219,17 @@ def run(opts):
         return 1
     units = set(opts.units.split(",")) if opts.units else None
     ids = set(opts.ids.split(",")) if opts.ids else None
-    selected = [row for row in rows
-                if (units is None or row["unit"] in units) and (ids is None or row["id"] in ids)
-                and row["test"] and not row["state"].startswith("waived")]
-    waived = [row for row in rows if row["state"].startswith("waived")]
-    if not selected:
+    chosen = [row for row in rows
+              if (units is None or row["unit"] in units) and (ids is None or row["id"] in ids)]
+    selected = [row for row in chosen if row["test"] and not row["state"].startswith("waived")]
+    waived = [row for row in chosen if row["state"].startswith("waived")]
+    if not selected and not waived:
         print("no mutant selected")
         return 1
     workers = opts.jobs or max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         states = list(pool.map(lambda row: run_one(row, ROOT / "build" / "mutants" / row["id"]), selected))
+        proofs = list(pool.map(lambda row: prove_one(row, ROOT / "build" / "mutants" / row["id"]), waived))
 
     # a row recorded as killed must stay killed; listed survivors are reported
     killed = survived = regressions = 0
@@ -194,11 +244,16 @@ def run(opts):
             survived += 1
             if not listed:
                 regressions += 1
-    for row in waived:
-        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['state']}")
-    print(f"mutants: {killed} killed, {survived} not killed, {len(waived)} waived")
-    print(f"{killed + survived - regressions} passed, {regressions} failed")
-    return 0 if regressions == 0 else 1
+
+    # a waiver holds only while its equivalence proof passes
+    unproven = 0
+    for row, state in zip(waived, proofs):
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {state} (waived): {row['file']}:{row['line']}")
+        if state != "proven equivalent":
+            unproven += 1
+    print(f"mutants: {killed} killed, {survived} not killed, {len(waived)} waived, {unproven} waivers unproven")
+    print(f"{killed + survived - regressions + len(waived) - unproven} passed, {regressions + unproven} failed")
+    return 0 if regressions + unproven == 0 else 1
 
 
 def main():
