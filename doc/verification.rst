@@ -243,6 +243,22 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   N = 1,024, both with E = N) over BPSK and AWGN. Codes with puncturing,
   shortening or repetition were not measured. Each crossing is known to
   about 0.03 to 0.05 dB.
+- The layout (``make pnr``) is of gw_core in the reduced layout build and
+  was run on the RTL before the core's timing changes of this release and
+  before gw_ram_1r1w mapped arrays to regfile macros. Its figures are in
+  syn/pnr/README.md and the README. The full configuration is signed off by
+  synthesis timing only.
+- The gate-level core test (``make gatesim``, tb_core on the synthesized
+  layout netlist in Verilator) gave no result: the unoptimized netlist
+  model ran past 20 minutes on a one-job case file without finishing. The
+  reset check from X in Icarus passed on that netlist.
+- The layout build is the smallest that the RTL elaborates with. At 8 lanes
+  gw_scl_chan selects a negative bit range, at NMAX_DEC = 128
+  gw_select_trace has a zero-width beat index, at LMAX = 1 gw_path selects
+  out of range, and gw_top does not elaborate with one core (gw_sched,
+  gw_result). ``make lint-layout`` fails on Verilator width warnings at
+  LMAX below 8 (gw_path, gw_select_trace), and ``make elab`` covers the
+  handset and small-cell builds only.
 - The top-level scenario generator has no layout build, so the layout
   configuration is tested by the core, SCL and path unit tests only.
 - The 10-minute aim for CI is not met. A CI run takes about LAYOUT_CI_TIME.
