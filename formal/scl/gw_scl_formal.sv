@@ -268,7 +268,15 @@ module gw_scl_formal
             assert ((u_scl.cur_cnt == 8'd1) || (u_scl.cur_cnt == 8'd2));
           end
         end
-        if (u_scl.cur_valid && u_scl.cur_fg && (u_scl.cur_cnt != '0)) begin
+        // the root F resets its pointers from count 1, after the start cycle
+        if (u_scl.cur_valid && u_scl.cur_fg && (u_scl.cur_op.node == NODE_W'(1)) &&
+            (u_scl.cur_cnt == 8'd1) && (u_check.done_q[own] || u_check.pending_q[own])) begin
+          for (int unsigned s = 0; s < LMAX; s++) begin
+            assert (u_scl.ptr_q[s][own] == PAGE_W'(s));
+          end
+        end
+        if (u_scl.cur_valid && u_scl.cur_fg && (u_scl.cur_cnt != '0) &&
+            !((u_scl.cur_op.node == NODE_W'(1)) && (u_scl.cur_cnt == 8'd1))) begin
           for (int unsigned s = 0; s < LMAX; s++) begin
             assert (u_scl.ptr_q[s][own] == PAGE_W'(s));
           end

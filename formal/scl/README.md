@@ -41,11 +41,13 @@ The sby script cuts the walker outputs (`next_valid`, `next_op` and
 `start_n_log2`). In the `prove` tasks any legal operation may follow any
 other (F and G up to stage n, node operations up to stage 6, a leaf at
 stage 0), and the harness asserts lemmas that tie the read pipeline, the
-operation count and the pending stage to the operation in flight. `prove`
-reads the handset build (N up to 512) and `prove_small` the small-cell build
-(N up to 1,024). Only
-`page_ptr_live` is asserted there, because the read properties also depend
-on the walk order.
+operation count and the pending stage to the operation in flight. The root
+F issues its first read in the start cycle and resets its pointers from
+count 1 on, so at count 1 of an operation at node 1 the lemma on the
+pointers of the stage being written holds only while that stage is complete
+or pending. `prove` reads the handset build (N up to 512) and `prove_small`
+the small-cell build (N up to 1,024). Only `page_ptr_live` is asserted
+there, because the read properties also depend on the walk order.
 
 In the `bmc` and `cover` tasks the harness walks a code tree depth first
 instead. At every node it chooses freely between a split (F, the left child,
@@ -66,10 +68,10 @@ The proofs are listed below, with the time of one run under `make formal`.
 
 | Proof                | Size                                         | Engine       | Kind                 | Time  |
 |----------------------|----------------------------------------------|--------------|----------------------|-------|
-| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc yices | k-induction, depth 4 | 163 s |
-| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc yices | k-induction, depth 4 | 51 s  |
-| `gw_scl bmc`         | L = 8, depth-first walk, read properties     | abc bmc3     | bounded, depth 24    | 99 s  |
-| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices | cover, depth 16      | 47 s  |
+| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc yices | k-induction, depth 4 | 103 s |
+| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc yices | k-induction, depth 4 | 26 s  |
+| `gw_scl bmc`         | L = 8, depth-first walk, read properties     | abc bmc3     | bounded, depth 24    | 56 s  |
+| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices | cover, depth 16      | 29 s  |
 
 The pointer property holds without bound. The read properties are bounded
 at depth 24, which covers a job start, the root F, memory stage reads and
