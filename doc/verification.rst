@@ -243,6 +243,12 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   N = 1,024, both with E = N) over BPSK and AWGN. Codes with puncturing,
   shortening or repetition were not measured. Each crossing is known to
   about 0.03 to 0.05 dB.
+- The layout (``make pnr``) has not reached a routed design. The first
+  attempt stopped in clock-tree synthesis after hold repair could not place
+  its buffers (input and output delays were then measured from the ideal
+  clock). The second passed clock-tree synthesis with +9.3 ps setup and
+  0.0 ps hold slack and was stopped in global routing, so the router DRC
+  count, the routed slacks and the unrouted-net count are missing.
 - The layout (``make pnr``) is of gw_core in the reduced layout build and
   was run on the RTL before the core's timing changes of this release and
   before gw_ram_1r1w mapped arrays to regfile macros. Its figures are in
