@@ -247,8 +247,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   attempt stopped in clock-tree synthesis after hold repair could not place
   its buffers (input and output delays were then measured from the ideal
   clock). The second passed clock-tree synthesis with +9.3 ps setup and
-  0.0 ps hold slack and was stopped in global routing, so the router DRC
-  count, the routed slacks and the unrouted-net count are missing.
+  0.0 ps hold slack, and its global routing ended with congestion: 26
+  overflowing edges on layers M3 to M7 at 10.6 % average use, so the flow
+  stopped there. The router DRC count, the routed slacks and the
+  unrouted-net count are therefore missing. A third attempt with a lower
+  utilization or a larger macro halo was not run for lack of time.
 - The layout (``make pnr``) is of gw_core in the reduced layout build and
   was run on the RTL before the core's timing changes of this release and
   before gw_ram_1r1w mapped arrays to regfile macros. Its figures are in
@@ -267,7 +270,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   handset and small-cell builds only.
 - The top-level scenario generator has no layout build, so the layout
   configuration is tested by the core, SCL and path unit tests only.
-- The 10-minute aim for CI is not met. A CI run takes about LAYOUT_CI_TIME.
+- The 10-minute aim for CI is not met. A clean ``.ci/run`` took 18 minutes
+  24 seconds on 8 cores, with a layout run sharing the machine: about 3
+  minutes of lint and elaboration, 7 of tests, 4 of proofs and 4 of
+  mutants.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.

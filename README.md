@@ -104,7 +104,7 @@ names the command that measured it.
 | Proofs | 24 SymbiYosys tasks, see doc/verification.rst, section 4 | pass | `make formal` |
 | Line and branch coverage of rtl/ | 99.0 % and 98.4 %, on the RTL before the timing changes of this release | 90 % | `make coverage` |
 | Worst register-to-register setup slack, ASAP7 slow corner, 2.604 ns, before placement | gw_core +305 ps (handset, 649,869 cells) and +522 ps (small-cell, 793,421 cells), gw_sched +460 ps, gw_enc +371 ps (before its output beat count was registered), gw_construct +636 ps, gw_recovery +875 ps, gw_result +1,031 ps, gw_intake +1,133 ps, gw_host +1,705 ps, gw_top with both cores, gw_sched and gw_enc as black boxes +590 ps (handset) and +806 ps (small-cell) | 0 ps or more | `make synth SYN_TOP=<module>` (gw_sched, gw_enc and gw_construct with `SYNTH_ARGS=-noabc`), each a query of register-to-register paths of the netlist. The gw_top figures come from the steps of `make synth SYN_TOP=gw_top SYN_BLACKBOX="gw_core gw_enc gw_sched"` run one by one, because the target ends non-zero without the black boxes' own netlists |
-| Layout of `gw_core`, reduced layout build (16 lanes, L up to 2, N up to 256) | Placed and clock-tree synthesized with +9.3 ps worst setup slack and 0.0 ps worst hold slack at both corners (65,502 cells, 8 fakeram7_64x256 and 2 fakeram7_256x256, 40 % utilization). Routing has not completed, so the routed figures are missing | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
+| Layout of `gw_core`, reduced layout build (16 lanes, L up to 2, N up to 256) | Placed and clock-tree synthesized with +9.3 ps worst setup slack and 0.0 ps worst hold slack at both corners (65,502 cells, 8 fakeram7_64x256 and 2 fakeram7_256x256, 40 % utilization). Global routing ended with congestion (26 overflowing edges at 10.6 % average use), so the routed figures are missing | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 
 ## 5. Limits of this release
 

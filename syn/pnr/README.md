@@ -86,9 +86,10 @@ missing. The first attempt, with the port delays taken from the ideal
 clock, stopped in clock-tree synthesis after the hold repair had inserted
 buffers for 8,319 failing endpoints (worst hold slack -607 ps) and
 detailed placement could not place them (DPL-0036). The second attempt,
-with the port delays taken from a leaf flop, passed clock-tree synthesis
-and was in global routing when this table was written. Its figures are
-listed below.
+with the port delays taken from a leaf flop, passed clock-tree synthesis,
+and its global routing ended with congestion (GRT-0116) after 20 minutes:
+26 overflowing edges on layers M3 to M7 at 10.6 % average use, so the flow
+stopped before detailed routing. Its figures are listed below.
 
 | Figure | Value | Stage |
 |---|---|---|
