@@ -75,7 +75,7 @@ The findings of the first review are listed in the following table.
        forever.
      - Two pool entries reserved per ring and eight shared. Every entry is
        checked against its deadline in every cycle.
-     - top_dr6_pool_reserve, top_dr6_tag_expiry, sched_formal (pool proof at 4 and 8 entries)
+     - top_dr6_pool_reserve, top_dr6_tag_expiry, ``make formal`` (pool proofs at 4, 8 and 16 entries)
    * - DR-7
      - medium
      - Construction streaming 1,024 reliability entries and writing one CRC

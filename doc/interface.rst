@@ -41,6 +41,10 @@ map and differ in the package values of the following table.
      - 24
      - 11
 
+A third build (layout, BUILD[3:0] = 3) holds only ``gw_core`` with 16
+lanes, a list size limit of 2 and a largest decode mother code of 256, for
+the reduced layout. It decodes UCI as the small-cell build does.
+
 The block runs on one clock (``clk_i``, 384 MHz in the reference flow) and
 one asynchronous active-low reset (``rst_ni``).
 
