@@ -256,6 +256,35 @@ def run(opts):
     return 0 if regressions + unproven == 0 else 1
 
 
+def relocate(_opts):
+    """Move each row whose line shifted to the one line that still holds its old text."""
+    with TABLE.open(newline="") as handle:
+        lines = handle.read().splitlines(keepends=True)
+    moved = 0
+    for number, line in enumerate(lines):
+        fields = line.rstrip("\r\n").split("\t")
+        if line.startswith("#") or len(fields) != len(FIELDS) or fields[0] == "id":
+            continue
+        row = dict(zip(FIELDS, fields))
+        path = ROOT / row["file"]
+        text = [source.strip() for source in path.read_text().splitlines()] if path.exists() else []
+        index = int(row["line"]) - 1
+        if index < len(text) and text[index] == row["old"]:
+            continue
+        hits = [position + 1 for position, source in enumerate(text) if source == row["old"]]
+        if len(hits) != 1:
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']}: {len(hits)} lines hold the old text, left")
+            continue
+        print(f"mutant {row['id']:>3} {row['file']}:{row['line']} moved to line {hits[0]}")
+        fields[FIELDS.index("line")] = str(hits[0])
+        lines[number] = "\t".join(fields) + line[len(line.rstrip("\r\n")):]
+        moved += 1
+    with TABLE.open("w", newline="") as handle:
+        handle.write("".join(lines))
+    print(f"{moved} rows moved")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -269,10 +298,13 @@ def main():
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("-j", "--jobs", type=int, default=0, help="mutants at a time")
+    sub.add_parser("relocate")
     opts = parser.parse_args()
     if opts.command == "draw":
         opts.test_for = dict(item.split("=") for item in opts.tests.split(",") if item)
         return draw(opts)
+    if opts.command == "relocate":
+        return relocate(opts)
     return run(opts)
 
 
