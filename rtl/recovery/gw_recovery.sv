@@ -59,26 +59,49 @@ module gw_recovery #(
   // Request and sequencing
   // --------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    ST_IDLE  = 3'd0,
-    ST_SIDE  = 3'd1,
-    ST_GAP   = 3'd2,
-    ST_TAIL  = 3'd3,
-    ST_LOAD  = 3'd4,
-    ST_FLUSH = 3'd5,
-    ST_DRAIN = 3'd6
+  // A request is taken into the next slot while the current job still loads.
+  // Its triangle is worked out and its reads are issued there, so it can
+  // start in the cycle after the current job's last chunk.
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,
+    ST_LOAD  = 2'd1,
+    ST_DRAIN = 2'd2
   } state_e;
 
+  typedef enum logic [1:0] {
+    PREP_SIDE = 2'd0,
+    PREP_GAP  = 2'd1,
+    PREP_TAIL = 2'd2,
+    PREP_DONE = 2'd3
+  } prep_e;
+
+  // next job
+  logic                                 next_valid_q;
+  logic                                 next_issued_q;
+  prep_e                                prep_q;
+  rec_req_t                             next_q;
+  logic      [   E_W-1:0]               next_offset_q;
+  logic      [   E_W-1:0]               next_mask_q;
+  logic      [  SIDE_W:0]               next_side_q;
+  logic      [SIDE_W-1:0]               next_gap_q;
+  logic      [SIDE_W-1:0]               next_last_row_q;
+  logic      [  SIDE_W:0]               next_last_len_q;
+  logic      [  SIDE_W:0]               next_col_left_q;
+
+  // current job
   state_e                               state_q;
   rec_req_t                             req_q;
   logic                                 ready_q;
   logic                                 accept;
+  logic                                 issue;
+  logic                                 launch;
+  logic                                 job_end;
+  logic                                 drain_done;
   logic      [   E_W-1:0]               offset_q;
   logic      [   E_W-1:0]               mask_q;
 
   // triangle of the channel interleaver
   logic      [  SIDE_W:0]               side_q;
-  logic      [SIDE_W-1:0]               gap_q;
   logic      [SIDE_W-1:0]               last_row_q;
   logic      [  SIDE_W:0]               last_len_q;
 
@@ -93,22 +116,29 @@ module gw_recovery #(
   logic      [       3:0]               take;
   logic      [       5:0]               avail;
   logic      [ LANES-1:0][LLR_CH_W-1:0] fetch_data;
+  logic                                 fetch_ready;
   logic                                 fetch_error;
   logic                                 fetch_drained;
+  logic                                 fold_ready;
   logic                                 fold_busy;
-  logic                                 fold_dump;
-  logic                                 dump_busy;
-  logic                                 dump_core_q;
-  logic                                 dump_done;
+  logic                                 fold_idle;
+  logic                                 fold_done;
   logic                                 fold_wr_valid;
+  logic                                 fold_wr_core;
   llr_wr_t                              fold_wr;
 
   logic                                 done_valid_q;
   rec_done_t                            done_q;
 
-  assign accept = req_valid_i && req_ready_o;
-  assign req_ready_o = ready_q && (state_q == ST_IDLE);
+  assign accept      = req_valid_i && req_ready_o;
+  assign req_ready_o = ready_q && !next_valid_q;
+  assign issue       = next_valid_q && !next_issued_q && fetch_ready;
+  assign job_end     = (state_q == ST_LOAD) && (take != '0) && (E_W'(take) == e_left_q);
+  assign launch      = next_valid_q && next_issued_q && (prep_q == PREP_DONE) && fold_ready &&
+                       ((state_q == ST_IDLE) || job_end);
 
+  // a failed job reports once its bursts are back and every older job is out
+  assign drain_done  = (state_q == ST_DRAIN) && fetch_drained && !fold_busy && fold_idle;
 
   // --------------------------------------------------------------------------
   // Lane positions
@@ -190,37 +220,94 @@ module gw_recovery #(
   always_comb begin
     side_count = (SIDE_W + 1)'(1);
     for (int t = 1; t < TRI_MAX; t++) begin
-      side_count = side_count + (SIDE_W + 1)'(TRIANGLE[t] < (E_W + 1)'(req_q.e_len));
+      side_count = side_count + (SIDE_W + 1)'(TRIANGLE[t] < (E_W + 1)'(next_q.e_len));
     end
   end
 
-  assign side_size = ((E_W + 1)'(side_q) * ((E_W + 1)'(side_q) + (E_W + 1)'(1))) >> 1;
+  assign side_size = ((E_W + 1)'(next_side_q) * ((E_W + 1)'(next_side_q) + (E_W + 1)'(1))) >> 1;
 
   // rows left empty at the end of the triangle
   always_comb begin
     tail_rows = '0;
     for (int t = 1; t < 16; t++) begin
-      tail_rows = tail_rows + 4'(TRIANGLE[t] <= (E_W + 1)'(gap_q));
+      tail_rows = tail_rows + 4'(TRIANGLE[t] <= (E_W + 1)'(next_gap_q));
     end
   end
 
   // --------------------------------------------------------------------------
-  // Control
+  // Next job
   // --------------------------------------------------------------------------
 
-  // The write-out of a job runs on while the next job loads. Its done pulse
-  // therefore comes from the dump side, and a drain waits for it.
-  assign fold_dump = (state_q == ST_FLUSH) && !fold_busy && !dump_busy;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q         <= 1'b0;
+      next_valid_q    <= 1'b0;
+      next_issued_q   <= 1'b0;
+      prep_q          <= PREP_SIDE;
+      next_q          <= '0;
+      next_offset_q   <= '0;
+      next_mask_q     <= '0;
+      next_side_q     <= '0;
+      next_gap_q      <= '0;
+      next_last_row_q <= '0;
+      next_last_len_q <= '0;
+      next_col_left_q <= '0;
+    end else begin
+      ready_q <= 1'b1;
+
+      if (issue) next_issued_q <= 1'b1;
+
+      // a failed job's restart clears the reads of the next job as well
+      if (drain_done) next_issued_q <= 1'b0;
+
+      // triangle side T, nulls M = T(T+1)/2 - E, then the last row
+      case (prep_q)
+        PREP_SIDE: begin
+          next_side_q <= side_count;
+          next_offset_q <= (next_q.rm_mode == RM_PUNCT) ?
+              E_W'((E_W + 1)'(1) << next_q.n_log2) - next_q.e_len : '0;
+          next_mask_q <= (next_q.rm_mode == RM_REPEAT) ?
+              E_W'(((E_W + 1)'(1) << next_q.n_log2) - (E_W + 1)'(1)) : '1;
+          prep_q <= PREP_GAP;
+        end
+        PREP_GAP: begin
+          next_gap_q <= SIDE_W'(side_size - (E_W + 1)'(next_q.e_len));
+          prep_q     <= PREP_TAIL;
+        end
+        PREP_TAIL: begin
+          next_last_row_q <= SIDE_W'(next_side_q - (SIDE_W + 1)'(1) - (SIDE_W + 1)'(tail_rows));
+          next_last_len_q <= (SIDE_W + 1)'(tail_rows) + (SIDE_W + 1)'(1) -
+                             (SIDE_W + 1)'((E_W + 1)'(next_gap_q) - TRIANGLE[tail_rows]);
+          next_col_left_q <= next_side_q - (SIDE_W + 1)'(tail_rows);
+          prep_q          <= PREP_DONE;
+        end
+        default: ;
+      endcase
+
+      if (launch) begin
+        next_valid_q <= 1'b0;
+      end
+
+      if (accept) begin
+        next_valid_q  <= 1'b1;
+        next_issued_q <= 1'b0;
+        next_q        <= req_i;
+        prep_q        <= PREP_SIDE;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Current job
+  // --------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= ST_IDLE;
       req_q        <= '0;
-      ready_q      <= 1'b0;
       offset_q     <= '0;
       mask_q       <= '0;
       side_q       <= '0;
-      gap_q        <= '0;
       last_row_q   <= '0;
       last_len_q   <= '0;
       e_left_q     <= '0;
@@ -230,47 +317,15 @@ module gw_recovery #(
       base_q       <= '0;
       done_valid_q <= 1'b0;
       done_q       <= '0;
-      dump_core_q  <= 1'b0;
     end else begin
-      ready_q      <= 1'b1;
       done_valid_q <= 1'b0;
 
-      if (dump_done) begin
+      if (fold_done) begin
         done_valid_q <= 1'b1;
-        done_q       <= '{core: dump_core_q, half: fold_wr.half, error: 1'b0};
+        done_q       <= '{core: fold_wr_core, half: fold_wr.half, error: 1'b0};
       end
 
       case (state_q)
-        ST_IDLE: begin
-          if (accept) begin
-            req_q    <= req_i;
-            e_left_q <= req_i.e_len;
-            col_q    <= '0;
-            base_q   <= '0;
-            state_q  <= ST_SIDE;
-          end
-        end
-
-        // triangle side T, nulls M = T(T+1)/2 - E, then the last row
-        ST_SIDE: begin
-          side_q <= side_count;
-          offset_q <= (req_q.rm_mode == RM_PUNCT) ? E_W'((E_W + 1)'(1) << req_q.n_log2) - req_q.e_len : '0;
-          mask_q   <= (req_q.rm_mode == RM_REPEAT) ? E_W'(((E_W + 1)'(1) << req_q.n_log2) - (E_W + 1)'(1)) : '1;
-          state_q <= ST_GAP;
-        end
-        ST_GAP: begin
-          gap_q   <= SIDE_W'(side_size - (E_W + 1)'(req_q.e_len));
-          state_q <= ST_TAIL;
-        end
-        ST_TAIL: begin
-          last_row_q <= SIDE_W'(side_q - (SIDE_W + 1)'(1) - (SIDE_W + 1)'(tail_rows));
-          last_len_q <= (SIDE_W + 1)'(tail_rows) + (SIDE_W + 1)'(1) -
-                        (SIDE_W + 1)'((E_W + 1)'(gap_q) - TRIANGLE[tail_rows]);
-          col_left_q <= side_q - (SIDE_W + 1)'(tail_rows);
-          row_step_q <= side_q;
-          state_q <= ST_LOAD;
-        end
-
         ST_LOAD: begin
           if (fetch_error) begin
             state_q <= ST_DRAIN;
@@ -288,22 +343,15 @@ module gw_recovery #(
               row_step_q <= row_step_q - (SIDE_W + 1)'(take);
               base_q     <= base_q + lane_step[take];
             end
-            if (E_W'(take) == e_left_q) begin
-              state_q <= ST_FLUSH;
+            if (job_end) begin
+              state_q <= ST_IDLE;
             end
-          end
-        end
-
-        ST_FLUSH: begin
-          if (fold_dump) begin
-            dump_core_q <= req_q.core;
-            state_q     <= ST_IDLE;
           end
         end
 
         // keep taking and dropping beats until every burst has returned
         ST_DRAIN: begin
-          if (fetch_drained && !fold_busy && !dump_busy) begin
+          if (drain_done) begin
             done_valid_q <= 1'b1;
             done_q       <= '{core: req_q.core, half: req_q.half, error: 1'b1};
             state_q      <= ST_IDLE;
@@ -312,6 +360,21 @@ module gw_recovery #(
 
         default: state_q <= ST_IDLE;
       endcase
+
+      if (launch) begin
+        state_q    <= ST_LOAD;
+        req_q      <= next_q;
+        offset_q   <= next_offset_q;
+        mask_q     <= next_mask_q;
+        side_q     <= next_side_q;
+        last_row_q <= next_last_row_q;
+        last_len_q <= next_last_len_q;
+        e_left_q   <= next_q.e_len;
+        col_q      <= '0;
+        col_left_q <= next_col_left_q;
+        row_step_q <= next_side_q;
+        base_q     <= '0;
+      end
     end
   end
 
@@ -322,17 +385,22 @@ module gw_recovery #(
   gw_recovery_fetch u_fetch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (accept),
-      .addr_i        (req_i.llr_addr),
-      .e_len_i       (req_i.e_len),
-      .shift_i       (req_q.llr_shift),
+      .issue_i       (issue),
+      .issue_ready_o (fetch_ready),
+      .addr_i        (next_q.llr_addr),
+      .e_len_i       (next_q.e_len),
+      .restart_i     (drain_done),
       .mem_ar_valid_o(mem_ar_valid_o),
       .mem_ar_ready_i(mem_ar_ready_i),
       .mem_ar_o      (mem_ar_o),
       .mem_r_valid_i (mem_r_valid_i),
       .mem_r_ready_o (mem_r_ready_o),
       .mem_r_i       (mem_r_i),
+      .begin_i       (launch),
+      .head_i        (next_q.llr_addr[3:0]),
+      .shift_i       (req_q.llr_shift),
       .take_i        (take),
+      .end_i         (job_end),
       .avail_o       (avail),
       .data_o        (fetch_data),
       .error_o       (fetch_error),
@@ -357,25 +425,29 @@ module gw_recovery #(
   ) u_fold (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (accept),
-      .n_log2_i     (req_q.n_log2),
-      .rm_mode_i    (req_q.rm_mode),
-      .e_len_i      (req_q.e_len),
-      .half_i       (req_q.half),
+      .start_i      (launch),
+      .start_ready_o(fold_ready),
+      .n_log2_i     (next_q.n_log2),
+      .rm_mode_i    (next_q.rm_mode),
+      .e_len_i      (next_q.e_len),
+      .half_i       (next_q.half),
+      .core_i       (next_q.core),
+      .abort_i      (drain_done),
       .chunk_valid_i(take != '0),
+      .chunk_last_i (job_end),
       .chunk_mask_i (take_mask),
       .chunk_pos_i  (lane_pos),
       .chunk_data_i (fetch_data),
-      .dump_i       (fold_dump),
       .busy_o       (fold_busy),
-      .dump_busy_o  (dump_busy),
-      .dump_done_o  (dump_done),
+      .idle_o       (fold_idle),
+      .done_o       (fold_done),
       .wr_valid_o   (fold_wr_valid),
+      .wr_core_o    (fold_wr_core),
       .wr_o         (fold_wr)
   );
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_valid
-    assign llr_wr_valid_o[core] = fold_wr_valid && (dump_core_q == 1'(core));
+    assign llr_wr_valid_o[core] = fold_wr_valid && (fold_wr_core == 1'(core));
   end
 
   assign llr_wr_o     = fold_wr;
@@ -402,6 +474,11 @@ module gw_recovery #(
       accept && ((req_i.rm_mode == RM_REPEAT) != (32'(req_i.e_len) >= (32'(1) << req_i.n_log2))),
       clk_i, rst_ni)
   `GW_ASSERT_ONEHOT0(core_valid, llr_wr_valid_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(launch_while_loading, launch && (state_q == ST_LOAD) && !job_end, clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(fold_done_in_drain, fold_done && drain_done, clk_i, rst_ni)
+  `GW_COVER(back_to_back, launch && job_end, clk_i, rst_ni)
+  `GW_COVER(next_fails_first, (state_q == ST_LOAD) && fetch_error && next_issued_q, clk_i, rst_ni)
   `GW_COVER(bank_limited_take, (state_q == ST_LOAD) && (take != '0) && (distinct < limit), clk_i,
             rst_ni)
 

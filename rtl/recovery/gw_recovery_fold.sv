@@ -11,23 +11,27 @@ module gw_recovery_fold #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                  start_i,
-    input logic             [gw_pkg::NLOG_W-1:0] n_log2_i,
-    input gw_pkg::rm_mode_e                      rm_mode_i,
-    input logic             [   gw_pkg::E_W-1:0] e_len_i,
-    input logic                                  half_i,
+    input  logic                                  start_i,
+    output logic                                  start_ready_o,
+    input  logic             [gw_pkg::NLOG_W-1:0] n_log2_i,
+    input  gw_pkg::rm_mode_e                      rm_mode_i,
+    input  logic             [   gw_pkg::E_W-1:0] e_len_i,
+    input  logic                                  half_i,
+    input  logic                                  core_i,
+    input  logic                                  abort_i,
 
     input logic                                                chunk_valid_i,
+    input logic                                                chunk_last_i,
     input logic [gw_pkg::GROUP_LLRS-1:0]                       chunk_mask_i,
     input logic [gw_pkg::GROUP_LLRS-1:0][$clog2(CODE_MAX)-1:0] chunk_pos_i,
     input logic [gw_pkg::GROUP_LLRS-1:0][gw_pkg::LLR_CH_W-1:0] chunk_data_i,
 
-    input  logic dump_i,
     output logic busy_o,
-    output logic dump_busy_o,
-    output logic dump_done_o,
+    output logic idle_o,
+    output logic done_o,
 
     output logic            wr_valid_o,
+    output logic            wr_core_o,
     output gw_pkg::llr_wr_t wr_o
 );
 
@@ -42,6 +46,8 @@ module gw_recovery_fold #(
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned SMALL = 128;
   localparam int unsigned SMALL_W = $clog2(SMALL);
+  localparam int unsigned SETS = 3;
+  localparam int unsigned SET_W = $clog2(SETS);
 
   localparam logic signed [LLR_CH_W:0] CH_HIGH = (LLR_CH_W + 1)'(LLR_CH_MAX);
   localparam logic signed [LLR_CH_W:0] CH_LOW = -CH_HIGH;
@@ -75,39 +81,66 @@ module gw_recovery_fold #(
   localparam small_map_t SOURCE_128 = small_source(7);
 
   // --------------------------------------------------------------------------
-  // Job settings
+  // Staging sets
   // --------------------------------------------------------------------------
 
-  logic     [NLOG_W-1:0] n_log2_q;
-  rm_mode_e              rm_mode_q;
-  logic     [   E_W-1:0] e_len_q;
-  logic     [   E_W-1:0] offset_q;
-  logic                  half_q;
-  logic     [   POS_W:0] n_size;
+  // Three sets of banks are used in turn. One job folds into a set while the
+  // one before it waits for, or is in, its write-out, so an E = N job never
+  // waits for the write-out of the job two places ahead.
+  typedef enum logic [1:0] {
+    SET_FREE = 2'd0,
+    SET_FILL = 2'd1,
+    SET_FULL = 2'd2,
+    SET_DUMP = 2'd3
+  } set_state_e;
+
+  set_state_e [SETS-1:0]             set_state_q;
+  set_state_e [SETS-1:0]             set_state_d;
+  logic       [SET_W-1:0]            fill_next_q;
+  logic       [SET_W-1:0]            fill_set_q;
+  logic       [SET_W-1:0]            dump_next_q;
+  logic       [SET_W-1:0]            dump_set_q;
+  logic                              dump_take;
+  logic                              dump_finish;
+  logic                              dump_release;
+
+  // job settings of each set
+  logic       [SETS-1:0][NLOG_W-1:0] set_n_log2_q;
+  rm_mode_e   [SETS-1:0]             set_rm_mode_q;
+  logic       [SETS-1:0][   E_W-1:0] set_e_len_q;
+  logic       [SETS-1:0][   E_W-1:0] set_offset_q;
+  logic       [SETS-1:0]             set_half_q;
+  logic       [SETS-1:0]             set_core_q;
+
+  function automatic logic [SET_W-1:0] after(input logic [SET_W-1:0] set);
+    return (set == SET_W'(SETS - 1)) ? '0 : set + SET_W'(1);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      n_log2_q  <= NLOG_W'(5);
-      rm_mode_q <= RM_REPEAT;
-      e_len_q   <= '0;
-      offset_q  <= '0;
-      half_q    <= 1'b0;
-    end else if (dump_i) begin
-      n_log2_q  <= n_log2_i;
-      rm_mode_q <= rm_mode_i;
-      e_len_q   <= e_len_i;
-      offset_q  <= E_W'((E_W + 1)'(1) << n_log2_i) - e_len_i;
-      half_q    <= half_i;
+      set_n_log2_q  <= '{default: NLOG_W'(5)};
+      set_rm_mode_q <= '{default: RM_REPEAT};
+      set_e_len_q   <= '0;
+      set_offset_q  <= '0;
+      set_half_q    <= '0;
+      set_core_q    <= '0;
+    end else if (start_i) begin
+      set_n_log2_q[fill_next_q]  <= n_log2_i;
+      set_rm_mode_q[fill_next_q] <= rm_mode_i;
+      set_e_len_q[fill_next_q]   <= e_len_i;
+      set_offset_q[fill_next_q]  <= E_W'((E_W + 1)'(1) << n_log2_i) - e_len_i;
+      set_half_q[fill_next_q]    <= half_i;
+      set_core_q[fill_next_q]    <= core_i;
     end
   end
-
-  assign n_size = (POS_W + 1)'(1) << n_log2_q;
 
   // --------------------------------------------------------------------------
   // Input stage
   // --------------------------------------------------------------------------
 
   logic                           in_valid_q;
+  logic                           in_last_q;
+  logic [SET_W-1:0]               in_set_q;
   logic [LANES-1:0]               in_mask_q;
   logic [LANES-1:0][   POS_W-1:0] in_pos_q;
   logic [LANES-1:0][LLR_CH_W-1:0] in_data_q;
@@ -115,13 +148,17 @@ module gw_recovery_fold #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
+      in_last_q  <= 1'b0;
+      in_set_q   <= '0;
       in_mask_q  <= '0;
       in_pos_q   <= '0;
       in_data_q  <= '0;
     end else begin
       in_valid_q <= chunk_valid_i;
+      in_last_q  <= chunk_valid_i && chunk_last_i;
       in_mask_q  <= chunk_valid_i ? chunk_mask_i : '0;
       if (chunk_valid_i) begin
+        in_set_q  <= fill_set_q;
         in_pos_q  <= chunk_pos_i;
         in_data_q <= chunk_data_i;
       end
@@ -156,22 +193,26 @@ module gw_recovery_fold #(
   // Read-modify-write
   // --------------------------------------------------------------------------
 
-  logic [BANKS-1:0][    ROWS-1:0] written_q;
-  logic [BANKS-1:0]               a_valid_q;
-  logic [BANKS-1:0][   ROW_W-1:0] a_row_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0] a_data_q;
-  logic [BANKS-1:0]               a_add;
+  logic [ SETS-1:0][BANKS-1:0][ROWS-1:0] written_q;
+  logic                                  a_last_q;
+  logic [SET_W-1:0]                      a_set_q;
+  logic [BANKS-1:0]                      a_valid_q;
+  logic [BANKS-1:0][   ROW_W-1:0]        a_row_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]        a_data_q;
+  logic [BANKS-1:0]                      a_add;
 
-  logic [BANKS-1:0]               b_valid_q;
-  logic [BANKS-1:0]               b_add_q;
-  logic [BANKS-1:0][   ROW_W-1:0] b_row_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0] b_data_q;
-  logic [BANKS-1:0]               b_forward_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0] b_forward_data_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0] bank_wdata;
+  logic                                  b_last_q;
+  logic [SET_W-1:0]                      b_set_q;
+  logic [BANKS-1:0]                      b_valid_q;
+  logic [BANKS-1:0]                      b_add_q;
+  logic [BANKS-1:0][   ROW_W-1:0]        b_row_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]        b_data_q;
+  logic [BANKS-1:0]                      b_forward_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]        b_forward_data_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]        bank_wdata;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_written
-    assign a_add[bank] = written_q[bank][a_row_q[bank]];
+    assign a_add[bank] = written_q[a_set_q][bank][a_row_q[bank]];
   end
 
   // A position can come back in the very next chunk of the channel
@@ -180,9 +221,13 @@ module gw_recovery_fold #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q        <= '0;
+      a_last_q         <= 1'b0;
+      a_set_q          <= '0;
       a_valid_q        <= '0;
       a_row_q          <= '0;
       a_data_q         <= '0;
+      b_last_q         <= 1'b0;
+      b_set_q          <= '0;
       b_valid_q        <= '0;
       b_add_q          <= '0;
       b_row_q          <= '0;
@@ -190,22 +235,27 @@ module gw_recovery_fold #(
       b_forward_q      <= '0;
       b_forward_data_q <= '0;
     end else begin
+      a_last_q  <= in_last_q;
+      a_set_q   <= in_set_q;
       a_valid_q <= map_valid;
       a_row_q   <= map_row;
       a_data_q  <= map_data;
+      b_last_q  <= a_last_q;
+      b_set_q   <= a_set_q;
       b_valid_q <= a_valid_q;
       b_add_q   <= a_add;
       b_row_q   <= a_row_q;
       b_data_q  <= a_data_q;
       for (int bank = 0; bank < BANKS; bank++) begin
-        b_forward_q[bank]      <= b_valid_q[bank] && (b_row_q[bank] == a_row_q[bank]);
+        b_forward_q[bank] <= b_valid_q[bank] && (b_set_q == a_set_q) &&
+                             (b_row_q[bank] == a_row_q[bank]);
         b_forward_data_q[bank] <= bank_wdata[bank];
         if (a_valid_q[bank]) begin
-          written_q[bank][a_row_q[bank]] <= 1'b1;
+          written_q[a_set_q][bank][a_row_q[bank]] <= 1'b1;
         end
       end
       if (start_i) begin
-        written_q <= '0;
+        written_q[fill_next_q] <= '0;
       end
     end
   end
@@ -214,32 +264,18 @@ module gw_recovery_fold #(
   // Staging banks
   // --------------------------------------------------------------------------
 
-  // Two sets of banks alternate, so a job is written out of one set while
-  // the next job folds into the other.
-  logic                           fill_set_q;
-  logic                           dump_set_q;
   logic                           dump_read;
   logic [ROW_W-1:0]               dump_row;
-  logic [BANKS-1:0][LLR_CH_W-1:0] fill_rdata;
+  logic [SET_W-1:0]               ret_set_q;
   logic [BANKS-1:0][LLR_CH_W-1:0] bank_rdata;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_set_q <= 1'b0;
-      dump_set_q <= 1'b0;
-    end else if (dump_i) begin
-      fill_set_q <= !fill_set_q;
-      dump_set_q <= fill_set_q;
-    end
-  end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
 
-    logic        [LLR_CH_W-1:0]               old_value;
-    logic signed [  LLR_CH_W:0]               sum;
-    logic        [         1:0][LLR_CH_W-1:0] set_rdata;
+    logic        [LLR_CH_W-1:0]                  old_value;
+    logic signed [  LLR_CH_W:0]                  sum;
+    logic        [    SETS-1:0][LLR_CH_W-1:0]    set_rdata;
 
-    assign old_value = b_forward_q[bank] ? b_forward_data_q[bank] : fill_rdata[bank];
+    assign old_value = b_forward_q[bank] ? b_forward_data_q[bank] : set_rdata[b_set_q];
     assign sum = (LLR_CH_W + 1)'(signed'(old_value)) + (LLR_CH_W + 1)'(signed'(b_data_q[bank]));
 
     always_comb begin
@@ -254,32 +290,68 @@ module gw_recovery_fold #(
       end
     end
 
-    for (genvar set = 0; set < 2; set++) begin : g_set
-      logic fill_here;
+    for (genvar set = 0; set < SETS; set++) begin : g_set
+      logic fill_read;
       logic dump_here;
-      assign fill_here = (fill_set_q == 1'(set));
-      assign dump_here = dump_read && (dump_set_q == 1'(set));
+      assign fill_read = a_valid_q[bank] && (a_set_q == SET_W'(set));
+      assign dump_here = dump_read && (dump_set_q == SET_W'(set));
 
       gw_ram_1r1w #(
           .DEPTH(ROWS),
           .WIDTH(LLR_CH_W)
       ) u_ram (
           .clk_i  (clk_i),
-          .we_i   (b_valid_q[bank] && fill_here),
+          .we_i   (b_valid_q[bank] && (b_set_q == SET_W'(set))),
           .waddr_i(b_row_q[bank]),
           .wdata_i(bank_wdata[bank]),
-          .re_i   (dump_here || (a_valid_q[bank] && fill_here)),
+          .re_i   (dump_here || fill_read),
           .raddr_i(dump_here ? dump_row : a_row_q[bank]),
           .rdata_o(set_rdata[set])
       );
+
+      `GW_ASSERT_NEVER(read_clash, dump_here && fill_read, clk_i, rst_ni)
     end
 
-    assign fill_rdata[bank] = set_rdata[fill_set_q];
-    assign bank_rdata[bank] = set_rdata[dump_set_q];
+    assign bank_rdata[bank] = set_rdata[ret_set_q];
 
   end
 
   assign busy_o = in_valid_q || (a_valid_q != '0) || (b_valid_q != '0);
+
+  // --------------------------------------------------------------------------
+  // Set states
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      set_state_d[set] = set_state_q[set];
+      if (start_i && (fill_next_q == SET_W'(set))) set_state_d[set] = SET_FILL;
+      if (b_last_q && (b_set_q == SET_W'(set))) set_state_d[set] = SET_FULL;
+      if (dump_take && (dump_next_q == SET_W'(set))) set_state_d[set] = SET_DUMP;
+      if (dump_release && (dump_set_q == SET_W'(set))) set_state_d[set] = SET_FREE;
+      if (abort_i && (fill_set_q == SET_W'(set))) set_state_d[set] = SET_FREE;
+    end
+  end
+
+  // A failed job gives its set back, and the next job takes the same set so
+  // that fills and write-outs keep one order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_state_q <= '{default: SET_FREE};
+      fill_next_q <= '0;
+      fill_set_q  <= '0;
+    end else begin
+      set_state_q <= set_state_d;
+      if (start_i) begin
+        fill_set_q  <= fill_next_q;
+        fill_next_q <= after(fill_next_q);
+      end else if (abort_i) begin
+        fill_next_q <= fill_set_q;
+      end
+    end
+  end
+
+  assign start_ready_o = (set_state_q[fill_next_q] == SET_FREE);
 
   // --------------------------------------------------------------------------
   // Dump sequencing
@@ -295,49 +367,86 @@ module gw_recovery_fold #(
   logic        [GROUP_W-1:0] group_q;
   logic                      ret_valid_q;
   logic        [GROUP_W-1:0] ret_group_q;
-  logic        [GROUP_W-1:0] last_group;
-  logic                      small_code;
 
-  assign last_group = GROUP_W'((n_size >> 3) - (POS_W + 1)'(1));
-  assign small_code = (n_log2_q < NLOG_W'(8));
-  assign dump_read  = (state_q == DUMP_READ);
-  assign dump_row   = ROW_W'(group_q >> (BANK_W - 3));
+  // settings of the set being read, and of the set whose read returns
+  logic        [   NLOG_W-1:0] dump_n_log2;
+  logic        [GROUP_W-1:0] dump_last_group;
+  logic                      dump_small;
+  logic        [   NLOG_W-1:0] ret_n_log2;
+  logic        [GROUP_W-1:0] ret_last_group;
+  logic                      ret_small;
+  logic        [   POS_W:0] ret_size;
+
+  assign dump_n_log2     = set_n_log2_q[dump_set_q];
+  assign dump_last_group = GROUP_W'((((POS_W + 1)'(1) << dump_n_log2) >> 3) - (POS_W + 1)'(1));
+  assign dump_small      = (dump_n_log2 < NLOG_W'(8));
+  assign ret_n_log2      = set_n_log2_q[ret_set_q];
+  assign ret_size        = (POS_W + 1)'(1) << ret_n_log2;
+  assign ret_last_group  = GROUP_W'((ret_size >> 3) - (POS_W + 1)'(1));
+  assign ret_small       = (ret_n_log2 < NLOG_W'(8));
+
+  assign dump_read   = (state_q == DUMP_READ);
+  assign dump_row    = ROW_W'(group_q >> (BANK_W - 3));
+  assign dump_finish = dump_read && (group_q == dump_last_group);
+
+  // a small code keeps its set, and so its settings, until the emit is over
+  assign dump_release = dump_small ? ((state_q == DUMP_EMIT) && !ret_valid_q &&
+                                      (group_q == dump_last_group)) : dump_finish;
+
+  // Write-outs of large codes follow each other without a gap. Small codes
+  // gather in flops first, so the next one waits for the emit.
+  always_comb begin
+    dump_take = 1'b0;
+    if (set_state_q[dump_next_q] == SET_FULL) begin
+      dump_take = (state_q == DUMP_IDLE) || (dump_finish && !dump_small);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= DUMP_IDLE;
       group_q     <= '0;
+      dump_next_q <= '0;
+      dump_set_q  <= '0;
       ret_valid_q <= 1'b0;
       ret_group_q <= '0;
+      ret_set_q   <= '0;
     end else begin
       ret_valid_q <= dump_read;
       ret_group_q <= group_q;
+      ret_set_q   <= dump_set_q;
 
       case (state_q)
-        DUMP_IDLE: begin
-          if (dump_i) begin
-            state_q <= DUMP_READ;
-            group_q <= '0;
-          end
-        end
         DUMP_READ: begin
           group_q <= group_q + GROUP_W'(1);
-          if (group_q == last_group) begin
+          if (dump_finish) begin
             group_q <= '0;
-            state_q <= small_code ? DUMP_EMIT : DUMP_IDLE;
+            state_q <= dump_small ? DUMP_EMIT : DUMP_IDLE;
           end
         end
         DUMP_EMIT: begin
           // the first group waits one cycle for the last read to land
           if (!ret_valid_q) begin
             group_q <= group_q + GROUP_W'(1);
-            if (group_q == last_group) begin
+            if (group_q == dump_last_group) begin
+              group_q <= '0;
               state_q <= DUMP_IDLE;
             end
           end
         end
-        default: state_q <= DUMP_IDLE;
+        default: ;
       endcase
+
+      if (abort_i) begin
+        dump_next_q <= fill_set_q;
+      end
+
+      if (dump_take) begin
+        state_q     <= DUMP_READ;
+        group_q     <= '0;
+        dump_set_q  <= dump_next_q;
+        dump_next_q <= after(dump_next_q);
+      end
     end
   end
 
@@ -355,10 +464,10 @@ module gw_recovery_fold #(
       logic [E_W-1:0] position;
       position     = E_W'({ret_group_q, 3'(lane)});
       filled[lane] = bank_rdata[{ret_half, 3'(lane)}];
-      if ((rm_mode_q == RM_PUNCT) && (position < offset_q)) begin
+      if ((set_rm_mode_q[ret_set_q] == RM_PUNCT) && (position < set_offset_q[ret_set_q])) begin
         filled[lane] = '0;
       end
-      if ((rm_mode_q == RM_SHORTEN) && (position >= e_len_q)) begin
+      if ((set_rm_mode_q[ret_set_q] == RM_SHORTEN) && (position >= set_e_len_q[ret_set_q])) begin
         filled[lane] = CH_HIGH[LLR_CH_W-1:0];
       end
     end
@@ -374,15 +483,15 @@ module gw_recovery_fold #(
   logic [SMALL-1:0][LLR_CH_W-1:0] gather_q;
 
   always_ff @(posedge clk_i) begin
-    if (ret_valid_q && small_code) begin
+    if (ret_valid_q && ret_small) begin
       for (int d = 0; d < SMALL; d++) begin
         logic [SMALL_W-1:0] source;
-        case (n_log2_q)
+        case (ret_n_log2)
           NLOG_W'(5): source = SOURCE_32[d];
           NLOG_W'(6): source = SOURCE_64[d];
           default:    source = SOURCE_128[d];
         endcase
-        if ((d < 32'(n_size)) && (GROUP_W'(source[SMALL_W-1:3]) == ret_group_q)) begin
+        if ((d < 32'(ret_size)) && (GROUP_W'(source[SMALL_W-1:3]) == ret_group_q)) begin
           gather_q[d] <= filled[source[2:0]];
         end
       end
@@ -400,15 +509,16 @@ module gw_recovery_fold #(
   logic    [GROUP_W-1:0] block_offset;
   logic    [        1:0] large_shift;
   logic                  out_valid_q;
+  logic                  out_core_q;
   llr_wr_t               out_q;
   logic                  done_q;
 
-  assign large_emit = ret_valid_q && !small_code;
+  assign large_emit = ret_valid_q && !ret_small;
   assign small_emit = (state_q == DUMP_EMIT) && !ret_valid_q;
 
   // for N >= 256 one stored group maps onto one code-bit group
   always_comb begin
-    large_shift  = 2'(n_log2_q - NLOG_W'(8));
+    large_shift  = 2'(ret_n_log2 - NLOG_W'(8));
     block        = 5'(ret_group_q >> large_shift);
     block_offset = ret_group_q & ((GROUP_W'(1) << large_shift) - GROUP_W'(1));
     large_group  = (GROUP_W'(gw_tables_pkg::SUBBLOCK_PATTERN[block]) << large_shift) | block_offset;
@@ -417,31 +527,42 @@ module gw_recovery_fold #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_core_q  <= 1'b0;
       out_q       <= '0;
       done_q      <= 1'b0;
     end else begin
       out_valid_q <= large_emit || small_emit;
       done_q      <= 1'b0;
       if (large_emit) begin
-        out_q.half <= half_q;
+        out_core_q <= set_core_q[ret_set_q];
+        out_q.half <= set_half_q[ret_set_q];
         out_q.addr <= GROUP_ADDR_W'(large_group);
         out_q.data <= filled;
-        done_q     <= (ret_group_q == last_group);
+        done_q     <= (ret_group_q == ret_last_group);
       end else if (small_emit) begin
-        out_q.half <= half_q;
+        out_core_q <= set_core_q[dump_set_q];
+        out_q.half <= set_half_q[dump_set_q];
         out_q.addr <= GROUP_ADDR_W'(group_q);
         for (int lane = 0; lane < LANES; lane++) begin
           out_q.data[lane] <= gather_q[{group_q[SMALL_W-4:0], 3'(lane)}];
         end
-        done_q <= (group_q == last_group);
+        done_q <= (group_q == dump_last_group);
       end
     end
   end
 
-  assign dump_busy_o = (state_q != DUMP_IDLE) || ret_valid_q || out_valid_q;
-  assign wr_valid_o  = out_valid_q;
-  assign wr_o        = out_q;
-  assign dump_done_o = done_q;
+  // no job waits for or is in its write-out
+  always_comb begin
+    idle_o = (state_q == DUMP_IDLE) && !ret_valid_q && !out_valid_q && !done_q;
+    for (int set = 0; set < SETS; set++) begin
+      if ((set_state_q[set] == SET_FULL) || (set_state_q[set] == SET_DUMP)) idle_o = 1'b0;
+    end
+  end
+
+  assign wr_valid_o = out_valid_q;
+  assign wr_core_o  = out_core_q;
+  assign wr_o       = out_q;
+  assign done_o     = done_q;
 
   // --------------------------------------------------------------------------
   // Checks
@@ -458,7 +579,14 @@ module gw_recovery_fold #(
     end
   end
 
-  `GW_ASSERT_NEVER(dump_while_busy, dump_i && (busy_o || dump_busy_o), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(start_not_free, start_i && !start_ready_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(abort_while_busy, abort_i && busy_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(abort_not_filling, abort_i && (set_state_q[fill_set_q] != SET_FILL), clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(last_not_filling, b_last_q && (set_state_q[b_set_q] != SET_FILL), clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(chunk_not_filling, chunk_valid_i && (set_state_q[fill_set_q] != SET_FILL),
+                   clk_i, rst_ni)
   `GW_ASSERT_NEVER(
       bank_collision, chunk_valid_i && (($countones
       (lane_hits[0] | lane_hits[1] | lane_hits[2] | lane_hits[3] | lane_hits[4] | lane_hits[5] | lane_hits[6] | lane_hits[7]

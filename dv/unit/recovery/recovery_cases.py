@@ -107,16 +107,19 @@ def directed(build):
     return cases
 
 
-def rate_set(build):
+def rate_set(build, kind):
     """Runs of four equal jobs, so the interval between done pulses is the rate."""
     nmax_log2 = NMAX[build].bit_length() - 1
-    ilv = [0, 1] if CHANNEL_ILV[build] else [0]
-    configs = []
-    for ibil in ilv:
-        configs += [(5, 32, RM_REPEAT, ibil), (6, 54, RM_PUNCT, ibil), (7, 108, RM_SHORTEN, ibil),
-                    (8, 256, RM_REPEAT, ibil), (9, 864, RM_REPEAT, ibil), (9, 400, RM_PUNCT, ibil),
-                    (nmax_log2, 1 << nmax_log2, RM_REPEAT, ibil), (nmax_log2, EMAX, RM_REPEAT, ibil),
-                    (8, EMAX, RM_REPEAT, ibil)]
+    if kind == "short":
+        ilv = [0, 1] if CHANNEL_ILV[build] else [0]
+        configs = [(5, 32, RM_REPEAT, ibil) for ibil in ilv]
+        configs += [(6, 54, RM_PUNCT, ibil) for ibil in ilv]
+        configs += [(7, 108, RM_SHORTEN, ibil) for ibil in ilv]
+    else:
+        ibil = 1 if kind == "uplink" else 0
+        configs = [(8, 256, RM_REPEAT, ibil), (9, 864, RM_REPEAT, ibil), (9, 400, RM_PUNCT, ibil),
+                   (9, 480, RM_SHORTEN, ibil), (nmax_log2, 1 << nmax_log2, RM_REPEAT, ibil),
+                   (nmax_log2, EMAX, RM_REPEAT, ibil), (8, EMAX, RM_REPEAT, ibil)]
     return [config for config in configs for _ in range(4)]
 
 
@@ -173,13 +176,13 @@ def main():
     parser.add_argument("--build", required=True, choices=sorted(NMAX))
     parser.add_argument("--count", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--rate", action="store_true")
+    parser.add_argument("--rate", choices=["downlink", "uplink", "short"])
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
     rng = random.Random(opts.seed)
     if opts.rate:
-        specs = rate_set(opts.build)
+        specs = rate_set(opts.build, opts.rate)
     else:
         specs = directed(opts.build) + [random_case(opts.build, rng) for _ in range(opts.count)]
     lines = []

@@ -63,9 +63,11 @@ module tb_recovery;
   string       cases_path;
   int unsigned seed = 1;
   bit          fast = 0;
+  bit          rate_check = 0;
   int unsigned error_every = 0;
   int          reset_after = -1;
   int unsigned failures = 0;
+  int unsigned lost_at_reset = 0;
   longint      cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -85,20 +87,34 @@ module tb_recovery;
   // --------------------------------------------------------------------------
 
   logic   [127:0] image        [longint];
-  longint         region_first;
-  longint         region_last;
 
   typedef struct {
     longint      addr;
     int unsigned beats;
     longint      release_at;
     int          bad_beat;
+    int          owner;
   } burst_t;
 
   burst_t      bursts         [$];
-  int unsigned bursts_seen;
-  int          error_burst;
-  int unsigned bad_beats_sent;
+
+  // Reads are matched to the request in flight whose region holds them. A
+  // read of a request's first beat starts its burst count again, because a
+  // job is read again from its first beat after an older job fails.
+  longint      region_first   [int];
+  longint      region_last    [int];
+  int unsigned bursts_seen    [int];
+  int          error_burst    [int];
+  int          inflight       [$];
+
+  function automatic int owner(input longint first_byte, input longint last_byte);
+    foreach (inflight[k]) begin
+      if ((first_byte >= region_first[inflight[k]]) && (last_byte <= region_last[inflight[k]])) begin
+        return inflight[k];
+      end
+    end
+    return -1;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -115,26 +131,43 @@ module tb_recovery;
     end else if (ar_valid && ar_ready) begin
       burst_t burst;
       longint last_byte;
+      int     index;
       burst.addr       = longint'(ar.addr);
       burst.beats      = int'(ar.len) + 1;
       burst.release_at = cycle + (fast ? 8 : 4 + draw(40));
       burst.bad_beat   = -1;
       last_byte        = burst.addr + 16 * burst.beats - 1;
+      index            = owner(burst.addr, last_byte);
+      burst.owner      = index;
       if (ar.addr[3:0] != 4'd0) fail($sformatf("unaligned read at %0h", ar.addr));
       if ((burst.addr >> 12) != (last_byte >> 12))
         fail($sformatf("read burst at %0h crosses 4 KB", ar.addr));
-      if ((burst.addr < region_first) || (last_byte > region_last)) begin
-        fail($sformatf("read at %0h outside %0h..%0h", ar.addr, region_first, region_last));
+      if (index < 0) begin
+        fail($sformatf("read at %0h outside every request in flight", ar.addr));
+      end else begin
+        if (burst.addr == region_first[index]) bursts_seen[index] = 0;
+        if (int'(bursts_seen[index]) == error_burst[index]) begin
+          burst.bad_beat = int'(draw(burst.beats));
+        end
+        bursts_seen[index]++;
       end
-      if (int'(bursts_seen) == error_burst) begin
-        burst.bad_beat = int'(draw(burst.beats));
-      end
-      bursts_seen++;
       bursts.push_back(burst);
     end
   end
 
+  // errors met while another job's reads are out, on either side
+  int unsigned errors_before_next = 0;
+  int unsigned errors_behind_older = 0;
   int unsigned beat_index = 0;
+  int unsigned next_failed_first = 0;
+
+  // the next job's read fails while the current job still loads
+  always @(posedge clk) begin
+    if (rst_n && (dut.u_fetch.failed_q == 2'b10) && (dut.u_fetch.failed_d == 2'b10) &&
+        (dut.state_q != 2'd0)) begin
+      next_failed_first++;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -157,7 +190,15 @@ module tb_recovery;
         r.data  <= image.exists(addr >> 4) ? image[addr>>4] : {4{32'hdead_beef}};
         r.resp  <= (int'(beat_index) == burst.bad_beat) ? 2'b10 : 2'b00;
         r.last  <= (beat_index == burst.beats - 1);
-        if (int'(beat_index) == burst.bad_beat) bad_beats_sent++;
+        if (int'(beat_index) == burst.bad_beat) begin
+          foreach (bursts[k]) begin
+            if (bursts[k].owner > burst.owner) begin
+              errors_before_next++;
+              break;
+            end
+          end
+          if ((inflight.size() != 0) && (inflight[0] != burst.owner)) errors_behind_older++;
+        end
         if (beat_index == burst.beats - 1) begin
           void'(bursts.pop_front());
           beat_index <= 0;
@@ -185,15 +226,53 @@ module tb_recovery;
   // Write and done checking
   // --------------------------------------------------------------------------
 
-  int                 inflight        [$];
   longint             accepted_at     [int];
-  int                 fetch_case = -1;
+  longint             done_at         [int];
   bit                 seen_group      [longint];
   int unsigned        groups_seen     [int];
   int unsigned        cases_done = 0;
   longint             last_done = 0;
 
+  // A done pulse can share its cycle with the first write of the next job,
+  // so the done is taken first.
   always @(posedge clk) begin
+    if (rst_n) begin
+      if (err[ERR_LLR_FETCH] != (done_valid && done.error))
+        fail("ERR_LLR_FETCH does not match the done pulse");
+      if ((err & ~(NUM_ERR'(1) << ERR_LLR_FETCH)) != '0) fail("unexpected error bit");
+      if (done_valid) begin
+        int       index;
+        rec_req_t request;
+        string    mode;
+        if (inflight.size() == 0) begin
+          fail("done with no request in flight");
+        end else begin
+          index   = inflight.pop_front();
+          request = requests[index];
+          if ((done.core != request.core) || (done.half != request.half))
+            fail("done for the wrong buffer");
+          if (done.error != error_case[index]) begin
+            fail($sformatf("case %0d: done.error %0b", case_ids[index], done.error));
+          end
+          if (!error_case[index] && (groups_seen[index] != (1 << request.n_log2) / 8)) begin
+            fail($sformatf("case %0d: %0d groups written", case_ids[index], groups_seen[index]));
+          end
+          case (request.rm_mode)
+            RM_REPEAT: mode = "repeat";
+            RM_PUNCT:  mode = "puncture";
+            default:   mode = "shorten";
+          endcase
+          $display("case %0d N=%0d E=%0d %s ibil=%0d shift=%0d%s latency=%0d interval=%0d",
+                   case_ids[index], 1 << request.n_log2, request.e_len, mode, request.ibil,
+                   request.llr_shift, error_case[index] ? " error" : "",
+                   cycle - accepted_at[index], cycle - last_done);
+          done_at[index] = cycle;
+          last_done = cycle;
+          cases_done++;
+        end
+      end
+    end
+
     if (rst_n && (wr_valid != '0)) begin
       int     index;
       longint key;
@@ -227,43 +306,57 @@ module tb_recovery;
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (err[ERR_LLR_FETCH] != (done_valid && done.error))
-        fail("ERR_LLR_FETCH does not match the done pulse");
-      if ((err & ~(NUM_ERR'(1) << ERR_LLR_FETCH)) != '0) fail("unexpected error bit");
-      if (done_valid) begin
-        int       index;
-        rec_req_t request;
-        string    mode;
-        if (inflight.size() == 0) begin
-          fail("done with no request in flight");
-        end else begin
-          index   = inflight.pop_front();
-          request = requests[index];
-          if ((done.core != request.core) || (done.half != request.half))
-            fail("done for the wrong buffer");
-          if (done.error != error_case[index]) begin
-            fail($sformatf("case %0d: done.error %0b", case_ids[index], done.error));
-          end
-          if (!error_case[index] && (groups_seen[index] != (1 << request.n_log2) / 8)) begin
-            fail($sformatf("case %0d: %0d groups written", case_ids[index], groups_seen[index]));
-          end
-          case (request.rm_mode)
-            RM_REPEAT: mode = "repeat";
-            RM_PUNCT:  mode = "puncture";
-            default:   mode = "shorten";
-          endcase
-          $display("case %0d N=%0d E=%0d %s ibil=%0d shift=%0d%s latency=%0d interval=%0d",
-                   case_ids[index], 1 << request.n_log2, request.e_len, mode, request.ibil,
-                   request.llr_shift, error_case[index] ? " error" : "",
-                   cycle - accepted_at[index], cycle - last_done);
-          last_done = cycle;
-          cases_done++;
+  // --------------------------------------------------------------------------
+  // Rate
+  // --------------------------------------------------------------------------
+
+  // Each run of equal jobs gives one rate from the done pulses of its second
+  // to last job. A job moves max(E, N) LLRs, because it reads E and writes N,
+  // both at most 8 a cycle.
+  localparam int unsigned BUDGET = 8;
+
+  task automatic report_rates();
+    int first;
+    first = 0;
+    while (first < requests.size()) begin
+      int       last;
+      rec_req_t request;
+      longint   span;
+      longint   moved;
+      string    mode;
+      request = requests[first];
+      last    = first;
+      while ((last + 1 < requests.size()) && (requests[last+1].e_len == request.e_len) &&
+             (requests[last+1].n_log2 == request.n_log2) &&
+             (requests[last+1].rm_mode == request.rm_mode) &&
+             (requests[last+1].ibil == request.ibil)) begin
+        last++;
+      end
+      case (request.rm_mode)
+        RM_REPEAT: mode = "repeat";
+        RM_PUNCT:  mode = "puncture";
+        default:   mode = "shorten";
+      endcase
+      if ((last - first < 2) || !done_at.exists(first) || !done_at.exists(last)) begin
+        fail($sformatf("rate N=%0d E=%0d %s ibil=%0d: no run of three or more jobs",
+                       1 << request.n_log2, request.e_len, mode, request.ibil));
+      end else begin
+        span  = done_at[last] - done_at[first];
+        moved = longint'(last - first) * longint'((request.e_len > (1 << request.n_log2)) ?
+                                                 request.e_len : (1 << request.n_log2));
+        $display("rate N=%0d E=%0d %s ibil=%0d: %0d cycles a job, %0.2f LLRs per cycle (%0.2f read)%s",
+                 1 << request.n_log2, request.e_len, mode, request.ibil,
+                 span / (last - first), real'(moved) / real'(span),
+                 real'(longint'(last - first) * request.e_len) / real'(span),
+                 (moved < span * BUDGET) ? " BELOW BUDGET" : "");
+        if (moved < span * BUDGET) begin
+          fail($sformatf("rate N=%0d E=%0d %s ibil=%0d below %0d LLRs per cycle",
+                         1 << request.n_log2, request.e_len, mode, request.ibil, BUDGET));
         end
       end
+      first = last + 1;
     end
-  end
+  endtask
 
   // --------------------------------------------------------------------------
   // Main
@@ -288,6 +381,7 @@ module tb_recovery;
     void'($value$plusargs("errors=%d", error_every));
     void'($value$plusargs("reset_after=%d", reset_after));
     fast = $test$plusargs("fast");
+    rate_check = $test$plusargs("rate");
 
     file = $fopen(cases_path, "r");
     if (file == 0) begin
@@ -367,11 +461,10 @@ module tb_recovery;
       while (!req_ready) @(posedge clk);
       first_beat = longint'(requests[i].llr_addr) & ~longint'(15);
       beats = (longint'(requests[i].llr_addr % 16) + longint'(requests[i].e_len) + 15) / 16;
-      region_first = first_beat;
-      region_last = first_beat + 16 * beats - 1;
-      bursts_seen = 0;
-      bad_beats_sent = 0;
-      error_burst = error_case[i] ? ((beats > 8) ? 1 : 0) : -1;
+      region_first[i] = first_beat;
+      region_last[i] = first_beat + 16 * beats - 1;
+      bursts_seen[i] = 0;
+      error_burst[i] = error_case[i] ? ((beats > 8) ? 1 : 0) : -1;
       accepted_at[i] = cycle;
       groups_seen[i] = 0;
       inflight.push_back(i);
@@ -383,6 +476,7 @@ module tb_recovery;
       if (i == reset_after) begin
         repeat (5 + draw(60)) @(negedge clk);
         $display("reset with %0d requests in flight", inflight.size());
+        lost_at_reset = inflight.size();
         rst_n = 1'b0;
         repeat (3) @(negedge clk);
         inflight.delete();
@@ -403,8 +497,13 @@ module tb_recovery;
     if (bursts.size() != 0) fail("read bursts left over");
 
     $display("%0d cases run", cases_done);
+    $display("%0d errors with a later job's reads out, %0d behind an older job",
+             errors_before_next, errors_behind_older);
+    $display("%0d cycles with the next job failed under a loading one", next_failed_first);
+    if (rate_check) report_rates();
     if ((reset_after < 0) && (cases_done != requests.size())) fail("not every case finished");
-    if ((reset_after >= 0) && (cases_done + 2 < requests.size())) fail("too few cases finished");
+    if ((reset_after >= 0) && (cases_done + lost_at_reset != requests.size()))
+      fail("a case other than those cut by the reset did not finish");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", failures);
     $finish;
