@@ -35,7 +35,8 @@ module gw_recovery #(
   localparam int unsigned POS_W = $clog2(CODE_MAX);
   localparam int unsigned BANKS = 16;
   localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned LANES = GROUP_LLRS;
+  localparam int unsigned LANES = MEM_DATA_W / LLR_MEM_W;
+  localparam int unsigned TAKE_W = $clog2(LANES + 1);
   localparam int unsigned SIDE_W = 7;
   localparam int unsigned TRI_MAX = 1 << SIDE_W;
 
@@ -113,7 +114,7 @@ module gw_recovery #(
   logic      [   E_W-1:0]               base_q;
 
   // datapath hand-offs
-  logic      [       3:0]               take;
+  logic      [TAKE_W-1:0]               take;
   logic      [       5:0]               avail;
   logic      [ LANES-1:0][LLR_CH_W-1:0] fetch_data;
   logic                                 fetch_ready;
@@ -130,15 +131,15 @@ module gw_recovery #(
   logic                                 done_valid_q;
   rec_done_t                            done_q;
 
-  assign accept      = req_valid_i && req_ready_o;
+  assign accept = req_valid_i && req_ready_o;
   assign req_ready_o = ready_q && !next_valid_q;
-  assign issue       = next_valid_q && !next_issued_q && fetch_ready;
-  assign job_end     = (state_q == ST_LOAD) && (take != '0) && (E_W'(take) == e_left_q);
+  assign issue = next_valid_q && !next_issued_q && fetch_ready;
+  assign job_end = (state_q == ST_LOAD) && (take != '0) && (E_W'(take) == e_left_q);
   assign launch      = next_valid_q && next_issued_q && (prep_q == PREP_DONE) && fold_ready &&
                        ((state_q == ST_IDLE) || job_end);
 
   // a failed job reports once its bursts are back and every older job is out
-  assign drain_done  = (state_q == ST_DRAIN) && fetch_drained && !fold_busy && fold_idle;
+  assign drain_done = (state_q == ST_DRAIN) && fetch_drained && !fold_busy && fold_idle;
 
   // --------------------------------------------------------------------------
   // Lane positions
@@ -147,11 +148,11 @@ module gw_recovery #(
   // In stream order the channel interleaver walks down a column, so lane k
   // sits k rows below the head. Row i + k starts k*d - k(k-1)/2 entries after
   // row i, with d = T - i.
-  logic [  LANES:0][  E_W-1:0] lane_step;
-  logic [LANES-1:0][  E_W-1:0] lane_e;
-  logic [LANES-1:0][POS_W-1:0] lane_pos;
-  logic [      3:0]            limit;
-  logic [      3:0]            distinct;
+  logic [   LANES:0][  E_W-1:0] lane_step;
+  logic [ LANES-1:0][  E_W-1:0] lane_e;
+  logic [ LANES-1:0][POS_W-1:0] lane_pos;
+  logic [TAKE_W-1:0]            limit;
+  logic [TAKE_W-1:0]            distinct;
 
   always_comb begin
     for (int k = 0; k <= LANES; k++) begin
@@ -168,22 +169,22 @@ module gw_recovery #(
   end
 
   always_comb begin
-    limit = (e_left_q > E_W'(LANES)) ? 4'(LANES) : 4'(e_left_q);
+    limit = (e_left_q > E_W'(LANES)) ? TAKE_W'(LANES) : TAKE_W'(e_left_q);
     if (req_q.ibil && (col_left_q < (SIDE_W + 1)'(limit))) begin
-      limit = 4'(col_left_q);
+      limit = TAKE_W'(col_left_q);
     end
     if (6'(limit) > avail) begin
-      limit = 4'(avail);
+      limit = TAKE_W'(avail);
     end
   end
 
   // lanes up to the first one whose bank an earlier lane already uses
   always_comb begin
-    distinct = 4'(LANES);
+    distinct = TAKE_W'(LANES);
     for (int k = LANES - 1; k > 0; k--) begin
       for (int j = 0; j < k; j++) begin
         if (lane_pos[k][BANK_W-1:0] == lane_pos[j][BANK_W-1:0]) begin
-          distinct = 4'(k);
+          distinct = TAKE_W'(k);
         end
       end
     end
@@ -279,7 +280,7 @@ module gw_recovery #(
           next_last_len_q <= (SIDE_W + 1)'(tail_rows) + (SIDE_W + 1)'(1) -
                              (SIDE_W + 1)'((E_W + 1)'(next_gap_q) - TRIANGLE[tail_rows]);
           next_col_left_q <= next_side_q - (SIDE_W + 1)'(tail_rows);
-          prep_q          <= PREP_DONE;
+          prep_q <= PREP_DONE;
         end
         default: ;
       endcase
@@ -382,7 +383,9 @@ module gw_recovery #(
   // Fetch
   // --------------------------------------------------------------------------
 
-  gw_recovery_fetch u_fetch (
+  gw_recovery_fetch #(
+      .LANES(LANES)
+  ) u_fetch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .issue_i       (issue),
@@ -415,13 +418,14 @@ module gw_recovery #(
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      take_mask[k] = (4'(k) < take);
+      take_mask[k] = (TAKE_W'(k) < take);
     end
   end
 
   gw_recovery_fold #(
       .CODE_MAX(CODE_MAX),
-      .BANKS(BANKS)
+      .BANKS(BANKS),
+      .LANES(LANES)
   ) u_fold (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -474,8 +478,7 @@ module gw_recovery #(
       accept && ((req_i.rm_mode == RM_REPEAT) != (32'(req_i.e_len) >= (32'(1) << req_i.n_log2))),
       clk_i, rst_ni)
   `GW_ASSERT_ONEHOT0(core_valid, llr_wr_valid_o, clk_i, rst_ni)
-  `GW_ASSERT_NEVER(launch_while_loading, launch && (state_q == ST_LOAD) && !job_end, clk_i,
-                   rst_ni)
+  `GW_ASSERT_NEVER(launch_while_loading, launch && (state_q == ST_LOAD) && !job_end, clk_i, rst_ni)
   `GW_ASSERT_NEVER(fold_done_in_drain, fold_done && drain_done, clk_i, rst_ni)
   `GW_COVER(back_to_back, launch && job_end, clk_i, rst_ni)
   `GW_COVER(next_fails_first, (state_q == ST_LOAD) && fetch_error && next_issued_q, clk_i, rst_ni)

@@ -5,8 +5,10 @@
 `include "gw_assert.svh"
 
 module gw_recovery_fetch #(
-    parameter int unsigned FIFO_DEPTH = 32,
-    parameter int unsigned MAX_BURST  = 8
+    parameter  int unsigned FIFO_DEPTH = 32,
+    parameter  int unsigned MAX_BURST  = 8,
+    parameter  int unsigned LANES      = 16,
+    localparam int unsigned TAKE_W     = $clog2(LANES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,15 +28,15 @@ module gw_recovery_fetch #(
     input  gw_pkg::mem_rdata_t mem_r_i,
 
     // consumer, in issue order
-    input  logic                                                begin_i,
-    input  logic [                   3:0]                       head_i,
-    input  logic [                   2:0]                       shift_i,
-    input  logic [                   3:0]                       take_i,
-    input  logic                                                end_i,
-    output logic [                   5:0]                       avail_o,
-    output logic [gw_pkg::GROUP_LLRS-1:0][gw_pkg::LLR_CH_W-1:0] data_o,
-    output logic                                                error_o,
-    output logic                                                drained_o
+    input  logic                                    begin_i,
+    input  logic [       3:0]                       head_i,
+    input  logic [       2:0]                       shift_i,
+    input  logic [TAKE_W-1:0]                       take_i,
+    input  logic                                    end_i,
+    output logic [       5:0]                       avail_o,
+    output logic [ LANES-1:0][gw_pkg::LLR_CH_W-1:0] data_o,
+    output logic                                    error_o,
+    output logic                                    drained_o
 );
 
   import gw_pkg::*;
@@ -53,32 +55,32 @@ module gw_recovery_fetch #(
   // Burst issue
   // --------------------------------------------------------------------------
 
-  logic                   ready_q;
-  logic     [ ADDR_W-1:0] beat_addr_q;
-  logic     [BEATS_W-1:0] beats_left_q;
-  logic                   ar_valid_q;
-  mem_cmd_t               ar_q;
-  logic     [  CNT_W-1:0] reserved_q;
-  logic     [        5:0] bursts_q;
+  logic                                ready_q;
+  logic     [ ADDR_W-1:0]              beat_addr_q;
+  logic     [BEATS_W-1:0]              beats_left_q;
+  logic                                ar_valid_q;
+  mem_cmd_t                            ar_q;
+  logic     [  CNT_W-1:0]              reserved_q;
+  logic     [        5:0]              bursts_q;
 
-  logic     [BEATS_W-1:0] beats_total;
-  logic     [        8:0] to_boundary;
-  logic     [BEATS_W-1:0] burst_beats;
-  logic                   issue;
-  logic                   ar_done;
-  logic                   r_beat;
-  logic                   r_done;
-  logic                   r_bad;
-  logic                   push;
-  logic                   pop;
+  logic     [BEATS_W-1:0]              beats_total;
+  logic     [        8:0]              to_boundary;
+  logic     [BEATS_W-1:0]              burst_beats;
+  logic                                issue;
+  logic                                ar_done;
+  logic                                r_beat;
+  logic                                r_done;
+  logic                                r_bad;
+  logic                                push;
+  logic                                pop;
 
   // beats still to return and error flag of the open jobs, oldest first
-  logic     [        1:0] jobs_q;
-  logic     [        1:0] jobs_d;
+  logic     [        1:0]              jobs_q;
+  logic     [        1:0]              jobs_d;
   logic     [        1:0][BEATS_W-1:0] owed_q;
   logic     [        1:0][BEATS_W-1:0] owed_d;
-  logic     [        1:0] failed_q;
-  logic     [        1:0] failed_d;
+  logic     [        1:0]              failed_q;
+  logic     [        1:0]              failed_d;
 
   assign beats_total = BEATS_W'(({1'b0, e_len_i} + (E_W + 1)'(addr_i[3:0]) + (E_W + 1)'(15)) >> 4);
   assign to_boundary = 9'd256 - 9'(beat_addr_q[11:4]);
@@ -94,13 +96,13 @@ module gw_recovery_fetch #(
   assign issue   = ready_q && !ar_valid_q && (failed_q == '0) && (beats_left_q != '0) &&
                    ((32'(reserved_q) + 32'(burst_beats)) <= FIFO_DEPTH);
   assign ar_done = ar_valid_q && mem_ar_ready_i;
-  assign r_beat  = mem_r_valid_i && mem_r_ready_o;
-  assign r_done  = r_beat && mem_r_i.last;
-  assign r_bad   = mem_r_i.resp[1];
+  assign r_beat = mem_r_valid_i && mem_r_ready_o;
+  assign r_done = r_beat && mem_r_i.last;
+  assign r_bad = mem_r_i.resp[1];
 
   // After any error nothing more is queued. The open jobs are restarted
   // from their first beat once every burst has returned.
-  assign push    = r_beat && !r_bad && (failed_q == '0);
+  assign push = r_beat && !r_bad && (failed_q == '0);
 
   // A returned beat belongs to the oldest job that is still owed beats,
   // because both jobs read on one ID and beats return in order.
@@ -190,18 +192,18 @@ module gw_recovery_fetch #(
   // Read data queue
   // --------------------------------------------------------------------------
 
-  logic [     PTR_W-1:0]                    wr_ptr_q;
-  logic [     PTR_W-1:0]                    rd_ptr_q;
-  logic [     CNT_W-1:0]                    count_q;
-  logic [MEM_DATA_W-1:0]                    ram_rdata;
+  logic [     PTR_W-1:0]                 wr_ptr_q;
+  logic [     PTR_W-1:0]                 rd_ptr_q;
+  logic [     CNT_W-1:0]                 count_q;
+  logic [MEM_DATA_W-1:0]                 ram_rdata;
 
-  logic [           2:0]                    window_beats_q;
-  logic [           3:0]                    head_q;
-  logic                                     pending_q;
-  logic [      HOLD-1:0][MEM_DATA_W-1:0]    window_q;
-  logic [           4:0]                    head_sum;
-  logic [           1:0]                    beats_used;
-  logic [           2:0]                    beats_after_pop;
+  logic [           2:0]                 window_beats_q;
+  logic [           3:0]                 head_q;
+  logic                                  pending_q;
+  logic [      HOLD-1:0][MEM_DATA_W-1:0] window_q;
+  logic [           4:0]                 head_sum;
+  logic [           1:0]                 beats_used;
+  logic [           2:0]                 beats_after_pop;
 
   // The pop looks at the window after this cycle's take, so a take that
   // frees a beat refills it at once. Two more beats let the next job's
@@ -283,7 +285,7 @@ module gw_recovery_fetch #(
   assign window_llrs = window_q[1:0];
 
   always_comb begin
-    for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       logic signed [LLR_MEM_W-1:0] raw;
       logic signed [LLR_MEM_W-1:0] shifted;
       raw     = window_llrs[5'(head_q)+5'(lane)];
@@ -304,10 +306,10 @@ module gw_recovery_fetch #(
 
   `GW_ASSERT_HANDSHAKE(ar_hs, mem_ar_valid_o, mem_ar_ready_i, mem_ar_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(take_over_avail, 6'(take_i) > avail_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(take_over_lanes, 32'(take_i) > LANES, clk_i, rst_ni)
   `GW_ASSERT_NEVER(queue_overflow, push && (count_q == CNT_W'(FIFO_DEPTH)), clk_i, rst_ni)
   `GW_ASSERT_NEVER(burst_underflow, r_done && (bursts_q == '0) && !ar_done, clk_i, rst_ni)
-  `GW_ASSERT_NEVER(window_overflow, (4'(window_beats_q) + 4'(pending_q)) > 4'(HOLD), clk_i,
-                   rst_ni)
+  `GW_ASSERT_NEVER(window_overflow, (4'(window_beats_q) + 4'(pending_q)) > 4'(HOLD), clk_i, rst_ni)
   `GW_ASSERT_NEVER(issue_not_ready, issue_i && !issue_ready_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(beat_not_owed, r_beat && (owed_q == '0), clk_i, rst_ni)
   `GW_ASSERT_NEVER(end_with_beats_owed, end_i && (owed_q[0] != '0), clk_i, rst_ni)

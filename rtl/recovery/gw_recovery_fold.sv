@@ -6,7 +6,8 @@
 
 module gw_recovery_fold #(
     parameter int unsigned CODE_MAX = gw_cfg_pkg::NMAX_DEC,
-    parameter int unsigned BANKS = 16
+    parameter int unsigned BANKS = 16,
+    parameter int unsigned LANES = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,11 +21,11 @@ module gw_recovery_fold #(
     input  logic                                  core_i,
     input  logic                                  abort_i,
 
-    input logic                                                chunk_valid_i,
-    input logic                                                chunk_last_i,
-    input logic [gw_pkg::GROUP_LLRS-1:0]                       chunk_mask_i,
-    input logic [gw_pkg::GROUP_LLRS-1:0][$clog2(CODE_MAX)-1:0] chunk_pos_i,
-    input logic [gw_pkg::GROUP_LLRS-1:0][gw_pkg::LLR_CH_W-1:0] chunk_data_i,
+    input logic                                   chunk_valid_i,
+    input logic                                   chunk_last_i,
+    input logic [LANES-1:0]                       chunk_mask_i,
+    input logic [LANES-1:0][$clog2(CODE_MAX)-1:0] chunk_pos_i,
+    input logic [LANES-1:0][gw_pkg::LLR_CH_W-1:0] chunk_data_i,
 
     output logic busy_o,
     output logic idle_o,
@@ -37,12 +38,12 @@ module gw_recovery_fold #(
 
   import gw_pkg::*;
 
-  localparam int unsigned LANES = GROUP_LLRS;
+  localparam int unsigned GROUP = GROUP_LLRS;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned ROWS = CODE_MAX / BANKS;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned POS_W = $clog2(CODE_MAX);
-  localparam int unsigned GROUPS = CODE_MAX / LANES;
+  localparam int unsigned GROUPS = CODE_MAX / GROUP;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned SMALL = 128;
   localparam int unsigned SMALL_W = $clog2(SMALL);
@@ -94,23 +95,23 @@ module gw_recovery_fold #(
     SET_DUMP = 2'd3
   } set_state_e;
 
-  set_state_e [SETS-1:0]             set_state_q;
-  set_state_e [SETS-1:0]             set_state_d;
-  logic       [SET_W-1:0]            fill_next_q;
-  logic       [SET_W-1:0]            fill_set_q;
-  logic       [SET_W-1:0]            dump_next_q;
-  logic       [SET_W-1:0]            dump_set_q;
-  logic                              dump_take;
-  logic                              dump_finish;
-  logic                              dump_release;
+  set_state_e [ SETS-1:0]             set_state_q;
+  set_state_e [ SETS-1:0]             set_state_d;
+  logic       [SET_W-1:0]             fill_next_q;
+  logic       [SET_W-1:0]             fill_set_q;
+  logic       [SET_W-1:0]             dump_next_q;
+  logic       [SET_W-1:0]             dump_set_q;
+  logic                               dump_take;
+  logic                               dump_finish;
+  logic                               dump_release;
 
   // job settings of each set
-  logic       [SETS-1:0][NLOG_W-1:0] set_n_log2_q;
-  rm_mode_e   [SETS-1:0]             set_rm_mode_q;
-  logic       [SETS-1:0][   E_W-1:0] set_e_len_q;
-  logic       [SETS-1:0][   E_W-1:0] set_offset_q;
-  logic       [SETS-1:0]             set_half_q;
-  logic       [SETS-1:0]             set_core_q;
+  logic       [ SETS-1:0][NLOG_W-1:0] set_n_log2_q;
+  rm_mode_e   [ SETS-1:0]             set_rm_mode_q;
+  logic       [ SETS-1:0][   E_W-1:0] set_e_len_q;
+  logic       [ SETS-1:0][   E_W-1:0] set_offset_q;
+  logic       [ SETS-1:0]             set_half_q;
+  logic       [ SETS-1:0]             set_core_q;
 
   function automatic logic [SET_W-1:0] after(input logic [SET_W-1:0] set);
     return (set == SET_W'(SETS - 1)) ? '0 : set + SET_W'(1);
@@ -193,23 +194,23 @@ module gw_recovery_fold #(
   // Read-modify-write
   // --------------------------------------------------------------------------
 
-  logic [ SETS-1:0][BANKS-1:0][ROWS-1:0] written_q;
-  logic                                  a_last_q;
-  logic [SET_W-1:0]                      a_set_q;
-  logic [BANKS-1:0]                      a_valid_q;
-  logic [BANKS-1:0][   ROW_W-1:0]        a_row_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0]        a_data_q;
-  logic [BANKS-1:0]                      a_add;
+  logic [ SETS-1:0][   BANKS-1:0][ROWS-1:0] written_q;
+  logic                                     a_last_q;
+  logic [SET_W-1:0]                         a_set_q;
+  logic [BANKS-1:0]                         a_valid_q;
+  logic [BANKS-1:0][   ROW_W-1:0]           a_row_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]           a_data_q;
+  logic [BANKS-1:0]                         a_add;
 
-  logic                                  b_last_q;
-  logic [SET_W-1:0]                      b_set_q;
-  logic [BANKS-1:0]                      b_valid_q;
-  logic [BANKS-1:0]                      b_add_q;
-  logic [BANKS-1:0][   ROW_W-1:0]        b_row_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0]        b_data_q;
-  logic [BANKS-1:0]                      b_forward_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0]        b_forward_data_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0]        bank_wdata;
+  logic                                     b_last_q;
+  logic [SET_W-1:0]                         b_set_q;
+  logic [BANKS-1:0]                         b_valid_q;
+  logic [BANKS-1:0]                         b_add_q;
+  logic [BANKS-1:0][   ROW_W-1:0]           b_row_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]           b_data_q;
+  logic [BANKS-1:0]                         b_forward_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]           b_forward_data_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]           bank_wdata;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_written
     assign a_add[bank] = written_q[a_set_q][bank][a_row_q[bank]];
@@ -271,9 +272,9 @@ module gw_recovery_fold #(
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
 
-    logic        [LLR_CH_W-1:0]                  old_value;
-    logic signed [  LLR_CH_W:0]                  sum;
-    logic        [    SETS-1:0][LLR_CH_W-1:0]    set_rdata;
+    logic        [LLR_CH_W-1:0]               old_value;
+    logic signed [  LLR_CH_W:0]               sum;
+    logic        [    SETS-1:0][LLR_CH_W-1:0] set_rdata;
 
     assign old_value = b_forward_q[bank] ? b_forward_data_q[bank] : set_rdata[b_set_q];
     assign sum = (LLR_CH_W + 1)'(signed'(old_value)) + (LLR_CH_W + 1)'(signed'(b_data_q[bank]));
@@ -369,24 +370,24 @@ module gw_recovery_fold #(
   logic        [GROUP_W-1:0] ret_group_q;
 
   // settings of the set being read, and of the set whose read returns
-  logic        [   NLOG_W-1:0] dump_n_log2;
+  logic        [ NLOG_W-1:0] dump_n_log2;
   logic        [GROUP_W-1:0] dump_last_group;
   logic                      dump_small;
-  logic        [   NLOG_W-1:0] ret_n_log2;
+  logic        [ NLOG_W-1:0] ret_n_log2;
   logic        [GROUP_W-1:0] ret_last_group;
   logic                      ret_small;
-  logic        [   POS_W:0] ret_size;
+  logic        [    POS_W:0] ret_size;
 
-  assign dump_n_log2     = set_n_log2_q[dump_set_q];
+  assign dump_n_log2 = set_n_log2_q[dump_set_q];
   assign dump_last_group = GROUP_W'((((POS_W + 1)'(1) << dump_n_log2) >> 3) - (POS_W + 1)'(1));
-  assign dump_small      = (dump_n_log2 < NLOG_W'(8));
-  assign ret_n_log2      = set_n_log2_q[ret_set_q];
-  assign ret_size        = (POS_W + 1)'(1) << ret_n_log2;
-  assign ret_last_group  = GROUP_W'((ret_size >> 3) - (POS_W + 1)'(1));
-  assign ret_small       = (ret_n_log2 < NLOG_W'(8));
+  assign dump_small = (dump_n_log2 < NLOG_W'(8));
+  assign ret_n_log2 = set_n_log2_q[ret_set_q];
+  assign ret_size = (POS_W + 1)'(1) << ret_n_log2;
+  assign ret_last_group = GROUP_W'((ret_size >> 3) - (POS_W + 1)'(1));
+  assign ret_small = (ret_n_log2 < NLOG_W'(8));
 
-  assign dump_read   = (state_q == DUMP_READ);
-  assign dump_row    = ROW_W'(group_q >> (BANK_W - 3));
+  assign dump_read = (state_q == DUMP_READ);
+  assign dump_row = ROW_W'(group_q >> (BANK_W - 3));
   assign dump_finish = dump_read && (group_q == dump_last_group);
 
   // a small code keeps its set, and so its settings, until the emit is over
@@ -454,13 +455,13 @@ module gw_recovery_fold #(
   // Puncture and shortening fill
   // --------------------------------------------------------------------------
 
-  logic [ LANES-1:0][LLR_CH_W-1:0] filled;
+  logic [ GROUP-1:0][LLR_CH_W-1:0] filled;
   logic [BANK_W-4:0]               ret_half;
 
   assign ret_half = ret_group_q[BANK_W-4:0];
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < GROUP; lane++) begin
       logic [E_W-1:0] position;
       position     = E_W'({ret_group_q, 3'(lane)});
       filled[lane] = bank_rdata[{ret_half, 3'(lane)}];
@@ -543,7 +544,7 @@ module gw_recovery_fold #(
         out_core_q <= set_core_q[dump_set_q];
         out_q.half <= set_half_q[dump_set_q];
         out_q.addr <= GROUP_ADDR_W'(group_q);
-        for (int lane = 0; lane < LANES; lane++) begin
+        for (int lane = 0; lane < GROUP; lane++) begin
           out_q.data[lane] <= gather_q[{group_q[SMALL_W-4:0], 3'(lane)}];
         end
         done_q <= (group_q == dump_last_group);
@@ -568,13 +569,13 @@ module gw_recovery_fold #(
   // Checks
   // --------------------------------------------------------------------------
 
-  logic [BANKS-1:0] lane_hits[LANES];
+  logic [BANKS-1:0] bank_hits;
 
   always_comb begin
+    bank_hits = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_hits[lane] = '0;
       if (chunk_valid_i && chunk_mask_i[lane]) begin
-        lane_hits[lane][chunk_pos_i[lane][BANK_W-1:0]] = 1'b1;
+        bank_hits[chunk_pos_i[lane][BANK_W-1:0]] = 1'b1;
       end
     end
   end
@@ -583,13 +584,10 @@ module gw_recovery_fold #(
   `GW_ASSERT_NEVER(abort_while_busy, abort_i && busy_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(abort_not_filling, abort_i && (set_state_q[fill_set_q] != SET_FILL), clk_i,
                    rst_ni)
-  `GW_ASSERT_NEVER(last_not_filling, b_last_q && (set_state_q[b_set_q] != SET_FILL), clk_i,
-                   rst_ni)
+  `GW_ASSERT_NEVER(last_not_filling, b_last_q && (set_state_q[b_set_q] != SET_FILL), clk_i, rst_ni)
   `GW_ASSERT_NEVER(chunk_not_filling, chunk_valid_i && (set_state_q[fill_set_q] != SET_FILL),
                    clk_i, rst_ni)
-  `GW_ASSERT_NEVER(
-      bank_collision, chunk_valid_i && (($countones
-      (lane_hits[0] | lane_hits[1] | lane_hits[2] | lane_hits[3] | lane_hits[4] | lane_hits[5] | lane_hits[6] | lane_hits[7]
-          )) != $countones(chunk_mask_i)), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(bank_collision, chunk_valid_i && ($countones(bank_hits) != $countones
+                   (chunk_mask_i)), clk_i, rst_ni)
 
 endmodule

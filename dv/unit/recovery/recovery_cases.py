@@ -115,11 +115,14 @@ def rate_set(build, kind):
         configs = [(5, 32, RM_REPEAT, ibil) for ibil in ilv]
         configs += [(6, 54, RM_PUNCT, ibil) for ibil in ilv]
         configs += [(7, 108, RM_SHORTEN, ibil) for ibil in ilv]
+    elif kind == "uplink256":
+        configs = [(8, 256, RM_REPEAT, 1)]
     else:
         ibil = 1 if kind == "uplink" else 0
-        configs = [(8, 256, RM_REPEAT, ibil), (9, 864, RM_REPEAT, ibil), (9, 400, RM_PUNCT, ibil),
-                   (9, 480, RM_SHORTEN, ibil), (nmax_log2, 1 << nmax_log2, RM_REPEAT, ibil),
-                   (nmax_log2, EMAX, RM_REPEAT, ibil), (8, EMAX, RM_REPEAT, ibil)]
+        configs = [(8, 256, RM_REPEAT, ibil)] if kind == "downlink" else []
+        configs += [(9, 864, RM_REPEAT, ibil), (9, 400, RM_PUNCT, ibil), (9, 480, RM_SHORTEN, ibil),
+                    (nmax_log2, 1 << nmax_log2, RM_REPEAT, ibil), (nmax_log2, EMAX, RM_REPEAT, ibil),
+                    (8, EMAX, RM_REPEAT, ibil)]
     return [config for config in configs for _ in range(4)]
 
 
@@ -176,7 +179,7 @@ def main():
     parser.add_argument("--build", required=True, choices=sorted(NMAX))
     parser.add_argument("--count", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--rate", choices=["downlink", "uplink", "short"])
+    parser.add_argument("--rate", choices=["downlink", "uplink", "uplink256", "short"])
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 

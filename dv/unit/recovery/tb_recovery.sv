@@ -86,7 +86,7 @@ module tb_recovery;
   // Memory model
   // --------------------------------------------------------------------------
 
-  logic   [127:0] image        [longint];
+  logic [127:0] image[longint];
 
   typedef struct {
     longint      addr;
@@ -96,16 +96,16 @@ module tb_recovery;
     int          owner;
   } burst_t;
 
-  burst_t      bursts         [$];
+  burst_t      bursts      [$];
 
   // Reads are matched to the request in flight whose region holds them. A
   // read of a request's first beat starts its burst count again, because a
   // job is read again from its first beat after an older job fails.
-  longint      region_first   [int];
-  longint      region_last    [int];
-  int unsigned bursts_seen    [int];
-  int          error_burst    [int];
-  int          inflight       [$];
+  longint      region_first[int];
+  longint      region_last [int];
+  int unsigned bursts_seen [int];
+  int          error_burst [int];
+  int          inflight    [$];
 
   function automatic int owner(input longint first_byte, input longint last_byte);
     foreach (inflight[k]) begin
@@ -217,19 +217,19 @@ module tb_recovery;
   // within a 4 KB page
   localparam longint CASE_SPAN = 64'h10_0000;
 
-  rec_req_t           requests        [$];
-  int                 case_ids        [$];
-  logic        [47:0] expected        [longint];
-  bit                 error_case      [int];
+  rec_req_t           requests       [$];
+  int                 case_ids       [$];
+  logic        [47:0] expected       [longint];
+  bit                 error_case     [int];
 
   // --------------------------------------------------------------------------
   // Write and done checking
   // --------------------------------------------------------------------------
 
-  longint             accepted_at     [int];
-  longint             done_at         [int];
-  bit                 seen_group      [longint];
-  int unsigned        groups_seen     [int];
+  longint             accepted_at    [int];
+  longint             done_at        [int];
+  bit                 seen_group     [longint];
+  int unsigned        groups_seen    [int];
   int unsigned        cases_done = 0;
   longint             last_done = 0;
 
@@ -338,20 +338,31 @@ module tb_recovery;
         default:   mode = "shorten";
       endcase
       if ((last - first < 2) || !done_at.exists(first) || !done_at.exists(last)) begin
-        fail($sformatf("rate N=%0d E=%0d %s ibil=%0d: no run of three or more jobs",
-                       1 << request.n_log2, request.e_len, mode, request.ibil));
+        fail($sformatf(
+             "rate N=%0d E=%0d %s ibil=%0d: no run of three or more jobs",
+             1 << request.n_log2,
+             request.e_len,
+             mode,
+             request.ibil
+             ));
       end else begin
-        span  = done_at[last] - done_at[first];
+        span = done_at[last] - done_at[first];
         moved = longint'(last - first) * longint'((request.e_len > (1 << request.n_log2)) ?
                                                  request.e_len : (1 << request.n_log2));
-        $display("rate N=%0d E=%0d %s ibil=%0d: %0d cycles a job, %0.2f LLRs per cycle (%0.2f read)%s",
-                 1 << request.n_log2, request.e_len, mode, request.ibil,
-                 span / (last - first), real'(moved) / real'(span),
-                 real'(longint'(last - first) * request.e_len) / real'(span),
-                 (moved < span * BUDGET) ? " BELOW BUDGET" : "");
+        $display(
+            "rate N=%0d E=%0d %s ibil=%0d: %0d cycles a job, %0.2f LLRs per cycle (%0.2f read)%s",
+            1 << request.n_log2, request.e_len, mode, request.ibil, span / (last - first),
+            real'(moved) / real'(span), real'(longint'(last - first) * request.e_len) / real'(span),
+            (moved < span * BUDGET) ? " BELOW BUDGET" : "");
         if (moved < span * BUDGET) begin
-          fail($sformatf("rate N=%0d E=%0d %s ibil=%0d below %0d LLRs per cycle",
-                         1 << request.n_log2, request.e_len, mode, request.ibil, BUDGET));
+          fail($sformatf(
+               "rate N=%0d E=%0d %s ibil=%0d below %0d LLRs per cycle",
+               1 << request.n_log2,
+               request.e_len,
+               mode,
+               request.ibil,
+               BUDGET
+               ));
         end
       end
       first = last + 1;
