@@ -182,7 +182,13 @@ job still needs the current data. Rate recovery reads E LLRs in bursts
 with several reads outstanding, at a budget of 8 LLRs per cycle, which is its
 guaranteed share of the read channel when the intake also reads. It undoes
 the channel interleaver, the circular buffer and the sub-block interleaver
-and writes 8-LLR groups into the core buffer half. Construction streams the
+and writes 8-LLR groups into the core buffer half. It takes up to one read
+beat (16 LLRs) per cycle, as far as the staging banks allow. The next job is
+accepted while the current one loads, and its reads are issued as soon as
+the current job's reads are out, so a job starts in the cycle after the last
+chunk of the one before. Three sets of staging banks are used in turn, one
+filling and two waiting for or in their write-out, and the write-outs of
+codes with N of 256 or more follow each other without a gap. Construction streams the
 stored reliability sequence for the job's N at 8 entries per cycle, applies
 the pre-frozen set, marks information and PC positions, classifies the
 tree bottom-up one stage per cycle while summing the cost table, and writes
@@ -236,25 +242,64 @@ produced them.
 
 Rate recovery is budgeted at 8 LLRs per cycle. The following table gives the
 rates measured by the recovery rate tests (``make test
-TESTS=recovery_rate``), four equal jobs back to back with an 8-cycle memory
-latency.
+TESTS=recovery_rate``), runs of four equal jobs with an 8-cycle memory
+latency and no stalls, taken over the last three jobs of each run. A job
+counts the larger of E and N, because it reads E LLRs and writes N, and the
+core buffer takes one 8-LLR group per cycle. The downlink rows are the same
+in both builds (N = 512 in place of 1,024 in the handset build). The uplink
+rows use the channel deinterleaver (small-cell build). A rate above 8 holds
+only while the intake leaves the read channel to recovery.
 
 .. list-table::
    :header-rows: 1
 
    * - Mode
-     - Cycles between jobs
+     - Cycles per job
      - LLRs per cycle
    * - Downlink, N = 1,024 or 256, E = 8,192
-     - 1,042
-     - 7.9
+     - 512 to 513
+     - 16.0
    * - Downlink, N = 1,024, E = 1,024
-     - 146
-     - 7.0
+     - 128
+     - 8.0
    * - Downlink, N = 512, E = 864
-     - 127
-     - 6.8
-   * - Uplink with channel deinterleaver, E = 8,192
-     - 1,211
-     - 6.8
+     - 64
+     - 13.5
+   * - Downlink, N = 256, E = 256
+     - 32
+     - 8.0
+   * - Downlink, N = 512, E = 400 punctured or E = 480 shortened
+     - 64
+     - 8.0
+   * - Uplink, N = 1,024 or 256, E = 8,192
+     - 696
+     - 11.8
+   * - Uplink, N = 1,024, E = 1,024
+     - 128
+     - 8.0
+   * - Uplink, N = 512, E = 864
+     - 88
+     - 9.8
+   * - Uplink, N = 256, E = 256
+     - 38
+     - 6.7
+   * - Uplink, N = 512, E = 400 punctured or E = 480 shortened
+     - 64
+     - 8.0
+   * - N = 32, E = 32
+     - 10 (11 uplink)
+     - 3.2 (2.8 uplink)
+   * - N = 64, E = 54 punctured
+     - 18
+     - 3.6
+   * - N = 128, E = 108 shortened
+     - 34
+     - 3.8
+
+Two cases miss the budget. With the channel deinterleaver and E close to N,
+a take stops at the end of each column of the interleaver triangle and at
+the first lane whose staging bank is already used, so N = E = 256 needs 38
+cycles. Codes with N below 256 are written out in two passes through the
+gather flops, and a job lasts too few cycles to hide the read latency of the
+next one.
 

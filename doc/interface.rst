@@ -1078,6 +1078,18 @@ The following table gives the effect of every error.
 A full completion ring stalls the result writer, which holds its result
 slots and so stops admission. Nothing is dropped.
 
+Rate recovery reads one job ahead. It issues the reads of the next job as
+soon as the current job's reads are out, on the same read ID, so the beats
+of the two jobs return in read order and a beat belongs to the oldest job
+that is still owed beats. A memory error on a beat of the current job
+stops all reads. Every beat still due, the next job's included, is then
+accepted and discarded until no burst is outstanding, the failed job is
+reported, and the next job is read again from its first beat. None of the
+next job's beats read before the error is used. A memory error on a beat of
+the next job while the current job still loads puts the next job in error.
+The current job finishes normally, and the next job's remaining beats are
+discarded in the same way before it is reported with LLR_FETCH.
+
 8. Reset
 ========
 
