@@ -64,6 +64,7 @@ module tb_recovery;
   int unsigned seed = 1;
   bit          fast = 0;
   bit          rate_check = 0;
+  bit          overlap_check = 0;
   int unsigned error_every = 0;
   int          reset_after = -1;
   int unsigned failures = 0;
@@ -393,6 +394,7 @@ module tb_recovery;
     void'($value$plusargs("reset_after=%d", reset_after));
     fast = $test$plusargs("fast");
     rate_check = $test$plusargs("rate");
+    overlap_check = $test$plusargs("overlap");
 
     file = $fopen(cases_path, "r");
     if (file == 0) begin
@@ -511,6 +513,8 @@ module tb_recovery;
     $display("%0d errors with a later job's reads out, %0d behind an older job",
              errors_before_next, errors_behind_older);
     $display("%0d cycles with the next job failed under a loading one", next_failed_first);
+    if (overlap_check && ((errors_before_next == 0) || (next_failed_first == 0)))
+      fail("no error met with the reads of two jobs out");
     if (rate_check) report_rates();
     if ((reset_after < 0) && (cases_done != requests.size())) fail("not every case finished");
     if ((reset_after >= 0) && (cases_done + lost_at_reset != requests.size()))
