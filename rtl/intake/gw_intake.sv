@@ -53,13 +53,16 @@ module gw_intake (
   // Tag table
   // --------------------------------------------------------------------------
 
+  localparam int unsigned SETTLE = 3;
+
   tag_cfg_t [NUM_TAGS-1:0]                cfg_q;
   logic     [NUM_TAGS-1:0][TAG_GEN_W-1:0] gen_q;
   logic     [NUM_TAGS-1:0]                armed_q;
   logic     [NUM_TAGS-1:0]                writing_q;
   logic     [NUM_TAGS-1:0]                error_q;
   logic     [NUM_TAGS-1:0]                bad_q;
-  logic     [NUM_TAGS-1:0]                settle_q;
+  logic     [NUM_TAGS-1:0]                read_q;
+  logic     [NUM_TAGS-1:0][          1:0] settle_q;
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_state
     assign tag_state_o[tag] = '{
@@ -70,13 +73,26 @@ module gw_intake (
         };
   end
 
+  // The reader counts come from the scheduler's flops and go straight into
+  // flops here, so neither side has logic on the crossing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) read_q[t] <= (tag_readers_i[t] != '0);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stream front
   // --------------------------------------------------------------------------
 
+  localparam int unsigned BEAT_SLOTS = 2;
+
   logic               ready_q;
   logic               active_q;
   logic               dropping_q;
+  logic               start_q;
   logic [        3:0] seg_tag_q;
   logic [COUNT_W-1:0] seg_beats_q;
   logic [COUNT_W-1:0] seg_expect_q;
@@ -85,7 +101,7 @@ module gw_intake (
 
   logic [        3:0] tag;
   logic               arm_here;
-  logic               tag_busy;
+  logic               tag_free;
   logic               open;
   logic               drop_first;
   logic               pack_room;
@@ -98,54 +114,87 @@ module gw_intake (
   logic               late;
   logic [COUNT_W-1:0] open_expect;
   logic               first_beat;
-  logic               first_hold;
+  logic               ready_d;
 
   assign tag = s_axis_tuser_i;
   assign arm_here = (tag_cfg_we_i && (tag_cfg_idx_i == tag)) ||
                     (tag_arm_wait_i && (tag_arm_wait_idx_i == tag));
   assign open_expect = COUNT_W'((cfg_q[tag].len + (E_W + 1)'(BEAT_LLRS - 1)) >> 3);
 
-  // The reader count follows an arm one cycle late, so a tag armed in the
-  // last cycle is left alone for that cycle. A generation change needs no
-  // such hold, because the first beat checks the readers again.
-  assign tag_busy = writing_q[tag] || (tag_readers_i[tag] != '0) || settle_q[tag] || arm_here;
+  // A first beat is decided from registered tag state in the cycle it is
+  // offered, and TREADY, a flop, rises in the next cycle. A buffer in front
+  // of this check would take the beat before its tag had been seen.
+  assign tag_free   = armed_q[tag] && !writing_q[tag] && !read_q[tag] && (settle_q[tag] == '0) && !arm_here;
+  assign open       = !active_q && s_axis_tvalid_i && tag_free && pack_idle && write_start_room;
+  assign drop_first = !active_q && s_axis_tvalid_i && !armed_q[tag] && !arm_here;
 
-  // Opening a segment takes one cycle with TREADY low. The packer then
-  // starts from a clean state and TREADY never depends on TVALID or TUSER.
-  // The hold conditions are checked again at the first beat, because a
-  // reader can appear in between.
-  assign open       = ready_q && !active_q && s_axis_tvalid_i && armed_q[tag] && !tag_busy &&
-                      pack_idle && write_start_room;
-  assign drop_first = ready_q && !active_q && s_axis_tvalid_i && !armed_q[tag] && !arm_here;
-
-  always_comb begin
-    s_axis_tready_o = 1'b0;
-    if (ready_q && active_q) begin
-      s_axis_tready_o = dropping_q || (pack_room && (!first_beat || !first_hold));
-    end
-  end
+  assign s_axis_tready_o = ready_q;
 
   assign first_beat = active_q && !dropping_q && (seg_beats_q == '0);
-  assign first_hold = (tag_readers_i[seg_tag_q] != '0) || settle_q[seg_tag_q];
-
-  assign take       = s_axis_tvalid_i && s_axis_tready_o;
+  assign take       = s_axis_tvalid_i && ready_q;
   assign take_data  = take && active_q && !dropping_q;
   assign early      = take_data && s_axis_tlast_i && (seg_beats_q + COUNT_W'(1) != seg_expect_q);
   assign late       = take_data && !s_axis_tlast_i && (seg_beats_q + COUNT_W'(1) == seg_expect_q);
   assign beat_final = s_axis_tlast_i || (seg_beats_q + COUNT_W'(1) == seg_expect_q);
+
+  // beat buffer behind the tag check
+  logic [BEAT_SLOTS-1:0][63:0] beat_data_q;
+  logic [BEAT_SLOTS-1:0]       beat_final_q;
+  logic                        beat_head_q;
+  logic [             1:0]     beat_count_q;
+  logic [             1:0]     beat_count_d;
+  logic                        beat_push;
+  logic                        beat_pop;
+  logic                        beat_tail;
+
+  assign beat_push    = take_data;
+  assign beat_pop     = (beat_count_q != '0) && pack_room;
+  assign beat_tail    = beat_head_q ^ (beat_count_q != '0);
+  assign beat_count_d = beat_count_q + 2'(beat_push) - 2'(beat_pop);
+
+  // TLAST closes the stream until the next segment is decided
+  always_comb begin
+    ready_d = 1'b0;
+    if (open || drop_first) begin
+      ready_d = 1'b1;
+    end else if (active_q && !(take && s_axis_tlast_i)) begin
+      ready_d = dropping_q || late || (beat_count_d < 2'(BEAT_SLOTS));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_head_q  <= 1'b0;
+      beat_count_q <= '0;
+    end else begin
+      beat_count_q <= beat_count_d;
+      if (beat_pop) begin
+        beat_head_q <= !beat_head_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_push) begin
+      beat_data_q[beat_tail]  <= s_axis_tdata_i;
+      beat_final_q[beat_tail] <= beat_final;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q      <= 1'b0;
       active_q     <= 1'b0;
       dropping_q   <= 1'b0;
+      start_q      <= 1'b0;
       seg_tag_q    <= '0;
       seg_beats_q  <= '0;
       seg_expect_q <= '0;
       pack_tag_q   <= '0;
       unarmed_q    <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= ready_d;
+      start_q <= open;
 
       if (open) begin
         active_q     <= 1'b1;
@@ -196,14 +245,14 @@ module gw_intake (
   gw_intake_pack u_pack (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (open),
-      .addr_i        (cfg_q[tag].addr),
-      .len_i         (cfg_q[tag].len),
-      .accumulate_i  (cfg_q[tag].accumulate),
+      .start_i       (start_q),
+      .addr_i        (cfg_q[seg_tag_q].addr),
+      .len_i         (cfg_q[seg_tag_q].len),
+      .accumulate_i  (cfg_q[seg_tag_q].accumulate),
       .room_o        (pack_room),
-      .beat_valid_i  (take_data),
-      .beat_data_i   (s_axis_tdata_i),
-      .beat_final_i  (beat_final),
+      .beat_valid_i  (beat_pop),
+      .beat_data_i   (beat_data_q[beat_head_q]),
+      .beat_final_i  (beat_final_q[beat_head_q]),
       .idle_o        (pack_idle),
       .mem_ar_valid_o(mem_ar_valid_o),
       .mem_ar_ready_i(mem_ar_ready_i),
@@ -221,10 +270,10 @@ module gw_intake (
   gw_intake_write u_write (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (open),
-      .tag_i          (tag),
-      .addr_i         (cfg_q[tag].addr),
-      .len_i          (cfg_q[tag].len),
+      .start_i        (start_q),
+      .tag_i          (seg_tag_q),
+      .addr_i         (cfg_q[seg_tag_q].addr),
+      .len_i          (cfg_q[seg_tag_q].len),
       .start_room_o   (write_start_room),
       .room_o         (write_room),
       .beat_valid_i   (packed_valid),
@@ -256,7 +305,7 @@ module gw_intake (
   logic [3:0] length_tag;
 
   assign in_progress  = writing_q[tag_cfg_idx_i] || (active_q && (seg_tag_q == tag_cfg_idx_i));
-  assign arm_refused  = tag_cfg_we_i && (in_progress || (tag_readers_i[tag_cfg_idx_i] != '0));
+  assign arm_refused  = tag_cfg_we_i && (in_progress || read_q[tag_cfg_idx_i]);
   assign length_error = (take && unarmed_q) || early || late;
   assign length_tag   = seg_tag_q;
 
@@ -270,13 +319,14 @@ module gw_intake (
       bad_q     <= '0;
       settle_q  <= '0;
     end else begin
-      settle_q <= '0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (settle_q[t] != '0) settle_q[t] <= settle_q[t] - 2'd1;
+      end
 
       if (tag_cfg_we_i && !arm_refused) begin
-        cfg_q[tag_cfg_idx_i]    <= tag_cfg_i;
-        armed_q[tag_cfg_idx_i]  <= 1'b1;
-        error_q[tag_cfg_idx_i]  <= 1'b0;
-        settle_q[tag_cfg_idx_i] <= 1'b1;
+        cfg_q[tag_cfg_idx_i]   <= tag_cfg_i;
+        armed_q[tag_cfg_idx_i] <= 1'b1;
+        error_q[tag_cfg_idx_i] <= 1'b0;
       end
 
       if (open) begin
@@ -298,9 +348,12 @@ module gw_intake (
         error_q[mem_error_tag] <= 1'b1;
       end
 
-      // a segment with any error keeps its generation
+      // A segment with any error keeps its generation. The tag then stays
+      // closed until the scheduler's reader count, two flops away, has
+      // caught up with the new state.
       if (done_valid) begin
         writing_q[done_tag] <= 1'b0;
+        settle_q[done_tag]  <= 2'(SETTLE);
         if (done_ok && !bad_q[done_tag]) begin
           gen_q[done_tag] <= gen_q[done_tag] + TAG_GEN_W'(1);
         end
@@ -349,9 +402,11 @@ module gw_intake (
                    tag_cfg_we_i && ((tag_cfg_i.len == '0) || (tag_cfg_i.len > (E_W + 1)'(EMAX))),
                    clk_i, rst_ni)
   `GW_ASSERT_NEVER(open_while_writing, open && writing_q[tag], clk_i, rst_ni)
-  `GW_ASSERT_NEVER(first_beat_with_readers, take_data && first_beat && first_hold, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(open_with_readers, open && read_q[tag], clk_i, rst_ni)
+  `GW_ASSERT(first_beat_follows, start_q |-> (take_data && first_beat), clk_i, rst_ni)
   `GW_ASSERT_NEVER(done_not_writing, done_valid && !writing_q[done_tag], clk_i, rst_ni)
-  `GW_ASSERT_NEVER(open_with_readers, open && (tag_readers_i[tag] != '0), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(ready_outside_segment, ready_q && !active_q, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(beat_overflow, beat_push && (beat_count_q == 2'(BEAT_SLOTS)), clk_i, rst_ni)
   `GW_ASSERT_KNOWN(tready_known, s_axis_tready_o, clk_i, rst_ni)
   `GW_COVER(accumulate_open, open && cfg_q[tag].accumulate, clk_i, rst_ni)
   `GW_COVER(late_segment, late, clk_i, rst_ni)

@@ -57,6 +57,18 @@ module gw_sched_check
   logic      [  POOL_SIZE:0][          3:0] reader_tag;
   logic      [ NUM_TAGS-1:0][          4:0] readers_q;
   logic      [ NUM_TAGS-1:0][          4:0] readers_d;
+  tag_state_t [NUM_TAGS-1:0]                tag_state_q;
+
+  // The intake's tag state is taken into flops first, so every check below
+  // works from the state of the previous cycle. The intake's settle time
+  // after a segment covers this cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_state_q <= '0;
+    end else begin
+      tag_state_q <= tag_state_i;
+    end
+  end
 
   // ==========================================================================
   // Tag, deadline and half checks
@@ -68,7 +80,7 @@ module gw_sched_check
       logic       bound_all;
       logic       tag_wait;
 
-      tag = tag_state_i[job_i[i].tag];
+      tag = tag_state_q[job_i[i].tag];
       is_enc[i] = is_encode(job_i[i].job_type);
       is_seg[i] = derived_i[i].params.segmented && !is_enc[i];
       gen_diff[i] = job_i[i].tag_gen - tag.gen;
@@ -133,7 +145,7 @@ module gw_sched_check
       reader_tag[i] = job_i[i].tag;
     end
     reader[POOL_SIZE] = accept_i && desc_i.desc.tag_en && !is_encode(desc_i.desc.job_type) &&
-        (desc_i.desc.tag_gen == tag_state_i[desc_i.desc.tag].gen);
+        (desc_i.desc.tag_gen == tag_state_q[desc_i.desc.tag].gen);
     reader_tag[POOL_SIZE] = desc_i.desc.tag;
   end
 

@@ -277,6 +277,7 @@ module tb_intake;
   tag_model_t                model                [NUM_TAGS];
   logic        [        7:0] expect_mem           [longint];
   bit                        changed_q            [NUM_TAGS];
+  longint                    clear_from           [NUM_TAGS];
   bit                        skip_content         [NUM_TAGS];
 
   // stream position of the segment in flight
@@ -284,6 +285,13 @@ module tb_intake;
   int unsigned               seg_tag;
   int unsigned               seg_beat;
   bit                        seg_dropping;
+  bit                        seg_new = 0;
+
+  // first-beat rule of the previous cycle
+  logic       [NUM_TAGS-1:0][4:0] readers_prev;
+  bit                             offer_prev = 0;
+  bit                             allow_prev = 0;
+  bit                             idle_prev = 0;
 
   logic        [NUM_ERR-1:0] expect_err;
   logic        [        3:0] expect_err_tag;
@@ -341,12 +349,51 @@ module tb_intake;
         fail($sformatf("err_tag_o %0d, expected %0d", err_tag, expect_err_tag));
       end
 
+      // First-beat rule. A first beat offered in cycle d is taken in d + 1
+      // only if, in d, the tag is armed, not writing and was not writing in
+      // d - 3 to d - 1, the reader count the intake received in d - 1 is
+      // zero and no arm of the tag is applied; an unarmed tag is dropped
+      // unless an arm is applied. With no segment in flight anywhere it is
+      // then taken.
+      if (!in_segment && tready) begin
+        if (!offer_prev) fail("first beat taken in the first cycle it was offered");
+        else if (!allow_prev) fail($sformatf("tag %0d: first beat taken against the rule", tuser));
+      end else if (!in_segment && offer_prev && allow_prev && idle_prev) begin
+        fail($sformatf("tag %0d: first beat held although the rule lets it in", tuser));
+      end
+      offer_prev = 0;
+      allow_prev = 0;
+      idle_prev  = 1;
+      for (int t = 0; t < NUM_TAGS; t++) if (model[t].writing) idle_prev = 0;
+      if (tvalid && !in_segment && !tready) begin
+        int unsigned t;
+        bit          arming;
+        t          = tuser;
+        arming     = cfg_we && (cfg_idx == 4'(t));
+        offer_prev = 1;
+        if (!model[t].armed) begin
+          allow_prev = !arming;
+        end else begin
+          allow_prev = !arming && !model[t].writing && (clear_from[t] + 3 <= cycle) &&
+              (readers_prev[t] == 0);
+        end
+      end
+
+      // a segment counts from the cycle its TREADY rises
+      if (tvalid && tready && !in_segment) begin
+        in_segment   = 1;
+        seg_tag      = tuser;
+        seg_beat     = 0;
+        seg_dropping = 0;
+        seg_new      = 1;
+      end
+
       // host arm
       if (cfg_we) begin
         int unsigned t;
         bit          busy;
         t    = cfg_idx;
-        busy = model[t].writing || (readers[t] != 0) || (in_segment && (seg_tag == t));
+        busy = model[t].writing || (readers_prev[t] != 0) || (in_segment && (seg_tag == t));
         if (busy) begin
           errors[ERR_TAG_REARM] = 1;
           error_tag = int'(t);
@@ -364,12 +411,9 @@ module tb_intake;
       if (tvalid && tready) begin
         int unsigned t;
         int unsigned expect_beats;
-        if (!in_segment) begin
-          t            = tuser;
-          in_segment   = 1;
-          seg_tag      = t;
-          seg_beat     = 0;
-          seg_dropping = 0;
+        if (seg_new) begin
+          t       = seg_tag;
+          seg_new = 0;
           if (!model[t].armed) begin
             seg_dropping = 1;
             errors[ERR_TAG_LEN] = 1;
@@ -378,7 +422,6 @@ module tb_intake;
           end else begin
             if (model[t].writing)
               fail($sformatf("tag %0d: segment taken while writes are pending", t));
-            if (readers[t] != 0) fail($sformatf("tag %0d: segment taken with readers", t));
             if (changed_q[t])
               fail($sformatf("tag %0d: segment taken in the cycle after a state change", t));
             model[t].writing       = 1;
@@ -453,6 +496,7 @@ module tb_intake;
           if (model[t].pending_beats == 0) begin
             model[t].writing = 0;
             changed[t]       = 1;
+            clear_from[t]    = cycle + 1;
             if (!model[t].bad) model[t].gen = (model[t].gen + 1) % 256;
             model[t].segments++;
             if (!skip_content[t]) begin
@@ -474,6 +518,7 @@ module tb_intake;
       expect_err_tag       <= 4'(error_tag);
       expect_err_tag_valid <= (error_tag >= 0) && ($countones(errors) == 1);
       for (int t = 0; t < NUM_TAGS; t++) changed_q[t] <= changed[t];
+      readers_prev = readers;
     end else begin
       // the memory keeps what was written before the reset
       for (int t = 0; t < NUM_TAGS; t++) begin
@@ -483,8 +528,13 @@ module tb_intake;
         model[t].error   = 0;
         model[t].bad     = 0;
         changed_q[t] <= 0;
+        clear_from[t] = -100;
       end
-      in_segment = 0;
+      in_segment   = 0;
+      seg_new      = 0;
+      offer_prev   = 0;
+      allow_prev   = 0;
+      readers_prev = '0;
       expect_mem.delete();
       expect_err           <= '0;
       expect_err_tag_valid <= 0;
