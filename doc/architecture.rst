@@ -178,7 +178,12 @@ Traceback reads the finished job's bank in reverse after selection.
 The intake writes each stream segment to the tag's buffer, or adds it to
 the old contents, and advances the tag's generation when every write has
 been acknowledged. It holds a new segment at its first beat while any pool
-job still needs the current data. Rate recovery reads E LLRs in bursts
+job still needs the current data. The first beat is decided on its own tag
+from registered state in the cycle it is offered, and TREADY, a flop,
+rises in the next cycle, so every segment costs one cycle. The reader
+counts and the tag state are registered where they enter the intake and
+the scheduler, and the intake keeps a tag closed for three cycles after
+its writes finish, until the counts have caught up. Rate recovery reads E LLRs in bursts
 with several reads outstanding, at a budget of 8 LLRs per cycle, which is its
 guaranteed share of the read channel when the intake also reads. It undoes
 the channel interleaver, the circular buffer and the sub-block interleaver

@@ -146,8 +146,18 @@ issued the burst (section 7).
 Each beat carries eight LLRs and the 4-bit tag in TUSER. TLAST marks the last
 beat of a segment. All beats of a segment carry the same tag. A segment of a
 tag of length E LLRs has ceil(E / 8) beats, and the unused LLRs of the last
-beat are ignored. The stream is held (TREADY low) at the first beat of a
-segment while the tag is not ready to take it (section 6).
+beat are ignored.
+
+TREADY is driven from a flop. The first beat of a segment is decided on its
+own TUSER in the cycle it is offered, so TREADY is low in the first cycle a
+first beat is offered (after reset and after every beat with TLAST), and it
+rises in the next cycle only if the tag may take the segment (section 6.3).
+While the tag may not, TREADY stays low and the decision is repeated every
+cycle. Each segment therefore costs at least one cycle with TREADY low
+between its first offer and its first beat. The source must hold TVALID
+and TUSER steady while it waits, as AXI4-Stream requires, so the first beat
+is taken in the cycle TREADY rises. Within a segment TREADY falls only when
+the intake's two-beat buffer is full because its memory writes are held up.
 
 2.4 Slot timer
 --------------
@@ -945,35 +955,75 @@ for its tag.
 The intake keeps 16 tags. Each tag has a buffer address, a length, a mode,
 an 8-bit generation and the flags armed, writing and error. A stream
 segment on an armed tag is written to the tag's buffer (overwrite mode) or
-added to it with saturation to -128 to 127 (accumulate mode). The first beat
-of a segment is accepted only when no earlier segment of the tag has writes
-without responses and no pool job is a reader of the tag. When the first
-beat is accepted the tag becomes writing and its current generation is
-retired. When every write of the segment has its OKAY response, the
-generation advances by one and writing clears.
+added to it with saturation to -128 to 127 (accumulate mode). The handshake
+of the first beat sets writing, which TAG_STATE shows from the next cycle,
+and retires the current generation. When every write of the segment has its OKAY response, the
+generation advances by one and writing clears. In this section the value
+of a flag or generation in cycle c is the value TAG_STATE shows in cycle c.
 
 A decode descriptor with tag_en names a tag t and a generation g. Let
 d = (g - generation of t) mod 256, read as a signed 8-bit number. The job
 is eligible when d = 0 and the tag is armed, not writing and not in error.
 It waits while d > 0 or the tag is not armed. It is rejected with LLR_TAG
 when d < 0, when d = 0 and the tag is writing, or when the tag is in error.
-A job without tag_en is eligible at once.
+A job without tag_en is eligible at once. The scheduler applies these rules
+in cycle c to the tag's state of cycle c - 1.
+
+The readers of tag t are the decode jobs on t with d = 0 that have not yet
+finished rate recovery. The reader count of cycle c counts every such job
+that is in the pool in cycle c, a descriptor included in the cycle it
+enters the pool, with d taken against the generation of cycle c - 1.
+TAG_STATE shows the reader count of the previous cycle.
+
+The intake decides on a first beat in every cycle in which TVALID is high
+and no segment is open, from the beat's TUSER tag t. It opens the segment
+in cycle c when all of the following hold:
+
+- tag t is armed in cycle c,
+- tag t is not writing in any of the cycles c - 3 to c,
+- the reader count of tag t of cycle c - 2 is zero,
+- no arm of tag t is waiting or applied in cycle c,
+- the intake has packed every beat of its previous segment into memory
+  beats and has fewer than four segments with writes outstanding.
+
+TREADY is then high in cycle c + 1, in which the first beat is taken. When
+tag t is not armed in cycle c and no arm of t is waiting or applied in c,
+the segment is opened for dropping instead, with the same timing. Otherwise
+TREADY stays low in c + 1 and the decision is made again. A segment is open
+from the cycle after its decision up to and including the cycle in which
+its TLAST beat is taken, and the next first beat is decided in the cycle
+after that at the earliest. The three cycles in which a tag stays closed
+after writing clears let the reader count take in the jobs that the new
+generation makes readers, because the count reaches the intake through
+two registers.
+
+The rule closes the race between a new reader and a segment that is about
+to open. A job that becomes a reader of tag t in cycle r (it enters the
+pool in r, or in r the scheduler first sees the generation that makes its
+d zero) holds every segment of t that has not been decided by cycle r + 1,
+until its rate recovery has finished. A segment of t decided in cycle
+r + 1 or earlier is not held by that job. If that segment retires the
+job's generation, the job finds its tag writing, or its generation passed,
+before it can be selected, and it is rejected with LLR_TAG. LLRs are
+therefore never changed under a job that still needs them.
+
+An arm of tag t is waiting from the cycle after the later of the AW and W
+handshakes of its TAG_CFG write up to and including the cycle in which it
+is applied, and TAG_STATE shows it from the cycle after that. An arm is
+refused when, in the cycle it is applied, the tag has a segment open
+(including a segment being dropped), is writing, or had a non-zero reader
+count two cycles earlier. An arm and a first beat of the same tag that
+meet therefore resolve in favour of the arm. The beat waits, and it is
+decided again in the cycle after the arm is applied, with the tag as the
+arm left it. A segment decided before the arm started waiting is not held
+by the arm, and the arm is refused if that segment is still open or
+writing when the arm is applied.
 
 A segment with a length or memory error keeps its generation. Writing still
 clears after its last response, and the error flag stays until the tag is
 armed again. Bytes past TAG_LEN are never written, and after an early TLAST
 the remaining beats of the segment's bursts are written with all strobes
-off. Writing rises at the handshake of the first beat. An arm of a tag with
-any segment open, including a segment being dropped, is refused. An arm
-counts from the cycle after the later of the AW and W handshakes of its
-TAG_CFG write. From that cycle on, a segment on the tag does not open until
-the arm has taken effect, so an arm and a first beat that meet resolve in
-favour of the arm and the beat waits. A segment that opened before that
-cycle is in progress, and the arm is refused.
-
-The readers of tag t are the pool jobs on t with d = 0 that have not yet
-finished rate recovery. TAG_STATE shows their number. Arming a tag that
-has readers or a segment in progress is refused.
+off.
 
 6.4 Selection, recovery sharing and job slots
 ---------------------------------------------
@@ -1091,7 +1141,10 @@ has one reset domain, so no part of it can be reset alone.
 While rst_ni is low and for two cycles after it rises, the register port,
 the memory port and the stream accept nothing and issue nothing (all READY
 and VALID outputs low). The first transfer offered after that is accepted
-normally.
+normally. On the stream, counting as cycle 1 the first cycle at whose end
+rst_ni is sampled high, a first beat offered in cycle 3 or later is decided
+in the cycle it is offered, and TREADY can rise in the next cycle (section
+2.3).
 
 9. Concurrent requests
 ======================
@@ -1110,12 +1163,29 @@ register, tag or resource in the same cycle.
    * - RING_ADDR or RING_SIZE written while the ring is enabled
      - Ignored, ERR_STATUS bit 7
    * - Tag armed while it has readers or a segment in progress
-     - Refused, ERR_STATUS bit 4
+     - Refused, ERR_STATUS bit 4 (cycles in section 6.3)
    * - First beat of a segment while the tag has readers
-     - Beat held (TREADY low) until the readers finish recovery
+     - Beat held (TREADY low) until the reader count of two cycles
+       earlier is zero (section 6.3)
+   * - First beat offered in the cycle after a TLAST beat, on any tag
+     - TREADY low in that cycle. The beat is decided on its own tag and
+       taken one cycle later at the earliest.
+   * - Arm of a tag waiting or applied in the cycle a first beat of that
+       tag is offered
+     - The beat waits. It is decided again in the cycle after the arm is
+       applied, with the new configuration.
+   * - Arm of a tag applied in the cycle after the tag's segment is
+       decided
+     - The segment is open, the arm is refused, ERR_STATUS bit 4
+   * - Job becoming a reader of a tag in cycle r while a first beat of
+       that tag is offered
+     - A segment decided in cycle r + 1 or earlier goes ahead, and a job
+       whose generation it retires is rejected with LLR_TAG. A segment not
+       yet decided in r + 1 is held until the job has finished recovery.
    * - Segment finishing while a descriptor naming the new generation enters
        the pool
-     - The job becomes eligible in the cycle after the generation advances
+     - The job becomes eligible no earlier than the second cycle in which
+       TAG_STATE shows the new generation
    * - Two jobs with the same recovery key
      - They share one half and one recovery. The order of their decodes
        follows selection.

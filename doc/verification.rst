@@ -103,8 +103,10 @@ scheduler joining a loading half that has no sharers left) and names the
 directed test written for it, ``top_sched_orphan_loading_half``. A second
 probe fault removed the intake's one-cycle hold after a generation change.
 Its directed test, ``top_intake_generation_settle``, did not kill it (row
-31), because the first beat of a segment checks the reader count again, so
-that hold was redundant and has been removed. ``make mutants`` applies each row to a copy of the
+31), because the first beat of a segment then checked the reader count
+again, so that hold was redundant and was removed. The intake now decides a
+first beat from registered state alone and holds a tag for three cycles
+after its writes finish (interface specification, section 6.3). ``make mutants`` applies each row to a copy of the
 tree and runs its test. A mutant is killed only when the test fails in
 simulation or by its cycle watchdog. A mutant recorded as killed that
 survives fails the target.

@@ -61,7 +61,7 @@ module gw_intake (
   logic     [NUM_TAGS-1:0]                writing_q;
   logic     [NUM_TAGS-1:0]                error_q;
   logic     [NUM_TAGS-1:0]                bad_q;
-  logic     [NUM_TAGS-1:0]                read_q;
+  logic     [NUM_TAGS-1:0]                readers_q;
   logic     [NUM_TAGS-1:0][          1:0] settle_q;
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_state
@@ -77,9 +77,9 @@ module gw_intake (
   // flops here, so neither side has logic on the crossing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q <= '0;
+      readers_q <= '0;
     end else begin
-      for (int t = 0; t < NUM_TAGS; t++) read_q[t] <= (tag_readers_i[t] != '0);
+      for (int t = 0; t < NUM_TAGS; t++) readers_q[t] <= (tag_readers_i[t] != '0);
     end
   end
 
@@ -124,25 +124,26 @@ module gw_intake (
   // A first beat is decided from registered tag state in the cycle it is
   // offered, and TREADY, a flop, rises in the next cycle. A buffer in front
   // of this check would take the beat before its tag had been seen.
-  assign tag_free   = armed_q[tag] && !writing_q[tag] && !read_q[tag] && (settle_q[tag] == '0) && !arm_here;
-  assign open       = !active_q && s_axis_tvalid_i && tag_free && pack_idle && write_start_room;
+  assign tag_free = armed_q[tag] && !writing_q[tag] && !readers_q[tag] && (settle_q[tag] == '0) &&
+      !arm_here;
+  assign open = !active_q && s_axis_tvalid_i && tag_free && pack_idle && write_start_room;
   assign drop_first = !active_q && s_axis_tvalid_i && !armed_q[tag] && !arm_here;
 
   assign s_axis_tready_o = ready_q;
 
   assign first_beat = active_q && !dropping_q && (seg_beats_q == '0);
-  assign take       = s_axis_tvalid_i && ready_q;
-  assign take_data  = take && active_q && !dropping_q;
-  assign early      = take_data && s_axis_tlast_i && (seg_beats_q + COUNT_W'(1) != seg_expect_q);
-  assign late       = take_data && !s_axis_tlast_i && (seg_beats_q + COUNT_W'(1) == seg_expect_q);
+  assign take = s_axis_tvalid_i && ready_q;
+  assign take_data = take && active_q && !dropping_q;
+  assign early = take_data && s_axis_tlast_i && (seg_beats_q + COUNT_W'(1) != seg_expect_q);
+  assign late = take_data && !s_axis_tlast_i && (seg_beats_q + COUNT_W'(1) == seg_expect_q);
   assign beat_final = s_axis_tlast_i || (seg_beats_q + COUNT_W'(1) == seg_expect_q);
 
   // beat buffer behind the tag check
   logic [BEAT_SLOTS-1:0][63:0] beat_data_q;
   logic [BEAT_SLOTS-1:0]       beat_final_q;
   logic                        beat_head_q;
-  logic [             1:0]     beat_count_q;
-  logic [             1:0]     beat_count_d;
+  logic [           1:0]       beat_count_q;
+  logic [           1:0]       beat_count_d;
   logic                        beat_push;
   logic                        beat_pop;
   logic                        beat_tail;
@@ -305,7 +306,7 @@ module gw_intake (
   logic [3:0] length_tag;
 
   assign in_progress  = writing_q[tag_cfg_idx_i] || (active_q && (seg_tag_q == tag_cfg_idx_i));
-  assign arm_refused  = tag_cfg_we_i && (in_progress || read_q[tag_cfg_idx_i]);
+  assign arm_refused  = tag_cfg_we_i && (in_progress || readers_q[tag_cfg_idx_i]);
   assign length_error = (take && unarmed_q) || early || late;
   assign length_tag   = seg_tag_q;
 
@@ -402,7 +403,7 @@ module gw_intake (
                    tag_cfg_we_i && ((tag_cfg_i.len == '0) || (tag_cfg_i.len > (E_W + 1)'(EMAX))),
                    clk_i, rst_ni)
   `GW_ASSERT_NEVER(open_while_writing, open && writing_q[tag], clk_i, rst_ni)
-  `GW_ASSERT_NEVER(open_with_readers, open && read_q[tag], clk_i, rst_ni)
+  `GW_ASSERT_NEVER(open_with_readers, open && readers_q[tag], clk_i, rst_ni)
   `GW_ASSERT(first_beat_follows, start_q |-> (take_data && first_beat), clk_i, rst_ni)
   `GW_ASSERT_NEVER(done_not_writing, done_valid && !writing_q[done_tag], clk_i, rst_ni)
   `GW_ASSERT_NEVER(ready_outside_segment, ready_q && !active_q, clk_i, rst_ni)

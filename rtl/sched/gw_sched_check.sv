@@ -42,22 +42,22 @@ module gw_sched_check
 
   typedef logic [POOL_SIZE-1:0] pool_vec_t;
 
-  pool_vec_t                                is_enc;
-  pool_vec_t                                is_seg;
-  pool_vec_t                                tag_ready;
-  pool_vec_t                                tag_reject;
-  pool_vec_t                                expired;
-  pool_vec_t                                gen_same;
-  pool_vec_t                                half_error;
-  pool_vec_t                                recovered;
-  pool_vec_t                                reject_now;
-  status_e   [POOL_SIZE-1:0]                reject_status;
-  logic      [POOL_SIZE-1:0][TAG_GEN_W-1:0] gen_diff;
-  logic      [  POOL_SIZE:0]                reader;
-  logic      [  POOL_SIZE:0][          3:0] reader_tag;
-  logic      [ NUM_TAGS-1:0][          4:0] readers_q;
-  logic      [ NUM_TAGS-1:0][          4:0] readers_d;
-  tag_state_t [NUM_TAGS-1:0]                tag_state_q;
+  pool_vec_t                                 is_enc;
+  pool_vec_t                                 is_seg;
+  pool_vec_t                                 tag_ready;
+  pool_vec_t                                 tag_reject;
+  pool_vec_t                                 expired;
+  pool_vec_t                                 gen_same;
+  pool_vec_t                                 half_error;
+  pool_vec_t                                 recovered;
+  pool_vec_t                                 reject_now;
+  status_e    [POOL_SIZE-1:0]                reject_status;
+  logic       [POOL_SIZE-1:0][TAG_GEN_W-1:0] gen_diff;
+  logic       [  POOL_SIZE:0]                reader;
+  logic       [  POOL_SIZE:0][          3:0] reader_tag;
+  logic       [ NUM_TAGS-1:0][          4:0] readers_q;
+  logic       [ NUM_TAGS-1:0][          4:0] readers_d;
+  tag_state_t [ NUM_TAGS-1:0]                tag_state_q;
 
   // The intake's tag state is taken into flops first, so every check below
   // works from the state of the previous cycle. The intake's settle time
@@ -187,6 +187,16 @@ module gw_sched_check
 
   for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag_assert
     `GW_ASSERT(check_readers_bound, readers_q[t] <= 5'(POOL_SIZE), clk_i, rst_ni)
+  end
+
+  // The intake lets a segment open over a descriptor that entered the pool
+  // in the cycle before. It relies on the entry's three cycles in ENT_NEW
+  // for the writing flag to reach these checks before the job is selected.
+  for (genvar i = 0; i < POOL_SIZE; i++) begin : g_entry_assert
+    `GW_ASSERT(check_new_two_back, (state_i[i] == ENT_WAIT) |-> ($past(state_i[i], 2) != ENT_FREE),
+               clk_i, rst_ni)
+    `GW_ASSERT(check_new_three_back,
+               (state_i[i] == ENT_WAIT) |-> ($past(state_i[i], 3) != ENT_FREE), clk_i, rst_ni)
   end
 
 endmodule
