@@ -157,7 +157,8 @@ cycle. Each segment therefore costs at least one cycle with TREADY low
 between its first offer and its first beat. The source must hold TVALID
 and TUSER steady while it waits, as AXI4-Stream requires, so the first beat
 is taken in the cycle TREADY rises. Within a segment TREADY falls only when
-the intake's two-beat buffer is full because its memory writes are held up.
+the intake's two-beat buffer is full, which happens when its memory writes
+or accumulate reads are held up.
 
 2.4 Slot timer
 --------------
