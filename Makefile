@@ -117,9 +117,12 @@ pnr:
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) finish
 	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
 
-# Reset check in Icarus and tb_core in Verilator on the layout netlist
+# Reset check in Icarus, and tb_core on the RTL and on the layout netlist in
+# Verilator. GATE_NETLIST names another netlist of gw_core.
+GATE_NETLIST ?=
+
 gatesim:
-	$(PYTHON) scripts/gatesim.py
+	$(PYTHON) scripts/gatesim.py $(if $(GATE_NETLIST),--netlist $(GATE_NETLIST))
 
 # ----------------------------------------------------------------------------
 # Error-rate sweep of the reference model, outside CI

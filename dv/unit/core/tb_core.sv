@@ -89,6 +89,7 @@ module tb_core;
 
   core_case cases  [$];
   int       errors;
+  bit       log_results;
 
   task automatic read_cases(input string path);
     int       handle;
@@ -282,6 +283,7 @@ module tb_core;
         errors++;
       end else begin
         want = due.pop_front();
+        if (log_results) $display("log: job %0d done at cycle %0d", started[done_count].index, cycles);
         if (cycles != want) begin
           $display("%%Error: job %0d done at %0d, expected %0d (%0d cycles late)",
                    started[done_count].index, cycles, want, cycles - want);
@@ -314,6 +316,10 @@ module tb_core;
       pay_ready = 1'b0;
       if (res_valid && res_ready) begin
         item = started[jobs_done];
+        if (log_results) begin
+          $display("log: job %0d result slot %0d status %0d rnti %0d metric %h gap %h a %0d", item.index,
+                   res.slot, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg);
+        end
         if (res.slot !== item.slot || int'(res.status) != item.status || int'(res.rnti_idx) != item.rnti_idx ||
             res.metric !== item.metric || res.gap !== item.gap || int'(res.a_seg) != item.a_seg) begin
           $display("%%Error: job %0d result status %0d rnti %0d metric %h gap %h a %0d",
@@ -329,6 +335,7 @@ module tb_core;
             res_ready = 1'b0;
             pay_ready = ($urandom_range(0, 3) != 0);
           end while (!(pay_valid && pay_ready));
+          if (log_results) $display("log: job %0d beat %0d %h last %b", item.index, b, pay_data, pay_last);
           if (pay_data !== item.payload[b*MEM_DATA_W+:MEM_DATA_W] || pay_last !== (b == beats - 1)) begin
             $display("%%Error: job %0d payload beat %0d is %h, expected %h", item.index, b,
                      pay_data, item.payload[b*MEM_DATA_W+:MEM_DATA_W]);
@@ -348,6 +355,7 @@ module tb_core;
     string path;
     int    seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    log_results = $test$plusargs("log");
     void'($urandom(seed));
     rst_n         = 1'b0;
     slot_wr_valid = 1'b0;
