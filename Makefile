@@ -53,7 +53,7 @@ test:
 # Coverage of rtl/ over the simulation tests, outside CI
 # ----------------------------------------------------------------------------
 
-COV_JOBS ?= 3
+COV_JOBS ?= 2
 
 coverage:
 	$(PYTHON) scripts/coverage.py -j $(COV_JOBS) $(TESTS)

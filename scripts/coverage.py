@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# coverage.py : coverage build, run, merge and report of the simulation tests
+# coverage.py : coverage runs of the simulation tests and their summary
 # ============================================================================
 
 import argparse
@@ -23,22 +23,22 @@ BUILD = ROOT / "build" / "coverage"
 COVER = ROOT / "dv" / "cover"
 EXCLUSIONS = COVER / "exclusions.txt"
 
-# Same flags as the test runner, plus coverage. Testbench files are switched
-# off in coverage.vlt and filtered again in the report. The start-up code of
-# a coverage image holds one insert per point, so it is compiled without
-# optimization, which saves most of the compile time of a top-level image.
+# Same flags as the test runner, plus line, branch and cover property
+# coverage. The start-up code of a coverage image holds one insert per point,
+# so it is compiled without optimization.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
-    "--coverage-line", "--coverage-toggle", "--coverage-user",
+    "--coverage-line", "--coverage-user",
 ]
-EXPR_FLAGS = ["--coverage-expr"]
 COVER_FILES = ["dv/cover/coverage.vlt", "-f", "dv/cover/gw_cover.f"]
 
 # coverage runs are slower than plain ones
 TIMEOUT_SCALE = 3
+
+GOAL = 90.0
 
 # Cover points of the verification plan, section 3: for each row, where it
 # must be hit, the tests that count for that place, and its cover points.
@@ -113,9 +113,6 @@ PLAN = [
     ]),
 ]
 
-BRANCH_ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
-KINDS = ("line", "branch", "toggle", "expr")
-RECORD = re.compile(r"^C '(.*)' (\d+)$")
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -160,11 +157,11 @@ def newest_source():
                (".sv", ".svh", ".v", ".f", ".vlt"))
 
 
-def compile_image(key, jobs, flags):
+def compile_image(key, jobs):
     build, top, filelists = key
-    digest = hashlib.sha1(" ".join([*filelists, *flags]).encode()).hexdigest()[:8]
+    digest = hashlib.sha1(" ".join([*filelists, *VERILATOR_FLAGS]).encode()).hexdigest()[:8]
     mdir = BUILD / "img" / build / f"{top}_{digest}"
-    cmd = ["verilator", *VERILATOR_FLAGS, *flags, "-j", str(jobs), "-Mdir", str(mdir),
+    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(mdir),
            "--top-module", top, "-f", f"rtl/gw_{build}.f"]
     for filelist in filelists:
         cmd += ["-f", filelist.format(build=build)]
@@ -220,7 +217,7 @@ def run_test(test, binary):
     return True, "", took
 
 
-def build_and_run(tests, jobs, flags):
+def build_and_run(tests, jobs):
     """Compile every image and run each test as soon as its image is ready.
 
     Every compile process and every run holds one job token. A top-level
@@ -249,7 +246,7 @@ def build_and_run(tests, jobs, flags):
             for _ in range(width):
                 tokens.acquire()
             try:
-                binary, error, seconds = compile_image(key, width, flags)
+                binary, error, seconds = compile_image(key, width)
             finally:
                 for _ in range(width):
                     tokens.release()
@@ -272,55 +269,40 @@ def build_and_run(tests, jobs, flags):
 
 
 # ----------------------------------------------------------------------------
-# Coverage data
+# Summary of the verilator_coverage output
 # ----------------------------------------------------------------------------
 
 
-def parse_data(path):
-    """Yield (fields, count) of every point; an unreadable line raises."""
-    with open(path, encoding="utf-8", errors="strict") as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.rstrip("\n")
-            if not line or line.startswith("# SystemC::Coverage"):
-                continue
-            match = RECORD.match(line)
-            if not match:
-                raise ValueError(f"{path}:{number}: unparsed line: {line[:120]!r}")
-            fields = {}
-            for item in match.group(1).split("\x01")[1:]:
-                key, sep, value = item.partition("\x02")
-                if not sep:
-                    raise ValueError(f"{path}:{number}: unparsed field {item[:60]!r}")
-                fields[key] = value
-            for needed in ("f", "l", "page"):
-                if needed not in fields:
-                    raise ValueError(f"{path}:{number}: point without '{needed}'")
-            yield fields, int(match.group(2))
+def tool(*args):
+    result = subprocess.run(["verilator_coverage", *map(str, args)], cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"verilator_coverage {' '.join(map(str, args[:2]))} failed: "
+                           + (result.stdout + result.stderr)[-2000:])
+    return result.stdout
 
 
-def point_kind(fields):
-    page = fields["page"].split("/", 1)[0]
-    if page == "v_line":
-        return "branch" if fields.get("o") in BRANCH_ARMS else "line"
-    if page == "v_branch":
-        return "branch"
-    if page == "v_toggle":
-        return "toggle"
-    if page == "v_expr":
-        return "expr"
-    if page == "v_user":
-        return "user"
-    raise ValueError(f"unknown coverage page {fields['page']!r}")
-
-
-def point_lines(fields):
-    lines = set()
-    for part in fields.get("S", fields["l"]).split(","):
-        if not part:
-            continue
-        low, _, high = part.partition("-")
-        lines.update(range(int(low), int(high or low) + 1))
-    return lines
+def read_info(path):
+    """DA and BRDA records of an lcov trace file, by source file."""
+    lines = collections.defaultdict(lambda: collections.defaultdict(int))
+    branches = collections.defaultdict(lambda: collections.defaultdict(int))
+    source = None
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        tag, _, value = text.partition(":")
+        try:
+            if tag == "SF":
+                source = value
+            elif tag == "DA":
+                line, count = value.split(",")[:2]
+                lines[source][int(line)] += int(count)
+            elif tag == "BRDA":
+                line, block, rest = value.split(",", 2)
+                name, taken = rest.rsplit(",", 1)
+                branches[source][(int(line), block, name)] += 0 if taken == "-" else int(taken)
+            elif tag not in ("TN", "BRF", "BRH", "LF", "LH", "end_of_record"):
+                raise ValueError
+        except ValueError:
+            raise ValueError(f"{path.relative_to(ROOT)}:{number}: unparsed record {text[:100]!r}") from None
+    return lines, branches
 
 
 def unit_of(path):
@@ -375,20 +357,126 @@ def load_exclusions():
         else:
             low, _, high = where.partition("-")
             ranges = [(int(low), int(high or low))]
-        chosen = set(KINDS) if kinds == "all" else set(kinds.split(","))
-        if not chosen <= set(KINDS):
+        chosen = {"line", "branch"} if kinds == "all" else set(kinds.split(","))
+        if not chosen <= {"line", "branch"}:
             raise ValueError(f"exclusions line {number}: unknown kind in {kinds}")
-        rules.append({"line": number, "file": path, "where": where, "ranges": ranges,
-                      "kinds": chosen, "reason": reason, "points": 0})
+        rules.append({"file": path, "where": where, "ranges": ranges, "kinds": chosen, "reason": reason,
+                      "line": 0, "branch": 0})
     return rules
 
 
-def excluded_by(rules, path, kind, lines):
+def excluded_by(rules, path, kind, line):
     for rule in rules:
         if rule["file"] == path and kind in rule["kinds"]:
-            if any(low <= line <= high for line in lines for low, high in rule["ranges"]):
-                return rule
-    return None
+            if any(low <= line <= high for low, high in rule["ranges"]):
+                rule[kind] += 1
+                return True
+    return False
+
+
+# ----------------------------------------------------------------------------
+# Lines and branches
+# ----------------------------------------------------------------------------
+
+
+def code_figures(merged, rules):
+    """Lines and branches of rtl/ per unit from the lcov data of the merged file."""
+    infos = {}
+    for kind in ("line", "branch"):
+        infos[kind] = BUILD / f"{kind}.info"
+        tool("--filter-type", kind, "--write-info", infos[kind], merged)
+    block_lines, _ = read_info(infos["line"])
+    arm_lines, arms = read_info(infos["branch"])
+
+    # a statement line is hit when any block or branch point on it was hit
+    lines = collections.defaultdict(lambda: collections.defaultdict(int))
+    for source in (block_lines, arm_lines):
+        for path, counts in source.items():
+            for line, count in counts.items():
+                lines[path][line] += count
+
+    totals = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    for path, counts in lines.items():
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        for line, count in counts.items():
+            if excluded_by(rules, path, "line", line):
+                continue
+            totals[unit]["line"][0] += count > 0
+            totals[unit]["line"][1] += 1
+    for path, counts in arms.items():
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        for (line, _, _), count in counts.items():
+            if excluded_by(rules, path, "branch", line):
+                continue
+            totals[unit]["branch"][0] += count > 0
+            totals[unit]["branch"][1] += 1
+    return totals
+
+
+# ----------------------------------------------------------------------------
+# Cover points
+# ----------------------------------------------------------------------------
+
+POINT = re.compile(r"^[+-]?(\d+)\s+point: type=user comment=(\S+) hier=(\S+)")
+MODULE = re.compile(r"^\s*module\s+(\w+)")
+
+
+def test_points(data):
+    """Cover points of one data file: (module, name) -> (file, count)."""
+    folder = BUILD / "points" / data.stem
+    if folder.is_dir():
+        for old in folder.iterdir():
+            old.unlink()
+    tool("--filter-type", "user", "--annotate", folder, "--annotate-points", "--annotate-all",
+         "--annotate-min", "1", data)
+    found = {}
+    for annotated in sorted(folder.glob("*")) if folder.is_dir() else []:
+        module = None
+        for text in annotated.read_text().splitlines():
+            match = POINT.match(text)
+            if match:
+                if module is None:
+                    raise ValueError(f"{annotated}: cover point outside a module")
+                key = (module, match.group(2))
+                count = int(match.group(1))
+                # a point listed once per instance
+                points = found.setdefault(key, {"file": annotated.name, "hier": {}})
+                points["hier"][match.group(3)] = count
+                continue
+            match = MODULE.match(text[8:])
+            if match:
+                module = match.group(1)
+    return {key: (entry["file"], sum(entry["hier"].values())) for key, entry in found.items()}
+
+
+def module_units():
+    """Unit of every RTL module, and of every cover module through its bind."""
+    units = {}
+    for path in ROOT.glob("rtl/**/*.sv"):
+        for text in path.read_text().splitlines():
+            match = MODULE.match(text)
+            if match:
+                units[match.group(1)] = unit_of(str(path.relative_to(ROOT)))
+    for text in (COVER / "gw_cover_bind.sv").read_text().splitlines():
+        match = re.match(r"^bind\s+(\w+)\s+(\w+)", text)
+        if match and match.group(1) in units:
+            units[match.group(2)] = units[match.group(1)]
+    return units
+
+
+def collect_points(data_files):
+    points = {}
+    for data in data_files:
+        for key, (source, count) in test_points(data).items():
+            entry = points.setdefault(key, {"file": source, "count": 0, "tests": collections.Counter()})
+            entry["count"] += count
+            if count:
+                entry["tests"][data.stem] += count
+    return points
 
 
 # ----------------------------------------------------------------------------
@@ -396,237 +484,112 @@ def excluded_by(rules, path, kind, lines):
 # ----------------------------------------------------------------------------
 
 
-def merge(data_files):
-    merged = BUILD / "merged.dat"
-    cmd = ["verilator_coverage", "--write", str(merged), *map(str, data_files)]
-    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    if result.returncode != 0 or not merged.is_file():
-        raise RuntimeError("verilator_coverage merge failed: " + (result.stdout + result.stderr)[-2000:])
-    annotate = BUILD / "annotated"
-    result = subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1", str(merged)],
-                            cwd=ROOT, capture_output=True, text=True)
-    if result.returncode != 0:
-        raise RuntimeError("verilator_coverage annotate failed: " + (result.stdout + result.stderr)[-2000:])
-    return merged
-
-
-def code_figures(merged, rules):
-    # points are summed over instances, builds and testbenches
-    points = collections.defaultdict(int)
-    for fields, count in parse_data(merged):
-        kind = point_kind(fields)
-        if kind == "user" or unit_of(fields["f"]) is None:
-            continue
-        key = (fields["f"], kind, fields["l"], fields.get("n", ""), fields.get("o", ""), fields.get("S", ""))
-        points[key] += count
-
-    lines = {}
-    totals = collections.defaultdict(lambda: collections.defaultdict(lambda: [0, 0]))
-    excluded = collections.defaultdict(int)
-    misses = collections.defaultdict(list)
-    for (path, kind, line, column, comment, span), count in points.items():
-        fields = {"l": line, "S": span} if span else {"l": line}
-        covered = point_lines(fields)
-        rule = excluded_by(rules, path, kind, covered)
-        if rule:
-            rule["points"] += 1
-            excluded[unit_of(path)] += 1
-            continue
-        # statement lines come from the line spans of blocks and branch arms
-        if kind in ("line", "branch") and span:
-            for number in covered:
-                hit = lines.get((path, number), True)
-                lines[(path, number)] = hit and count > 0
-        if kind == "line":
-            continue
-        entry = totals[unit_of(path)][kind]
-        entry[0] += count > 0
-        entry[1] += 1
-        if count == 0 and kind == "branch":
-            misses[path].append((int(line), f"{comment} arm"))
-    for (path, number), hit in lines.items():
-        entry = totals[unit_of(path)]["line"]
-        entry[0] += hit
-        entry[1] += 1
-        if not hit:
-            misses[path].append((number, "line"))
-    return totals, excluded, misses
-
-
-def uncovered_regions(misses, limit):
-    """Runs of uncovered lines per file, largest first."""
-    regions = []
-    for path, items in misses.items():
-        numbers = sorted({number for number, _ in items})
-        start = prev = None
-        for number in numbers + [None]:
-            if start is not None and (number is None or number > prev + 3):
-                regions.append((path, start, prev))
-                start = None
-            if number is not None:
-                if start is None:
-                    start = number
-                prev = number
-    source = {}
-    result = []
-    for path, start, end in regions:
-        if path not in source:
-            source[path] = (ROOT / path).read_text().splitlines()
-        points = sum(1 for number, _ in misses[path] if start <= number <= end)
-        text = source[path][start - 1].strip() if start <= len(source[path]) else ""
-        result.append((points, path, start, end, describe(source[path], start, text)))
-    result.sort(key=lambda item: (-item[0], item[1], item[2]))
-    per_unit = collections.defaultdict(list)
-    for item in result:
-        if len(per_unit[unit_of(item[1])]) < limit:
-            per_unit[unit_of(item[1])].append(item)
-    return per_unit
-
-
-def describe(lines, start, text):
-    # name the enclosing function, if any, ahead of the first uncovered line
-    for number in range(start, max(0, start - 80), -1):
-        candidate = lines[number - 1].strip()
-        if candidate.startswith("endfunction"):
-            break
-        match = re.match(r"^function\s+automatic\s+.*?(\w+)\s*\(", candidate)
-        if match:
-            return f"in function {match.group(1)}: {text[:70]}"
-    return text[:90]
-
-
-def user_points(data_files):
-    """Cover points: name, module, file, line, total count and hits per test."""
-    found = {}
-    for data in data_files:
-        test = data.stem
-        for fields, count in parse_data(data):
-            if point_kind(fields) != "user":
-                continue
-            module = fields["page"].split("/", 1)[1].split("__", 1)[0]
-            key = (module, fields.get("o", ""), fields["f"], int(fields["l"]))
-            entry = found.setdefault(key, {"count": 0, "tests": collections.Counter()})
-            entry["count"] += count
-            if count:
-                entry["tests"][test] += count
-    return found
-
-
 def percent(hit, total):
     return f"{100.0 * hit / total:5.1f} %" if total else "   n/a"
 
 
-def write_summary(totals, excluded, rules, regions, found, runs, scripts, took):
-    out = []
-    out.append("Coverage of rtl/ over the simulation tests")
-    out.append("=" * 43)
-    out.append("")
-    out.append("Lines are the source lines of RTL statements, taken from the line spans of")
-    out.append("Verilator's block and branch points. A line counts as hit when every point that")
-    out.append("spans it was hit. A continuous assignment without ?: has no such point and")
-    out.append("counts through toggles only. Branches are")
-    out.append("Verilator's branch points, the arms of if/else (an absent else included), case")
-    out.append("items and ?: operators. Toggles count each bit of")
-    out.append("each signal once per direction, up to Verilator's default width limit. The expr")
-    out.append("column holds Verilator's --coverage-expr terms (scripts/coverage.py --expr only)")
-    out.append("and is not part of the goal. Counts are summed over both builds, every instance")
-    out.append("and every testbench. Excluded points are left out of every figure.")
-    out.append("")
-    header = f"{'unit':<10} {'lines':>15} {'':>7} {'branches':>15} {'':>7} {'toggles':>17} {'':>7} {'expr':>13} {'':>7} {'excl':>5}"
-    out.append(header)
-    out.append("-" * len(header))
-    grand = collections.defaultdict(lambda: [0, 0])
-    for unit in sorted(totals):
-        row = totals[unit]
-        cells = []
-        for kind in KINDS:
-            hit, total = row[kind]
-            grand[kind][0] += hit
-            grand[kind][1] += total
-            width = 17 if kind == "toggle" else (13 if kind == "expr" else 15)
-            cells.append(f"{f'{hit} / {total}':>{width}} {percent(hit, total):>7}")
-        out.append(f"{unit:<10} " + " ".join(cells) + f" {excluded.get(unit, 0):>5}")
-    out.append("-" * len(header))
-    cells = []
-    for kind in KINDS:
-        hit, total = grand[kind]
-        width = 17 if kind == "toggle" else (13 if kind == "expr" else 15)
-        cells.append(f"{f'{hit} / {total}':>{width}} {percent(hit, total):>7}")
-    out.append(f"{'all':<10} " + " ".join(cells) + f" {sum(excluded.values()):>5}")
-    out.append("")
-    line_hit, line_total = grand["line"]
-    branch_hit, branch_total = grand["branch"]
-    goal = 90.0
-    for label, (hit, total) in (("lines", grand["line"]), ("branches", grand["branch"])):
-        state = "met" if total and 100.0 * hit / total >= goal else "NOT met"
-        out.append(f"Goal {goal:.0f} % of {label}: {percent(hit, total).strip()}, {state}")
-    out.append("")
+def hit_by(tests):
+    ranked = sorted(tests.items(), key=lambda item: (-item[1], item[0]))
+    shown = ", ".join(f"{test} {count}" for test, count in ranked[:4])
+    return shown + (f" and {len(ranked) - 4} more tests" if len(ranked) > 4 else "")
 
-    out.append("Cover points of the verification plan")
-    out.append("--------------------------------------")
-    out.append("")
-    by_name = {}
-    for (module, name, _, _), entry in found.items():
-        merged = by_name.setdefault((module, name), {"count": 0, "tests": collections.Counter()})
-        merged["count"] += entry["count"]
-        merged["tests"].update(entry["tests"])
-    planned = set()
-    plan_hit = plan_total = 0
+
+def plan_rows(points):
+    out, hit, total = [], 0, 0
     for title, places in PLAN:
         out.append(title)
         for place, module, names in places:
-            prefixes = PLACES[place]
             for name in names:
-                planned.add((module, name))
-                entry = by_name.get((module, name))
-                plan_total += 1
+                total += 1
+                entry = points.get((module, name))
                 if entry is None:
-                    out.append(f"  {'ABSENT':<7} {place:<18} {module + '.' + name:<46} {0:>8}  (not in any image that ran)")
+                    out.append(f"  {'ABSENT':<7} {place:<18} {module + '.' + name:<46} {0:>8}  (in no image that ran)")
                     continue
-                tests = {test: count for test, count in entry["tests"].items() if test.startswith(prefixes)}
+                tests = {test: count for test, count in entry["tests"].items() if test.startswith(PLACES[place])}
                 if tests:
-                    plan_hit += 1
-                    ranked = sorted(tests.items(), key=lambda item: (-item[1], item[0]))
-                    shown = ", ".join(f"{test} {count}" for test, count in ranked[:4])
-                    more = f" and {len(ranked) - 4} more tests" if len(ranked) > 4 else ""
-                    out.append(f"  {'hit':<7} {place:<18} {module + '.' + name:<46} {sum(tests.values()):>8}  {shown}{more}")
+                    hit += 1
+                    out.append(f"  {'hit':<7} {place:<18} {module + '.' + name:<46} {sum(tests.values()):>8}  "
+                               f"{hit_by(tests)}")
                 else:
                     out.append(f"  {'MISSED':<7} {place:<18} {module + '.' + name:<46} {0:>8}")
         out.append("")
-    out.append(f"Plan cover points hit at their place: {plan_hit} of {plan_total}")
+    return out, hit, total
+
+
+def write_summary(totals, rules, points, runs, scripts, took):
+    units = module_units()
+    point_totals = collections.defaultdict(lambda: [0, 0])
+    for (module, _), entry in points.items():
+        unit = units.get(module, "other")
+        point_totals[unit][0] += entry["count"] > 0
+        point_totals[unit][1] += 1
+
+    out = ["Coverage of rtl/ over the simulation tests", "=" * 42, ""]
+    out.append("Lines and branches are the DA and BRDA records of verilator_coverage --write-info,")
+    out.append("cover points the user points of its --annotate-points listing (dv/cover/README.md).")
+    out.append("Lines never hit are marked % in build/coverage/annotated.")
     out.append("")
-    out.append("Other cover points (design and extra)")
+    header = f"{'unit':<10} {'lines':>13} {'':>7}   {'branches':>13} {'':>7}   {'cover points':>12}"
+    out.append(header)
+    out.append("-" * len(header))
+    grand = {"line": [0, 0], "branch": [0, 0], "point": [0, 0]}
+    for unit in sorted(set(totals) | set(point_totals)):
+        cells = []
+        for kind in ("line", "branch"):
+            hit, total = totals[unit][kind] if unit in totals else (0, 0)
+            grand[kind][0] += hit
+            grand[kind][1] += total
+            cells.append(f"{f'{hit} / {total}':>13} {percent(hit, total):>7}")
+        hit, total = point_totals.get(unit, (0, 0))
+        grand["point"][0] += hit
+        grand["point"][1] += total
+        cells.append(f"{f'{hit} / {total}':>12}")
+        out.append(f"{unit:<10} " + "   ".join(cells))
+    out.append("-" * len(header))
+    cells = [f"{f'{grand[kind][0]} / {grand[kind][1]}':>13} {percent(*grand[kind]):>7}" for kind in ("line", "branch")]
+    points_hit, points_total = grand["point"]
+    cells.append(f"{f'{points_hit} / {points_total}':>12}")
+    out.append(f"{'all':<10} " + "   ".join(cells))
+    out.append("")
+    below = []
+    goal_met = True
+    for kind, label in (("line", "lines"), ("branch", "branches")):
+        hit, total = grand[kind]
+        state = "met" if total and 100.0 * hit / total >= GOAL else "NOT met"
+        goal_met &= state == "met"
+        out.append(f"Goal {GOAL:.0f} % of {label} of rtl/: {percent(hit, total).strip()}, {state}")
+        for unit in sorted(totals):
+            unit_hit, unit_total = totals[unit][kind]
+            if unit_total and 100.0 * unit_hit / unit_total < GOAL:
+                below.append(f"{unit} {label} {percent(unit_hit, unit_total).strip()}")
+    out.append("Units below the goal: " + (", ".join(below) if below else "none"))
+    out.append("")
+
+    out.append("Cover points of the verification plan")
     out.append("-------------------------------------")
     out.append("")
-    for (module, name), entry in sorted(by_name.items()):
+    rows, plan_hit, plan_total = plan_rows(points)
+    out += rows
+    out.append(f"Plan cover points hit at their place: {plan_hit} of {plan_total}")
+    out.append("")
+    planned = {(module, name) for _, places in PLAN for _, module, names in places for name in names}
+    out.append("Other cover points")
+    out.append("------------------")
+    out.append("")
+    for (module, name), entry in sorted(points.items()):
         if (module, name) in planned:
             continue
-        if entry["count"]:
-            ranked = sorted(entry["tests"].items(), key=lambda item: (-item[1], item[0]))
-            shown = ", ".join(f"{test} {count}" for test, count in ranked[:4])
-            more = f" and {len(ranked) - 4} more tests" if len(ranked) > 4 else ""
-            out.append(f"  {'hit':<7} {module + '.' + name:<46} {entry['count']:>9}  {shown}{more}")
-        else:
-            out.append(f"  {'MISSED':<7} {module + '.' + name:<46} {0:>9}")
+        state = "hit" if entry["count"] else "MISSED"
+        out.append(f"  {state:<7} {module + '.' + name:<46} {entry['count']:>9}  {hit_by(entry['tests'])}")
     out.append("")
 
     out.append("Exclusions")
     out.append("----------")
     out.append("")
     for rule in rules:
-        state = "" if rule["points"] else "  (matched no point)"
-        out.append(f"{rule['file']} {rule['where']} {','.join(sorted(rule['kinds']))}: "
-                   f"{rule['points']} points{state}. {rule['reason']}")
-    out.append("")
-
-    out.append("Largest uncovered regions per unit")
-    out.append("----------------------------------")
-    out.append("")
-    for unit in sorted(regions):
-        out.append(f"{unit}:")
-        for points, path, start, end, text in regions[unit]:
-            span = f"{start}" if start == end else f"{start}-{end}"
-            out.append(f"  {path}:{span}  {points} uncovered  {text}")
+        state = "" if rule["line"] + rule["branch"] else "  (matched no record)"
+        out.append(f"{rule['file']} {rule['where']} {','.join(sorted(rule['kinds']))}: {rule['line']} lines, "
+                   f"{rule['branch']} branches{state}. {rule['reason']}")
     out.append("")
 
     out.append("Runs")
@@ -638,10 +601,11 @@ def write_summary(totals, excluded, rules, regions, found, runs, scripts, took):
         out.append(f"SKIP {name:<40} script test, no simulation image")
     out.append("")
     if took is None:
-        out.append("Report made again from the stored data files and run records (--report).")
+        out.append("Summary made again from the stored data files and run records (--report).")
     else:
         out.append(f"Wall-clock time of the whole run: {took / 60:.1f} minutes")
-    return "\n".join(out) + "\n"
+    stale = [rule for rule in rules if not rule["line"] + rule["branch"]]
+    return "\n".join(out) + "\n", goal_met, plan_hit == plan_total, stale
 
 
 # ----------------------------------------------------------------------------
@@ -652,11 +616,9 @@ def write_summary(totals, excluded, rules, regions, found, runs, scripts, took):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="substrings of test names")
-    parser.add_argument("-j", "--jobs", type=int, default=3, help="parallel compiles and runs")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="parallel compiles and runs")
     parser.add_argument("--exact", action="store_true", help="match whole test names")
-    parser.add_argument("--report", action="store_true", help="report from the data files already present")
-    parser.add_argument("--expr", action="store_true", help="add Verilator expression coverage")
-    parser.add_argument("--regions", type=int, default=6, help="uncovered regions listed per unit")
+    parser.add_argument("--report", action="store_true", help="summary of the data files already present")
     opts = parser.parse_args()
     began = time.time()
 
@@ -664,50 +626,54 @@ def main():
     if not tests:
         print("no simulation test matched")
         return 1
-    for folder in ("logs", "data", "cases"):
+    for folder in ("logs", "data", "cases", "points"):
         (BUILD / folder).mkdir(parents=True, exist_ok=True)
     rules = load_exclusions()
 
     record = BUILD / "runs.json"
-    runs = {}
-    if not opts.report:
-        runs = build_and_run(tests, opts.jobs, EXPR_FLAGS if opts.expr else [])
-        known = json.loads(record.read_text()) if record.is_file() else {}
+    known = json.loads(record.read_text()) if record.is_file() else {}
+    if opts.report:
+        runs = {}
+        for test in tests:
+            runs[test["name"]] = tuple(known.get(test["name"], (False, "no record of a coverage run", 0.0)))
+    else:
+        runs = build_and_run(tests, opts.jobs)
         known.update(runs)
         record.write_text(json.dumps(known, indent=1))
-    else:
-        # outcome of the last coverage run of each test
-        known = json.loads(record.read_text()) if record.is_file() else {}
-        for test in tests:
-            present = (BUILD / "data" / f"{test['name']}.dat").is_file()
-            if test["name"] in known:
-                runs[test["name"]] = tuple(known[test["name"]])
-            else:
-                runs[test["name"]] = (False, "no record of a coverage run", 0.0)
-            if not present:
-                runs[test["name"]] = (False, "no coverage data file", runs[test["name"]][2])
 
     data_files = [BUILD / "data" / f"{test['name']}.dat" for test in tests]
-    missing = [str(path.relative_to(ROOT)) for path in data_files if not path.is_file()]
-    failed = [name for name, (ok, _, _) in runs.items() if not ok]
     present = [path for path in data_files if path.is_file()]
+    for path in data_files:
+        if not path.is_file():
+            runs[path.stem] = (False, "no coverage data file", runs[path.stem][2])
+    failed = [name for name, (ok, _, _) in runs.items() if not ok]
     if not present:
-        print("no coverage data to report")
+        print("no coverage data to summarize")
         return 1
 
-    merged = merge(present)
-    totals, excluded, misses = code_figures(merged, rules)
-    regions = uncovered_regions(misses, opts.regions)
-    found = user_points(present)
-    summary = write_summary(totals, excluded, rules, regions, found, runs, scripts,
-                            None if opts.report else time.time() - began)
+    merged = BUILD / "merged.dat"
+    tool("--write", merged, *present)
+    tool("--annotate", BUILD / "annotated", "--annotate-min", "1", merged)
+    totals = code_figures(merged, rules)
+    points = collect_points(present)
+    summary, goal_met, plan_met, stale = write_summary(totals, rules, points, runs, scripts,
+                                             None if opts.report else time.time() - began)
     (BUILD / "summary.txt").write_text(summary)
-    start = summary.index("Largest uncovered regions per unit")
-    (BUILD / "uncovered.txt").write_text(summary[start:summary.index("Runs\n----", start)])
     print(summary)
 
-    if failed or missing:
-        print(f"coverage: {len(failed)} failed runs, {len(missing)} missing data files")
+    problems = []
+    if failed:
+        problems.append(f"{len(failed)} failed runs")
+    # a subset cannot be held to the goal, the plan or the exclusions
+    if not opts.select:
+        if not goal_met:
+            problems.append("the 90 % goal not met")
+        if not plan_met:
+            problems.append("plan cover points missed")
+        if stale:
+            problems.append(f"{len(stale)} exclusions that match no record")
+    if problems:
+        print("coverage: " + ", ".join(problems))
         return 1
     return 0
 

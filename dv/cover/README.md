@@ -3,42 +3,52 @@
 ## 1. Collection
 
 `make coverage` builds every simulation test of the `tests.toml` lists with
-Verilator line, toggle and user coverage, runs it, merges the data files
-with `verilator_coverage` and writes the per-unit figures, the cover points
-and the largest uncovered regions to `build/coverage/summary.txt`. Images,
-case files, logs and data stay under `build/coverage/`. Script tests (model
-checks, proofs, header checks) have no simulation image and are listed as
-skipped. `make coverage TESTS=name` runs a subset, and
-`scripts/coverage.py --report` makes the summary again from the stored data.
-`scripts/coverage.py --expr` adds Verilator's expression coverage, which
-makes the top-level images much larger.
+Verilator line and user coverage (`--coverage-line --coverage-user`), runs
+it with its own data file and merges the files with `verilator_coverage
+--write`. The figures are read from the outputs of `verilator_coverage`
+itself: the lcov data that `--write-info` writes from the merged file
+(`--filter-type line` and `--filter-type branch`), and for the cover points
+the listing that `--annotate-points` writes from each test's file
+(`--filter-type user`). `scripts/coverage.py` runs the tests, calls the tool
+and adds up its records per unit, the folder under `rtl/`. Script tests
+(model checks, proofs, header checks) have no simulation image and are
+listed as skipped. `make coverage TESTS=name` runs a subset, and
+`scripts/coverage.py --report` makes the summary again from the stored data
+files.
 
 Only files under `rtl/` count. The testbench folders are switched off in
-`coverage.vlt`, and the report drops any point outside `rtl/`. A point is
-counted once per source location, summed over both builds, all instances
-and all testbenches. The target fails on a failing test, a missing data file
-or a data line that does not parse.
+`coverage.vlt`. Records of every instance, build and testbench are merged by
+source line. The target fails on a failing test, a missing data file or a
+record of the lcov data that does not parse. A full run also fails when the
+goal is not met, a plan cover point is missed at its place, or an
+exclusion matches no record. Toggle and expression coverage are not
+collected, since the goal names lines and branches only.
 
-The following table gives the figures of the summary.
+The following table gives the figures of the summary and the records they
+are counted from.
 
-| Figure   | Meaning                                                                      |
-|----------|------------------------------------------------------------------------------|
-| lines    | Statement lines in the spans of Verilator block and branch points, hit when every point spanning the line was hit |
-| branches | Verilator branch points: each arm of an if/else (an absent else included), each case item, each arm of ?: |
-| toggles  | Each bit of each signal in each direction, within Verilator's width limit   |
-| expr     | Expression terms, with `--expr` only, not part of the goal                  |
+| Figure       | Records                                              | Meaning                                                                 |
+|--------------|------------------------------------------------------|-------------------------------------------------------------------------|
+| lines        | DA of the line and branch data                       | A source line with a block, case item or branch point, hit when any point on it was hit |
+| branches     | BRDA of the branch data                              | An if/else or ?: arm, counted once for each line and arm name           |
+| cover points | `point: type=user` lines of the annotated sources    | A cover property, by module and label, hit when any test hit it         |
 
-A continuous assignment without ?: has no line or branch point, so it counts
-through its toggles only. The goal is 90 % of lines and of branches over
-`rtl/`.
+Note that `verilator_coverage` writes a BRDA record only for a line that
+holds more than one point, and repeats an arm on the lines of its body
+where other points fall, so an arm with a long body weighs more than one
+with a single statement. The goal is 90 % of lines and of branches over
+`rtl/`, and the summary also names every unit below it. The annotated
+sources of the merged file are written to `build/coverage/annotated`, where
+a line that was never hit starts with `%`.
 
 ## 2. Exclusions
 
 `exclusions.txt` holds one rule a line: the file, the lines (`N`, `N-M`, or
 `ifndef-SYNTHESIS` for every `` `ifndef SYNTHESIS `` block of the file), the
-kinds it applies to and the reason. The script applies the rules and lists
-each with the number of points it removed. The RTL is never edited for
-coverage.
+kinds it applies to (`line`, `branch` or `all`) and the reason. The script
+drops the DA and BRDA records that a rule matches and lists every rule with
+its reason and the number of records it removed. The RTL is never edited
+for coverage.
 
 ## 3. Cover points
 
@@ -76,6 +86,8 @@ The following definitions apply where the plan leaves room.
   has delivered a beat but not its last, a write burst has sent a beat but
   not its last, or a stream segment has sent a beat but not TLAST.
 
-The summary reports each point as hit, with its count and the tests that hit
-it at the place the plan names, or as missed. Verilator reports cover
-properties only through the data files, so the script reads them there.
+The summary reports each point of each plan row as hit, with its count and
+the tests that hit it at the place the plan names, as missed, or as absent
+when its module was in no image that ran. A point counts at a place only
+when a test of that place hit it (for example `top_` tests for the top
+level).
