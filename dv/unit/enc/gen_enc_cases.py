@@ -76,12 +76,28 @@ def model_case(rng, job_type, a_len, e_len):
     return payload, rnti, map_words(leaf_types, 1 << p["n_log2"]), coded, cycles
 
 
+def edge_codes(job_type, build):
+    """(A, E) one below and at the puncture/shorten edge, and at E = N."""
+    from gwmodel import params as gwparams
+
+    codes = []
+    for a_len in (30, 60, 100):
+        k = gwparams.code_params(job_type, a_len, 400)["k"]
+        edge = -(-16 * k // 7)
+        codes += [(a_len, edge - 1), (a_len, edge), (a_len, edge + 1)]
+    for n in (128, 256):
+        codes += [(40, n - 1), (40, n), (40, n + 1)]
+    return [(a_len, e_len) for a_len, e_len in codes if gwparams.fields_ok(job_type, a_len, e_len, build=build)]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--source", choices=["py3gpp", "model"], default="py3gpp")
     parser.add_argument("--count", type=int, default=12)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--types", default="4,5")
+    parser.add_argument("--edges", metavar="BUILD", help="codes at the rate-matching edges of a build, in place of "
+                        "random ones (the first type only)")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
@@ -89,10 +105,14 @@ def main():
     types = [int(t) for t in opts.types.split(",")]
     out = pathlib.Path(opts.out)
     out.mkdir(parents=True, exist_ok=True)
+    edges = edge_codes(types[0], opts.edges) if opts.edges else []
     lines = []
-    for index in range(opts.count):
+    for index in range(len(edges) if edges else opts.count):
         job_type = types[index % len(types)]
-        if job_type == ENC_PBCH:
+        if edges:
+            job_type = types[0]
+            a_len, e_len = edges[index]
+        elif job_type == ENC_PBCH:
             a_len, e_len = 32, 864
         elif job_type == ENC_DCI:
             a_len = int(rng.integers(12, 141))
