@@ -166,19 +166,126 @@ formal/. The following table summarizes them.
 5. Coverage
 ===========
 
-``make coverage`` builds every simulation test with Verilator line, branch
-and toggle coverage of rtl/, merges the data and writes a per-unit summary
-to build/coverage/summary.txt. The cover points of section 3 are cover
-properties in dv/cover, bound to module ports, and the summary reports each
-one hit or missed. Excluded regions and their reasons are listed in
-dv/cover/exclusions.txt. The method is described in dv/cover/README.md.
+``make coverage`` builds every simulation test with Verilator line and user
+coverage of rtl/, runs it and merges the data files with
+``verilator_coverage``. The per-unit figures are read from the lcov data
+that ``verilator_coverage --write-info`` writes from the merged file, and
+the cover points from its ``--annotate-points`` listing of each test. The
+cover points of section 3 are cover properties in dv/cover, bound to module
+ports, and the summary in build/coverage/summary.txt reports each one as
+hit or missed at the place that section names. Excluded regions and their
+reasons are listed in dv/cover/exclusions.txt. The method and the meaning
+of each figure are given in dv/cover/README.md. Toggle and expression
+coverage are not collected.
 
-The last run covered 99.0 % of lines (3,930 of 3,968) and 98.4 % of
-branches (1,708 of 1,735) of rtl/, and 95.7 % of toggles, against a goal of
-90 % of lines and branches. 106 of the 112 cover points were hit where the
-plan names them. That run was made on the tree before the timing and area
-changes of release 1.0 and before the last directed tests were added, and
-it took 30 minutes with three jobs, so ``make coverage`` is not part of CI.
+The last full run, ``make coverage COV_JOBS=2`` on the release RTL, ran the
+118 simulation tests in 64 minutes and all of them passed. Its figures per
+unit are given in the following table, against a goal of 90 % of lines and
+of branches. gw_core and gw_top hold only instances and continuous
+assignments, so they have no line or branch records of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Cover points
+   * - common
+     - 25 of 25
+     - 25 of 27
+     - none
+   * - construct
+     - 598 of 598
+     - 311 of 311
+     - 16 of 16
+   * - core
+     - none
+     - none
+     - 12 of 12
+   * - enc
+     - 324 of 326
+     - 230 of 233
+     - 9 of 9
+   * - host
+     - 438 of 440
+     - 275 of 277
+     - 1 of 1
+   * - intake
+     - 257 of 262
+     - 232 of 233
+     - 3 of 3
+   * - path
+     - 219 of 221
+     - 143 of 144
+     - 3 of 3
+   * - recovery
+     - 352 of 352
+     - 236 of 236
+     - 6 of 6
+   * - result
+     - 405 of 405
+     - 267 of 267
+     - 2 of 2
+   * - sched
+     - 696 of 697
+     - 478 of 479
+     - 1 of 1
+   * - scl
+     - 391 of 391
+     - 235 of 235
+     - 12 of 12
+   * - select
+     - 300 of 300
+     - 229 of 231
+     - 2 of 2
+   * - top
+     - none
+     - none
+     - 10 of 10
+   * - All of rtl/
+     - 4,005 of 4,017 (99.7 %)
+     - 2,661 of 2,673 (99.6 %)
+     - 77 of 77
+
+The figures are not comparable with earlier runs, which counted lines and
+branches with the project's own reader of the data files. Every unit meets
+the goal. The following lines were never hit.
+
+- gw_enc, the drop of a loaded job before its start, and gw_sched_enc, a
+  release that comes while a drop is pending: no test releases an encode
+  job in that window.
+- gw_host_fetch, a ring switched off while a fetched descriptor waits in a
+  full slot: no test clears a ring enable with descriptors in flight.
+- gw_intake_fifo, the clear path of the small FIFO (section 6).
+- gw_path, the first arm of the modulo-5 fold (a folded rotation count of
+  15 or more): the schedules of the tested codes never reach it.
+
+The twelve branches never taken are the following.
+
+- gw_ram_1r1w, both tile-select arms for arrays deeper than one macro: no
+  array of the tested macro builds is.
+- gw_host_regs, the single-core arm of the second busy counter (both builds
+  have two cores), and a tag-configuration write without its low byte.
+- gw_enc, a write-response error while beats are still being written, and
+  the result port held not ready in the report state.
+- gw_enc_mem and gw_intake_pack, a read burst cut by a 4 KB boundary.
+- gw_path and gw_select, a saturated metric offset and a saturated metric.
+  gw_select, a fork without a take.
+- gw_sched_slots, a job that finishes and is released in the same cycle
+  while its slot is still being built.
+
+Of the 112 plan cover points, 109 were hit at their place in that run. The
+three misses were encoder-unit points (E = N, and E one below and at the
+puncture/shorten boundary), which only the top-level test
+``top_cover_rate_match`` reached. The directed tests
+``enc_model_edges_uci`` (handset) and ``enc_model_edges_dci``
+(small-cell) encode codes at those edges with expected codewords from the
+model. Both pass (``make test TESTS=enc_model_edges JOBS=2``). Their
+coverage run (``make coverage TESTS=enc_model_edges``) followed by
+``scripts/coverage.py --report`` over the data files of all 120 tests
+hits all 112 plan points at their place and leaves the line and branch
+figures above unchanged. The full run was not repeated with them.
 
 6. Known issues
 ===============
