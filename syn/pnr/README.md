@@ -111,20 +111,39 @@ stage LLR memory (`gw_scl_sram`, parity 1, bank 0).
 
 ## 5. Gate-level check
 
-`make gatesim` takes the routed netlist (the synthesized one when no routed
-netlist exists) with the ASAP7 RVT cell models of the flow installation and
-the fakeram models in `dv/gate` (one-cycle read, read data held through
-writes, no write mask). It runs two checks.
+`make gatesim` takes the newest netlist of the layout run in `build/pnr`
+(`6_final.v`, else `1_synth.v`, `1_synth.v.gz` or `1_2_yosys.v`), or the
+one given with `make gatesim GATE_NETLIST=<file>`. It first checks that every
+cell of the netlist has a model in both simulators, then runs two checks.
 
-| Check | Simulator | Pass condition |
-|---|---|---|
-| Reset (`tb_gate_reset`) | Icarus | From X in every flop and macro, with data inputs held at X, `done_o`, `busy_o`, `slot_free_o`, `res_valid_o` and `pay_valid_o` are known for 200 cycles after reset and low at the end, and `slot_free_idx_o` and `pay_last_o` are known whenever their valid is high |
-| Core test (`tb_core`) | Verilator | The same model case file and seed pass on the RTL and on the netlist with the same verdict |
+| Check | Simulator | Cell models | Pass condition |
+|---|---|---|---|
+| Reset (`tb_gate_reset`) | Icarus | Library models of the flow installation, tap and filler cells, macro models of `dv/gate` | From X in every flop and macro, with data inputs held at X, `done_o`, `busy_o`, `slot_free_o`, `res_valid_o` and `pay_valid_o` are known for 200 cycles after reset and low at the end, and `slot_free_idx_o` and `pay_last_o` are known whenever their valid is high |
+| Core test (`tb_core`) | Verilator | Library models of the combinational cells, flop models of `dv/gate/asap7_flops.v`, macro models of `dv/gate` | A model case file of four jobs (N = 32, 64 and 128, L = 2, seed 7) passes on the RTL and on the netlist with the same seed, and the finish cycle, result fields and payload beats of every job are the same in both runs |
 
-On the synthesized netlist the reset check passed. `slot_free_idx_o` and
-`pay_last_o` stay X while their valids are low, since they come from
-registers without reset. The core test has no netlist result yet. The RTL
-passed a 12-job and a one-job case file, but on the netlist neither run
-reached a verdict (the one-job file, N = 32, ran 20 minutes). Whether the
-netlist model is only slow or waits for a result that never comes is not
-known, because the testbench prints its verdict only at the end.
+The macro models are written from the pin lists of the macros' Liberty and
+LEF views, with the behaviour that `gw_ram_1p` and `gw_ram_1r1w` expect.
+
+| Model | Behaviour |
+|---|---|
+| `fakeram7_64x256`, `fakeram7_256x256` | One port on `clk`. A read when `ce_in` is high and `we_in` low, data out one cycle later and held through writes and idle cycles. No write mask |
+| `fakeregfile_32x46`, `_64x64`, `_128x64` | Read port on `rclk`, write port on `wclk`. A write of `wdata_in` under `wmask_in` when `wen_in` is high. A read when `ren_in` is high, data out one cycle later. The output turns X (random in Verilator) after a clock without a read. An unknown `wen_in` or write address turns the whole array X |
+
+The core test uses its own flop models because the library flops are UDP
+tables, which Verilator 5.052 evaluates both slowly and wrongly. With them
+the netlist ran at about 140 cycles per second (C++ at -O0), and the first
+job never finished (`busy_o` stayed high past 8,000 cycles for a job of 135
+cycles), so the 4,000,000-cycle watchdog of `tb_core` would have ended the
+run only after hours. That is why the earlier attempt ran 20 minutes
+without a verdict. A trace of both models showed that the first wrong value
+comes from a `DFFASRHQNx1` flop that took the new value of the flop feeding
+it in the same clock edge. Two such flops in series with an inverter show
+the same shoot-through in Verilator and not in Icarus. The flop models keep
+the function of the Liberty cells without X handling, which the Icarus
+reset check covers.
+
+`make gatesim` passed on the synthesized netlist of the current RTL
+(`1_2_yosys.v`, 39,195 cells of which 3,989 flops, and 2 fakeram7_256x256,
+8 fakeram7_64x256 and 11 fakeregfile_32x46 macros) in 1 minute 38 seconds.
+Both core runs passed with the same 12 result lines. No routed netlist was
+simulated, because no layout run has written one yet.
