@@ -134,8 +134,8 @@ tables, which Verilator 5.052 evaluates both slowly and wrongly. With them
 the netlist ran at about 140 cycles per second (C++ at -O0), and the first
 job never finished (`busy_o` stayed high past 8,000 cycles for a job of 135
 cycles), so the 4,000,000-cycle watchdog of `tb_core` would have ended the
-run only after hours. That is why the earlier attempt ran 20 minutes
-without a verdict. A trace of both models showed that the first wrong value
+run only after hours. The earlier attempt used the same library flop models
+in Verilator, and its run of 20 minutes without a verdict fits this. A trace of both models showed that the first wrong value
 comes from a `DFFASRHQNx1` flop that took the new value of the flop feeding
 it in the same clock edge. Two such flops in series with an inverter show
 the same shoot-through in Verilator and not in Icarus. The flop models keep
