@@ -5,3 +5,4 @@
 coverage_off -file "dv/top/*"
 coverage_off -file "dv/unit/*"
 coverage_off -file "dv/formal/*"
+coverage_off -file "dv/gate/*"

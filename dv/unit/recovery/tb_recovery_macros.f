@@ -1,5 +1,5 @@
 +define+GW_MACROS
-dv/unit/result/fakeregfile_32x46.sv
-dv/unit/result/fakeregfile_64x64.sv
-dv/unit/result/fakeregfile_128x64.sv
+dv/gate/fakeregfile_32x46.v
+dv/gate/fakeregfile_64x64.v
+dv/gate/fakeregfile_128x64.v
 dv/unit/recovery/tb_recovery.sv
