@@ -179,9 +179,13 @@ of each figure are given in dv/cover/README.md. Toggle and expression
 coverage are not collected.
 
 The last full run, ``make coverage COV_JOBS=2`` on the release RTL, ran the
-118 simulation tests in 64 minutes and all of them passed. Its figures per
-unit are given in the following table, against a goal of 90 % of lines and
-of branches. gw_core and gw_top hold only instances and continuous
+118 simulation tests in 64 minutes and all of them passed. The target
+failed on two exclusions that no longer matched the RTL, which were then
+corrected, along with new rules for elaboration-only functions and for case
+items that only return. The figures in the following table were made from
+that run's data files with the corrected exclusions
+(``scripts/coverage.py --report``), against a goal of 90 % of lines and of
+branches. gw_core and gw_top hold only instances and continuous
 assignments, so they have no line or branch records of their own.
 
 .. list-table::
@@ -252,11 +256,11 @@ The figures are not comparable with earlier runs, which counted lines and
 branches with the project's own reader of the data files. Every unit meets
 the goal. The following lines were never hit.
 
-- gw_enc, the drop of a loaded job before its start, and gw_sched_enc, a
-  release that comes while a drop is pending: no test releases an encode
-  job in that window.
+- gw_enc, the drop of a loaded encode job before its start, and
+  gw_sched_enc, the release of an encode job that cannot be dropped in the
+  same cycle.
 - gw_host_fetch, a ring switched off while a fetched descriptor waits in a
-  full slot: no test clears a ring enable with descriptors in flight.
+  full slot.
 - gw_intake_fifo, the clear path of the small FIFO (section 6).
 - gw_path, the first arm of the modulo-5 fold (a folded rotation count of
   15 or more): the schedules of the tested codes never reach it.
