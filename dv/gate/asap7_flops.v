@@ -2,9 +2,11 @@
 // asap7_flops.v : flop models of ASAP7 cells for Verilator
 // ============================================================================
 
-// The UDP tables of the library flops are slow to evaluate in Verilator, so
-// the netlist model there uses these instead. They give the function of the
-// Liberty cells without X handling, so Icarus keeps the library models.
+// The library flops are UDP tables, which are slow in Verilator, and with
+// them a DFFASRHQNx1 takes the value that the flop feeding it gets on the
+// same edge. The netlist model in Verilator uses these models instead. They
+// give the function of the Liberty cells without X handling, so Icarus keeps
+// the library models.
 
 module DFFHQNx1_ASAP7_75t_R (
   output reg QN,
