@@ -69,6 +69,7 @@ package gw_pkg;
   localparam int unsigned COST_RATE0      = 2;
   localparam int unsigned COST_REP_SUM    = 2;
   localparam int unsigned COST_RATE1_TAIL = 1;
+  localparam int unsigned COST_SPC_ENTRY  = 4;
   localparam int unsigned COST_SELECT     = 6;
   localparam int unsigned COST_TURNAROUND = 4;
   localparam int unsigned ADMIT_LATENCY   = 8;
@@ -110,12 +111,18 @@ package gw_pkg;
   } crc_type_e;
 
   // tree node types above the leaves
-  typedef enum logic [1:0] {
-    NODE_ORD   = 2'd0,
-    NODE_RATE0 = 2'd1,
-    NODE_RATE1 = 2'd2,
-    NODE_REP   = 2'd3
+  typedef enum logic [2:0] {
+    NODE_ORD   = 3'd0,
+    NODE_RATE0 = 3'd1,
+    NODE_RATE1 = 3'd2,
+    NODE_REP   = 3'd3,
+    NODE_SPC   = 3'd4
   } node_e;
+
+  localparam int unsigned NODE_TYPE_W = $bits(node_e);
+
+  // smallest single-parity-check node decoded as a shortcut
+  localparam int unsigned SPC_MIN_LEAVES = 4;
 
   // leaf types at stage 0
   typedef enum logic [1:0] {
@@ -272,6 +279,7 @@ package gw_pkg;
   localparam int unsigned CTRL_SC_RATE0 = 1;
   localparam int unsigned CTRL_SC_RATE1 = 2;
   localparam int unsigned CTRL_SC_REP   = 3;
+  localparam int unsigned CTRL_SC_SPC   = 4;
   localparam int unsigned CTRL_RING_EN  = 8;
 
   // IRQ bits
@@ -314,6 +322,7 @@ package gw_pkg;
   // control register fields
   typedef struct packed {
     logic [NUM_RINGS-1:0]      ring_en;
+    logic                      sc_spc;
     logic                      sc_rep;
     logic                      sc_rate1;
     logic                      sc_rate0;
@@ -384,6 +393,7 @@ package gw_pkg;
     logic                      sc_rate0;
     logic                      sc_rate1;
     logic                      sc_rep;
+    logic                      sc_spc;
   } con_req_t;
 
   typedef struct packed {
@@ -393,7 +403,7 @@ package gw_pkg;
   } con_done_t;
 
   // job-slot memory write, shared by both cores and the encoder
-  localparam int unsigned SLOT_WR_W    = 160;
+  localparam int unsigned SLOT_WR_W    = 192;
   localparam int unsigned SLOT_ADDR_W  = 11;
   localparam int unsigned NODES_PER_WR = 64;
   localparam int unsigned INFO_PER_WR  = 4;
@@ -516,6 +526,7 @@ package gw_pkg;
   typedef struct packed {
     dec_kind_e                 kind;
     logic                      crc;
+    logic                      spc;
     logic                      node_first;
     logic                      node_last;
     logic [2:0]                stage;
@@ -528,6 +539,16 @@ package gw_pkg;
     logic [2:0]                parent;
     logic                      bit_value;
   } surv_t;
+
+  // SPC fork k seen from one parent slot: hard decision of the decided
+  // position j, j = k + 1 rather than k, p = k, p = k + 1, and x_p
+  typedef struct packed {
+    logic                      hard_j;
+    logic                      j_high;
+    logic                      p_low;
+    logic                      p_high;
+    logic                      xp;
+  } spc_fork_t;
 
   // --------------------------------------------------------------------------
   // Functions

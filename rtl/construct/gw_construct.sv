@@ -87,6 +87,7 @@ module gw_construct
   node_e     [                CHUNK-1:0]                  chunk_node;
   logic      [          NODE_COST_W-1:0]                  chunk_cost;
 
+  node_e     [                CHUNK-1:0]                  chunk_leaf_node;
   logic                                                   absorb;
   logic      [            CHUNK_IDX_W:0]                  absorbed_q;
   logic      [             CYCLES_W-1:0]                  cost_q;
@@ -266,6 +267,7 @@ module gw_construct
       .sc_rate0_i (job_q.sc_rate0),
       .sc_rate1_i (job_q.sc_rate1),
       .sc_rep_i   (job_q.sc_rep),
+      .sc_spc_i   (job_q.sc_spc),
       .out_valid_o(chunk_valid),
       .out_ready_i(chunk_ready),
       .out_chunk_o(chunk_index),
@@ -279,6 +281,26 @@ module gw_construct
   // --------------------------------------------------------------------------
   // Node map words
   // --------------------------------------------------------------------------
+
+  // The encoder keeps two bits per leaf, so its words drop the top bit of
+  // every entry. Leaf types fit in the low two bits.
+  function automatic logic [SLOT_WR_W-1:0] map_word(input node_e [CHUNK-1:0] entries,
+                                                    input logic narrow);
+    logic [SLOT_WR_W-1:0] word;
+    word = '0;
+    for (int unsigned entry = 0; entry < CHUNK; entry++) begin
+      if (narrow) begin
+        word[2*entry+:2] = entries[entry][1:0];
+      end else begin
+        word[NODE_TYPE_W*entry+:NODE_TYPE_W] = entries[entry];
+      end
+    end
+    return word;
+  endfunction
+
+  for (genvar lane = 0; lane < CHUNK; lane++) begin : g_leaf_node
+    assign chunk_leaf_node[lane] = node_e'(NODE_TYPE_W'(chunk_leaf[lane]));
+  end
 
   // A stage with 64 or more nodes fills whole words from line_q, one chunk's
   // share at a time. Smaller stages share word 0 with the root.
@@ -336,7 +358,7 @@ module gw_construct
       for (int unsigned entry = 0; entry < CHUNK; entry++) begin
         source = root_source(n_log2, entry);
         if (source.valid && source.chunk == chunk_index && (core_target || source.leaf)) begin
-          root_word_q[entry] <= source.leaf ? node_e'(chunk_leaf[source.node]) : chunk_node[source.node];
+          root_word_q[entry] <= source.leaf ? chunk_leaf_node[source.node] : chunk_node[source.node];
         end
       end
     end
@@ -399,19 +421,19 @@ module gw_construct
           wr_valid_d = 1'b1;
           wr_d.mem   = SLOT_MEM_NODEMAP;
           wr_d.addr  = SLOT_ADDR_W'((32'(1) << (32'(n_log2) - CHUNK_LOG2)) + 32'(chunk_index));
-          wr_d.data  = SLOT_WR_W'(chunk_leaf);
+          wr_d.data  = map_word(chunk_leaf_node, !core_target);
         end else if (!absorb && line_write) begin
           wr_valid_d = 1'b1;
           wr_d.mem   = SLOT_MEM_NODEMAP;
           wr_d.addr  = pending_addr_q[line_stage];
-          wr_d.data  = SLOT_WR_W'(line_q[line_stage]);
+          wr_d.data  = map_word(line_q[line_stage], 1'b0);
         end
       end
       ST_ROOT: begin
         wr_valid_d = core_target || 32'(n_log2) < CHUNK_LOG2;
         wr_d.mem   = SLOT_MEM_NODEMAP;
         wr_d.addr  = '0;
-        wr_d.data  = SLOT_WR_W'(root_word_q);
+        wr_d.data  = map_word(root_word_q, !core_target);
       end
       ST_INFO: begin
         wr_valid_d = info_wr_valid;

@@ -28,6 +28,7 @@ module gw_construct_chunk
     input logic                   sc_rate0_i,
     input logic                   sc_rate1_i,
     input logic                   sc_rep_i,
+    input logic                   sc_spc_i,
 
     // classified chunk, inner nodes in chunk heap order (entry 0 unused)
     output logic                    out_valid_o,
@@ -79,6 +80,7 @@ module gw_construct_chunk
     rec.frozen   = leaf == LEAF_FROZEN;
     rec.info     = leaf == LEAF_INFO;
     rec.rep      = leaf == LEAF_INFO;
+    rec.spc      = leaf == LEAF_FROZEN;
     rec.after_pc = after_pc;
     rec.cost     = (leaf == LEAF_INFO) ? NODE_COST_W'(COST_FORK) : NODE_COST_W'(COST_LEAF);
     return rec;
@@ -92,6 +94,7 @@ module gw_construct_chunk
     rec.frozen   = left.frozen && right.frozen;
     rec.info     = left.info && right.info;
     rec.rep      = left.frozen && right.rep;
+    rec.spc      = left.spc && right.info;
     rec.after_pc = left.after_pc;
 
     // the root is never a shortcut, and only the root reads the channel buffer here
@@ -107,6 +110,9 @@ module gw_construct_chunk
     end else if (allowed && rec.rep && sc_rep_i && rec.after_pc) begin
       node     = NODE_REP;
       rec.cost = NODE_COST_W'(COST_REP_SUM + COST_FORK);
+    end else if (allowed && rec.spc && sc_spc_i && rec.after_pc && (1 << stage) >= SPC_MIN_LEAVES) begin
+      node     = NODE_SPC;
+      rec.cost = NODE_COST_W'(COST_SPC_ENTRY + COST_FORK * ((1 << stage) - 1));
     end else begin
       node     = NODE_ORD;
       rec.cost = left.cost + right.cost + (op << 1);

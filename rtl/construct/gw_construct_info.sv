@@ -45,9 +45,10 @@ module gw_construct_info
   localparam logic [NMAX*CRC_MAX_W-1:0] POW_11 = crc_powers(CRC_11);
   localparam logic [NMAX*CRC_MAX_W-1:0] POW_6 = crc_powers(CRC_6);
 
-  // index of a decided bit inside its Rate-1 node
+  // index of a decided bit inside its Rate-1 or SPC node
   typedef struct packed {
     logic           rate1;
+    logic           spc;
     logic [J_W-1:0] index;
   } item_t;
 
@@ -56,6 +57,7 @@ module gw_construct_info
 
   logic  [      CHUNK-1:0]               sel_mask_q;
   logic  [      CHUNK-1:0][   TOP_W-1:0] sel_top_q;
+  logic  [      CHUNK-1:0]               sel_spc_q;
   logic  [  CHUNK_IDX_W:0]               taken_q;
   logic  [      CHUNK-1:0]               sel_rest;
   logic  [  SEL_LANES-1:0]               sel_valid;
@@ -122,6 +124,7 @@ module gw_construct_info
       top                  = sel_top_q[position];
       sel_valid[lane]      = |low;
       sel_item[lane].rate1 = top != '0;
+      sel_item[lane].spc   = sel_spc_q[position];
       sel_item[lane].index = position & J_W'((7'd1 << top) - 7'd1);
       remaining            = remaining & ~low;
     end
@@ -150,16 +153,24 @@ module gw_construct_info
     end
   end
 
-  // stage of the Rate-1 shortcut that holds each leaf, zero for none
+  // stage of the Rate-1 or SPC shortcut that holds each leaf, zero for none
   always_ff @(posedge clk_i) begin
     logic [TOP_W-1:0] top;
+    logic             spc;
+    node_e            node;
     if (load) begin
       for (int unsigned lane = 0; lane < CHUNK; lane++) begin
         top = '0;
+        spc = 1'b0;
         for (int unsigned stage = 1; stage <= CHUNK_LOG2; stage++) begin
-          if (chunk_node_i[(CHUNK>>stage)+(lane>>stage)] == NODE_RATE1) top = TOP_W'(stage);
+          node = chunk_node_i[(CHUNK>>stage)+(lane>>stage)];
+          if (node == NODE_RATE1 || node == NODE_SPC) begin
+            top = TOP_W'(stage);
+            spc = node == NODE_SPC;
+          end
         end
         sel_top_q[lane] <= top;
+        sel_spc_q[lane] <= spc;
       end
     end
   end
@@ -344,7 +355,8 @@ module gw_construct_info
 
   // Index j of a Rate-1 entry counts up by one per entry, so the lanes ahead of
   // it in this group hold j-1, j-2 and so on. Indices below that come from
-  // node_col_q, which always holds the current node there.
+  // node_col_q, which always holds the current node there. An SPC node has no
+  // entry for its frozen leaf 0, so index 0 is left out of its sums.
   always_comb begin
     logic [J_W-1:0] index;
     logic [J_W-1:0] lower;
@@ -357,13 +369,15 @@ module gw_construct_info
       if (c_item_q[lane].rate1) begin
         for (int unsigned back = 1; back <= lane; back++) begin
           lower = index - J_W'(back);
-          if (32'(index) >= back && (lower & index) == lower) begin
+          if (32'(index) >= back && (lower & index) == lower &&
+              !(c_item_q[lane].spc && lower == '0)) begin
             t_col[lane] = t_col[lane] ^ c_col_q[lane-back];
           end
         end
         stored = (32'(index) > lane) ? (J_W + 1)'(32'(index) - lane) : '0;
         for (int unsigned i = 0; i < CHUNK; i++) begin
-          if ((J_W + 1)'(i) < stored && (J_W'(i) & index) == J_W'(i)) begin
+          if ((J_W + 1)'(i) < stored && (J_W'(i) & index) == J_W'(i) &&
+              !(c_item_q[lane].spc && i == 0)) begin
             t_col[lane] = t_col[lane] ^ node_col_q[i];
           end
         end
@@ -395,6 +409,7 @@ module gw_construct_info
   always_ff @(posedge clk_i) begin
     info_entry_t entry;
     wr_addr_q <= c_addr_q;
+    wr_data_q <= '0;
     for (int unsigned lane = 0; lane < SEL_LANES; lane++) begin
       entry             = '0;
       entry.payload     = c_bit_q[lane] < K_W'(a_seg_i);

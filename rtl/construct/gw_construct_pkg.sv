@@ -31,6 +31,7 @@ package gw_construct_pkg;
     logic                   frozen;
     logic                   info;
     logic                   rep;
+    logic                   spc;
     logic                   after_pc;
     logic [NODE_COST_W-1:0] cost;
   } node_rec_t;

@@ -391,6 +391,7 @@ module gw_sched
     con_payload.sc_rate0 = ctrl_i.sc_rate0;
     con_payload.sc_rate1 = ctrl_i.sc_rate1;
     con_payload.sc_rep   = ctrl_i.sc_rep;
+    con_payload.sc_spc   = ctrl_i.sc_spc;
   end
 
   gw_sched_slots #(

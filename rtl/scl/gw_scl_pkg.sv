@@ -17,7 +17,8 @@ package gw_scl_pkg;
     OP_RATE0 = 3'd3,
     OP_REP   = 3'd4,
     OP_RATE1 = 3'd5,
-    OP_END   = 3'd6
+    OP_END   = 3'd6,
+    OP_SPC   = 3'd7
   } op_kind_e;
 
   // F and G carry the stage they read, node operations the stage of the node

@@ -35,7 +35,7 @@ module gw_scl_walk
   localparam int unsigned WORD_AW = (MAP_WORDS > 1) ? $clog2(MAP_WORDS) : 1;
   localparam int unsigned MAP_DEPTH = JOB_SLOTS * MAP_WORDS;
   localparam int unsigned MAP_AW = $clog2(MAP_DEPTH);
-  localparam int unsigned MAP_W = 2 * NODES_PER_WR;
+  localparam int unsigned MAP_W = NODE_TYPE_W * NODES_PER_WR;
   localparam int unsigned ENTRY_AW = $clog2(NODES_PER_WR);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_AW = $clog2(FIFO_DEPTH);
@@ -109,7 +109,7 @@ module gw_scl_walk
   logic                    push;
   op_t                     push_op;
   logic                    fifo_full;
-  logic       [       1:0] entry;
+  node_e                   entry;
   logic       [NODE_W-1:0] read_node;
   logic       [NODE_W-1:0] leaf_mask;
   logic       [NODE_W-1:0] climb_node;
@@ -128,7 +128,7 @@ module gw_scl_walk
     return count;
   endfunction
 
-  assign entry       = map_rdata[2*node_q[ENTRY_AW-1:0]+:2];
+  assign entry       = node_e'(map_rdata[NODE_TYPE_W*node_q[ENTRY_AW-1:0]+:NODE_TYPE_W]);
   assign leaf_mask   = (NODE_W'(1) << n_log2_q) - NODE_W'(1);
   assign climb_stage = stage_q + trailing_ones(node_q);
   assign climb_node  = node_q >> trailing_ones(node_q);
@@ -149,12 +149,13 @@ module gw_scl_walk
         push_op.leaf  = LEAF_W'((node_q << stage_q) & leaf_mask);
         if (stage_q == '0) begin
           push_op.kind      = OP_LEAF;
-          push_op.leaf_type = leaf_e'(entry);
+          push_op.leaf_type = leaf_e'(entry[1:0]);
         end else begin
-          case (node_e'(entry))
+          case (entry)
             NODE_RATE0: push_op.kind = OP_RATE0;
             NODE_RATE1: push_op.kind = OP_RATE1;
             NODE_REP:   push_op.kind = OP_REP;
+            NODE_SPC:   push_op.kind = OP_SPC;
             default:    push_op.kind = OP_F;
           endcase
         end
@@ -272,9 +273,12 @@ module gw_scl_walk
   // shortcuts must fit in one lane vector
   `GW_ASSERT(
       shortcut_fits_a,
-      (push && (push_op.kind inside {OP_RATE0, OP_REP, OP_RATE1})) |-> (32'(push_op.stage) <= LANES_LOG2),
+      (push && (push_op.kind inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC})) |-> (32'(push_op.stage) <= LANES_LOG2),
       clk_i, rst_ni)
-  `GW_ASSERT_NEVER(leaf_type_a, push && (push_op.kind == OP_LEAF) && (entry == 2'd3), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(leaf_type_a, push && (push_op.kind == OP_LEAF) && (entry > NODE_TYPE_W'(LEAF_PC)),
+                   clk_i, rst_ni)
+  `GW_ASSERT_NEVER(spc_size_a, push && (push_op.kind == OP_SPC) && (push_op.stage < NLOG_W'(2)), clk_i,
+                   rst_ni)
   `GW_ASSERT_NEVER(pop_empty_a, op_pop_i && !op_valid_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(start_busy_a, start_i && (state_q != SEQ_IDLE), clk_i, rst_ni)
 

@@ -20,6 +20,7 @@ CORE_JOBS = {
         (prm.DEC_DCI, 140, 8192), (prm.DEC_DCI, 140, 1728), (prm.DEC_DCI, 140, 200),
         (prm.DEC_DCI, 40, 147), (prm.DEC_DCI, 40, 146), (prm.DEC_DCI, 12, 200),
         (prm.DEC_DCI, 12, 108), (prm.DEC_DCI, 60, 432), (prm.DEC_PBCH, 32, 864),
+        (prm.DEC_DCI, 140, 864),
     ],
     "smallcell": [
         (prm.DEC_UCI, 12, 21), (prm.DEC_UCI, 12, 24), (prm.DEC_UCI, 12, 32),
@@ -43,12 +44,12 @@ ENC_JOBS = {
     ],
 }
 
-# shortcut enables (Rate-0, Rate-1, repetition) for every core job
-FLAG_SETS = list(itertools.product((0, 1), repeat=3))
+# shortcut enables (Rate-0, Rate-1, repetition, SPC) for every core job
+FLAG_SETS = list(itertools.product((0, 1), repeat=4))
 
 
-def hex160(value):
-    return format(value & ((1 << con.SLOT_WR_BITS) - 1), "040x")
+def hex_word(value):
+    return format(value & ((1 << con.SLOT_WR_BITS) - 1), "048x")
 
 
 def encoder_cycles(params):
@@ -64,17 +65,25 @@ def encoder_cycles(params):
     return 3 + (2 * segment if params["segmented"] else segment)
 
 
+def leaf_word(code, first):
+    """Encoder leaf word, two bits per leaf from map entry first on."""
+    word = 0
+    for j in range(con.NODES_PER_WR):
+        node = first + j
+        if code.n_size <= node < 2 * code.n_size:
+            word |= int(code.leaf[node - code.n_size]) << (2 * j)
+    return word
+
+
 def encoder_writes(code):
     """Leaf entries of the node map and the parameter word."""
-    words = code.nodemap_words()
     n_size = code.n_size
     writes = []
     if n_size >= con.NODES_PER_WR:
         for address in range(n_size // con.NODES_PER_WR, 2 * n_size // con.NODES_PER_WR):
-            writes.append((0, address, words[address]))
+            writes.append((0, address, leaf_word(code, address * con.NODES_PER_WR)))
     else:
-        leaves = words[0] >> (2 * n_size) << (2 * n_size)
-        writes.append((0, 0, leaves))
+        writes.append((0, 0, leaf_word(code, 0)))
     writes.append((2, 0, code.params_word()))
     return writes
 
@@ -82,9 +91,9 @@ def encoder_writes(code):
 def write_case(handle, index, target, slot, job, flags, writes, cycles):
     job_type, a, e = job
     lines = ["case {}".format(index),
-             "req {} {} {} {} {} {} {} {}".format(target, slot, job_type, a, e, *flags)]
+             "req {} {} {} {} {} {} {} {} {}".format(target, slot, job_type, a, e, *flags)]
     for mem, address, data in writes:
-        lines.append("wr {} {} {}".format(mem, address, hex160(data)))
+        lines.append("wr {} {} {}".format(mem, address, hex_word(data)))
     lines.append("cycles {}".format(cycles))
     lines.append("end")
     handle.write("\n".join(lines) + "\n")
@@ -106,13 +115,15 @@ def main():
                 sys.exit("directed job {} is not valid for the {} build".format(job, opts.build))
             for flags in FLAG_SETS:
                 code = con.build(*job, tuple(bool(flag) for flag in flags))
+                if len(code.info_table) != code.k:
+                    sys.exit("job {}: {} table entries for K = {}".format(job, len(code.info_table), code.k))
                 write_case(handle, index, index % 2, (index >> 1) % 2, job, flags, code.slot_writes(), code.cycles)
                 index += 1
         for job in ENC_JOBS[opts.build]:
             if not prm.fields_ok(*job, build=opts.build):
                 sys.exit("directed job {} is not valid for the {} build".format(job, opts.build))
             code = con.build(*job, con.SHORTCUTS_ALL)
-            write_case(handle, index, TGT_ENC, index % 2, job, (1, 1, 1), encoder_writes(code),
+            write_case(handle, index, TGT_ENC, index % 2, job, (1, 1, 1, 1), encoder_writes(code),
                        encoder_cycles(code.params))
             index += 1
     print("{}: {} cases".format(path, index))

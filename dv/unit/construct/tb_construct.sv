@@ -24,6 +24,7 @@ module tb_construct;
     int unsigned                     sc_rate0;
     int unsigned                     sc_rate1;
     int unsigned                     sc_rep;
+    int unsigned                     sc_spc;
     int unsigned                     cycles;
     logic            [SLOT_WR_W-1:0] data     [key_t];
     bit                              seen     [key_t];
@@ -101,9 +102,10 @@ module tb_construct;
           void'($sscanf(line, "case %d", item.index));
         end
         "req": begin
+          item.sc_spc = 0;
           void'($sscanf(
               line,
-              "req %d %d %d %d %d %d %d %d",
+              "req %d %d %d %d %d %d %d %d %d",
               item.target,
               item.slot,
               item.job_type,
@@ -111,7 +113,8 @@ module tb_construct;
               item.e_len,
               item.sc_rate0,
               item.sc_rate1,
-              item.sc_rep
+              item.sc_rep,
+              item.sc_spc
           ));
         end
         "wr": begin
@@ -187,9 +190,9 @@ module tb_construct;
           end
           params = code_params(job_type_e'(head.job_type), A_W'(head.a_len), E_W'(head.e_len));
           $display(
-              "case %0d: type %0d target %0d N %0d K %0d E %0d shortcuts %0d%0d%0d latency %0d interval %0d ahead %0d",
+              "case %0d: type %0d target %0d N %0d K %0d E %0d shortcuts %0d%0d%0d%0d latency %0d interval %0d ahead %0d",
               head.index, head.job_type, head.target, 1 << params.n_log2, params.k, params.e_seg,
-              head.sc_rate0, head.sc_rate1, head.sc_rep, cycle - head.accepted, cycle - last_done,
+              head.sc_rate0, head.sc_rate1, head.sc_rep, head.sc_spc, cycle - head.accepted, cycle - last_done,
               head.ahead);
           last_done = cycle;
           void'(open.pop_front());
@@ -238,6 +241,7 @@ module tb_construct;
       req.sc_rate0 <= cases[index].sc_rate0[0];
       req.sc_rate1 <= cases[index].sc_rate1[0];
       req.sc_rep <= cases[index].sc_rep[0];
+      req.sc_spc <= cases[index].sc_spc[0];
 
       // ready is sampled mid-cycle, so the request is taken at the next edge
       do @(negedge clk); while (!req_ready);
