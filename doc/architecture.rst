@@ -124,12 +124,24 @@ The walker reads the job's node map and visits the tree in SC order. F and
 G run on 64 lanes per path. Their operands come from the channel buffer
 (stage n), from single-port SRAM (stages 7 to n - 1) or from registers
 (stages 0 to 6), and an operation is charged the read latency of the
-storage it reads. Rate-0, Rate-1 and repetition nodes of at most 64 leaves
-are handled as single node operations. Larger special nodes are walked,
-which gives the same list because their halves are special nodes again.
-Node operations use the hardware-friendly metric, and each fork ranks 2L
-candidates in a sorter that compares all pairs and then selects by rank, so
-forks repeat every 3 cycles.
+storage it reads. Rate-0, Rate-1, repetition and single-parity-check (SPC)
+nodes of at most 64 leaves are handled as single node operations. Larger
+special nodes are walked, which gives the same list because their halves
+are special nodes again. Node operations use the hardware-friendly metric,
+and each fork ranks 2L candidates in a sorter that compares all pairs and
+then selects by rank, so forks repeat every 3 cycles.
+
+An SPC node of m leaves (m = 4 to 64) is decided in the code-bit domain on
+the node LLRs of each path's ancestor at node entry, which a fork shares
+through a per-slot page pointer as in a Rate-1 node. Its four entry cycles
+reduce the m magnitudes of every path in a four-to-one minimum tree per
+cycle, so the parity position p and abs(alpha_p) are registered after the
+third cycle, and the fourth charges the parity flip. Each of the m - 1 forks
+then decides one code bit j other than p. Its middle cycle forms, for every
+slot as a parent, the penalties of the next fork for both bits a child can
+take, so the survivor cycle only selects them and the 3-cycle fork loop is
+not lengthened. The code bits go to the partial sums at the last survivor
+map, and the path memory stores x and writes u = x G_m on its way out.
 
 3.2 Slots and pointers
 ----------------------
@@ -168,7 +180,10 @@ Partial sums of the left children on the current branch are held per slot
 and copied with the survivor map. Each slot has a 5-bit PC register, a CRC
 syndrome and a metric. The syndrome is updated with one column of the job's
 information table per decided bit, which makes the downlink input
-interleaver and the uplink natural order look the same to the core. The
+interleaver and the uplink natural order look the same to the core. Fork k
+of an SPC node reads the fixed entries of code bits k and k + 1. A slot adds
+the column of its decided bit, picks up the column of its parity position
+when k or k + 1 equals p, and adds it at the last fork when x_p is 1. The
 path memory has one row per decision node and two banks, one per job slot.
 Traceback reads the finished job's bank in reverse after selection.
 
@@ -214,8 +229,8 @@ Smaller arrays become flops.
      - per slot, stages 0 to 6
      - 8 x 127 x 8 bits
    * - Node map
-     - 2 job slots, 2 bits per tree node
-     - 2 x 2047 x 2 bits
+     - 2 job slots, 3 bits per tree node
+     - 2 x 2047 x 3 bits
    * - Information table
      - 2 job slots, one 40-bit entry per decided bit
      - 2 x 1024 x 40 bits

@@ -51,6 +51,7 @@ rtl/scl/gw_scl_sram.sv
 rtl/scl/gw_scl_regs.sv
 rtl/scl/gw_scl_lanes.sv
 rtl/scl/gw_scl_node.sv
+rtl/scl/gw_scl_spc.sv
 rtl/scl/gw_scl_psum.sv
 rtl/scl/gw_scl.sv
 rtl/core/gw_core.sv

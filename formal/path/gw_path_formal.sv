@@ -20,7 +20,8 @@ module gw_path_formal
     input logic                           evt_valid_i,
     input dec_evt_t                       evt_i,
     input logic      [LMAX-1:0][PM_W-1:0] pen0_i,
-    input logic      [LMAX-1:0][PM_W-1:0] pen1_i
+    input logic      [LMAX-1:0][PM_W-1:0] pen1_i,
+    input logic      [LMAX-1:0][NODE_LEAVES-1:0] spc_x_i
 );
 
   logic                                 surv_valid;
@@ -44,6 +45,7 @@ module gw_path_formal
       .pen0_i         (pen0_i),
       .pen1_i         (pen1_i),
       .pc_bit_o       (pc_bit),
+      .spc_x_i        (spc_x_i),
       .surv_valid_o   (surv_valid),
       .surv_o         (surv),
       .pm_o           (pm),

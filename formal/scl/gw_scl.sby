@@ -25,10 +25,10 @@ prove: smtbmc yices
 prove_small: smtbmc yices
 
 [script]
-bmc: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
-cover: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
-prove: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6
-prove_small: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6 -G N_LOG2_MAX=10
+bmc: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
+cover: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
+prove: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6
+prove_small: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6 -G N_LOG2_MAX=10
 cutpoint gw_scl_formal/w:u_scl.next_valid gw_scl_formal/w:u_scl.next_op gw_scl_formal/w:u_scl.start_n_log2
 prep -top gw_scl_formal
 
@@ -46,6 +46,7 @@ rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_sram.sv
 rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_regs.sv
 rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_lanes.sv
 rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_node.sv
+rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_spc.sv
 rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl_psum.sv
 rtl/scl/gw_scl.sv rtl/scl/gw_scl.sv
 formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_page_check.sv

@@ -45,6 +45,8 @@ module gw_scl_formal
   logic                          walk_done;
   logic                          busy;
   logic                          surv_valid;
+  logic      [LMAX-1:0][gw_cfg_pkg::LANES-1:0] spc_x;
+  spc_fork_t [LMAX-1:0]                        spc_fork;
 
   gw_scl u_scl (
       .clk_i          (clk_i),
@@ -62,6 +64,8 @@ module gw_scl_formal
       .pc_bit_i       (pc_bit_i),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv_i),
+      .spc_x_o        (spc_x),
+      .spc_fork_o     (spc_fork),
       .walk_done_o    (walk_done),
       .busy_o         (busy)
   );
@@ -202,9 +206,11 @@ module gw_scl_formal
       assume (u_scl.next_op == next_op);
       if (start_i) assume (!walking_q);
       if (!pending_g_q && ascend && (level_q != '0)) begin
-        assume ((node_kind_i == OP_RATE0) || (node_kind_i == OP_REP) || (node_kind_i == OP_RATE1));
+        assume ((node_kind_i == OP_RATE0) || (node_kind_i == OP_REP) || (node_kind_i == OP_RATE1) ||
+                (node_kind_i == OP_SPC));
         assume (32'(level_q) <= REG_TOP);
-        if (node_kind_i == OP_RATE1) assume (32'(level_q) <= RATE1_MAX);
+        if ((node_kind_i == OP_RATE1) || (node_kind_i == OP_SPC)) assume (32'(level_q) <= RATE1_MAX);
+        if (node_kind_i == OP_SPC) assume (level_q >= NLOG_W'(2));
       end
     end
   end else begin : g_free
@@ -221,6 +227,9 @@ module gw_scl_formal
                 (free_op_i.stage < u_scl.n_log2_q));
         OP_RATE1:
         assume ((free_op_i.stage != '0) && (32'(free_op_i.stage) <= RATE1_MAX) &&
+                (free_op_i.stage < u_scl.n_log2_q));
+        OP_SPC:
+        assume ((free_op_i.stage >= NLOG_W'(2)) && (32'(free_op_i.stage) <= RATE1_MAX) &&
                 (free_op_i.stage < u_scl.n_log2_q));
         OP_END: ;
         default: assume (1'b0);
@@ -246,6 +255,9 @@ module gw_scl_formal
                     (u_scl.op_q.stage < u_scl.n_log2_q));
             OP_RATE1:
             assert ((u_scl.op_q.stage != '0) && (32'(u_scl.op_q.stage) <= RATE1_MAX) &&
+                    (u_scl.op_q.stage < u_scl.n_log2_q));
+            OP_SPC:
+            assert ((u_scl.op_q.stage >= NLOG_W'(2)) && (32'(u_scl.op_q.stage) <= RATE1_MAX) &&
                     (u_scl.op_q.stage < u_scl.n_log2_q));
             OP_END: ;
             default: assert (1'b0);

@@ -50,6 +50,9 @@ module gw_core
   surv_t    [LMAX-1:0]           surv;
   logic                          walk_done;
   logic                          scl_busy;
+  logic      [LMAX-1:0][LANES-1:0] spc_x;
+  spc_fork_t [LMAX-1:0]            spc_fork;
+  logic      [LMAX-1:0][NODE_LEAVES-1:0] spc_x_wide;
 
   gw_scl #(
       .LANES   (LANES),
@@ -71,6 +74,8 @@ module gw_core
       .pc_bit_i       (pc_bit),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv),
+      .spc_x_o        (spc_x),
+      .spc_fork_o     (spc_fork),
       .walk_done_o    (walk_done),
       .busy_o         (scl_busy)
   );
@@ -91,6 +96,10 @@ module gw_core
   logic        [UWORD_AW-1:0]           tb_uword_addr;
   path_uword_t                          tb_uword;
 
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_spc_x
+    assign spc_x_wide[slot] = NODE_LEAVES'(spc_x[slot]);
+  end
+
   gw_path #(
       .LMAX    (LMAX),
       .NMAX_DEC(NMAX_DEC)
@@ -104,6 +113,7 @@ module gw_core
       .pen0_i         (pen0),
       .pen1_i         (pen1),
       .pc_bit_o       (pc_bit),
+      .spc_x_i        (spc_x_wide),
       .surv_valid_o   (surv_valid),
       .surv_o         (surv),
       .pm_o           (pm),
@@ -140,6 +150,7 @@ module gw_core
       .evt_i          (evt),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv),
+      .spc_fork_i     (spc_fork),
       .pm_i           (pm),
       .inf_i          (infinite),
       .offset_i       (offset),

@@ -23,6 +23,9 @@ module gw_path
     input  logic     [LMAX-1:0][PM_W-1:0] pen1_i,
     output logic     [LMAX-1:0]           pc_bit_o,
 
+    // code bits of an SPC node at its last survivor map
+    input logic [LMAX-1:0][NODE_LEAVES-1:0] spc_x_i,
+
     // survivor map
     output logic             surv_valid_o,
     output surv_t [LMAX-1:0] surv_o,
@@ -98,6 +101,18 @@ module gw_path
       row[i] = ((NODE_IDX_W'(i) & ~idx) == '0);
     end
     return row;
+  endfunction
+
+  // u = x G_64, each position takes the XOR over the positions that contain it
+  function automatic logic [NODE_LEAVES-1:0] polar(input logic [NODE_LEAVES-1:0] x);
+    logic [NODE_LEAVES-1:0] value;
+    value = x;
+    for (int span = 1; span < NODE_LEAVES; span = span << 1) begin
+      for (int i = 0; i < NODE_LEAVES; i++) begin
+        if ((i & span) == 0) value[i] = value[i] ^ value[i+span];
+      end
+    end
+    return value;
   endfunction
 
   function automatic logic [3:0] uwords_of(input logic [2:0] stage);
@@ -340,6 +355,7 @@ module gw_path
 
   logic                                      row_wr_q;
   logic                                      row_rate1_q;
+  logic                                      row_spc_q;
   logic        [       2:0]                  row_stage_q;
   logic        [  ROW_AW:0]                  row_cnt_q;
   logic        [UWORD_AW:0]                  uaddr_q;
@@ -385,22 +401,27 @@ module gw_path
     end
   end
 
+  // An SPC node keeps its code bits here and is transformed on the way out.
   always_ff @(posedge clk_i) begin
     if (node_end) begin
       row_rate1_q <= node_rate1;
+      row_spc_q   <= evt2_q.spc;
       row_stage_q <= evt2_q.stage;
-      ustage_q    <= u_d;
+      ustage_q    <= evt2_q.spc ? spc_x_i : u_d;
     end
   end
 
   always_comb begin
     row_wdata.rate1  = row_rate1_q;
+    row_wdata.spc    = row_spc_q;
     row_wdata.stage  = row_stage_q;
     row_wdata.ubase  = uaddr_q[UWORD_AW-1:0];
     row_wdata.parent = entry_q;
     row_wdata.ubit   = ubit_q;
     for (int r = 0; r < LMAX; r++) begin
-      uword_wdata[r] = ustage_q[r][ud_word_q*UWORD_BITS+:UWORD_BITS];
+      logic [NODE_LEAVES-1:0] ubits;
+      ubits          = row_spc_q ? polar(ustage_q[r]) : ustage_q[r];
+      uword_wdata[r] = ubits[ud_word_q*UWORD_BITS+:UWORD_BITS];
     end
   end
 
@@ -495,6 +516,13 @@ module gw_path
   `GW_ASSERT_NEVER(uword_overflow_a, uword_wr && (uaddr_q >= (UWORD_AW + 1)'(UWORDS)), clk_i,
                    rst_ni)
   `GW_ASSERT_NEVER(uword_drain_clash_a, node_end && node_rate1 && (ud_left_q > 4'd1), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(spc_single_a, fork_valid && evt_i.spc && evt_i.node_first && evt_i.node_last, clk_i,
+                   rst_ni)
+
+  // every SPC code word has even weight, so u_0 of the node is zero
+  for (genvar r = 0; r < LMAX; r++) begin : g_spc_even
+    `GW_ASSERT_NEVER(spc_even_a, node_end && evt2_q.spc && !inf_d[r] && ^spc_x_i[r], clk_i, rst_ni)
+  end
 
   `GW_ASSERT_KNOWN(surv_valid_known_a, surv_valid_o, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(surv_known_a, surv_valid_o ? surv_o : '0, clk_i, rst_ni)

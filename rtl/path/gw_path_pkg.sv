@@ -47,6 +47,7 @@ package gw_path_pkg;
 
   typedef struct packed {
     logic                        rate1;
+    logic                        spc;
     logic [2:0]                  stage;
     logic [UWORD_AW-1:0]         ubase;
     logic [LMAX-1:0][SLOT_W-1:0] parent;

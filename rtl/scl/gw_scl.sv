@@ -28,6 +28,8 @@ module gw_scl
     input  logic     [LMAX-1:0]           pc_bit_i,
     input  logic                          surv_valid_i,
     input  surv_t    [LMAX-1:0]           surv_i,
+    output logic     [LMAX-1:0][LANES-1:0] spc_x_o,
+    output spc_fork_t [LMAX-1:0]          spc_fork_o,
 
     output logic walk_done_o,
     output logic busy_o
@@ -119,7 +121,8 @@ module gw_scl
   assign cur_rows    = (32'(cur_op.stage) > LANES_LOG2) ?
                        NLOG_W'(1) << (cur_op.stage - NLOG_W'(LANES_LOG2 + 1)) : NLOG_W'(1);
   assign cur_node_op = (cur_op.kind == OP_LEAF) || (cur_op.kind == OP_RATE0) ||
-                       (cur_op.kind == OP_REP) || (cur_op.kind == OP_RATE1);
+                       (cur_op.kind == OP_REP) || (cur_op.kind == OP_RATE1) ||
+                       (cur_op.kind == OP_SPC);
 
   // cost table
   always_comb begin
@@ -130,6 +133,8 @@ module gw_scl
       OP_REP: cur_cost = CNT_W'(COST_REP_SUM + COST_FORK);
       OP_RATE1:
       cur_cost = CNT_W'(COST_FORK) * (CNT_W'(1) << cur_op.stage) + CNT_W'(COST_RATE1_TAIL);
+      OP_SPC:
+      cur_cost = CNT_W'(COST_FORK) * ((CNT_W'(1) << cur_op.stage) - CNT_W'(1)) + CNT_W'(COST_SPC_ENTRY);
       default: cur_cost = CNT_W'(1);
     endcase
   end
@@ -377,17 +382,26 @@ module gw_scl
   // Node units and partial sums
   // ---------------------------------------------------------------------------
 
-  logic                       node_done;
-  logic [LMAX-1:0][LANES-1:0] node_beta;
-  logic                       is_leaf;
-  logic                       is_rate0;
-  logic                       is_rep;
-  logic                       is_rate1;
+  logic                            node_done;
+  logic      [LMAX-1:0][LANES-1:0] node_beta;
+  logic      [LMAX-1:0][LANES-1:0] unit_beta;
+  logic      [LMAX-1:0][ PM_W-1:0] unit_pen0;
+  logic      [LMAX-1:0][ PM_W-1:0] unit_pen1;
+  logic      [LMAX-1:0][ PM_W-1:0] spc_charge;
+  logic      [LMAX-1:0][ PM_W-1:0] spc_pen1;
+  logic                            is_leaf;
+  logic                            is_rate0;
+  logic                            is_rep;
+  logic                            is_rate1;
+  logic                            is_spc;
+  logic                            spc_fork;
 
   assign is_leaf  = cur_valid && (cur_op.kind == OP_LEAF);
   assign is_rate0 = cur_valid && (cur_op.kind == OP_RATE0);
   assign is_rep   = cur_valid && (cur_op.kind == OP_REP);
   assign is_rate1 = cur_valid && (cur_op.kind == OP_RATE1);
+  assign is_spc   = cur_valid && (cur_op.kind == OP_SPC);
+  assign spc_fork = is_spc && (cur_cnt > CNT_W'(COST_SPC_ENTRY - 1));
 
   gw_scl_node #(
       .LANES(LANES),
@@ -407,10 +421,36 @@ module gw_scl
       .pc_bit_i    (pc_bit_i),
       .surv_valid_i(surv_valid_i),
       .surv_i      (surv_i),
-      .pen0_o      (pen0_o),
-      .pen1_o      (pen1_o),
-      .beta_o      (node_beta)
+      .pen0_o      (unit_pen0),
+      .pen1_o      (unit_pen1),
+      .beta_o      (unit_beta)
   );
+
+  // SPC entry takes four cycles, the minimum tree then the parity charge
+  gw_scl_spc #(
+      .LANES(LANES),
+      .LMAX (LMAX)
+  ) u_spc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .node_llr_i(node_llr_q),
+      .stage_i   (cur_op.stage),
+      .tree_a_i  (is_spc && (cur_cnt == CNT_W'(0))),
+      .tree_b_i  (is_spc && (cur_cnt == CNT_W'(1))),
+      .tree_c_i  (is_spc && (cur_cnt == CNT_W'(2))),
+      .entry_i   (is_spc && (cur_cnt == CNT_W'(3))),
+      .prep_i    (spc_fork && (phase_q == 2'd1)),
+      .step_i    (surv_valid_i && is_spc),
+      .surv_i    (surv_i),
+      .charge_o  (spc_charge),
+      .pen1_o    (spc_pen1),
+      .x_o       (spc_x_o),
+      .fork_o    (spc_fork_o)
+  );
+
+  assign pen0_o    = !is_spc ? unit_pen0 : (cur_cnt == CNT_W'(3)) ? spc_charge : '0;
+  assign pen1_o    = !is_spc ? unit_pen1 : (cur_cnt == CNT_W'(3)) ? '0 : spc_pen1;
+  assign node_beta = is_spc ? spc_x_o : unit_beta;
 
   assign node_done = cur_last && cur_node_op;
 
@@ -478,6 +518,23 @@ module gw_scl
         evt_o.node_first = (cur_cnt == CNT_W'(1));
         evt_o.node_last  = (cur_cnt == cur_cost - CNT_W'(3));
         surv_expected    = is_rate1 && (cur_cnt != '0) && (phase_q == 2'd2);
+      end
+
+      // the parity charge, then m - 1 forks
+      OP_SPC: begin
+        if (cur_cnt == CNT_W'(3)) begin
+          evt_valid_o = is_spc;
+          evt_o.kind  = DEC_RATE0;
+          evt_o.rotate = '0;
+        end else begin
+          evt_valid_o      = spc_fork && (phase_q == 2'd0);
+          evt_o.kind       = DEC_FORK;
+          evt_o.crc        = 1'b1;
+          evt_o.spc        = 1'b1;
+          evt_o.node_first = (cur_cnt == CNT_W'(COST_SPC_ENTRY));
+          evt_o.node_last  = (cur_cnt == cur_cost - CNT_W'(3));
+        end
+        surv_expected = spc_fork && (phase_q == 2'd2);
       end
       default: ;
     endcase

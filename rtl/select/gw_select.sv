@@ -28,6 +28,7 @@ module gw_select
     input dec_evt_t            evt_i,
     input logic                surv_valid_i,
     input surv_t    [LMAX-1:0] surv_i,
+    input spc_fork_t [LMAX-1:0] spc_fork_i,
 
     // list state
     input logic [    LMAX-1:0][PM_W-1:0] pm_i,
@@ -179,6 +180,9 @@ module gw_select
   logic                        pop;
   logic       [           1:0] kept;
   logic       [     CRC_W-1:0] column_q;
+  logic       [     CRC_W-1:0] column_low_q;
+  logic                        spc_q;
+  logic                        spc_last_q;
 
   assign take     = evt_valid_i && (evt_i.kind == DEC_FORK) && evt_i.crc;
   assign pop      = take && (entry_q == 2'd3);
@@ -223,7 +227,10 @@ module gw_select
       end
     end
     if (evt_valid_i && (evt_i.kind == DEC_FORK)) begin
-      column_q <= take ? ahead_q[0][entry_q].column : '0;
+      column_q     <= take ? ahead_q[0][entry_q].column : '0;
+      column_low_q <= evt_i.node_first ? '0 : column_q;
+      spc_q        <= evt_i.spc;
+      spc_last_q   <= evt_i.node_last;
     end
   end
 
@@ -233,16 +240,42 @@ module gw_select
 
   logic [LMAX-1:0][CRC_W-1:0] syn_q;
   logic [LMAX-1:0][CRC_W-1:0] syn_d;
+  logic [LMAX-1:0][CRC_W-1:0] col_p_q;
+  logic [LMAX-1:0][CRC_W-1:0] col_p_d;
 
+  // SPC fork k holds the columns of code bits k (low) and k + 1 (high). A
+  // slot adds its decided bit x_j when it is final, and x_p at the last fork,
+  // from the column of p that it picked up at fork p - 1 or p.
   always_comb begin
-    syn_d = syn_q;
+    spc_fork_t             from;
+    logic                  bit_value;
+    logic      [CRC_W-1:0] column_j;
+    syn_d     = syn_q;
+    col_p_d   = col_p_q;
+    from      = '0;
+    bit_value = 1'b0;
+    column_j  = '0;
     if (start_i) begin
       syn_d = '0;
+    end else if (surv_valid_i && spc_q) begin
+      for (int r = 0; r < LMAX; r++) begin
+        from       = spc_fork_i[surv_i[r].parent[PATH_W-1:0]];
+        bit_value  = surv_i[r].bit_value;
+        column_j   = from.j_high ? column_q : column_low_q;
+        col_p_d[r] = from.p_low ? column_low_q : from.p_high ? column_q :
+                     col_p_q[surv_i[r].parent[PATH_W-1:0]];
+        syn_d[r]   = syn_q[surv_i[r].parent] ^ ((from.hard_j ^ bit_value) ? column_j : '0);
+        if (spc_last_q && (from.xp ^ bit_value)) syn_d[r] = syn_d[r] ^ col_p_d[r];
+      end
     end else if (surv_valid_i) begin
       for (int r = 0; r < LMAX; r++) begin
         syn_d[r] = syn_q[surv_i[r].parent] ^ (surv_i[r].bit_value ? column_q : '0);
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    col_p_q <= col_p_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

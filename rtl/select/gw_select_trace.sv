@@ -187,7 +187,8 @@ module gw_select_trace
         emit     = 1'b1;
         emit_bit = ubits_q[bit_q];
         dec_d    = dec_q - 1'b1;
-        if (bit_q == '0) begin
+        // an SPC node has no entry for its frozen u_0
+        if (bit_q == NODE_IDX_W'(node_q.spc)) begin
           path_d = node_q.parent[path_q[PATH_W-1:0]];
           if (row_q == '0) begin
             state_d = TB_FLUSH;

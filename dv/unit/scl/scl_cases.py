@@ -19,7 +19,9 @@ PM_MAX = 4095
 LLR_MAX = 127
 CH_MAX = 31
 
-NODE_ORD, NODE_RATE0, NODE_RATE1, NODE_REP = 0, 1, 2, 3
+NODE_ORD, NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC = 0, 1, 2, 3, 4
+NODE_BITS = 3
+SPC_MIN = 4
 LEAF_FROZEN, LEAF_INFO, LEAF_PC = 0, 1, 2
 DEC_FROZEN, DEC_PC, DEC_RATE0, DEC_FORK = 0, 1, 2, 3
 
@@ -53,11 +55,20 @@ def make_leaves(rng, n):
     if size > LANES and rng.random() < 0.6:
         # whole lane-vector blocks, so the largest shortcuts appear
         for block in rng.sample(range(size // LANES), min(3, size // LANES)):
-            pattern = rng.choice([LEAF_FROZEN, LEAF_INFO, None])
+            pattern = rng.choice([LEAF_FROZEN, LEAF_INFO, None, "spc"])
             for i in range(block * LANES, (block + 1) * LANES):
-                leaves[i] = LEAF_FROZEN if pattern is None else pattern
+                leaves[i] = LEAF_FROZEN if pattern is None else LEAF_INFO if pattern == "spc" else pattern
             if pattern is None:
                 leaves[(block + 1) * LANES - 1] = LEAF_INFO
+            if pattern == "spc":
+                leaves[block * LANES] = LEAF_FROZEN
+    # single-parity-check patterns of 4 to 32 leaves
+    for _ in range(rng.randint(0, 3)):
+        span = 1 << rng.randint(2, min(5, n))
+        start = span * rng.randrange(size // span)
+        for i in range(start, start + span):
+            leaves[i] = LEAF_INFO
+        leaves[start] = LEAF_FROZEN
     frozen = [i for i in range(size) if leaves[i] == LEAF_FROZEN]
     for i in rng.sample(frozen, min(len(frozen), rng.randint(0, 3))):
         leaves[i] = LEAF_PC
@@ -67,11 +78,11 @@ def make_leaves(rng, n):
 def make_map(rng, n, leaves, shortcuts):
     size = 1 << n
     if shortcuts == "none":
-        enable = {NODE_RATE0: False, NODE_RATE1: False, NODE_REP: False}
+        enable = {NODE_RATE0: False, NODE_RATE1: False, NODE_REP: False, NODE_SPC: False}
     elif shortcuts == "all":
-        enable = {NODE_RATE0: True, NODE_RATE1: True, NODE_REP: True}
+        enable = {NODE_RATE0: True, NODE_RATE1: True, NODE_REP: True, NODE_SPC: True}
     else:
-        enable = {kind: rng.random() < 0.7 for kind in (NODE_RATE0, NODE_RATE1, NODE_REP)}
+        enable = {kind: rng.random() < 0.7 for kind in (NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC)}
     pc_positions = [i for i in range(size) if leaves[i] == LEAF_PC]
     last_pc = max(pc_positions) if pc_positions else -1
 
@@ -89,8 +100,10 @@ def make_map(rng, n, leaves, shortcuts):
             kind = NODE_RATE1
         elif span[-1] == LEAF_INFO and all(leaf == LEAF_FROZEN for leaf in span[:-1]):
             kind = NODE_REP
+        elif (1 << stage) >= SPC_MIN and span[0] == LEAF_FROZEN and all(leaf == LEAF_INFO for leaf in span[1:]):
+            kind = NODE_SPC
         usable = v != 1 and (1 << stage) <= LANES and kind != NODE_ORD and enable[kind]
-        if kind in (NODE_RATE1, NODE_REP) and first <= last_pc:
+        if kind in (NODE_RATE1, NODE_REP, NODE_SPC) and first <= last_pc:
             usable = False
         entries[v] = kind if usable else NODE_ORD
     return entries
@@ -140,8 +153,8 @@ class Walk:
             if not self.infinite[slot]:
                 self.metric[slot] = min(PM_MAX, self.metric[slot] + pens[slot])
 
-    def event(self, at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1):
-        self.events.append((at, kind, crc, first, last, stage, rotate, leaf, list(pen0), list(pen1)))
+    def event(self, at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1, spc=0):
+        self.events.append((at, kind, crc, first, last, stage, rotate, leaf, list(pen0), list(pen1), spc))
 
     def fork(self, at, pen0, pen1):
         cands = []
@@ -213,6 +226,8 @@ class Walk:
             for slot in range(LMAX):
                 self.slots[slot]["beta"][v] = np.full(size, bits[slot], dtype=np.int64)
             self.cycle += 5
+        elif kind == NODE_SPC:
+            self.spc(v, stage, first)
         else:
             for slot in range(LMAX):
                 self.slots[slot]["code"] = np.zeros(size, dtype=np.int64)
@@ -228,6 +243,43 @@ class Walk:
             for slot in range(LMAX):
                 self.slots[slot]["beta"][v] = self.slots[slot].pop("code")
             self.cycle += 3 * size + 1
+
+    def spc(self, v, stage, first):
+        """Parity charge at entry cycle 3, then m - 1 forks that skip p."""
+        size = 1 << stage
+        for slot in range(LMAX):
+            alpha = self.slots[slot]["llr"][stage]
+            mag = np.abs(alpha)
+            hard = (alpha < 0).astype(np.int64)
+            p = int(np.argmin(mag))
+            odd = int(hard.sum()) & 1
+            x = hard.copy()
+            x[p] ^= odd
+            self.slots[slot]["spc"] = {"mag": mag, "p": p, "flip": odd, "x": x, "charge": odd * int(mag[p])}
+        charge = [self.slots[slot]["spc"]["charge"] for slot in range(LMAX)]
+        self.event(self.cycle + 3, DEC_RATE0, 0, 1, 1, stage, 0, first, charge, [0] * LMAX)
+        self.add_metric(charge)
+        for k in range(size - 1):
+            at = self.cycle + 4 + 3 * k
+            pen1 = []
+            for slot in range(LMAX):
+                state = self.slots[slot]["spc"]
+                j = k if k < state["p"] else k + 1
+                magj = int(state["mag"][j])
+                magp = int(state["mag"][state["p"]])
+                pen1.append(magj - magp if state["flip"] else magj + magp)
+            self.event(at, DEC_FORK, 1, int(k == 0), int(k == size - 2), stage, size, first, [0] * LMAX, pen1, 1)
+            bits = self.fork(at, [0] * LMAX, pen1)
+            for slot in range(LMAX):
+                state = self.slots[slot]["spc"]
+                if bits[slot]:
+                    j = k if k < state["p"] else k + 1
+                    state["x"][j] ^= 1
+                    state["x"][state["p"]] ^= 1
+                    state["flip"] ^= 1
+        for slot in range(LMAX):
+            self.slots[slot]["beta"][v] = self.slots[slot].pop("spc")["x"]
+        self.cycle += 3 * size + 1
 
     def node(self, v, stage):
         if stage == 0:
@@ -289,8 +341,8 @@ def write_case(out, index, rng, n, list_size, shortcuts):
         for j in range(64):
             node = 64 * word + j
             if 0 < node < 2 * size:
-                value |= entries[node] << (2 * j)
-        out.append(f"map {word:x} {value:032x}")
+                value |= entries[node] << (NODE_BITS * j)
+        out.append(f"map {word:x} {value:048x}")
     groups = list(range(size // 8))
     rng.shuffle(groups)
     for group in groups:
@@ -300,9 +352,9 @@ def write_case(out, index, rng, n, list_size, shortcuts):
         out.append(f"llr {group:x} {value:012x}")
     # slot fields are always written for eight slots, zero past the list size
     pad = [0] * (FILE_SLOTS - LMAX)
-    for at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1 in walk.events:
+    for at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1, spc in walk.events:
         pens = " ".join(f"{p:03x}" for p in list(pen0) + pad + list(pen1) + pad)
-        out.append(f"evt {at} {kind} {crc} {first} {last} {stage} {rotate} {leaf} {pens}")
+        out.append(f"evt {at} {kind} {crc} {first} {last} {stage} {rotate} {leaf} {pens} {spc}")
     for at, bits in walk.pcs:
         mask = sum(bit << s for s, bit in enumerate(bits))
         out.append(f"pc {at} {mask:02x}")

@@ -22,6 +22,7 @@ module tb_scl;
     int unsigned               at;
     logic [1:0]                kind;
     logic                      crc;
+    logic                      spc;
     logic                      first;
     logic                      last;
     logic [2:0]                stage;
@@ -43,7 +44,7 @@ module tb_scl;
     int unsigned             half;
     int unsigned             done_at;
     int unsigned             map_addr              [$];
-    logic         [   127:0] map_data              [$];
+    logic         [SLOT_WR_W-1:0] map_data         [$];
     int unsigned             llr_group             [$];
     logic         [    47:0] llr_data              [$];
     expect_evt_t             events                [$];
@@ -72,6 +73,8 @@ module tb_scl;
   logic      [LMAX-1:0]           pc_bit;
   logic                           surv_valid;
   surv_t     [LMAX-1:0]           surv;
+  logic      [LMAX-1:0][LANES-1:0] spc_x;
+  spc_fork_t [LMAX-1:0]           spc_fork;
   logic                           walk_done;
   logic                           busy;
 
@@ -95,6 +98,8 @@ module tb_scl;
       .pc_bit_i       (pc_bit),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv),
+      .spc_x_o        (spc_x),
+      .spc_fork_o     (spc_fork),
       .walk_done_o    (walk_done),
       .busy_o         (busy)
   );
@@ -150,7 +155,7 @@ module tb_scl;
         end
         "map": begin
           int unsigned addr;
-          logic [127:0] data;
+          logic [SLOT_WR_W-1:0] data;
           void'($sscanf(line, "map %h %h", addr, data));
           current.map_addr.push_back(addr);
           current.map_data.push_back(data);
@@ -164,11 +169,12 @@ module tb_scl;
         end
         "evt": begin
           expect_evt_t item;
-          int unsigned at, kind, crc, first, last, stage, rotate, leaf;
+          int unsigned at, kind, crc, first, last, stage, rotate, leaf, spc;
           int unsigned p[2*FILE_SLOTS];
+          spc = 0;
           void'($sscanf(
               line,
-              "evt %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "evt %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %d",
               at,
               kind,
               crc,
@@ -192,12 +198,14 @@ module tb_scl;
               p[12],
               p[13],
               p[14],
-              p[15]
+              p[15],
+              spc
           ));
           item        = '0;
           item.at     = at;
           item.kind   = 2'(kind);
           item.crc    = 1'(crc);
+          item.spc    = 1'(spc);
           item.first  = 1'(first);
           item.last   = 1'(last);
           item.stage  = 3'(stage);
@@ -323,6 +331,7 @@ module tb_scl;
                    want.leaf);
           errors++;
         end else if ((evt.kind != dec_kind_e'(want.kind)) || (evt.crc != want.crc) ||
+                     (evt.spc != want.spc) ||
                      (evt.node_first != want.first) || (evt.node_last != want.last) ||
                      (evt.stage != want.stage) || (evt.rotate != want.rotate) || (evt.leaf != want.leaf)) begin
           $display(

@@ -52,8 +52,9 @@ there, because the read properties also depend on the walk order.
 In the `bmc` and `cover` tasks the harness walks a code tree depth first
 instead. At every node it chooses freely between a split (F, the left child,
 G, the right child) and a node operation (a leaf at stage 0, or Rate-0,
-repetition or Rate-1 up to stage 6). The walk model limits Rate-1 nodes to
-stage 2 or below and N to 32 up to 512, so that a bounded run reaches forks
+repetition, Rate-1 or SPC up to stage 6). The walk model limits Rate-1 and
+SPC nodes to stage 2 or below (SPC nodes start at stage 2) and N to 32 up to
+512, so that a bounded run reaches forks
 followed by reads of shared register and memory stages. The covers reach a
 memory stage read by slot 1 through the page of slot 0 (step 15), a G read
 through a copied pointer (step 11) and the first memory stage read (step 7).
