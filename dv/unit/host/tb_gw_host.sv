@@ -808,10 +808,14 @@ module tb_gw_host;
     if (irq_mask != 2'b11) fail("irq_mask_o");
 
     // CTRL fields
+    wr(REG_CTRL, 32'h0000_0F1E);
+    check_read(REG_CTRL, 32'h0000_0F1E, "CTRL");
+    if (ctrl.enable || !ctrl.sc_rate0 || !ctrl.sc_rate1 || !ctrl.sc_rep || !ctrl.sc_spc ||
+        ctrl.ring_en != 4'hF)
+      fail("ctrl_o");
     wr(REG_CTRL, 32'h0000_0F0E);
     check_read(REG_CTRL, 32'h0000_0F0E, "CTRL");
-    if (ctrl.enable || !ctrl.sc_rate0 || !ctrl.sc_rate1 || !ctrl.sc_rep || ctrl.ring_en != 4'hF)
-      fail("ctrl_o");
+    if (ctrl.sc_spc) fail("ctrl_o SPC enable");
 
     // ring ADDR and SIZE are locked while the ring is enabled
     wr(ring_reg(2, RING_ADDR), 32'h0001_0000);

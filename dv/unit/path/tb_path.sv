@@ -25,6 +25,8 @@ module tb_path;
   logic                                   busy;
   logic                                   evt_valid;
   dec_evt_t                               evt;
+  logic      [LMAX-1:0][NODE_LEAVES-1:0]  spc_x;
+  spc_fork_t [LMAX-1:0]                   spc_fork;
   logic        [      LMAX-1:0][PM_W-1:0] pen0;
   logic        [      LMAX-1:0][PM_W-1:0] pen1;
   logic        [      LMAX-1:0]           pc_bit;
@@ -61,6 +63,7 @@ module tb_path;
       .pen0_i         (pen0),
       .pen1_i         (pen1),
       .pc_bit_o       (pc_bit),
+      .spc_x_i        (spc_x),
       .surv_valid_o   (surv_valid),
       .surv_o         (surv),
       .pm_o           (pm),
@@ -90,6 +93,7 @@ module tb_path;
       .evt_i          (evt),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv),
+      .spc_fork_i     (spc_fork),
       .pm_i           (pm),
       .inf_i          (infinite),
       .offset_i       (offset),
@@ -125,7 +129,8 @@ module tb_path;
     OP_RATE0,
     OP_INFO,
     OP_REP,
-    OP_RATE1
+    OP_RATE1,
+    OP_SPC
   } op_kind_e;
 
   typedef struct {
@@ -186,6 +191,12 @@ module tb_path;
         last_rate1 = 1'b1;
         return;
       end
+      if (pick == 3 && stage >= 2 && (!right_of_rate1 || stage == 6)) begin
+        ops.push_back('{OP_SPC, stage, leaf});
+        pc_open    = 1'b0;
+        last_rate1 = 1'b1;
+        return;
+      end
     end
     last_rate1 = 1'b0;
     build_node(stage - 1, leaf, 1'b0, 1'b0);
@@ -199,6 +210,7 @@ module tb_path;
     foreach (ops[i]) begin
       if (ops[i].kind == OP_INFO || ops[i].kind == OP_REP) count += 1;
       if (ops[i].kind == OP_RATE1) count += 1 << ops[i].stage;
+      if (ops[i].kind == OP_SPC) count += (1 << ops[i].stage) - 1;
     end
     return count;
   endfunction
@@ -331,6 +343,7 @@ module tb_path;
     logic [CRC_W-1:0] syn;
     bit               u[$];
     bit               x[64];
+    logic [CRC_W-1:0] col_p;
   } path_t;
 
   path_t            ref_path   [LMAX];
@@ -432,7 +445,7 @@ module tb_path;
         next[r].u.push_back(value);
       end else if (kind == OP_REP) begin
         next[r].u.push_back(value);
-      end else begin
+      end else if (kind == OP_RATE1) begin
         next[r].x[index] = value;
         // u = x G_m once the last code bit is known
         if (index == leaves - 1) begin
@@ -451,6 +464,52 @@ module tb_path;
     ref_path   = next;
     ref_entry++;
     surv_expect.push_back(map);
+  endfunction
+
+  // SPC fork k, with the slot fields and code words the datapath would send
+  function automatic void ref_fork_spc(input int index, input int leaves,
+                                       input logic [LMAX-1:0][PM_W-1:0] p0,
+                                       input logic [LMAX-1:0][PM_W-1:0] p1);
+    path_t             prior  [LMAX];
+    logic  [CRC_W-1:0] col_low;
+    logic  [CRC_W-1:0] col_high;
+    surv_t [LMAX-1:0]  map;
+    prior    = ref_path;
+    col_low  = (index == 0) ? '0 : columns[ref_entry-1];
+    col_high = columns[ref_entry];
+    ref_fork(OP_SPC, index, leaves, p0, p1);
+    map = surv_expect[$];
+    for (int r = 0; r < LMAX; r++) begin
+      spc_fork_t from;
+      bit        value;
+      from  = spc_fork[map[r].parent];
+      value = map[r].bit_value;
+      ref_path[r].syn = prior[map[r].parent].syn;
+      ref_path[r].col_p = from.p_low ? col_low : from.p_high ? col_high :
+                          prior[map[r].parent].col_p;
+      if (from.hard_j ^ value) ref_path[r].syn ^= from.j_high ? col_high : col_low;
+      if (index == leaves - 2) begin
+        bit u[64];
+        if (from.xp ^ value) ref_path[r].syn ^= ref_path[r].col_p;
+        for (int i = 0; i < leaves; i++) u[i] = spc_x[r][i];
+        for (int span = 1; span < leaves; span *= 2) begin
+          for (int i = 0; i < leaves; i++) begin
+            if ((i & span) == 0) u[i] = u[i] ^ u[i+span];
+          end
+        end
+        for (int i = 1; i < leaves; i++) ref_path[r].u.push_back(u[i]);
+      end
+    end
+  endfunction
+
+  // random slot fields of an SPC fork and even-weight code words
+  function automatic void draw_spc(input int leaves);
+    for (int r = 0; r < LMAX; r++) begin
+      spc_fork[r] = spc_fork_t'($urandom);
+      spc_x[r]    = '0;
+      for (int i = 1; i < leaves; i++) spc_x[r][i] = 1'($urandom);
+      spc_x[r][0] = ^spc_x[r];
+    end
   endfunction
 
   function automatic result_t ref_select(input core_job_t decode_job);
@@ -618,6 +677,18 @@ module tb_path;
           ref_fork(ops[i].kind, 0, 1, pen0, pen1);
           idle(2 + $urandom_range(0, 1) + (ops[i].kind == OP_REP ? 2 : 0));
         end
+        OP_SPC: begin
+          issue(DEC_RATE0, 1'b0, 1'b1, 1'b1, ops[i].stage, 0, ops[i].leaf);
+          ref_step(OP_RATE0, 0, pen0, pen1);
+          for (int j = 0; j < leaves - 1; j++) begin
+            issue(DEC_FORK, 1'b1, j == 0, j == leaves - 2, ops[i].stage, leaves, ops[i].leaf);
+            evt.spc = 1'b1;
+            draw_spc(leaves);
+            ref_fork_spc(j, leaves, pen0, pen1);
+            idle(2);
+          end
+          idle(1 + (leaves > 8 ? leaves / 8 : 1) + $urandom_range(0, 1));
+        end
         default: begin
           for (int j = 0; j < leaves; j++) begin
             issue(DEC_FORK, 1'b1, j == 0, j == leaves - 1, ops[i].stage, leaves, ops[i].leaf);
@@ -739,6 +810,8 @@ module tb_path;
     evt           = '0;
     pen0          = '0;
     pen1          = '0;
+    spc_x         = '0;
+    spc_fork      = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
