@@ -95,14 +95,15 @@ def accumulate(first, second):
 
 class Scenario:
 
-    def __init__(self, build, seed):
+    def __init__(self, build, seed, spc=False):
         self.build = build
+        self.spc = spc
         self.cfg = BUILDS[build]
         self.rng = np.random.default_rng(seed)
         self.lines = []
         self.next_job = 1
         self.next_addr = 0x0100_0000
-        self.shortcuts = (True, True, True)
+        self.shortcuts = (True, True, True, spc) if spc else (True, True, True)
         self.ring_addr = [self.alloc(64 * 4096) for _ in range(4)]
         self.cpl_addr = self.alloc(16 * 4096)
         self.tag_addr = {}
@@ -166,11 +167,13 @@ class Scenario:
         self.emit("cfg", "irqwait", slot + 5000)
 
     def ctrl_value(self, enable=1, rings=0xF):
-        rate0, rate1, rep = (int(flag) for flag in self.shortcuts)
-        return enable | rate0 << 1 | rate1 << 2 | rep << 3 | rings << 8
+        rate0, rate1, rep = (int(flag) for flag in self.shortcuts[:3])
+        spc = int(self.shortcuts[3]) if len(self.shortcuts) > 3 else 0
+        return enable | rate0 << 1 | rate1 << 2 | rep << 3 | spc << 4 | rings << 8
 
     def setup(self, shortcuts=(True, True, True), ring_sizes=(64, 64, 64, 64), cpl_size=256, coalesce=1):
-        self.shortcuts = tuple(shortcuts)
+        # --spc adds the SPC enable to the shortcuts of the scenario
+        self.shortcuts = tuple(shortcuts) + ((True,) if self.spc else ())
         for ring, size in enumerate(ring_sizes):
             self.emit("ring", ring, self.ring_addr[ring], size)
         self.emit("cpl", self.cpl_addr, cpl_size)
@@ -617,6 +620,20 @@ def scenario_sr1(sc):
     for _ in range(3):
         sc.encode(ENC_UCI, 200, 1000, 0)
     sc.encode(ENC_UCI, 300, 1700, 1)
+    sc.finish()
+
+
+def scenario_dci_spc(sc):
+    sc.start()
+    sc.setup()
+    code = gwparams.code_params(DEC_DCI, 140, 864)
+    if code["n_log2"] != 9 or code["k"] != 164:
+        raise RuntimeError("A=140, E=864 is not the N=512, K=164 DCI code")
+    sc.comment("DCI of the largest K over a repetition code, every RNTI passing")
+    for index in range(6):
+        rnti = 0x5000 + index
+        _, llrs = sc.noisy_job(DEC_DCI, 140, 864, float(sc.rng.choice([2.0, 4.0, 8.0])), rnti=rnti)
+        sc.decode(DEC_DCI, 140, 864, 8, index % 3, llrs=llrs, rntis=(rnti,))
     sc.finish()
 
 
@@ -1756,6 +1773,7 @@ SCENARIOS = {
     "decode_shortcuts":      lambda sc: scenario_decode(sc, (True, True, True)),
     "py3gpp":                scenario_py3gpp,
     "uci":                   scenario_uci,
+    "dci_spc":               scenario_dci_spc,
     "n1024":                 scenario_n1024,
     "backpressure":          scenario_backpressure,
     "ring_wrap":             scenario_ring_wrap,
@@ -1800,10 +1818,11 @@ def main():
     parser.add_argument("scenario", choices=sorted(SCENARIOS))
     parser.add_argument("--build", choices=sorted(BUILDS), default="handset")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--spc", action="store_true")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
-    sc = Scenario(opts.build, opts.seed)
+    sc = Scenario(opts.build, opts.seed, opts.spc)
     SCENARIOS[opts.scenario](sc)
     out = pathlib.Path(opts.out)
     out.mkdir(parents=True, exist_ok=True)

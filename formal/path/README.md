@@ -61,8 +61,9 @@ survivor map.
 | `path_inf_order`    | Slot 0 is always finite and no finite slot sits above an infinite one                                                                 |
 | `path_inf_list`     | Slots at or above the list size are always infinite                                                                                   |
 
-The `gw_path` harness assumes the walker rules that `gw_path` asserts on its
-own inputs. No event or job start arrives in the two cycles after a fork, a
+The event and the SPC code words are free inputs, so the forks include SPC
+forks and the charge at SPC entry. The `gw_path` harness assumes the walker
+rules that `gw_path` asserts on its own inputs. No event or job start arrives in the two cycles after a fork, a
 start never coincides with an event, and the list size of a job is 1 to LMAX.
 The traceback port is held idle because the path memory is outside these
 proofs.
