@@ -127,13 +127,15 @@ gatesim:
 
 BLER_PROCESSES ?= 3
 BLER_MINUTES   ?= 90
+BLER_SPC       ?= 0
+BLER_DIR       := build/bler$(if $(filter 1,$(BLER_SPC)),/spc)
 
 bler:
-	mkdir -p build/bler
+	mkdir -p $(BLER_DIR)
 	PYTHONPATH=model $(PYTHON) -m gwmodel.bler --n 512 1024 \
 	  --points 512:1.6,1.8,2.0,2.2 1024:1.4,1.55,1.7,1.85 --min-errors 100 --max-frames 60000 \
-	  --processes $(BLER_PROCESSES) --minutes $(BLER_MINUTES) \
-	  --out build/bler/summary.json | tee build/bler/table.txt
+	  --processes $(BLER_PROCESSES) --minutes $(BLER_MINUTES) $(if $(filter 1,$(BLER_SPC)),--spc) \
+	  --out $(BLER_DIR)/summary.json | tee $(BLER_DIR)/table.txt
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

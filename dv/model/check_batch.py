@@ -27,13 +27,14 @@ CODES = [
     (prm.DEC_PBCH, 32, 864), (prm.DEC_UCI, 40, 100), (prm.DEC_DCI, 40, 300),
 ]
 FLAGS = [con.SHORTCUTS_ALL, con.SHORTCUTS_NONE, (True, False, True)]
+SPC_FLAGS = [con.SHORTCUTS_SPC, (False, True, False, True)]
 KEYS = ("status", "rnti_idx", "slot", "metric", "gap", "cycles")
 
 rng = np.random.default_rng(21)
 frames = 0
-for round_index in range(12):
+for round_index in range(18):
     job_type, a, e = CODES[round_index % len(CODES)]
-    flags = FLAGS[round_index % len(FLAGS)]
+    flags = FLAGS[round_index % len(FLAGS)] if round_index < 12 else SPC_FLAGS[round_index % len(SPC_FLAGS)]
     code = con.build(job_type, a, e, flags)
     params = prm.code_params(job_type, a, e)
     list_size = int(rng.choice([1, 2, 3, 4, 8]))
@@ -52,7 +53,7 @@ for round_index in range(12):
 
     widths_list = [scl.FIXED]
     if round_index % 4 == 0:
-        widths_list += [scl.FLOAT, scl.FLOAT_LLR]
+        widths_list += [scl.FLOAT, scl.FLOAT_LLR] if round_index < 12 else [scl.FLOAT]
     for widths in widths_list:
         rows = [np.asarray(y, dtype=np.float64) * 0.37 for y in ys] if widths.floating else ys
         batch = scl.decode_batch(code, np.array(rows), list_size, rntis, widths)

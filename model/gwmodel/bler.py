@@ -64,10 +64,10 @@ def frame_failed(result, payload):
 
 
 def run_chunk(task):
-    n_size, ebn0, seed, frames, scales, llr_shift, list_size, decoders = task
+    n_size, ebn0, seed, frames, scales, llr_shift, list_size, decoders, spc = task
     job_type, a, e = CODES[n_size]
     params = prm.code_params(job_type, a, e)
-    shortcut_code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
+    shortcut_code = con.build(job_type, a, e, con.SHORTCUTS_SPC if spc else con.SHORTCUTS_ALL)
     full_code = con.build(job_type, a, e, con.SHORTCUTS_NONE)
     rntis = (RNTI,) if job_type == prm.DEC_DCI else ()
     rng = np.random.default_rng(seed)
@@ -194,7 +194,7 @@ def sweep(opts):
                     if name != "exact" or issued[best] * opts.chunk < opts.exact_frames]
         issued[best] += 1
         return (n_size, ebn0, seed, opts.chunk, tuple(opts.scale), opts.llr_shift, opts.list,
-                tuple(decoders))
+                tuple(decoders), opts.spc)
 
     with multiprocessing.Pool(opts.processes) as pool:
         while True:
@@ -228,6 +228,7 @@ def summarize(opts, table, keys):
         "llr_rule": "memory LLR = round(s * 2y / sigma^2) saturated to -128..127, s = {}, LLR shift {}".format(
             ",".join("{:g}".format(s) for s in opts.scale), opts.llr_shift),
         "decoders": {name: REFERENCE[name] for name in opts.decoders},
+        "spc_shortcut": bool(opts.spc),
         "target_db": 0.25,
         "min_errors": opts.min_errors,
         "codes": {},
@@ -279,6 +280,8 @@ def write_summary(opts, table, keys, partial=False):
 
 def report(summary, keys):
     print("list size {}, {}".format(summary["list_size"], summary["llr_rule"]))
+    if summary.get("spc_shortcut"):
+        print("  SPC shortcut on in the fixed and float decoders")
     for name, text in summary["decoders"].items():
         print("  {:6} {}".format(name, text))
     for n_size, entry in summary["codes"].items():
@@ -317,6 +320,7 @@ def main(argv=None):
                         help="demodulator scale s, several for a sweep of s")
     parser.add_argument("--llr-shift", type=int, default=0)
     parser.add_argument("--list", type=int, default=8)
+    parser.add_argument("--spc", action="store_true", help="SPC shortcut on in the fixed and float decoders")
     parser.add_argument("--min-errors", type=int, default=100, help="frame errors per point and decoder")
     parser.add_argument("--max-frames", type=int, default=60000, help="frames per point")
     parser.add_argument("--chunk", type=int, default=200, help="frames per task, decoded as one batch")

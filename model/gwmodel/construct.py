@@ -17,6 +17,7 @@ NODE_ORD   = 0
 NODE_RATE0 = 1
 NODE_RATE1 = 2
 NODE_REP   = 3
+NODE_SPC   = 4
 
 LEAF_FROZEN = 0
 LEAF_INFO   = 1
@@ -32,17 +33,33 @@ COST_RATE0      = 2
 COST_REP        = 5
 COST_FORK       = 3
 COST_RATE1_TAIL = 1
+COST_SPC_ENTRY  = 4
 COST_SELECT     = 6
 
-SLOT_WR_BITS = 160
+SLOT_WR_BITS = 192
+NODE_W       = 3
 NODES_PER_WR = 64
 INFO_PER_WR  = 4
 INFO_ENTRY_W = 40
 A_W          = 11
 K_W          = 11
 
-SHORTCUTS_ALL  = (True, True, True)
-SHORTCUTS_NONE = (False, False, False)
+SPC_MIN = 4
+
+# enables in the order of CTRL bits 1 to 4, ALL keeps SPC off
+SHORTCUTS_ALL  = (True, True, True, False)
+SHORTCUTS_SPC  = (True, True, True, True)
+SHORTCUTS_NONE = (False, False, False, False)
+
+
+def shortcut_enables(flags):
+    """Rate-0, Rate-1, repetition and SPC enables, SPC off when only three are given."""
+    flags = tuple(bool(flag) for flag in flags)
+    if len(flags) == 3:
+        flags += (False,)
+    if len(flags) != 4:
+        raise ValueError("four shortcut enables expected, got {}".format(len(flags)))
+    return flags
 
 
 # ----------------------------------------------------------------------------
@@ -133,7 +150,7 @@ class Code:
         return code
 
     def _finish(self, leaf, shortcuts):
-        self.shortcuts = tuple(bool(flag) for flag in shortcuts)
+        self.shortcuts = shortcut_enables(shortcuts)
         self.n_size = 1 << self.n_log2
         self.leaf = leaf
         self.info_positions = np.flatnonzero(self.leaf == LEAF_INFO)
@@ -167,7 +184,7 @@ class Code:
         info = np.zeros(2 * n_size, dtype=np.int64)
         frozen[n_size:] = self.leaf == LEAF_FROZEN
         info[n_size:] = self.leaf == LEAF_INFO
-        rate0_on, rate1_on, rep_on = self.shortcuts
+        rate0_on, rate1_on, rep_on, spc_on = self.shortcuts
 
         # a shortcut node also fits the lanes, its alphas are in registers
         shortcut_max = min(SHORTCUT_MAX, self.lanes.bit_length() - 1)
@@ -186,6 +203,8 @@ class Code:
                     kind[v] = NODE_RATE1
                 elif frozen[v] == size - 1 and self.leaf[last_leaf] == LEAF_INFO:
                     kind[v] = NODE_REP
+                elif info[v] == size - 1 and self.leaf[first_leaf] == LEAF_FROZEN and size >= SPC_MIN:
+                    kind[v] = NODE_SPC
                 else:
                     kind[v] = NODE_ORD
 
@@ -198,6 +217,8 @@ class Code:
                     node[v] = NODE_RATE1
                 elif kind[v] == NODE_REP and allowed and rep_on and after_pc:
                     node[v] = NODE_REP
+                elif kind[v] == NODE_SPC and allowed and spc_on and after_pc:
+                    node[v] = NODE_SPC
                 else:
                     node[v] = NODE_ORD
         self.node = node
@@ -231,12 +252,13 @@ class Code:
                 return COST_REP
             if kind == NODE_RATE1:
                 for j in range(size):
-                    column = 0
-                    for i in range(size):
-                        if i & j == i:
-                            column ^= int(self.columns[self.leaf_crc[first_leaf + i]])
-                    entries.append(self._entry(first_leaf + j, column))
+                    entries.append(self._entry(first_leaf + j, self._code_bit_column(first_leaf, size, j)))
                 return COST_FORK * size + COST_RATE1_TAIL
+            if kind == NODE_SPC:
+                # x_0 has a zero column, so code bits 1 to m - 1 only
+                for j in range(1, size):
+                    entries.append(self._entry(first_leaf + j, self._code_bit_column(first_leaf, size, j)))
+                return COST_FORK * (size - 1) + COST_SPC_ENTRY
             op = self.op_cost(stage)
             return op + visit(2 * v, stage - 1) + op + visit(2 * v + 1, stage - 1)
 
@@ -245,6 +267,14 @@ class Code:
         self.info_table = entries
         self.entry_leaf = np.array([entry["leaf"] for entry in entries], dtype=np.int64)
         self.entry_column = np.array([entry["column"] for entry in entries], dtype=np.int64)
+
+    def _code_bit_column(self, first_leaf, size, j):
+        """Column of code bit x_j, the XOR over the information leaves of row j of G_m."""
+        column = 0
+        for i in range(size):
+            if i & j == i and self.leaf[first_leaf + i] == LEAF_INFO:
+                column ^= int(self.columns[self.leaf_crc[first_leaf + i]])
+        return column
 
     def _entry(self, leaf, column):
         crc_bit = int(self.leaf_crc[leaf])
@@ -265,7 +295,7 @@ class Code:
         for address in range(2 * self.n_size // NODES_PER_WR):
             word = 0
             for j in range(NODES_PER_WR):
-                word |= int(self.node[address * NODES_PER_WR + j]) << (2 * j)
+                word |= int(self.node[address * NODES_PER_WR + j]) << (NODE_W * j)
             words.append(word)
         return words
 
@@ -317,4 +347,4 @@ def pack_info_entry(entry):
 
 @functools.lru_cache(maxsize=256)
 def build(job_type, a, e, shortcuts=SHORTCUTS_ALL, lanes=LANES):
-    return Code(job_type, a, e, tuple(shortcuts), lanes=lanes)
+    return Code(job_type, a, e, shortcut_enables(shortcuts), lanes=lanes)

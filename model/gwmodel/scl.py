@@ -62,6 +62,7 @@ class ListDecoder:
         self.entry = 0
         self.forks = 0
         self.ties = 0
+        self.min_ties = 0
 
     # ------------------------------------------------------------------------
     # Arithmetic
@@ -184,6 +185,9 @@ class ListDecoder:
         if kind == con.NODE_RATE1:
             return self.rate1(first_leaf, size, alpha)
 
+        if kind == con.NODE_SPC:
+            return self.spc(first_leaf, size, alpha)
+
         half = size // 2
         left_in = alpha[:, :half]
         right_in = alpha[:, half:]
@@ -230,6 +234,51 @@ class ListDecoder:
             self.decided(bit)
 
         # the PC register is dead after the last PC position
+        self.u[:, first_leaf:first_leaf + size] = polar_rows(x)
+        self.rotate(size)
+        return x, ancestor
+
+    def spc(self, first_leaf, size, alpha):
+        """Even-weight words: parity flip at entry, then m - 1 forks that skip p."""
+        if self.widths.metric_rule != "hardware":
+            raise ValueError("the SPC shortcut is defined for the hardware-friendly metric only")
+        rows = np.arange(self.size)
+        ancestor = rows
+        magnitude = np.abs(alpha)
+        hard = (alpha < 0).astype(np.int8)
+
+        # least reliable position, ties to the lower one
+        p = np.argmin(magnitude, axis=1)
+        smallest = magnitude[rows, p]
+        if ((magnitude == smallest[:, None]).sum(axis=1) > 1)[~self.inf].any():
+            self.min_ties += 1
+
+        # entry flip on odd parity
+        x = hard.copy()
+        odd = hard.sum(axis=1) & 1
+        x[rows, p] ^= odd.astype(np.int8)
+        self.charge(np.where(odd.astype(bool), smallest, 0))
+
+        for k in range(size - 1):
+            j = np.where(k < p, k, k + 1)
+            settled = x[rows, p] == hard[rows, p]
+            flip = np.where(settled, magnitude[rows, j] + smallest, magnitude[rows, j] - smallest)
+            parent, bit = self.fork(np.zeros_like(flip), flip)
+            magnitude = magnitude[parent]
+            hard = hard[parent]
+            p = p[parent]
+            j = j[parent]
+            smallest = smallest[parent]
+            x = x[parent]
+            ancestor = ancestor[parent]
+            x[rows, j] ^= bit.astype(np.int8)
+            x[rows, p] ^= bit.astype(np.int8)
+
+        # x_0 carries no entry, x_j takes entry j - 1
+        columns = self.code.entry_column[self.entry:self.entry + size - 1]
+        for j in range(1, size):
+            self.syndrome = self.syndrome ^ np.where(x[:, j].astype(bool), columns[j - 1], 0)
+        self.entry += size - 1
         self.u[:, first_leaf:first_leaf + size] = polar_rows(x)
         self.rotate(size)
         return x, ancestor
@@ -391,6 +440,9 @@ class BatchDecoder(ListDecoder):
         if kind == con.NODE_RATE1:
             return self.rate1(first_leaf, size, alpha)
 
+        if kind == con.NODE_SPC:
+            return self.spc(first_leaf, size, alpha)
+
         half = size // 2
         left_in = alpha[:, :, :half]
         right_in = alpha[:, :, half:]
@@ -438,6 +490,48 @@ class BatchDecoder(ListDecoder):
         self.rotate(size)
         return x, ancestor
 
+    def spc(self, first_leaf, size, alpha):
+        if self.widths.metric_rule != "hardware":
+            raise ValueError("the SPC shortcut is defined for the hardware-friendly metric only")
+        magnitude = np.abs(alpha)
+        hard = (alpha < 0).astype(np.int8)
+        ancestor = self.identity
+        p = np.argmin(magnitude, axis=2)
+        smallest = np.take_along_axis(magnitude, p[:, :, None], axis=2)[:, :, 0]
+
+        x = hard.copy()
+        odd = (hard.sum(axis=2) & 1).astype(np.int8)
+        np.put_along_axis(x, p[:, :, None], (np.take_along_axis(x, p[:, :, None], axis=2)[:, :, 0] ^ odd)[:, :, None],
+                          axis=2)
+        self.charge(np.where(odd.astype(bool), smallest, 0))
+
+        for k in range(size - 1):
+            j = np.where(k < p, k, k + 1)
+            at_p = np.take_along_axis(x, p[:, :, None], axis=2)[:, :, 0]
+            settled = at_p == np.take_along_axis(hard, p[:, :, None], axis=2)[:, :, 0]
+            at_j = np.take_along_axis(magnitude, j[:, :, None], axis=2)[:, :, 0]
+            flip = np.where(settled, at_j + smallest, at_j - smallest)
+            parent, bit = self.fork(np.zeros_like(flip), flip)
+            magnitude = self.pick(magnitude, parent)
+            hard = self.pick(hard, parent)
+            p = self.pick(p, parent)
+            j = self.pick(j, parent)
+            smallest = self.pick(smallest, parent)
+            x = self.pick(x, parent)
+            ancestor = self.pick(ancestor, parent)
+            bit = bit.astype(np.int8)
+            for position in (j, p):
+                here = np.take_along_axis(x, position[:, :, None], axis=2)[:, :, 0] ^ bit
+                np.put_along_axis(x, position[:, :, None], here[:, :, None], axis=2)
+
+        columns = self.code.entry_column[self.entry:self.entry + size - 1]
+        for j in range(1, size):
+            self.syndrome = self.syndrome ^ np.where(x[:, :, j].astype(bool), columns[j - 1], 0)
+        self.entry += size - 1
+        self.u[:, :, first_leaf:first_leaf + size] = polar_rows(x)
+        self.rotate(size)
+        return x, ancestor
+
     def run(self, y):
         alpha = np.asarray(y, dtype=self.dtype)[:, None, :].repeat(self.size, axis=1)
         self.walk(1, self.code.n_log2, alpha)
@@ -458,6 +552,7 @@ class BatchDecoder(ListDecoder):
         single.u = self.u[index]
         single.forks = self.forks
         single.ties = 0
+        single.min_ties = 0
         return single
 
 
