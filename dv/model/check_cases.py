@@ -95,6 +95,9 @@ def walk_order(node, n_size, n_log2, lanes):
         if kind == con.NODE_RATE1:
             leaves.extend(range(first, first + size))
             return 3 * size + 1
+        if kind == con.NODE_SPC:
+            leaves.extend(range(first + 1, first + size))
+            return 3 * (size - 1) + 4
         return 2 * op(stage) + visit(2 * v, stage - 1) + visit(2 * v + 1, stage - 1)
 
     return leaves, visit(1, n_log2) + 6
@@ -106,11 +109,13 @@ def code_from_writes(writes, lanes):
     params_words = [data for mem, address, data in writes if mem == 2]
     check(len(params_words) == 1, "one params word")
     p = unpack_params(params_words[0])
+    # 64 nodes of 3 bits per word
     n_size = len(nodemap) * 32
     n_log2 = n_size.bit_length() - 1
     check(n_log2 == p["n_log2"], "node map size against n_log2")
+    check(all(word >> 192 == 0 for word in nodemap), "node map bits above 64 entries")
 
-    node = np.array([field(nodemap[v // 64], 2 * (v % 64), 2) for v in range(2 * n_size)])
+    node = np.array([field(nodemap[v // 64], 3 * (v % 64), 3) for v in range(2 * n_size)])
     entries = []
     for index in range(p["info_count"]):
         word = field(infos[index // 4], 40 * (index % 4), 40)
@@ -150,6 +155,9 @@ def check_node_rules(code, p, flags, lanes, label):
             elif (flags[2] and after_pc and (span[:-1] == con.LEAF_FROZEN).all()
                   and span[-1] == con.LEAF_INFO):
                 wanted = con.NODE_REP
+            elif (flags[3] and after_pc and size >= 4 and span[0] == con.LEAF_FROZEN
+                  and (span[1:] == con.LEAF_INFO).all()):
+                wanted = con.NODE_SPC
         if code.node[v] != wanted:
             check(False, "{} node {} is {} not {}".format(label, v, code.node[v], wanted))
             return
@@ -175,12 +183,16 @@ def check_columns(code, p, job_type, a, e, rng, label):
 
 
 def decided_bit(code, u, leaf):
-    """Code bit x_j for a Rate-1 entry, else the u bit."""
-    v = leaf + code.n_size
-    stage = 0
-    while v > 1 and code.node[v // 2] == con.NODE_RATE1 and stage < 6 and v // 2 != 1:
-        v //= 2
-        stage += 1
+    """Code bit x_j when the walk reaches the leaf inside a Rate-1 or SPC shortcut, else the u bit."""
+    v = 1
+    stage = code.n_log2
+    while stage > 0:
+        if v != 1 and code.node[v] in (con.NODE_RATE1, con.NODE_SPC):
+            break
+        if v != 1 and code.node[v] in (con.NODE_RATE0, con.NODE_REP):
+            return u[leaf]
+        stage -= 1
+        v = 2 * v + ((leaf >> stage) & 1)
     if stage == 0:
         return u[leaf]
     size = 1 << stage
@@ -206,6 +218,9 @@ runs = [
     ("core", "layout", "none", 30), ("core", "layout", "random", 30),
     ("construct", "handset", "random", 40), ("construct", "smallcell", "random", 40),
     ("construct", "layout", "random", 30),
+    ("core", "handset", "spc", 30), ("core", "smallcell", "spc_random", 30), ("core", "layout", "spc_random", 30),
+    ("construct", "handset", "spc_random", 40), ("construct", "smallcell", "spc", 30),
+    ("construct", "layout", "spc_random", 30),
     ("recovery", "handset", "all", 30), ("recovery", "smallcell", "all", 30), ("recovery", "layout", "all", 20),
 ]
 rng = np.random.default_rng(3)
@@ -259,7 +274,8 @@ for kind, build, shortcuts, count in runs:
             label = "{} case {}".format(path.name, block[0][1])
             req = [int(value) for value in block[1][1:]]
             job_type, a, e = req[2], req[3], req[4]
-            flags = tuple(bool(flag) for flag in req[5:8])
+            flags = tuple(bool(flag) for flag in req[5:9])
+            check(len(flags) == 4, label + " four shortcut enables")
             writes = [(int(w[1]), int(w[2]), int(w[3], 16)) for w in block if w[0] == "wr"]
             code, p = code_from_writes(writes, lanes)
             check(code.n_size <= n_max, label + " N within NMAX")

@@ -166,8 +166,9 @@ class Scenario:
         self.emit("cfg", "irqwait", slot + 5000)
 
     def ctrl_value(self, enable=1, rings=0xF):
-        rate0, rate1, rep = (int(flag) for flag in self.shortcuts)
-        return enable | rate0 << 1 | rate1 << 2 | rep << 3 | rings << 8
+        # a three-flag setting leaves the SPC enable cleared
+        rate0, rate1, rep, spc = (int(flag) for flag in tuple(self.shortcuts) + (False,) * (4 - len(self.shortcuts)))
+        return enable | rate0 << 1 | rate1 << 2 | rep << 3 | spc << 4 | rings << 8
 
     def setup(self, shortcuts=(True, True, True), ring_sizes=(64, 64, 64, 64), cpl_size=256, coalesce=1):
         self.shortcuts = tuple(shortcuts)
@@ -606,6 +607,20 @@ def check_clean_decode(sc, job_type, llrs, a, e, rntis, payload):
     result = decoder.decode(job_type, llrs, a, e, 8, rntis, shortcuts=sc.shortcuts)
     if int(result["status"]) != ST_OK or not np.array_equal(np.asarray(result["payload"]) & 1, payload & 1):
         raise RuntimeError(f"model does not decode a clean codeword of type {job_type} A={a} E={e}")
+
+
+def scenario_spc_dci(sc):
+    if sc.build != "handset":
+        raise RuntimeError("the SR-SPC-1 DCI code needs the handset build")
+    sc.start()
+    sc.setup(shortcuts=(True, True, True, True))
+    sc.comment("DCI A=140 E=864 (K=164, N=512, repetition) with the SPC shortcut on")
+    for list_size in range(1, 9):
+        for snr_db in (8.0, 1.0):
+            rntis = tuple(int(x) for x in sc.rng.integers(1, 0xFFFF, 2))
+            _, llrs = sc.noisy_job(DEC_DCI, 140, 864, snr_db, rnti=rntis[list_size % 2])
+            sc.decode(DEC_DCI, 140, 864, list_size, list_size % 4, llrs=llrs, rntis=rntis)
+    sc.finish()
 
 
 def scenario_sr1(sc):
@@ -1754,6 +1769,8 @@ SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
     "decode_shortcuts":      lambda sc: scenario_decode(sc, (True, True, True)),
+    "decode_spc":            lambda sc: scenario_decode(sc, (True, True, True, True)),
+    "spc_dci":               scenario_spc_dci,
     "py3gpp":                scenario_py3gpp,
     "uci":                   scenario_uci,
     "n1024":                 scenario_n1024,

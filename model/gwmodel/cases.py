@@ -35,7 +35,8 @@ BUILDS = {
     "layout":    case_build("layout", (1, 2)),
 }
 
-SHORTCUT_MODES = ("none", "all", "random")
+# all: CTRL bits 1 to 3, spc: bits 1 to 4, spc_random: bit 4 and random bits 1 to 3
+SHORTCUT_MODES = ("none", "all", "random", "spc", "spc_random")
 
 
 # ----------------------------------------------------------------------------
@@ -93,7 +94,9 @@ def shortcut_flags(rng, mode):
         return con.SHORTCUTS_NONE
     if mode == "all":
         return con.SHORTCUTS_ALL
-    return tuple(bool(flag) for flag in rng.integers(0, 2, 3))
+    if mode == "spc":
+        return con.SHORTCUTS_SPC
+    return tuple(bool(flag) for flag in rng.integers(0, 2, 3)) + (mode == "spc_random",)
 
 
 def channel_memory(rng, coded, snr_db, scale):
@@ -152,6 +155,10 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None):
     }
 
 
+# L and node alphas of design review SR-SPC-2
+SR_SPC2 = ((1, (1, 3, 4, -2)), (2, (1, 5, 6, 2)), (4, (1, 2, 3, 5)))
+
+
 def tie_jobs(build, list_sizes):
     """Two-leaf Rate-1 node over leaves 2 and 3 entered with the DR-1 alphas.
 
@@ -188,6 +195,53 @@ def tie_jobs(build, list_sizes):
     return jobs
 
 
+def spc_jobs(build, list_sizes):
+    """SPC node of leaves 0 to 3 entered with the design review SR-SPC-2 alphas.
+
+    Leaf 0 is frozen and leaves 1 to 3 carry information, which is not a
+    3GPP pattern, so node N/4 is an SPC node. It sees the F of each residue
+    class mod 4 of y: every LLR of class j has magnitude abs(alpha_j) and
+    only the first carries its sign.
+    """
+    job_type, a, n_log2 = (prm.DEC_DCI, 12, 6) if build == "handset" else (prm.DEC_UCI, 20, 6)
+    n_size = 1 << n_log2
+    params = prm.code_params(job_type, a, n_size)
+    usable = [index for index in tables.reliability(n_size) if index >= 4]
+    leaf = np.full(n_size, con.LEAF_FROZEN, dtype=np.int64)
+    leaf[usable[len(usable) - (params["k"] - 3):]] = con.LEAF_INFO
+    leaf[1:4] = con.LEAF_INFO
+    rntis = (0x0001,) if job_type == prm.DEC_DCI else ()
+
+    jobs = []
+    for list_size, alpha in SR_SPC2:
+        if list_size not in list_sizes:
+            continue
+        y = np.abs(np.array(alpha, dtype=np.int64))[np.arange(n_size) % 4]
+        y[:4] = alpha
+        for flags in (con.SHORTCUTS_SPC, con.SHORTCUTS_NONE):
+            code = con.Code(job_type, a, n_size, flags, leaf, BUILDS[build]["lanes"])
+            result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
+            jobs.append({"code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
+                         "directed": "sr_spc2"})
+    return jobs
+
+
+def dci_spc_jobs(rng, list_sizes):
+    """DCI of design review SR-SPC-1 (A = 140, E = 864) with SPC on."""
+    a, e, rnti = 140, 864, 0x4A3B
+    params = prm.code_params(prm.DEC_DCI, a, e)
+    code = con.build(prm.DEC_DCI, a, e, con.SHORTCUTS_SPC)
+    jobs = []
+    for list_size, snr_db in ((1, 30.0), (max(list_sizes), 30.0), (max(list_sizes), 0.0), (min(list_sizes), 1.0)):
+        payload = rng.integers(0, 2, a)
+        coded = encoder.encode(prm.DEC_DCI, payload, e, rnti)
+        y = decoder.recover_segment(params, channel_memory(rng, coded, snr_db, 2.0))
+        result, _ = scl.decode_segment(code, y, list_size, (rnti,), scl.FIXED)
+        jobs.append({"code": code, "list": list_size, "rntis": (rnti,), "y": y, "result": result,
+                     "directed": "sr_spc1"})
+    return jobs
+
+
 def write_core(handle, index, job, rng):
     code = job["code"]
     result = job["result"]
@@ -214,6 +268,13 @@ def generate_core(opts, rng, handle):
     count = 0
     if opts.count >= 16 and 6 in opts.n_log2:
         for job in tie_jobs(opts.build, opts.list_sizes):
+            write_core(handle, count, job, rng)
+            count += 1
+    if opts.shortcuts in ("spc", "spc_random") and opts.count >= 16:
+        jobs = spc_jobs(opts.build, opts.list_sizes) if 6 in opts.n_log2 else []
+        if opts.build == "handset" and 9 in opts.n_log2:
+            jobs += dci_spc_jobs(rng, opts.list_sizes)
+        for job in jobs:
             write_core(handle, count, job, rng)
             count += 1
     directed = ["zero", "saturated", "ties", "ties"]
@@ -245,9 +306,9 @@ def generate_construct(opts, rng, handle):
         flags = shortcut_flags(rng, opts.shortcuts)
         code = con.build(job_type, a, e, flags, BUILDS[opts.build]["lanes"])
         lines = ["case {}".format(count),
-                 "req {} {} {} {} {} {} {} {}".format(
+                 "req {} {} {} {} {} {} {} {} {}".format(
                      int(rng.integers(0, 2)), int(rng.integers(0, 2)), job_type, a, e,
-                     int(flags[0]), int(flags[1]), int(flags[2]))]
+                     int(flags[0]), int(flags[1]), int(flags[2]), int(flags[3]))]
         for mem, address, data in code.slot_writes():
             lines.append("wr {} {} {}".format(mem, address, hex_width(data, con.SLOT_WR_BITS)))
         lines.append("cycles {}".format(code.cycles))
