@@ -102,7 +102,7 @@ def state(decoder):
 
 
 coverage = {(m, size): 0 for m in SIZES for size in LISTS}
-node_counts = {m: 0 for m in SIZES}
+node_counts = {build: {m: 0 for m in SIZES} for build in ("handset", "smallcell")}
 tie_free = 0
 tie_affected = []
 mismatches = 0
@@ -137,7 +137,7 @@ def compare(job_type, a, e, flags, list_size, rng, build):
     for m in set(sizes):
         coverage[(m, list_size)] += 1
     for m in sizes:
-        node_counts[m] += 1
+        node_counts[build][m] += 1
     return True
 
 
@@ -168,15 +168,32 @@ for (m, list_size), seen in sorted(coverage.items()):
             continue
         compare(job_type, *drawn, others + (True,), list_size, rng, build)
 
+# handset codes reach 64-leaf SPC nodes only near the highest rates, so
+# one such DCI code per L is drawn on purpose
+for list_size in LISTS:
+    for _ in range(400):
+        a = int(rng.integers(67, 141))
+        e = a + 24 + int(rng.integers(1, 4))
+        if not prm.fields_ok(prm.DEC_DCI, a, e, build="handset"):
+            continue
+        if 64 not in spc_nodes(con.build(prm.DEC_DCI, a, e, con.SHORTCUTS_SPC)):
+            continue
+        if compare(prm.DEC_DCI, a, e, con.SHORTCUTS_SPC, list_size, rng, "handset"):
+            break
+    else:
+        check(False, "no tie-free handset decode with a 64-leaf SPC node at L = {}".format(list_size))
+
 print("random codes: {} decodes in both walks ({} drawn at random, {} drawn for node sizes)".format(
     decodes, random_decodes, decodes - random_decodes))
+check(node_counts["handset"][64] >= len(LISTS), "handset decodes with a 64-leaf SPC node")
 print("tie-free decodes: {}, mismatches: {}".format(tie_free, mismatches))
 print("tie-affected decodes: {}, of which differing: {}".format(
     len(tie_affected), sum(1 for entry in tie_affected if not entry[4])))
 for label, ties_fast, min_ties, ties_full, same in tie_affected:
     print("  tie: {} fork ties {} / {}, minimum ties {}, {}".format(
         label, ties_fast, ties_full, min_ties, "same" if same else "differ"))
-print("SPC nodes in tie-free decodes by size: {}".format(node_counts))
+for build, counts in node_counts.items():
+    print("SPC shortcut nodes in tie-free {} decodes by size: {}".format(build, counts))
 print("tie-free decodes holding an SPC node of m leaves, by L:")
 print("  {:>4} ".format("m") + " ".join("{:>4}".format("L" + str(size)) for size in LISTS))
 for m in SIZES:
@@ -401,6 +418,17 @@ for list_size, alpha, rejected in DIRECTED:
     check(other != tree, "SR-SPC-2 L={} alpha={}: rule {} matches the tree".format(list_size, alpha, rejected))
     print("SR-SPC-2 L={} alpha={}: full tree {}, fixed rule {}, rule '{}' {}".format(
         list_size, alpha, tree, fixed, rejected, other))
+
+# the review's tie: equal magnitudes at positions 1 and 2, flagged in the SPC walk
+for list_size, want_spc, want_full in ((1, [("1100", 4)], [("1010", 4)]),
+                                       (2, [("1010", 4), ("1100", 4)], [("1010", 4), ("1100", 4)])):
+    _, spc_walk = decoder_list((-6, 4, 4, 8), list_size, con.SHORTCUTS_SPC)
+    _, full_walk = decoder_list((-6, 4, 4, 8), list_size, con.SHORTCUTS_NONE)
+    check(spc_walk == want_spc and full_walk == want_full,
+          "tie L={} gave {} and {}".format(list_size, spc_walk, full_walk))
+    alpha = np.array([[-6, 4, 4, 8]] * list_size)
+    check(model_node(alpha, np.zeros(list_size, dtype=np.int64), np.arange(list_size) > 0)[4], "tie not flagged")
+    print("tie L={} alpha=(-6, 4, 4, 8): SPC walk {}, full tree {}".format(list_size, spc_walk, full_walk))
 
 # how often each rule leaves the tree on random tie-free single-path nodes
 RULE_CASES = 2000

@@ -155,8 +155,8 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None):
     }
 
 
-# L and node alphas of design review SR-SPC-2
-SR_SPC2 = ((1, (1, 3, 4, -2)), (2, (1, 5, 6, 2)), (4, (1, 2, 3, 5)))
+# L and node alphas of design review SR-SPC-2, then its tie case
+SR_SPC2 = ((1, (1, 3, 4, -2)), (2, (1, 5, 6, 2)), (4, (1, 2, 3, 5)), (1, (-6, 4, 4, 8)))
 
 
 def tie_jobs(build, list_sizes):
@@ -196,7 +196,7 @@ def tie_jobs(build, list_sizes):
 
 
 def spc_jobs(build, list_sizes):
-    """SPC node of leaves 0 to 3 entered with the design review SR-SPC-2 alphas.
+    """SPC node of leaves 0 to 3 entered with the design review SR-SPC-2 alphas and its tie.
 
     Leaf 0 is frozen and leaves 1 to 3 carry information, which is not a
     3GPP pattern, so node N/4 is an SPC node. It sees the F of each residue
