@@ -150,3 +150,49 @@ The cases of the second review are listed in the following table.
      - Both segments are admitted in one decision against the later
        predicted finish, or rejected together.
      - top_sr5_segmented_deadline
+
+The cases of the review of the later-work plan on single-parity-check (SPC)
+nodes are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-SPC-1
+     - high
+     - One CRC column per SPC code bit overflows the handset information
+       table. The DCI code with A = 140, K = 164 and E = 864 (N = 512,
+       repetition, no PC) has 12 SPC shortcut nodes of 4, 8 and 16 leaves,
+       so 176 entries would be needed where the table holds 164, and a
+       valid PDCCH would fail its CRC.
+     - Row 0 of G_m selects only the frozen leaf 0, so the column of x_0 is
+       always zero. An SPC node takes m - 1 entries and the table keeps
+       one entry per information bit (interface specification, section
+       3.7).
+     - model_spc (164 entries and 12 SPC shortcut nodes for that code, K
+       entries on every random code, clean decode with SPC on),
+       model_cases (SPC construction cases against the CRC of real
+       codewords); core and top-level tests with SPC on
+   * - SR-SPC-2
+     - high
+     - The first wording allowed SPC rules that differ from the full tree.
+       Forks in code-bit order with the last bit set by parity fail at
+       L = 1 with alpha = (1, 3, 4, -2), where the tree decides 1001 at
+       metric 1 and the rule 0000 at metric 2. A parity flip at entry
+       followed by forks on positions 0 to m - 2 fails at L = 2 with
+       (1, 5, 6, 2), where the tree keeps 0000 and 1001 and the rule keeps
+       0000 and 1100. Charging only abs(alpha_j) per fork fails at L = 4
+       with (1, 2, 3, 5).
+     - Parity flip at entry on the least reliable position p, then m - 1
+       forks that skip p, each flipping x_j together with x_p at a penalty
+       of abs(alpha_j) plus or minus abs(alpha_p) (interface
+       specification, section 3.5). The shortcut starts at four leaves.
+     - model_spc (rule against the full-tree walk on random codes of both
+       builds and on single nodes, m 4 to 64 and L 1 to 8, ties listed
+       apart; the three vectors, matched by the rule and missed by each
+       rejected rule); core and top-level tests with SPC on

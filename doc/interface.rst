@@ -296,18 +296,29 @@ classified on its own, including nodes below a shortcut node, and entry 0
 (there is no node 0) is 0. A leaf is frozen,
 information or PC. An inner node is Rate-0 when all its leaves are frozen,
 Rate-1 when all its leaves are information bits, repetition when all its
-leaves but the last are frozen and the last is an information bit, and
-ordinary otherwise. A Rate-0, Rate-1 or repetition node is decoded as one
-node operation (a shortcut) only when all of the following hold:
+leaves but the last are frozen and the last is an information bit,
+single-parity-check (SPC) when it covers at least four leaves, its first
+leaf is frozen and all its other leaves are information bits, and ordinary
+otherwise. A two-leaf node of the SPC form is a repetition node. A node map
+entry is 3 bits wide and holds ``node_e`` of ``gw_pkg`` (0 ordinary,
+1 Rate-0, 2 Rate-1, 3 repetition, 4 SPC).
+
+A Rate-0, Rate-1, repetition or SPC node is decoded as one node operation
+(a shortcut) only when all of the following hold:
 
 - it covers at most 64 leaves, and at most P leaves (section 3.8) in a
   build with fewer lanes, and is not the root,
 - the control register enables that node type,
-- for Rate-1 and repetition nodes, its first leaf comes after the last PC
-  position of the code.
+- for Rate-1, repetition and SPC nodes, its first leaf comes after the last
+  PC position of the code.
 
-Any other node is walked as an ordinary node. Clearing all three shortcut
+Any other node is walked as an ordinary node. Clearing all four shortcut
 enables gives the full-tree walk.
+
+The SPC type starts at four leaves because the shortcut is cheaper than the
+walk from that size on. At m = 4 it costs 13 cycles, while the walk of its
+repetition and Rate-1 children costs at least 14, and the margin grows with
+m under every setting of the other enables.
 
 3.5 Path metrics and forks
 --------------------------
@@ -341,13 +352,28 @@ from HD(alpha_i).
      - m forks in code-bit order x_0 to x_(m-1), each on x_j with penalty
        abs(alpha_j) when x_j differs from HD(alpha_j); afterwards
        u = x G_m for the node
+   * - SPC node of m leaves
+     - parity flip at entry, then m - 1 forks on pairs of code bits (below);
+       afterwards u = x G_m for the node
 
-The alpha of a Rate-1 fork are the node LLRs of the path's ancestor at node
-entry, so forks inside the node change only metrics and code bits.
+The alpha of a Rate-1 or SPC fork are the node LLRs of the path's ancestor
+at node entry, so forks inside the node change only metrics and code bits.
+
+At the entry of an SPC node each live path sets x_i = HD(alpha_i) for every
+position i and finds the position p of the smallest abs(alpha_i), the lower
+position when magnitudes are equal. When the x_i have odd parity, x_p is
+flipped and PM += abs(alpha_p). Fork k (k = 0 to m - 2) then decides
+position j = k when k < p and j = k + 1 otherwise, so p itself is never
+forked and the number of forks does not depend on the data. Candidate bit 0
+keeps x_j at penalty 0. Candidate bit 1 flips x_j and x_p together, at
+penalty abs(alpha_j) + abs(alpha_p) when x_p equals HD(alpha_p) before the
+fork and abs(alpha_j) - abs(alpha_p) when it does not. A survivor takes p,
+alpha and x from its parent slot, so every path leaves the node with a word
+of even weight.
 
 Infinite slots keep their metric, are not charged by frozen, PC or Rate-0
-operations, and their candidates are ordered among themselves by that metric
-and index. Slots L and above are left out of the sort. In every survivor map each of
+operations or by the SPC entry flip, and their candidates are ordered among
+themselves by that metric and index. Slots L and above are left out of the sort. In every survivor map each of
 them is its own parent with bit 0, and they stay infinite.
 
 A fork forms two candidates per live slot p: candidate 2p takes bit 0 and
@@ -362,8 +388,8 @@ metric of slot 0 is subtracted from every finite metric and added to the
 job's metric offset. The absolute metric of a path is its PM plus the
 offset.
 
-Operations without a fork (frozen, PC and Rate-0) use the survivor map
-with each slot as its own parent.
+Operations without a fork (frozen, PC, Rate-0 and the SPC entry flip) use
+the survivor map with each slot as its own parent.
 
 3.6 Parity-check bits
 ---------------------
@@ -373,8 +399,8 @@ start. At every leaf position, in order, the register rotates (y_0 takes
 y_1, y_1 takes y_2, y_2 takes y_3, y_3 takes y_4 and y_4 takes the old y_0).
 Then, at an information leaf, y_0 becomes y_0 XOR u, and at a PC leaf u is
 taken from y_0. A Rate-0 node of m leaves rotates the register m times.
-Rate-1 and repetition shortcuts occur only after the last PC position, where
-the register is no longer needed.
+Rate-1, repetition and SPC shortcuts occur only after the last PC position,
+where the register is no longer needed.
 
 3.7 CRC and selection
 ---------------------
@@ -386,8 +412,8 @@ residue of x^(K-1-k) modulo the CRC polynomial, so that the syndrome of a
 received word is the XOR of col(k) over its ones. Bit i of a column is the
 coefficient of x^i.
 
-The information table of a job has one entry per decided bit in decode
-order. An entry is the 39-bit ``info_entry_t`` of ``gw_pkg`` in the low bits of
+The information table of a job has K entries, one per information bit, in
+decode order. An entry is the 39-bit ``info_entry_t`` of ``gw_pkg`` in the low bits of
 its 40-bit field. Entries of CRC bits have payload 0 and payload index 0. For an information leaf or a repetition node, the entry's column is
 col(k) of the CRC input bit k that the leaf carries, after the input
 interleaver (DCI and PBCH). For the m information leaves of a Rate-1
@@ -395,6 +421,14 @@ shortcut, entry j carries the column of code bit x_j, the XOR of col(k) over
 the leaves whose u depends on x_j (the XOR over the columns of the leaves
 selected by row j of G_m). At every decided bit the path's syndrome is XORed
 with the entry's column when the decided bit is 1.
+
+An SPC shortcut of m leaves takes m - 1 entries, for its code bits x_1 to
+x_(m-1) in that order. Entry j - 1 of the node carries the column of x_j,
+the XOR of col(k) over the information leaves selected by row j of G_m.
+Row 0 selects only the frozen leaf 0, so the column of x_0 is always zero
+and x_0 has no entry. After the node, the syndrome of each path is its
+syndrome at node entry XORed with the columns of those code bits x_1 to
+x_(m-1) that equal 1.
 
 After the last node:
 
@@ -446,6 +480,8 @@ source stage is s costs
      - 5
    * - Rate-1 shortcut of m leaves
      - 3 m + 1
+   * - SPC shortcut of m leaves
+     - 3 (m - 1) + 4 = 3 m + 1
    * - Selection after the last node
      - 6
 
@@ -641,8 +677,8 @@ The multi-field registers are laid out as follows.
      - [0]
      - Enable. Descriptor fetch and admission run only while it is set.
    * - CTRL
-     - [1], [2], [3]
-     - Rate-0, Rate-1 and repetition shortcut enables, taken by jobs
+     - [1], [2], [3], [4]
+     - Rate-0, Rate-1, repetition and SPC shortcut enables, taken by jobs
        constructed after the write
    * - CTRL
      - [11:8]

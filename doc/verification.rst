@@ -30,7 +30,9 @@ The following table lists the test groups and what each one checks.
    * - Model
      - dv/model
      - py3gpp cross-check of the model encoder, encode and decode round
-       trips, shortcut equivalence (design review DR-1), case generators
+       trips, shortcut equivalence (design review DR-1), the SPC shortcut
+       against the full tree (design review SR-SPC-1 and SR-SPC-2), case
+       generators
    * - Encoder unit
      - dv/unit/enc
      - Coded bits bit for bit against py3gpp (DCI and PBCH at N = 512) and

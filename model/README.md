@@ -54,6 +54,11 @@ result = decoder.decode(0, llr_bytes, 40, 432, 8, rntis=(0x4A3B,))
 cycles = decoder.decode_cycles(0, 40, 432, (True, True, True))
 ```
 
+Shortcut enables are four flags in the order of CTRL bits 1 to 4 (Rate-0,
+Rate-1, repetition, SPC), and three flags leave SPC off.
+`construct.SHORTCUTS_ALL` sets bits 1 to 3, `construct.SHORTCUTS_SPC` all
+four and `construct.SHORTCUTS_NONE` none.
+
 `decode` returns `status`, `rnti_idx`, `metric`, `gap`, `payload` (A bits)
 and `cycles` (D of segment 1), and `metric2`, `gap2` and `cycles2` for a
 segmented UCI job. The case generators are run as follows.
@@ -65,8 +70,10 @@ python3 -m gwmodel.cases recovery  --build smallcell --count 40 --seed 1 --out D
 python3 -m gwmodel.cases core      --build layout    --count 40 --seed 1 --shortcuts random --out DIR
 ```
 
-The options `--n-log2 6,7,9` and `--list-sizes 1,2,8` restrict the drawn
-codes and list sizes. The generator exits with status 1 when it cannot draw
+The shortcut modes are `none`, `all` (CTRL bits 1 to 3), `random` (bits 1
+to 3 drawn per case), `spc` (bits 1 to 4) and `spc_random` (bit 4 set, bits
+1 to 3 drawn). The options `--n-log2 6,7,9` and `--list-sizes 1,2,8`
+restrict the drawn codes and list sizes. The generator exits with status 1 when it cannot draw
 the requested number of cases (a DCI code never has N = 32, for example).
 
 The builds are held in `params.BUILDS` with the values of their build
@@ -85,7 +92,7 @@ build from 1 to 2.
 ## 3. Case files
 
 Every file holds one item per line, fields separated by single spaces, hex
-without prefix and written most significant digit first. A 160-bit slot
+without prefix and written most significant digit first. A 192-bit slot
 write is the data field of `gw_pkg::slot_wr_t`.
 
 ### 3.1 Core cases (`core.txt`)
@@ -113,6 +120,14 @@ on a leaf pattern that is not a 3GPP one, leaves 0 and 1 frozen and leaves
 four are directed: all-zero LLRs, saturated LLRs with 10 % of the signs
 flipped, and two jobs with LLRs of -1, 0 and +1 only (many metric ties).
 
+In the modes `spc` and `spc_random` with at least 16 jobs, the tie cases are
+followed by the SPC cases of section 7: the three node vectors of design
+review SR-SPC-2, each once with SPC on and once with the full tree (N = 64,
+leaf 0 frozen and leaves 1 to 3 information, so node N/4 is an SPC node
+that sees the F of each residue class mod 4 of y), and in the handset build
+four jobs of the SR-SPC-1 DCI code (A = 140, E = 864) with SPC on, at the
+smallest and largest L and at high and low SNR.
+
 ### 3.2 Construction cases (`construct.txt`)
 
 A construction case is written as the following lines.
@@ -120,7 +135,7 @@ A construction case is written as the following lines.
 | Line                                                                  | Contents                                      |
 |-----------------------------------------------------------------------|-----------------------------------------------|
 | `case <index>`                                                        | Case number                                   |
-| `req <target> <slot> <job_type> <a_len> <e_len> <sc_rate0> <sc_rate1> <sc_rep>` | Request, target 0 or 1 (core)       |
+| `req <target> <slot> <job_type> <a_len> <e_len> <sc_rate0> <sc_rate1> <sc_rep> <sc_spc>` | Request, target 0 or 1 (core) |
 | `wr <mem> <addr> <data>`                                              | Expected slot writes                          |
 | `cycles <D>`                                                          | Expected decode cycle count                   |
 | `end`                                                                 | End of the case                               |
@@ -148,8 +163,9 @@ aligned.
 
 ## 4. Slot memory layout
 
-The node map holds every node of the tree, 2 bits each, entry 0 unused and
-zero. Each inner node carries its own class after the shortcut rules, so
+The node map holds every node of the tree, 3 bits each, entry 0 unused and
+zero. Word a of the node map holds nodes 64 a to 64 a + 63, node 64 a + j
+in bits 3 j + 2 to 3 j. Each inner node carries its own class after the shortcut rules, so
 nodes below a shortcut node are marked as well, although the walker never
 visits them. An information-table entry is `gw_pkg::info_entry_t` (39 bits)
 in bits 38:0 of its 40-bit field, and bit 39 is zero. The entry of a CRC
@@ -170,7 +186,8 @@ specification gives none. Each is also reported to the integrator.
 | Shortcut size with fewer than 64 lanes | At most P leaves, the stages whose F and G sources are registers              |
 | Status CRC_FAIL                        | Slot 0, RNTI index 0                                                         |
 | Metric offset                          | Saturates at 2^20 - 1, like the absolute metric                              |
-| PC register in Rate-1 and repetition shortcuts | Rotated only, it is never read after the last PC position            |
+| PC register in Rate-1, repetition and SPC shortcuts | Rotated only, it is never read after the last PC position       |
+| SPC shortcut with the exact path metric | Refused (`ValueError`), the rule is defined for the hardware-friendly metric |
 
 ## 6. Tests
 
@@ -183,7 +200,8 @@ well under a minute.
 | `model_roundtrip`   | Hand-derived 38.212 cases, clean-channel encode and decode in every rate-matching mode, with PC bits and segmentation, wrong RNTI |
 | `model_equivalence` | Shortcut walk against full-tree walk on 160 random codes of both builds (N = 32 to 1024), and the two directed tie cases |
 | `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping), in all three builds, with N, L and the cycle count checked against each build's limits and P |
-| `model_batch`       | `decode_batch` against `decode_segment` on 144 frames of six codes from -1 to 4 dB, fixed point at every L and shortcut setting, and both floating-point decoders |
+| `model_batch`       | `decode_batch` against `decode_segment` on 208 frames of six codes from -1 to 4 dB, fixed point at every L and shortcut setting (SPC included), and both floating-point decoders |
+| `model_spc`         | SPC shortcut against the full-tree walk on random codes and on single nodes, the SR-SPC-2 vectors and rejected rules, the SR-SPC-1 entry count, the node rules and the cost against the walk (section 7) |
 | `model_builds`      | `params.BUILDS` against the values of every build package, the build limits in `fields_ok`, and op(s) for each P |
 
 py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
@@ -211,6 +229,49 @@ the results in the following table.
 | 1 | (0, -3)    | (0, 1), 0                     | (1, 1), 0                      |
 | 2 | (3, 3)     | (0, 0), 0 and (0, 1), 3       | (0, 0), 0 and (1, 0), 3        |
 
+The SPC shortcut is checked by `model_spc` in the same way. Every code is
+decoded with SPC on (the other enables drawn at random) and with the full
+tree, at L drawn from 1 to 8, and the codes are drawn until every node size
+m of 4 to 64 and every L of 1 to 8 occurs in at least three tie-free
+decodes. High-rate DCI codes are added so that the handset build also
+decodes a 64-leaf SPC node at every L. A decode counts as tie-affected when
+a fork met two equal candidate metrics in either walk or when two positions
+shared the smallest magnitude at an SPC entry. A second part enters single
+SPC nodes of 4 to 64 leaves with random lists of one to L live paths and
+compares the shortcut with a full-tree walk of the node's leaves written in
+the test from the decoding rules. The test command (`python3
+dv/model/check_spc.py --codes 240 --per-pair 3 --node-cases 40 --seed 7`)
+gave the figures in the following table.
+
+| Part                       | Tie-free cases | Mismatches | Tie-affected (differing) |
+|----------------------------|----------------|------------|--------------------------|
+| Random codes, both builds  | 265            | 0          | 10 (0)                   |
+| Single nodes, m 4 to 64    | 1,562          | 0          | 38 (1)                   |
+
+The three node vectors of design review SR-SPC-2 give the lists below
+(word x_0 to x_3, absolute metric), in the full tree, with the rule of the
+specification and with the rejected rule named in the last column. On
+2,000 random tie-free single-path nodes (m 4 to 16, L 1 to 8) the rule of
+the specification never differed from the tree, while the rejected rules
+differed in 1,337 (code-bit order, last bit by parity), 699 (forks on
+positions 0 to m - 2) and 1,737 cases (penalty abs(alpha_j) only).
+
+| L | Node alpha     | Full tree and specified rule              | Rejected rule                              |
+|---|----------------|-------------------------------------------|--------------------------------------------|
+| 1 | (1, 3, 4, -2)  | 1001, 1                                   | 0000, 2 (code-bit order, parity last)      |
+| 2 | (1, 5, 6, 2)   | 0000, 0 and 1001, 3                       | 0000, 0 and 1100, 6 (forks on 0 to m - 2)  |
+| 4 | (1, 2, 3, 5)   | 0000, 0; 1100, 3; 1010, 4; 0110, 5        | 0000, 0; 1100, 2; 1010, 3; 1001, 5 (penalty abs(alpha_j) only) |
+
+With integer LLRs the position tie-break cannot match the tree in every
+case. At L = 1 the node alpha (-6, 4, 4, 8) gives 1100 at metric 4 with SPC
+on and 1010 at metric 4 in the full tree, and the tie is flagged. The DCI
+code of design review SR-SPC-1 (A = 140, K = 164, E = 864, N = 512,
+repetition, no PC) has 12 SPC shortcut nodes (seven of 4 leaves, three of
+8 and two of 16) and 164 information entries with SPC on or off. Across the
+eight settings of the other enables, an SPC node of m leaves costs the walk
+14 to 16 cycles at m = 4 and 206 to 316 at m = 64, against 3 m + 1 (13 and
+193) for the shortcut, so the shortcut is cheaper from m = 4 on.
+
 ## 8. Error-rate sweep
 
 ### 8.1 Method
@@ -233,6 +294,10 @@ frames. The Eb/N0 at 1 % BLER is interpolated linearly in log BLER between
 the two points that bracket it. The requirement is a gap of at most 0.25 dB
 between `fixed` and `float`. Because the reference uses min-sum F, the gap
 to `exact` is reported beside it.
+
+`make bler BLER_SPC=1` runs the same sweep with the SPC shortcut on in the
+`fixed` and `float` decoders (`--spc`) and writes `build/bler/spc/`. It has
+not been run, so the results below are for SPC off.
 
 The sweep decodes batches of 200 frames with `scl.decode_batch`, which
 gives the same results as the frame-by-frame decoder (test `model_batch`,
