@@ -167,8 +167,8 @@ class Scenario:
         self.emit("cfg", "irqwait", slot + 5000)
 
     def ctrl_value(self, enable=1, rings=0xF):
-        rate0, rate1, rep = (int(flag) for flag in self.shortcuts[:3])
-        spc = int(self.shortcuts[3]) if len(self.shortcuts) > 3 else 0
+        # a three-flag setting leaves the SPC enable cleared
+        rate0, rate1, rep, spc = (int(flag) for flag in tuple(self.shortcuts) + (False,) * (4 - len(self.shortcuts)))
         return enable | rate0 << 1 | rate1 << 2 | rep << 3 | spc << 4 | rings << 8
 
     def setup(self, shortcuts=(True, True, True), ring_sizes=(64, 64, 64, 64), cpl_size=256, coalesce=1):
@@ -611,6 +611,20 @@ def check_clean_decode(sc, job_type, llrs, a, e, rntis, payload):
         raise RuntimeError(f"model does not decode a clean codeword of type {job_type} A={a} E={e}")
 
 
+def scenario_spc_dci(sc):
+    if sc.build != "handset":
+        raise RuntimeError("the SR-SPC-1 DCI code needs the handset build")
+    sc.start()
+    sc.setup(shortcuts=(True, True, True, True))
+    sc.comment("DCI A=140 E=864 (K=164, N=512, repetition) with the SPC shortcut on")
+    for list_size in range(1, 9):
+        for snr_db in (8.0, 1.0):
+            rntis = tuple(int(x) for x in sc.rng.integers(1, 0xFFFF, 2))
+            _, llrs = sc.noisy_job(DEC_DCI, 140, 864, snr_db, rnti=rntis[list_size % 2])
+            sc.decode(DEC_DCI, 140, 864, list_size, list_size % 4, llrs=llrs, rntis=rntis)
+    sc.finish()
+
+
 def scenario_sr1(sc):
     sc.start()
     sc.setup()
@@ -620,20 +634,6 @@ def scenario_sr1(sc):
     for _ in range(3):
         sc.encode(ENC_UCI, 200, 1000, 0)
     sc.encode(ENC_UCI, 300, 1700, 1)
-    sc.finish()
-
-
-def scenario_dci_spc(sc):
-    sc.start()
-    sc.setup()
-    code = gwparams.code_params(DEC_DCI, 140, 864)
-    if code["n_log2"] != 9 or code["k"] != 164:
-        raise RuntimeError("A=140, E=864 is not the N=512, K=164 DCI code")
-    sc.comment("DCI of the largest K over a repetition code, every RNTI passing")
-    for index in range(6):
-        rnti = 0x5000 + index
-        _, llrs = sc.noisy_job(DEC_DCI, 140, 864, float(sc.rng.choice([2.0, 4.0, 8.0])), rnti=rnti)
-        sc.decode(DEC_DCI, 140, 864, 8, index % 3, llrs=llrs, rntis=(rnti,))
     sc.finish()
 
 
@@ -1771,9 +1771,10 @@ SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
     "decode_shortcuts":      lambda sc: scenario_decode(sc, (True, True, True)),
+    "decode_spc":            lambda sc: scenario_decode(sc, (True, True, True, True)),
+    "spc_dci":               scenario_spc_dci,
     "py3gpp":                scenario_py3gpp,
     "uci":                   scenario_uci,
-    "dci_spc":               scenario_dci_spc,
     "n1024":                 scenario_n1024,
     "backpressure":          scenario_backpressure,
     "ring_wrap":             scenario_ring_wrap,
