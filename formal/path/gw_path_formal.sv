@@ -13,14 +13,14 @@ module gw_path_formal
     parameter bit          SLOTS     = 1'b1,
     parameter bit          METRIC    = 1'b1
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           start_i,
-    input core_job_t                      job_i,
-    input logic                           evt_valid_i,
-    input dec_evt_t                       evt_i,
-    input logic      [LMAX-1:0][PM_W-1:0] pen0_i,
-    input logic      [LMAX-1:0][PM_W-1:0] pen1_i,
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  start_i,
+    input core_job_t                             job_i,
+    input logic                                  evt_valid_i,
+    input dec_evt_t                              evt_i,
+    input logic      [LMAX-1:0][       PM_W-1:0] pen0_i,
+    input logic      [LMAX-1:0][       PM_W-1:0] pen1_i,
     input logic      [LMAX-1:0][NODE_LEAVES-1:0] spc_x_i
 );
 

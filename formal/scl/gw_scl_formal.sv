@@ -38,13 +38,13 @@ module gw_scl_formal
   // Design
   // --------------------------------------------------------------------------
 
-  logic                          evt_valid;
-  dec_evt_t                      evt;
-  logic     [LMAX-1:0][PM_W-1:0] pen0;
-  logic     [LMAX-1:0][PM_W-1:0] pen1;
-  logic                          walk_done;
-  logic                          busy;
-  logic                          surv_valid;
+  logic                                        evt_valid;
+  dec_evt_t                                    evt;
+  logic      [LMAX-1:0][             PM_W-1:0] pen0;
+  logic      [LMAX-1:0][             PM_W-1:0] pen1;
+  logic                                        walk_done;
+  logic                                        busy;
+  logic                                        surv_valid;
   logic      [LMAX-1:0][gw_cfg_pkg::LANES-1:0] spc_x;
   spc_fork_t [LMAX-1:0]                        spc_fork;
 
@@ -209,7 +209,8 @@ module gw_scl_formal
         assume ((node_kind_i == OP_RATE0) || (node_kind_i == OP_REP) || (node_kind_i == OP_RATE1) ||
                 (node_kind_i == OP_SPC));
         assume (32'(level_q) <= REG_TOP);
-        if ((node_kind_i == OP_RATE1) || (node_kind_i == OP_SPC)) assume (32'(level_q) <= RATE1_MAX);
+        if ((node_kind_i == OP_RATE1) || (node_kind_i == OP_SPC))
+          assume (32'(level_q) <= RATE1_MAX);
         if (node_kind_i == OP_SPC) assume (level_q >= NLOG_W'(2));
       end
     end

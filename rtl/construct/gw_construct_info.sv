@@ -155,9 +155,9 @@ module gw_construct_info
 
   // stage of the Rate-1 or SPC shortcut that holds each leaf, zero for none
   always_ff @(posedge clk_i) begin
-    logic [TOP_W-1:0] top;
-    logic             spc;
-    node_e            node;
+    logic  [TOP_W-1:0] top;
+    logic              spc;
+    node_e             node;
     if (load) begin
       for (int unsigned lane = 0; lane < CHUNK; lane++) begin
         top = '0;

@@ -41,17 +41,17 @@ module gw_core
   // SCL datapath and tree walker
   // --------------------------------------------------------------------------
 
-  logic                          evt_valid;
-  dec_evt_t                      evt;
-  logic     [LMAX-1:0][PM_W-1:0] pen0;
-  logic     [LMAX-1:0][PM_W-1:0] pen1;
-  logic     [LMAX-1:0]           pc_bit;
-  logic                          surv_valid;
-  surv_t    [LMAX-1:0]           surv;
-  logic                          walk_done;
-  logic                          scl_busy;
-  logic      [LMAX-1:0][LANES-1:0] spc_x;
-  spc_fork_t [LMAX-1:0]            spc_fork;
+  logic                                  evt_valid;
+  dec_evt_t                              evt;
+  logic      [LMAX-1:0][       PM_W-1:0] pen0;
+  logic      [LMAX-1:0][       PM_W-1:0] pen1;
+  logic      [LMAX-1:0]                  pc_bit;
+  logic                                  surv_valid;
+  surv_t     [LMAX-1:0]                  surv;
+  logic                                  walk_done;
+  logic                                  scl_busy;
+  logic      [LMAX-1:0][      LANES-1:0] spc_x;
+  spc_fork_t [LMAX-1:0]                  spc_fork;
   logic      [LMAX-1:0][NODE_LEAVES-1:0] spc_x_wide;
 
   gw_scl #(

@@ -516,8 +516,8 @@ module gw_path
   `GW_ASSERT_NEVER(uword_overflow_a, uword_wr && (uaddr_q >= (UWORD_AW + 1)'(UWORDS)), clk_i,
                    rst_ni)
   `GW_ASSERT_NEVER(uword_drain_clash_a, node_end && node_rate1 && (ud_left_q > 4'd1), clk_i, rst_ni)
-  `GW_ASSERT_NEVER(spc_single_a, fork_valid && evt_i.spc && evt_i.node_first && evt_i.node_last, clk_i,
-                   rst_ni)
+  `GW_ASSERT_NEVER(spc_single_a, fork_valid && evt_i.spc && evt_i.node_first && evt_i.node_last,
+                   clk_i, rst_ni)
 
   // every SPC code word has even weight, so u_0 of the node is zero
   for (genvar r = 0; r < LMAX; r++) begin : g_spc_even

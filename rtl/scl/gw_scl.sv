@@ -21,15 +21,15 @@ module gw_scl
     input logic      start_i,
     input core_job_t job_i,
 
-    output logic                          evt_valid_o,
-    output dec_evt_t                      evt_o,
-    output logic     [LMAX-1:0][PM_W-1:0] pen0_o,
-    output logic     [LMAX-1:0][PM_W-1:0] pen1_o,
-    input  logic     [LMAX-1:0]           pc_bit_i,
-    input  logic                          surv_valid_i,
-    input  surv_t    [LMAX-1:0]           surv_i,
-    output logic     [LMAX-1:0][LANES-1:0] spc_x_o,
-    output spc_fork_t [LMAX-1:0]          spc_fork_o,
+    output logic                            evt_valid_o,
+    output dec_evt_t                        evt_o,
+    output logic      [LMAX-1:0][ PM_W-1:0] pen0_o,
+    output logic      [LMAX-1:0][ PM_W-1:0] pen1_o,
+    input  logic      [LMAX-1:0]            pc_bit_i,
+    input  logic                            surv_valid_i,
+    input  surv_t     [LMAX-1:0]            surv_i,
+    output logic      [LMAX-1:0][LANES-1:0] spc_x_o,
+    output spc_fork_t [LMAX-1:0]            spc_fork_o,
 
     output logic walk_done_o,
     output logic busy_o
@@ -382,19 +382,19 @@ module gw_scl
   // Node units and partial sums
   // ---------------------------------------------------------------------------
 
-  logic                            node_done;
-  logic      [LMAX-1:0][LANES-1:0] node_beta;
-  logic      [LMAX-1:0][LANES-1:0] unit_beta;
-  logic      [LMAX-1:0][ PM_W-1:0] unit_pen0;
-  logic      [LMAX-1:0][ PM_W-1:0] unit_pen1;
-  logic      [LMAX-1:0][ PM_W-1:0] spc_charge;
-  logic      [LMAX-1:0][ PM_W-1:0] spc_pen1;
-  logic                            is_leaf;
-  logic                            is_rate0;
-  logic                            is_rep;
-  logic                            is_rate1;
-  logic                            is_spc;
-  logic                            spc_fork;
+  logic                       node_done;
+  logic [LMAX-1:0][LANES-1:0] node_beta;
+  logic [LMAX-1:0][LANES-1:0] unit_beta;
+  logic [LMAX-1:0][ PM_W-1:0] unit_pen0;
+  logic [LMAX-1:0][ PM_W-1:0] unit_pen1;
+  logic [LMAX-1:0][ PM_W-1:0] spc_charge;
+  logic [LMAX-1:0][ PM_W-1:0] spc_pen1;
+  logic                       is_leaf;
+  logic                       is_rate0;
+  logic                       is_rep;
+  logic                       is_rate1;
+  logic                       is_spc;
+  logic                       spc_fork;
 
   assign is_leaf  = cur_valid && (cur_op.kind == OP_LEAF);
   assign is_rate0 = cur_valid && (cur_op.kind == OP_RATE0);
@@ -523,8 +523,8 @@ module gw_scl
       // the parity charge, then m - 1 forks
       OP_SPC: begin
         if (cur_cnt == CNT_W'(3)) begin
-          evt_valid_o = is_spc;
-          evt_o.kind  = DEC_RATE0;
+          evt_valid_o  = is_spc;
+          evt_o.kind   = DEC_RATE0;
           evt_o.rotate = '0;
         end else begin
           evt_valid_o      = spc_fork && (phase_q == 2'd0);

@@ -12,8 +12,8 @@ module gw_scl_spc
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] node_llr_i,
-    input logic [  NLOG_W-1:0]                   stage_i,
+    input logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] node_llr_i,
+    input logic [NLOG_W-1:0]                       stage_i,
 
     // entry cycles, then the middle and survivor cycle of every fork
     input logic tree_a_i,
@@ -71,16 +71,16 @@ module gw_scl_spc
   // Minimum tree, four to one per entry cycle
   // --------------------------------------------------------------------------
 
-  logic  [LMAX-1:0][LANES-1:0] hard;
-  logic  [LANES-1:0]           live;
-  cand_t [LMAX-1:0][A_OUT-1:0] tree_a_q;
-  cand_t [LMAX-1:0][B_OUT-1:0] tree_b_q;
-  logic  [LMAX-1:0]            odd_a_q;
-  logic  [LMAX-1:0]            odd_b_q;
-  logic  [LMAX-1:0]            odd_q;
-  logic  [LMAX-1:0][IDX_W-1:0] pos_q;
-  logic  [LMAX-1:0][MAG_W-1:0] mag_p_q;
-  logic  [LMAX-1:0]            hard_p_q;
+  logic  [ LMAX-1:0][LANES-1:0] hard;
+  logic  [LANES-1:0]            live;
+  cand_t [ LMAX-1:0][A_OUT-1:0] tree_a_q;
+  cand_t [ LMAX-1:0][B_OUT-1:0] tree_b_q;
+  logic  [ LMAX-1:0]            odd_a_q;
+  logic  [ LMAX-1:0]            odd_b_q;
+  logic  [ LMAX-1:0]            odd_q;
+  logic  [ LMAX-1:0][IDX_W-1:0] pos_q;
+  logic  [ LMAX-1:0][MAG_W-1:0] mag_p_q;
+  logic  [ LMAX-1:0]            hard_p_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_live
     assign live[lane] = 32'(lane) < (32'(1) << stage_i);
@@ -99,10 +99,10 @@ module gw_scl_spc
       cand_t [LANES-1:0] level;
       elem_t             elem;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        elem              = split(node_llr_i[slot][lane]);
-        level[lane].mag   = live[lane] ? elem.mag : {MAG_W{1'b1}};
-        level[lane].sign  = elem.sign;
-        level[lane].idx   = IDX_W'(lane);
+        elem             = split(node_llr_i[slot][lane]);
+        level[lane].mag  = live[lane] ? elem.mag : {MAG_W{1'b1}};
+        level[lane].sign = elem.sign;
+        level[lane].idx  = IDX_W'(lane);
       end
       for (int unsigned width = LANES / 2; width >= A_OUT; width /= 2) begin
         for (int unsigned lane = 0; lane < width; lane++) begin
@@ -159,25 +159,25 @@ module gw_scl_spc
   // Every slot names the page that holds its ancestor's node LLRs, its parity
   // position p with abs(alpha_p), the current x_p, whether x_p differs from
   // its hard decision, and its code bits.
-  logic  [LMAX-1:0][PAGE_W-1:0] src_q;
-  logic  [LMAX-1:0][ IDX_W-1:0] p_q;
-  logic  [LMAX-1:0][ MAG_W-1:0] mag_q;
-  logic  [LMAX-1:0]             flip_q;
-  logic  [LMAX-1:0]             xp_q;
-  logic  [LMAX-1:0][ LANES-1:0] x_q;
-  logic  [LMAX-1:0][ LANES-1:0] x_d;
-  logic  [LMAX-1:0][  PM_W-1:0] pen1_q;
+  logic      [LMAX-1:0][PAGE_W-1:0] src_q;
+  logic      [LMAX-1:0][ IDX_W-1:0] p_q;
+  logic      [LMAX-1:0][ MAG_W-1:0] mag_q;
+  logic      [LMAX-1:0]             flip_q;
+  logic      [LMAX-1:0]             xp_q;
+  logic      [LMAX-1:0][ LANES-1:0] x_q;
+  logic      [LMAX-1:0][ LANES-1:0] x_d;
+  logic      [LMAX-1:0][  PM_W-1:0] pen1_q;
 
   // fork k and its window alpha_k to alpha_(k+2) of every page
-  logic  [IDX_W:0]              k_q;
-  logic  [IDX_W:0]              load_q;
-  elem_t [LMAX-1:0][       2:0] window_q;
+  logic      [ IDX_W:0]             k_q;
+  logic      [ IDX_W:0]             load_q;
+  elem_t     [LMAX-1:0][       2:0] window_q;
 
   // per parent slot, staged in the middle cycle of the fork
-  logic  [LMAX-1:0][ LANES-1:0] mask_q;
-  logic  [LMAX-1:0][  PM_W-1:0] keep_pen_q;
-  logic  [LMAX-1:0][  PM_W-1:0] flip_pen_q;
-  spc_fork_t [LMAX-1:0]         fork_q;
+  logic      [LMAX-1:0][ LANES-1:0] mask_q;
+  logic      [LMAX-1:0][  PM_W-1:0] keep_pen_q;
+  logic      [LMAX-1:0][  PM_W-1:0] flip_pen_q;
+  spc_fork_t [LMAX-1:0]             fork_q;
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_step
     logic [PAGE_W-1:0] parent;
@@ -215,20 +215,20 @@ module gw_scl_spc
     logic [ IDX_W-1:0] first;
     if (entry_i) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        first          = (pos_q[slot] == '0) ? IDX_W'(1) : '0;
-        p_q[slot]      <= pos_q[slot];
-        mag_q[slot]    <= mag_p_q[slot];
-        flip_q[slot]   <= odd_q[slot];
-        xp_q[slot]     <= hard_p_q[slot] ^ odd_q[slot];
-        x_q[slot]      <= hard[slot] ^ (odd_q[slot] ? LANES'(1) << pos_q[slot] : '0);
-        pen1_q[slot]   <= spc_pen(split(node_llr_i[slot][first]).mag, mag_p_q[slot], odd_q[slot]);
+        first = (pos_q[slot] == '0) ? IDX_W'(1) : '0;
+        p_q[slot]    <= pos_q[slot];
+        mag_q[slot]  <= mag_p_q[slot];
+        flip_q[slot] <= odd_q[slot];
+        xp_q[slot]   <= hard_p_q[slot] ^ odd_q[slot];
+        x_q[slot]    <= hard[slot] ^ (odd_q[slot] ? LANES'(1) << pos_q[slot] : '0);
+        pen1_q[slot] <= spc_pen(split(node_llr_i[slot][first]).mag, mag_p_q[slot], odd_q[slot]);
         for (int unsigned pos = 0; pos < 3; pos++) begin
           window_q[slot][pos] <= split(node_llr_i[slot][pos]);
         end
       end
     end else if (step_i) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        parent       = PAGE_W'(surv_i[slot].parent);
+        parent = PAGE_W'(surv_i[slot].parent);
         p_q[slot]    <= p_q[parent];
         mag_q[slot]  <= mag_q[parent];
         flip_q[slot] <= flip_q[parent] ^ surv_i[slot].bit_value;
@@ -254,8 +254,8 @@ module gw_scl_spc
   always_ff @(posedge clk_i) begin
     logic              high;
     logic              next_high;
-    logic [IDX_W-1:0]  position;
-    elem_t [2:0]       window;
+    logic  [IDX_W-1:0] position;
+    elem_t [      2:0] window;
     if (prep_i) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
         window    = window_q[src_q[slot]];
@@ -267,14 +267,16 @@ module gw_scl_spc
 
         fork_q[slot].hard_j <= high ? window[1].sign : window[0].sign;
         fork_q[slot].j_high <= high;
-        fork_q[slot].p_low  <= (IDX_W + 1)'(p_q[slot]) == k_q;
+        fork_q[slot].p_low <= (IDX_W + 1)'(p_q[slot]) == k_q;
         fork_q[slot].p_high <= (IDX_W + 1)'(p_q[slot]) == k_q + (IDX_W + 1)'(1);
-        fork_q[slot].xp     <= xp_q[slot];
+        fork_q[slot].xp <= xp_q[slot];
 
-        keep_pen_q[slot] <= spc_pen(next_high ? window[2].mag : window[1].mag, mag_q[slot],
-                                    flip_q[slot]);
-        flip_pen_q[slot] <= spc_pen(next_high ? window[2].mag : window[1].mag, mag_q[slot],
-                                    !flip_q[slot]);
+        keep_pen_q[slot] <= spc_pen(
+            next_high ? window[2].mag : window[1].mag, mag_q[slot], flip_q[slot]
+        );
+        flip_pen_q[slot] <= spc_pen(
+            next_high ? window[2].mag : window[1].mag, mag_q[slot], !flip_q[slot]
+        );
       end
     end
   end

@@ -275,10 +275,11 @@ module gw_scl_walk
       shortcut_fits_a,
       (push && (push_op.kind inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC})) |-> (32'(push_op.stage) <= LANES_LOG2),
       clk_i, rst_ni)
-  `GW_ASSERT_NEVER(leaf_type_a, push && (push_op.kind == OP_LEAF) && (entry > NODE_TYPE_W'(LEAF_PC)),
-                   clk_i, rst_ni)
-  `GW_ASSERT_NEVER(spc_size_a, push && (push_op.kind == OP_SPC) && (push_op.stage < NLOG_W'(2)), clk_i,
+  `GW_ASSERT_NEVER(leaf_type_a,
+                   push && (push_op.kind == OP_LEAF) && (entry > NODE_TYPE_W'(LEAF_PC)), clk_i,
                    rst_ni)
+  `GW_ASSERT_NEVER(spc_size_a, push && (push_op.kind == OP_SPC) && (push_op.stage < NLOG_W'(2)),
+                   clk_i, rst_ni)
   `GW_ASSERT_NEVER(pop_empty_a, op_pop_i && !op_valid_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(start_busy_a, start_i && (state_q != SEQ_IDLE), clk_i, rst_ni)
 

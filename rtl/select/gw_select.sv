@@ -24,10 +24,10 @@ module gw_select
     output logic      busy_o,
 
     // walker events and survivor map
-    input logic                evt_valid_i,
-    input dec_evt_t            evt_i,
-    input logic                surv_valid_i,
-    input surv_t    [LMAX-1:0] surv_i,
+    input logic                 evt_valid_i,
+    input dec_evt_t             evt_i,
+    input logic                 surv_valid_i,
+    input surv_t     [LMAX-1:0] surv_i,
     input spc_fork_t [LMAX-1:0] spc_fork_i,
 
     // list state
@@ -259,12 +259,12 @@ module gw_select
       syn_d = '0;
     end else if (surv_valid_i && spc_q) begin
       for (int r = 0; r < LMAX; r++) begin
-        from       = spc_fork_i[surv_i[r].parent[PATH_W-1:0]];
-        bit_value  = surv_i[r].bit_value;
-        column_j   = from.j_high ? column_q : column_low_q;
+        from = spc_fork_i[surv_i[r].parent[PATH_W-1:0]];
+        bit_value = surv_i[r].bit_value;
+        column_j = from.j_high ? column_q : column_low_q;
         col_p_d[r] = from.p_low ? column_low_q : from.p_high ? column_q :
                      col_p_q[surv_i[r].parent[PATH_W-1:0]];
-        syn_d[r]   = syn_q[surv_i[r].parent] ^ ((from.hard_j ^ bit_value) ? column_j : '0);
+        syn_d[r] = syn_q[surv_i[r].parent] ^ ((from.hard_j ^ bit_value) ? column_j : '0);
         if (spc_last_q && (from.xp ^ bit_value)) syn_d[r] = syn_d[r] ^ col_p_d[r];
       end
     end else if (surv_valid_i) begin

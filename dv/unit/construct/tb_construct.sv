@@ -192,8 +192,8 @@ module tb_construct;
           $display(
               "case %0d: type %0d target %0d N %0d K %0d E %0d shortcuts %0d%0d%0d%0d latency %0d interval %0d ahead %0d",
               head.index, head.job_type, head.target, 1 << params.n_log2, params.k, params.e_seg,
-              head.sc_rate0, head.sc_rate1, head.sc_rep, head.sc_spc, cycle - head.accepted, cycle - last_done,
-              head.ahead);
+              head.sc_rate0, head.sc_rate1, head.sc_rep, head.sc_spc, cycle - head.accepted,
+              cycle - last_done, head.ahead);
           last_done = cycle;
           void'(open.pop_front());
           finished++;

@@ -14,44 +14,44 @@ module tb_path;
   // Design under test
   // --------------------------------------------------------------------------
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic                                   slot_wr_valid;
-  slot_wr_t                               slot_wr;
-  logic                                   start;
-  core_job_t                              job;
-  logic                                   walk_done;
-  logic                                   done;
-  logic                                   busy;
-  logic                                   evt_valid;
-  dec_evt_t                               evt;
-  logic      [LMAX-1:0][NODE_LEAVES-1:0]  spc_x;
-  spc_fork_t [LMAX-1:0]                   spc_fork;
-  logic        [      LMAX-1:0][PM_W-1:0] pen0;
-  logic        [      LMAX-1:0][PM_W-1:0] pen1;
-  logic        [      LMAX-1:0]           pc_bit;
-  logic                                   surv_valid;
-  surv_t       [      LMAX-1:0]           surv;
-  logic        [      LMAX-1:0][PM_W-1:0] pm;
-  logic        [      LMAX-1:0]           infinite;
-  logic        [  PM_ABS_W-1:0]           offset;
-  logic        [      ROW_AW:0]           rows;
-  logic                                   tb_bank;
-  logic                                   tb_row_re;
-  logic        [    ROW_AW-1:0]           tb_row_addr;
-  path_row_t                              tb_row;
-  logic                                   tb_uword_re;
-  logic        [  UWORD_AW-1:0]           tb_uword_addr;
-  path_uword_t                            tb_uword;
-  logic                                   res_valid;
-  logic                                   res_ready;
-  core_res_t                              res;
-  logic                                   pay_valid;
-  logic                                   pay_ready;
-  logic        [MEM_DATA_W-1:0]           pay_data;
-  logic                                   pay_last;
-  logic                                   slot_free;
-  logic                                   slot_free_idx;
+  logic                                          clk;
+  logic                                          rst_n;
+  logic                                          slot_wr_valid;
+  slot_wr_t                                      slot_wr;
+  logic                                          start;
+  core_job_t                                     job;
+  logic                                          walk_done;
+  logic                                          done;
+  logic                                          busy;
+  logic                                          evt_valid;
+  dec_evt_t                                      evt;
+  logic        [      LMAX-1:0][NODE_LEAVES-1:0] spc_x;
+  spc_fork_t   [      LMAX-1:0]                  spc_fork;
+  logic        [      LMAX-1:0][       PM_W-1:0] pen0;
+  logic        [      LMAX-1:0][       PM_W-1:0] pen1;
+  logic        [      LMAX-1:0]                  pc_bit;
+  logic                                          surv_valid;
+  surv_t       [      LMAX-1:0]                  surv;
+  logic        [      LMAX-1:0][       PM_W-1:0] pm;
+  logic        [      LMAX-1:0]                  infinite;
+  logic        [  PM_ABS_W-1:0]                  offset;
+  logic        [      ROW_AW:0]                  rows;
+  logic                                          tb_bank;
+  logic                                          tb_row_re;
+  logic        [    ROW_AW-1:0]                  tb_row_addr;
+  path_row_t                                     tb_row;
+  logic                                          tb_uword_re;
+  logic        [  UWORD_AW-1:0]                  tb_uword_addr;
+  path_uword_t                                   tb_uword;
+  logic                                          res_valid;
+  logic                                          res_ready;
+  core_res_t                                     res;
+  logic                                          pay_valid;
+  logic                                          pay_ready;
+  logic        [MEM_DATA_W-1:0]                  pay_data;
+  logic                                          pay_last;
+  logic                                          slot_free;
+  logic                                          slot_free_idx;
 
   gw_path u_path (
       .clk_i          (clk),
@@ -470,10 +470,10 @@ module tb_path;
   function automatic void ref_fork_spc(input int index, input int leaves,
                                        input logic [LMAX-1:0][PM_W-1:0] p0,
                                        input logic [LMAX-1:0][PM_W-1:0] p1);
-    path_t             prior  [LMAX];
+    path_t             prior    [LMAX];
     logic  [CRC_W-1:0] col_low;
     logic  [CRC_W-1:0] col_high;
-    surv_t [LMAX-1:0]  map;
+    surv_t [ LMAX-1:0] map;
     prior    = ref_path;
     col_low  = (index == 0) ? '0 : columns[ref_entry-1];
     col_high = columns[ref_entry];
@@ -482,7 +482,7 @@ module tb_path;
     for (int r = 0; r < LMAX; r++) begin
       spc_fork_t from;
       bit        value;
-      from  = spc_fork[map[r].parent];
+      from = spc_fork[map[r].parent];
       value = map[r].bit_value;
       ref_path[r].syn = prior[map[r].parent].syn;
       ref_path[r].col_p = from.p_low ? col_low : from.p_high ? col_high :

@@ -38,45 +38,45 @@ module tb_scl;
   } expect_surv_t;
 
   class scl_case;
-    int unsigned             n_log2;
-    int unsigned             list_size;
-    int unsigned             slot;
-    int unsigned             half;
-    int unsigned             done_at;
-    int unsigned             map_addr              [$];
-    logic         [SLOT_WR_W-1:0] map_data         [$];
-    int unsigned             llr_group             [$];
-    logic         [    47:0] llr_data              [$];
-    expect_evt_t             events                [$];
-    logic         [LMAX-1:0] pc_bits[int unsigned];
-    expect_surv_t            survs[int unsigned];
+    int unsigned                  n_log2;
+    int unsigned                  list_size;
+    int unsigned                  slot;
+    int unsigned                  half;
+    int unsigned                  done_at;
+    int unsigned                  map_addr              [$];
+    logic         [SLOT_WR_W-1:0] map_data              [$];
+    int unsigned                  llr_group             [$];
+    logic         [         47:0] llr_data              [$];
+    expect_evt_t                  events                [$];
+    logic         [     LMAX-1:0] pc_bits[int unsigned];
+    expect_surv_t                 survs[int unsigned];
   endclass
 
-  scl_case                        cases         [$];
+  scl_case                         cases         [$];
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
 
-  logic                           clk;
-  logic                           rst_n;
-  logic                           slot_wr_valid;
-  slot_wr_t                       slot_wr;
-  logic                           llr_wr_valid;
-  llr_wr_t                        llr_wr;
-  logic                           start;
-  core_job_t                      job;
-  logic                           evt_valid;
-  dec_evt_t                       evt;
-  logic      [LMAX-1:0][PM_W-1:0] pen0;
-  logic      [LMAX-1:0][PM_W-1:0] pen1;
-  logic      [LMAX-1:0]           pc_bit;
-  logic                           surv_valid;
-  surv_t     [LMAX-1:0]           surv;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            slot_wr_valid;
+  slot_wr_t                        slot_wr;
+  logic                            llr_wr_valid;
+  llr_wr_t                         llr_wr;
+  logic                            start;
+  core_job_t                       job;
+  logic                            evt_valid;
+  dec_evt_t                        evt;
+  logic      [LMAX-1:0][ PM_W-1:0] pen0;
+  logic      [LMAX-1:0][ PM_W-1:0] pen1;
+  logic      [LMAX-1:0]            pc_bit;
+  logic                            surv_valid;
+  surv_t     [LMAX-1:0]            surv;
   logic      [LMAX-1:0][LANES-1:0] spc_x;
-  spc_fork_t [LMAX-1:0]           spc_fork;
-  logic                           walk_done;
-  logic                           busy;
+  spc_fork_t [LMAX-1:0]            spc_fork;
+  logic                            walk_done;
+  logic                            busy;
 
   gw_scl #(
       .LANES   (LANES),
