@@ -30,7 +30,9 @@ The following table lists the test groups and what each one checks.
    * - Model
      - dv/model
      - py3gpp cross-check of the model encoder, encode and decode round
-       trips, shortcut equivalence (design review DR-1), case generators
+       trips, shortcut equivalence (design review DR-1), the SPC shortcut
+       against the full tree (design review SR-SPC-1 and SR-SPC-2), case
+       generators
    * - Encoder unit
      - dv/unit/enc
      - Coded bits bit for bit against py3gpp (DCI and PBCH at N = 512) and
@@ -38,7 +40,9 @@ The following table lists the test groups and what each one checks.
    * - Core unit
      - dv/unit/core
      - Decisions, metrics, chosen path, payload and decode cycle count
-       against the model, N 32 to NMAX, L 1 to 8, shortcuts off and on
+       against the model, N 32 to NMAX, L 1 to 8, shortcuts off and on,
+       the SPC vectors of design review SR-SPC-2 and the DCI code of
+       SR-SPC-1 in both walks
    * - Sorter unit
      - dv/unit/path
      - 16-to-8 selection and the tie rule against a testbench reference

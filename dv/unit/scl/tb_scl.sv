@@ -22,6 +22,7 @@ module tb_scl;
     int unsigned               at;
     logic [1:0]                kind;
     logic                      crc;
+    logic                      spc;
     logic                      first;
     logic                      last;
     logic [2:0]                stage;
@@ -37,43 +38,45 @@ module tb_scl;
   } expect_surv_t;
 
   class scl_case;
-    int unsigned             n_log2;
-    int unsigned             list_size;
-    int unsigned             slot;
-    int unsigned             half;
-    int unsigned             done_at;
-    int unsigned             map_addr              [$];
-    logic         [   127:0] map_data              [$];
-    int unsigned             llr_group             [$];
-    logic         [    47:0] llr_data              [$];
-    expect_evt_t             events                [$];
-    logic         [LMAX-1:0] pc_bits[int unsigned];
-    expect_surv_t            survs[int unsigned];
+    int unsigned                  n_log2;
+    int unsigned                  list_size;
+    int unsigned                  slot;
+    int unsigned                  half;
+    int unsigned                  done_at;
+    int unsigned                  map_addr              [$];
+    logic         [SLOT_WR_W-1:0] map_data              [$];
+    int unsigned                  llr_group             [$];
+    logic         [         47:0] llr_data              [$];
+    expect_evt_t                  events                [$];
+    logic         [     LMAX-1:0] pc_bits[int unsigned];
+    expect_surv_t                 survs[int unsigned];
   endclass
 
-  scl_case                        cases         [$];
+  scl_case                         cases         [$];
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
 
-  logic                           clk;
-  logic                           rst_n;
-  logic                           slot_wr_valid;
-  slot_wr_t                       slot_wr;
-  logic                           llr_wr_valid;
-  llr_wr_t                        llr_wr;
-  logic                           start;
-  core_job_t                      job;
-  logic                           evt_valid;
-  dec_evt_t                       evt;
-  logic      [LMAX-1:0][PM_W-1:0] pen0;
-  logic      [LMAX-1:0][PM_W-1:0] pen1;
-  logic      [LMAX-1:0]           pc_bit;
-  logic                           surv_valid;
-  surv_t     [LMAX-1:0]           surv;
-  logic                           walk_done;
-  logic                           busy;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            slot_wr_valid;
+  slot_wr_t                        slot_wr;
+  logic                            llr_wr_valid;
+  llr_wr_t                         llr_wr;
+  logic                            start;
+  core_job_t                       job;
+  logic                            evt_valid;
+  dec_evt_t                        evt;
+  logic      [LMAX-1:0][ PM_W-1:0] pen0;
+  logic      [LMAX-1:0][ PM_W-1:0] pen1;
+  logic      [LMAX-1:0]            pc_bit;
+  logic                            surv_valid;
+  surv_t     [LMAX-1:0]            surv;
+  logic      [LMAX-1:0][LANES-1:0] spc_x;
+  spc_fork_t [LMAX-1:0]            spc_fork;
+  logic                            walk_done;
+  logic                            busy;
 
   gw_scl #(
       .LANES   (LANES),
@@ -95,6 +98,8 @@ module tb_scl;
       .pc_bit_i       (pc_bit),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv),
+      .spc_x_o        (spc_x),
+      .spc_fork_o     (spc_fork),
       .walk_done_o    (walk_done),
       .busy_o         (busy)
   );
@@ -150,7 +155,7 @@ module tb_scl;
         end
         "map": begin
           int unsigned addr;
-          logic [127:0] data;
+          logic [SLOT_WR_W-1:0] data;
           void'($sscanf(line, "map %h %h", addr, data));
           current.map_addr.push_back(addr);
           current.map_data.push_back(data);
@@ -164,11 +169,12 @@ module tb_scl;
         end
         "evt": begin
           expect_evt_t item;
-          int unsigned at, kind, crc, first, last, stage, rotate, leaf;
+          int unsigned at, kind, crc, first, last, stage, rotate, leaf, spc;
           int unsigned p[2*FILE_SLOTS];
+          spc = 0;
           void'($sscanf(
               line,
-              "evt %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "evt %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %d",
               at,
               kind,
               crc,
@@ -192,12 +198,14 @@ module tb_scl;
               p[12],
               p[13],
               p[14],
-              p[15]
+              p[15],
+              spc
           ));
           item        = '0;
           item.at     = at;
           item.kind   = 2'(kind);
           item.crc    = 1'(crc);
+          item.spc    = 1'(spc);
           item.first  = 1'(first);
           item.last   = 1'(last);
           item.stage  = 3'(stage);
@@ -323,6 +331,7 @@ module tb_scl;
                    want.leaf);
           errors++;
         end else if ((evt.kind != dec_kind_e'(want.kind)) || (evt.crc != want.crc) ||
+                     (evt.spc != want.spc) ||
                      (evt.node_first != want.first) || (evt.node_last != want.last) ||
                      (evt.stage != want.stage) || (evt.rotate != want.rotate) || (evt.leaf != want.leaf)) begin
           $display(
