@@ -65,10 +65,30 @@ def rtl_lines(units):
     return candidates
 
 
+def changed_lines(revision):
+    """Lines of rtl/ that the diff from revision to the work tree adds or rewrites."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl/"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    changed = set()
+    current = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            current = line[6:] if line.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and current:
+            first = int(hunk.group(1))
+            changed.update((current, number) for number in range(first, first + int(hunk.group(2) or 1)))
+    return changed
+
+
 def draw(opts):
     rows = load()
     taken = {(row["file"], int(row["line"])) for row in rows}
     candidates = [c for c in rtl_lines(opts.units.split(",")) if (c[1], c[2]) not in taken]
+    if opts.since:
+        changed = changed_lines(opts.since)
+        candidates = [c for c in candidates if (c[1], c[2]) in changed]
     # the draw order comes from shuf with a fixed random source, as the flow prescribes
     listing = "\n".join(f"{i}" for i in range(len(candidates)))
     seed_file = ROOT / "build" / "mutants" / "seed"
@@ -82,6 +102,7 @@ def draw(opts):
     wanted = opts.control if opts.control is not None else (opts.count + 1) // 2
     picked = control[:wanted] + datapath[: opts.count - wanted]
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    drawn = []
     for unit, file, number, kind, line in picked:
         code = line.split("//")[0]
         usable = [op for op in OPERATORS if re.search(op[1], code)]
@@ -89,11 +110,11 @@ def draw(opts):
         matches = list(re.finditer(pattern, code))
         match = chooser.choice(matches)
         new = line[: match.start()] + replacement + line[match.end():]
-        rows.append({"id": str(next_id), "unit": unit, "file": file, "line": str(number), "kind": kind,
-                     "old": line.strip(), "new": new.strip(), "test": opts.test_for.get(unit, ""),
-                     "state": "drawn"})
+        drawn.append({"id": str(next_id), "unit": unit, "file": file, "line": str(number), "kind": kind,
+                      "old": line.strip(), "new": new.strip(), "test": opts.test_for.get(unit, ""),
+                      "state": "drawn"})
         next_id += 1
-    save(rows)
+    append(drawn)
     print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
     return 0
 
@@ -104,6 +125,16 @@ def load():
     with TABLE.open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def append(rows):
+    # The new rows go below the existing text, so the comment rows of lines
+    # that are gone stay where they are.
+    if not TABLE.exists():
+        save(rows)
+        return
+    with TABLE.open("a", newline="") as handle:
+        csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t").writerows(rows)
 
 
 def save(rows):
@@ -265,6 +296,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--control", type=int, default=None, help="how many of them in control logic")
     draw_parser.add_argument("--tests", default="", help="unit=test,...")
+    draw_parser.add_argument("--since", default="", help="only lines changed since this revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
