@@ -156,6 +156,11 @@ following table.
 | `top_cover_mem_errors`, `top_cover_mem_errors_smallcell` | both | Memory error on the descriptor fetch, LLR fetch, intake read and write, payload fetch, coded-bit write, record payload and completion entry |
 | `top_cover_reset_bursts`, `top_cover_reset_bursts_smallcell` | both | Reset inside a read burst, a write burst and a segment, register read in the first cycle after it |
 | `top_cover_pool_exact` | handset | Pool at 16 entries (ring 0 with ten, the others with two), a further job kept in its ring |
+| `top_decode_spc`, `top_decode_spc_smallcell` | both | Decodes of `top_decode_shortcuts` with every shortcut on, SPC included (CTRL bit 4) |
+| `top_sr_spc1_dci` | handset | DCI A = 140, E = 864 (K = 164, N = 512) with SPC on, L = 1 to 8 at high and low SNR (design review SR-SPC-1) |
+| `top_py3gpp_handset_spc`, `top_py3gpp_smallcell_spc` | both | The py3gpp scenario with SPC on |
+| `top_dr9_pdcch48_spc` | handset | The 48-candidate scenario with SPC on, same target |
+| `top_n1024_latency_spc` | small-cell | The N = 1,024 decode with SPC on, same target |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
