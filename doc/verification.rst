@@ -42,7 +42,8 @@ The following table lists the test groups and what each one checks.
      - Decisions, metrics, chosen path, payload and decode cycle count
        against the model, N 32 to NMAX, L 1 to 8, shortcuts off and on,
        the SPC vectors of design review SR-SPC-2 and the DCI code of
-       SR-SPC-1 in both walks
+       SR-SPC-1 in both walks, a 64-leaf SPC node with its least reliable
+       position in either half and on equal magnitudes
    * - Sorter unit
      - dv/unit/path
      - 16-to-8 selection and the tie rule against a testbench reference
