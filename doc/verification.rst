@@ -123,6 +123,16 @@ assignment truncates, and they are waived as equivalent. ``make mutants``
 proves each waived row equivalent to the original module with Yosys'
 equivalence passes and fails if a proof does not close.
 
+Rows 33 to 38 were drawn over the lines that the SPC shortcut added or
+changed in the construct, scl, path and select folders (``mutants.py draw
+--since`` with the revision before that change), three in control and three
+in datapath logic. Five are killed by the SPC core and construction tests.
+Row 38 narrows the compare of the parity position, which only matters for
+positions 32 and above of a 64-leaf node, so its catching test is
+``core_smallcell_spc``. The handset SPC test has no 64-leaf node and does
+not kill it, while ``core_handset_spc_wide`` does. Row 34 narrows the cast
+of a constant that still fits, and it is waived as equivalent.
+
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
 depth, engine, result and time. The proofs, their assumptions and the
