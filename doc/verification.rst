@@ -42,7 +42,8 @@ The following table lists the test groups and what each one checks.
      - Decisions, metrics, chosen path, payload and decode cycle count
        against the model, N 32 to NMAX, L 1 to 8, shortcuts off and on,
        the SPC vectors of design review SR-SPC-2 and the DCI code of
-       SR-SPC-1 in both walks
+       SR-SPC-1 in both walks, a 64-leaf SPC node with its least reliable
+       position in either half and on equal magnitudes
    * - Sorter unit
      - dv/unit/path
      - 16-to-8 selection and the tie rule against a testbench reference
@@ -123,6 +124,16 @@ comment lines. Rows 21 and 29 widen a part-select whose extra bits the
 assignment truncates, and they are waived as equivalent. ``make mutants``
 proves each waived row equivalent to the original module with Yosys'
 equivalence passes and fails if a proof does not close.
+
+Rows 33 to 38 were drawn over the lines that the SPC shortcut added or
+changed in the construct, scl, path and select folders (``mutants.py draw
+--since`` with the revision before that change), three in control and three
+in datapath logic. Five are killed by the SPC core and construction tests.
+Row 38 narrows the compare of the parity position, which only matters for
+positions 32 and above of a 64-leaf node, so its catching test is
+``core_smallcell_spc``. The handset SPC test has no 64-leaf node and does
+not kill it, while ``core_handset_spc_wide`` does. Row 34 narrows the cast
+of a constant that still fits, and it is waived as equivalent.
 
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
