@@ -107,6 +107,8 @@ class Scenario:
         self.cpl_addr = self.alloc(16 * 4096)
         self.tag_addr = {}
         self.generation = {}
+        self.track_ids = False
+        self.statuses = []
 
     # low-level commands
 
@@ -153,6 +155,10 @@ class Scenario:
     def watch(self, slot, requester, low, high):
         self.emit("watch", slot, requester, low, high)
 
+    def window(self, requester, write, low, high):
+        if self.track_ids:
+            self.emit("idwin", requester, int(write), low & ~15, (high + 15) & ~15)
+
     def reset(self, event, nth, hold):
         self.emit("reset", event, nth, hold)
         self.generation = {}
@@ -173,7 +179,9 @@ class Scenario:
         self.shortcuts = tuple(shortcuts)
         for ring, size in enumerate(ring_sizes):
             self.emit("ring", ring, self.ring_addr[ring], size)
+            self.window(ID_DESC, False, self.ring_addr[ring], self.ring_addr[ring] + 64 * size)
         self.emit("cpl", self.cpl_addr, cpl_size)
+        self.window(ID_RESULT, True, self.cpl_addr, self.cpl_addr + 16 * cpl_size)
         self.wr(REG_IRQ_COALESCE, coalesce)
         self.wr(REG_IRQ_MASK, 3)
         self.wr(REG_CTRL, self.ctrl_value())
@@ -182,6 +190,8 @@ class Scenario:
         if addr is None:
             addr = self.alloc(8192 + 64)
         self.tag_addr[tag] = addr
+        self.window(ID_INTAKE, False, addr, addr + length)
+        self.window(ID_INTAKE, True, addr, addr + length)
         self.wr(tag_reg(tag, TAG_ADDR), addr)
         self.wr(tag_reg(tag, TAG_LEN), length)
         self.wr(tag_reg(tag, TAG_CFG), (1 << 31) | int(accumulate))
@@ -212,6 +222,7 @@ class Scenario:
 
     def expect(self, job_id, status, flags=0, result=None, cycles=0, bound=0, bits=None):
         result = result or {}
+        self.statuses.append(status)
         words = pack_bits(bits) if bits is not None else []
         nbits = len(bits) if bits is not None else 0
         self.emit("exp", job_id, status, flags, result.get("rnti_idx", 0), result.get("metric", 0),
@@ -250,6 +261,8 @@ class Scenario:
                 self.mem(in_addr, pack_bytes(llrs))
         if result_addr is None:
             result_addr = self.alloc(32 + 16 * ((a + 127) // 128))
+        self.window(ID_REC, False, in_addr, in_addr + e)
+        self.window(ID_RESULT, True, result_addr, result_addr + 32 + 16 * ((a + 127) // 128))
         words = self.descriptor(job_type, job_id, a, e, list_size, tag, gen, shift, rntis, deadline, in_addr,
                                 result_addr, rnti_count=rnti_count)
         if status is None:
@@ -278,6 +291,9 @@ class Scenario:
         out_addr = self.alloc(16 * ((e + 127) // 128) + 16) + out_offset
         result_addr = self.alloc(32)
         self.mem(in_addr, pack_bits(payload))
+        self.window(ID_ENC, False, in_addr, in_addr + max(16, (a + 7) // 8))
+        self.window(ID_ENC, True, out_addr, out_addr + (e + 7) // 8)
+        self.window(ID_RESULT, True, result_addr, result_addr + 32)
         words = self.descriptor(job_type, job_id, a, e, 0, None, 0, 0, (rnti,), deadline, in_addr, result_addr,
                                 out_addr)
         if status is None:
@@ -1189,6 +1205,7 @@ def scenario_dr9(sc):
     sc.emit("swait", 2000000)
     sc.done(2000000)
     sc.emit("latency", 10 + coresets - 1, first_candidate, last_candidate, 48000)
+    sc.emit("concur", 1, 1)
     sc.finish()
 
 
@@ -1750,6 +1767,117 @@ def scenario_cover_pool(sc):
     sc.finish()
 
 
+# ----------------------------------------------------------------------------
+# Unit boundary handshakes
+# ----------------------------------------------------------------------------
+
+def expect_counters(sc):
+    done = sum(status in (ST_OK, ST_CRC_FAIL) for status in sc.statuses)
+    sc.rd(REG_CNT["DONE"], done)
+    sc.rd(REG_CNT["CRC_FAIL"], sum(status == ST_CRC_FAIL for status in sc.statuses))
+    sc.rd(REG_CNT["REJECT"], len(sc.statuses) - done)
+    sc.rd(REG_CNT["DEADLINE"], sum(status == ST_DEADLINE for status in sc.statuses))
+
+
+def combining_job(sc):
+    if sc.build == "handset":
+        return DEC_PBCH, 32, 864, ()
+    return DEC_UCI, 60, 864, ()
+
+
+def scenario_arbiter_all(sc):
+    sc.start(watchdog=4_000_000)
+    sc.track_ids = True
+    sc.emit("bp", 25, 15, 25, 15, 15)
+    sc.emit("lat", 0xFFFFFFFF, 40, 120)
+    sc.comment("the rarest requesters wait longest, so their bursts overlap the others")
+    sc.emit("lat", ID_DESC, 200, 300)
+    sc.emit("lat", ID_ENC, 200, 300)
+    sc.setup()
+
+    sc.comment("long accumulate segments without readers keep the intake reading")
+    fill_tag, fill_len = 9, 8192
+    fill_buffer = sc.arm(fill_tag, fill_len, accumulate=True)
+    sc.emit("zero", fill_buffer, fill_len)
+    fill = np.zeros(fill_len, dtype=np.int8)
+    fills = [sc.channel(sc.rng.integers(0, 2, fill_len), 0.0, 40.0) for _ in range(8)]
+
+    sc.comment("combining tag with one job per generation")
+    comb_tag = 8
+    job_type, a, e, rntis = combining_job(sc)
+    comb_buffer = sc.arm(comb_tag, e, accumulate=True)
+    sc.emit("zero", comb_buffer, e)
+    _, bits = sc.codeword(job_type, a, e)
+    blocks = [sc.channel(bits, -2.0, 12.0) for _ in range(4)]
+    running = np.zeros(e, dtype=np.int8)
+    for gen, block in enumerate(blocks, start=1):
+        running = accumulate(running, block)
+        sc.decode(job_type, a, e, 8, 0, llrs=running.copy(), tag=comb_tag, gen=gen, in_addr=comb_buffer,
+                  rntis=rntis)
+
+    for index, segment in enumerate(fills):
+        sc.stream(1 + 2 * index, fill_tag, segment, gap=0)
+        fill = accumulate(fill, segment)
+        if index % 2:
+            sc.stream(2 + 2 * index, comb_tag, blocks[index // 2], gap=0)
+
+    sc.comment("decodes and encodes on every ring, fetched while the others run")
+    for _ in range(40):
+        random_decode(sc, kick=False)
+    for _ in range(16):
+        random_encode(sc, kick=False)
+    for ring in range(4):
+        sc.emit("kick", ring)
+
+    sc.emit("swait", 1000000)
+    sc.done(1000000)
+    sc.emit("quiet", 20000)
+    sc.comment("accumulated buffer of the long segments")
+    sc.emit("memchk", fill_buffer, fill_len // 4, *pack_bytes(fill))
+    sc.emit("concur", 0, 100)
+    expect_counters(sc)
+    sc.finish()
+
+
+def mixed_round(sc, tag):
+    random_decode(sc, ring=0)
+    random_encode(sc, ring=1)
+    sc.decode(7, 40, 200, 4, 2, status=ST_INVALID)
+    random_decode(sc, ring=3)
+    sc.decode(DEC_DCI if sc.build == "handset" else DEC_UCI, 40, 200, 4, 1, deadline=5, status=ST_DEADLINE)
+    job_type, a, e, rntis = tag_job(sc)
+    sc.decode(job_type, a, e, 4, 2, tag=tag, gen=0x80, in_addr=sc.tag_addr[tag], rntis=rntis, status=ST_LLR_TAG)
+    if sc.build == "smallcell":
+        sc.decode(DEC_UCI, 400, 1200, 4, 0, snr_db=4.0)
+    random_encode(sc, ring=3)
+    random_decode(sc, ring=2)
+
+
+def scenario_cpl_full_mixed(sc):
+    sc.start()
+    sc.track_ids = True
+    sc.emit("bp", 0, 10, 0, 0, 40)
+    size = 4
+    sc.setup(cpl_size=size)
+    tag = 3
+    sc.arm(tag, 432)
+    for round_index in range(3):
+        written = len(sc.statuses)
+        sc.comment(f"round {round_index}: consumer stopped, every kind of result queued behind a full ring")
+        sc.emit("cpause", 1)
+        mixed_round(sc, tag)
+        full = (written + size - 1) % size
+        sc.poll(REG_CPL_PROD, full, timeout=100000)
+        sc.wait(4000)
+        sc.rd(REG_CPL_PROD, full)
+        sc.rd(REG_STATUS, 0, 0x10)
+        sc.emit("cpause", 0)
+        sc.done()
+    sc.emit("quiet", 20000)
+    expect_counters(sc)
+    sc.finish()
+
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -1792,6 +1920,8 @@ SCENARIOS = {
     "cover_mem_errors":      scenario_cover_mem_errors,
     "cover_reset":           scenario_cover_reset,
     "cover_pool":            scenario_cover_pool,
+    "arbiter_all":           scenario_arbiter_all,
+    "cpl_full_mixed":        scenario_cpl_full_mixed,
 }
 
 

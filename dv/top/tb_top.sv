@@ -441,6 +441,185 @@ module tb_top;
   ));
 
   // --------------------------------------------------------------------------
+  // Memory port monitor
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned NUM_IDS = 1 << MEM_ID_W;
+
+  typedef struct {
+    int unsigned id;
+    bit          write;
+    logic [31:0] low;
+    logic [31:0] high;
+  } window_t;
+
+  // bursts in flight per ID, from the address handshake to the last response
+  int      reads_open           [NUM_IDS];
+  int      writes_open          [NUM_IDS];
+  longint  reads_issued         [NUM_IDS];
+  longint  reads_closed         [NUM_IDS];
+  longint  writes_issued        [NUM_IDS];
+  longint  writes_closed        [NUM_IDS];
+  window_t windows              [      $];
+  longint  all_busy_cycles = 0;
+  longint  fill_busy_cycles = 0;
+  longint  ar_switches = 0;
+  int      last_arid = -1;
+
+  initial begin
+    for (int id = 0; id < NUM_IDS; id++) begin
+      reads_open[id]    = 0;
+      writes_open[id]   = 0;
+      reads_issued[id]  = 0;
+      reads_closed[id]  = 0;
+      writes_issued[id] = 0;
+      writes_closed[id] = 0;
+    end
+  end
+
+  // a burst outside every window of its ID and direction went to the wrong requester
+  function automatic void check_window(bit write, logic [3:0] id, logic [31:0] addr,
+                                       logic [7:0] len);
+    automatic logic [31:0] last = {addr[31:4], 4'd0} + (32'(len) + 32'd1) * 32'd16;
+    automatic bit          known = 1'b0;
+    automatic bit          matched = 1'b0;
+    foreach (windows[i]) begin
+      if (windows[i].id == int'(id) && windows[i].write == write) begin
+        known = 1'b1;
+        if (addr >= windows[i].low && last <= windows[i].high) matched = 1'b1;
+      end
+    end
+    if (windows.size() != 0 && !matched) begin
+      fail($sformatf(
+           "%s burst of ID %0d at %08h len %0d is outside %s",
+           write ? "write" : "read",
+           id,
+           addr,
+           len,
+           known ? "every window of that ID" : "any window (ID unused)"
+           ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      // bursts cut by the reset are neither lost nor answered
+      for (int id = 0; id < NUM_IDS; id++) begin
+        reads_issued[id]  = reads_closed[id];
+        writes_issued[id] = writes_closed[id];
+        reads_open[id]    = 0;
+        writes_open[id]   = 0;
+      end
+      last_arid = -1;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        check_window(1'b0, m_axi_arid, m_axi_araddr, m_axi_arlen);
+        reads_open[m_axi_arid]++;
+        reads_issued[m_axi_arid]++;
+        if (last_arid >= 0 && last_arid != int'(m_axi_arid)) ar_switches++;
+        last_arid = int'(m_axi_arid);
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        check_window(1'b1, m_axi_awid, m_axi_awaddr, m_axi_awlen);
+        writes_open[m_axi_awid]++;
+        writes_issued[m_axi_awid]++;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+        reads_open[m_axi_rid]--;
+        reads_closed[m_axi_rid]++;
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        writes_open[m_axi_bid]--;
+        writes_closed[m_axi_bid]++;
+      end
+
+      // descriptor fetch, intake reads, recovery, encoder and result writer together
+      if (reads_open[0] > 0 && reads_open[1] > 0 && reads_open[2] > 0 &&
+          (reads_open[3] > 0 || writes_open[3] > 0) && writes_open[4] > 0)
+        all_busy_cycles++;
+      if (reads_open[1] > 0 && reads_open[2] > 0) fill_busy_cycles++;
+    end
+  end
+
+  // every burst answered and the memory model empty
+  task automatic wait_quiet(longint timeout);
+    automatic longint start = cycles;
+    forever begin
+      automatic bit busy = u_mem.aw_queue.size() != 0 || u_mem.w_queue.size() != 0;
+      for (int id = 0; id < NUM_IDS; id++) begin
+        if (reads_open[id] != 0 || writes_open[id] != 0) busy = 1'b1;
+        if (u_mem.r_pending[id].size() != 0 || u_mem.b_pending[id].size() != 0) busy = 1'b1;
+      end
+      if (!busy) break;
+      if (cycles - start > timeout) begin
+        fail($sformatf(
+             "memory port still busy after %0d cycles (write queue %0d, data queue %0d)",
+             timeout,
+             u_mem.aw_queue.size(),
+             u_mem.w_queue.size()
+             ));
+        break;
+      end
+      @(posedge clk);
+    end
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (reads_issued[id] != 0 || writes_issued[id] != 0) begin
+        $display(
+            "RESULT bursts: ID %0d read %0d issued %0d answered, write %0d issued %0d answered",
+            id, reads_issued[id], reads_closed[id], writes_issued[id], writes_closed[id]);
+      end
+      if (reads_issued[id] != reads_closed[id] || writes_issued[id] != writes_closed[id]) begin
+        fail($sformatf("ID %0d: bursts issued and answered differ", id));
+      end
+      if (reads_open[id] < 0 || writes_open[id] < 0)
+        fail($sformatf("ID %0d: response without a burst", id));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stream first-beat monitor
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned MAX_SEGMENTS = 256;
+
+  // segment ids in stream order, as queued by the scenario
+  int     stream_ids            [           $];
+  bit     stream_first = 1'b1;
+  bit     stream_offered = 1'b0;
+  bit     stream_rule = 1'b0;
+  int     first_ready           [MAX_SEGMENTS];
+  longint first_beats = 0;
+  longint first_ready_high = 0;
+
+  initial for (int i = 0; i < MAX_SEGMENTS; i++) first_ready[i] = -1;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      stream_ids.delete();
+      stream_first   = 1'b1;
+      stream_offered = 1'b0;
+    end else if (s_axis_tvalid) begin
+      // TREADY in the first cycle a segment's first beat is offered
+      if (stream_first && !stream_offered) begin
+        automatic int segment = (stream_ids.size() != 0) ? stream_ids[0] : -1;
+        stream_offered = 1'b1;
+        first_beats++;
+        if (s_axis_tready) first_ready_high++;
+        if (segment >= 0) first_ready[segment] = int'(s_axis_tready);
+        if (stream_rule && s_axis_tready) begin
+          fail($sformatf(
+               "segment %0d: TREADY high in the first cycle its first beat was offered", segment));
+        end
+      end
+      if (s_axis_tready) begin
+        stream_first   = s_axis_tlast;
+        stream_offered = 1'b0;
+        if (s_axis_tlast && stream_ids.size() != 0) void'(stream_ids.pop_front());
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Register port driver
   // --------------------------------------------------------------------------
 
@@ -1046,6 +1225,7 @@ module tb_top;
             "litebp":     lite_bp = value;
             "interleave": u_mem.interleave = value[0];
             "errallow":   err_allow = value;
+            "streamrule": stream_rule = value[0];
             default:      fail($sformatf("unknown cfg %s", name));
           endcase
         end
@@ -1174,6 +1354,7 @@ module tb_top;
             for (int b = 0; b < 4; b++) if (4 * i + b < int'(llrs)) data.push_back(word[8*b+:8]);
           end
           u_src.push(segment, tag, gap, data);
+          stream_ids.push_back(segment);
         end
 
         "swait": begin
@@ -1328,9 +1509,10 @@ module tb_top;
 
         "beat": begin
           automatic int segment = int'(next_value());
-          $display("segment %0d first beat presented at %08h, taken at %08h, held %0d cycles",
-                   segment, 32'(u_src.first_cycle[segment]), 32'(u_src.accept_cycle[segment]),
-                   u_src.hold_cycles[segment]);
+          $display(
+              "segment %0d first beat presented at %08h, taken at %08h, held %0d cycles, TREADY %0d when first offered",
+              segment, 32'(u_src.first_cycle[segment]), 32'(u_src.accept_cycle[segment]),
+              u_src.hold_cycles[segment], first_ready[segment]);
         end
 
         "wrgate": begin
@@ -1511,6 +1693,70 @@ module tb_top;
                    id
                    ));
             end
+          end
+        end
+
+        "idwin": begin
+          automatic window_t window;
+          window.id    = next_value();
+          window.write = next_value() != 0;
+          window.low   = next_value();
+          window.high  = next_value();
+          windows.push_back(window);
+        end
+
+        "quiet": wait_quiet(longint'(next_value()));
+
+        "memchk": begin
+          automatic logic [31:0] addr = next_value();
+          automatic int unsigned count = next_value();
+          automatic int unsigned mismatches = 0;
+          for (int i = 0; i < count; i++) begin
+            automatic logic [31:0] want = next_value();
+            automatic logic [31:0] actual = u_mem.read_word(addr + 32'(4 * i));
+            if (actual !== want) begin
+              if (mismatches < 4) begin
+                fail($sformatf(
+                     "memory word at %08h: expected %08h, observed %08h",
+                     addr + 32'(4 * i),
+                     want,
+                     actual
+                     ));
+              end
+              mismatches++;
+            end
+          end
+          if (mismatches > 4)
+            fail($sformatf("%0d of %0d words from %08h differ in all", mismatches, count, addr));
+        end
+
+        "concur": begin
+          automatic int unsigned kind = next_value();
+          automatic longint minimum = longint'(next_value());
+          automatic longint seen = (kind == 0) ? all_busy_cycles : fill_busy_cycles;
+          $display(
+              "RESULT concurrency: %0d cycles with all five requesters in flight, %0d with intake and recovery reads together, %0d read grant changes of ID",
+              all_busy_cycles, fill_busy_cycles, ar_switches);
+          if (seen < minimum) begin
+            fail($sformatf(
+                 "%0d cycles of %s, expected at least %0d",
+                 seen,
+                 (kind == 0) ? "all requesters in flight" : "intake and recovery reads",
+                 minimum
+                 ));
+          end
+        end
+
+        "firstbeats": begin
+          automatic longint want = longint'(next_value());
+          $display("RESULT stream: %0d first beats, TREADY high in the first offered cycle of %0d",
+                   first_beats, first_ready_high);
+          if (first_ready_high != want) begin
+            fail($sformatf(
+                 "TREADY high in the first offered cycle of %0d first beats, expected %0d",
+                 first_ready_high,
+                 want
+                 ));
           end
         end
 

@@ -16,7 +16,11 @@ reset by `rst_ni` in the same cycle as the block.
 | Slot timer | `tb_slot_timer.sv` | Free-running cycle count from a chosen start value, slot strobe every 48,000 cycles by default |
 
 The memory model flags any burst that is not INCR with 16-byte beats, that
-crosses a 4 KB boundary, or whose WLAST is misplaced. Assertions in `tb_top`
+crosses a 4 KB boundary, or whose WLAST is misplaced. A monitor in `tb_top`
+counts the bursts of each ID from the address handshake to the last read
+beat or the write response, and can check every burst against address
+windows given per ID and direction. A second monitor records TREADY in the
+first cycle that each segment's first beat is offered. Assertions in `tb_top`
 check that VALID and payload stay stable until READY on the memory and
 register ports, and that every READY and VALID output of the block is low
 during reset and for two cycles after it.
@@ -40,6 +44,13 @@ wait longer than one slot period plus 5,000 cycles without an interrupt
 are an error. At the end, any ERR_STATUS bit outside the scenario's allowed
 set fails the test, and so does a non-zero CNT_MISS.
 
+A scenario that gives address windows (`idwin`) fails on any burst outside
+the windows of its ID and direction, which is how a burst routed to the
+wrong requester shows. `quiet` waits until no burst is open and the memory
+model holds nothing, then fails if the bursts issued and answered differ
+for any ID. With `cfg streamrule 1`, a first beat that finds TREADY high
+in the first cycle it is offered is an error.
+
 The run ends with `TEST PASSED` or `TEST FAILED`. A cycle watchdog fails a
 run that hangs.
 
@@ -59,7 +70,7 @@ the following table.
 
 | Command | Arguments | Action |
 |---|---|---|
-| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow` |
+| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow`, `streamrule` |
 | `mem` | addr count words | Write `count` 32-bit words into memory |
 | `zero` | addr bytes | Clear memory |
 | `wr` | addr data strb resp | Register write, check the response |
@@ -74,6 +85,8 @@ the following table.
 | `stream` | segment tag gap llrs words | Queue a segment, four LLRs per word, `gap` percent idle cycles |
 | `swait` | timeout | Wait until the stream is idle |
 | `hold` | segment min max | Check the cycles the segment was held at its first beat |
+| `beat` | segment | Report the cycles the segment's first beat was offered and taken, its hold and TREADY when it was first offered |
+| `firstbeats` | count | Report the first beats seen and check how many found TREADY high in their first offered cycle |
 | `wait` | cycles | Wait |
 | `done` | timeout | Wait until every posted job has completed |
 | `cpause` | flag | Stop or restart the completion consumer |
@@ -99,6 +112,10 @@ the following table.
 | `cplfail` | | Make the write of the next completion entry fail and expect no entry there |
 | `cplerr` | | Check ERR_RESULT against the failed entry and that CPL_PROD moved past it |
 | `cycmax` | id limit | Report a job's decode cycle count and check it against a limit |
+| `idwin` | id write lo hi | Allow bursts of the ID and direction into [lo, hi) |
+| `quiet` | timeout | Wait until no burst is open, then check bursts issued against bursts answered per ID |
+| `memchk` | addr count words | Check `count` 32-bit words of memory |
+| `concur` | kind min | Report the cycles with all five requesters in flight and with intake and recovery reads in flight together, check kind 0 (all five) or 1 (the pair) against a minimum |
 | `end` | | Final checks |
 
 The `exp` flags are: 1 check the model fields and payload, 2 no record
@@ -139,7 +156,7 @@ following table.
 | `top_dr6_pool_reserve`, `top_dr6_tag_expiry` | handset | Ring 3 full of waiting jobs, expiry of jobs whose tag never arrives |
 | `top_dr7_uci_utilization` | small-cell | Core utilization for 40 short UCI jobs |
 | `top_dr8_short_codes`, `top_dr8_short_codes_smallcell` | both | N = 64 (handset) and N = 32 and 64 (small-cell) |
-| `top_dr9_pdcch48` | handset | 48 PDCCH candidates with PBCH combining in parallel, target 48,000 cycles from the last LLR |
+| `top_dr9_pdcch48` | handset | 48 PDCCH candidates with PBCH combining in parallel, target 48,000 cycles from the last LLR, cycles with intake and recovery reads in flight together |
 | `top_sr1_uci_encode_n1024` | handset | UCI encode at N = 1,024 |
 | `top_sr2_overwrite_retires_generation` | handset | Job on a generation being overwritten gets LLR_TAG |
 | `top_sr3_segment_hold` | handset | Segment held until the previous one has all its responses |
@@ -156,6 +173,8 @@ following table.
 | `top_cover_mem_errors`, `top_cover_mem_errors_smallcell` | both | Memory error on the descriptor fetch, LLR fetch, intake read and write, payload fetch, coded-bit write, record payload and completion entry |
 | `top_cover_reset_bursts`, `top_cover_reset_bursts_smallcell` | both | Reset inside a read burst, a write burst and a segment, register read in the first cycle after it |
 | `top_cover_pool_exact` | handset | Pool at 16 entries (ring 0 with ten, the others with two), a further job kept in its ring |
+| `top_tim_arbiter_all`, `top_tim_arbiter_all_smallcell` | both | Descriptor fetch, accumulating intake, recovery, encoder and result writer in flight together under latency and backpressure, address windows per ID, bursts answered per ID, accumulated buffer and counters |
+| `top_tim_cpl_full_mixed`, `top_tim_cpl_full_mixed_smallcell` | both | Completion ring of 4 held full three times with decodes, encodes, INVALID, DEADLINE and LLR_TAG results (and a segmented UCI in the small-cell build) queued behind it, counters at the end |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
