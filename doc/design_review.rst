@@ -150,3 +150,43 @@ The cases of the second review are listed in the following table.
      - Both segments are admitted in one decision against the later
        predicted finish, or rejected together.
      - top_sr5_segmented_deadline
+
+The cases of the review of the whole-block timing plan are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-TIM-1
+     - high
+     - A TREADY taken from a flop or a skid buffer cannot see the tag of
+       the beat it accepts. A segment on tag 1 ends at cycle t and the
+       first beat of a segment on tag 3, which has a reader, is offered at
+       t + 1, so the beat is taken and tag 3's buffer changes under its
+       reader. An arm of tag 3 completing at cycle a with a first beat on
+       tag 3 at a + 1 fails the same way.
+     - No skid buffer sits in front of the tag check. TREADY is low in the
+       first cycle a segment's first beat is offered and rises one cycle
+       later only if the tag may open, judged from registered tag state
+       that changes in the cycle an arm or a new reader takes effect
+       (interface specification, sections 2.3 and 6.3).
+     - top_tim_stream_two_tags, top_tim_stream_arm_next_cycle,
+       top_tim_stream_reader_race and their small-cell runs (first beat
+       held while the tag has a reader, buffer unchanged under the reader,
+       decodes against the model, TREADY low in every first offered cycle)
+   * - SR-TIM-2
+     - medium
+     - The Liberty models written by OpenSTA's write_timing_model hold the
+       maximum delays of one corner, so the hierarchical timing run cannot
+       check hold across unit boundaries at the fast corner.
+     - The hierarchical run checks setup at the slow corner only. Hold
+       across unit boundaries is checked only where a layout is run, and
+       the README says so.
+     - ``make synth-top`` (reports setup only and states that hold is not
+       checked across boundaries)

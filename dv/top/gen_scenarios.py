@@ -1878,6 +1878,208 @@ def scenario_cpl_full_mixed(sc):
     sc.finish()
 
 
+# ----------------------------------------------------------------------------
+# Registered stream ready
+# ----------------------------------------------------------------------------
+
+def stream_setup(sc):
+    sc.start()
+    sc.setup()
+    sc.emit("cfg", "streamrule", 1)
+
+
+def expect_buffer(sc, addr, llrs):
+    sc.emit("memchk", addr, (len(llrs) + 3) // 4, *pack_bytes(llrs))
+
+
+def settle_tag(sc, tag):
+    """Wait until the tag's last segment has every response and its generation shows."""
+    sc.poll(tag_reg(tag, TAG_STATE), 0x100 | (sc.generation.get(tag, 0) & 0xFF), 0x3FF, timeout=20000)
+    sc.wait(8)
+
+
+def two_tags_round(sc, open_tag, open_len, held_tag, accumulate_mode, contents, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    held_buffer = sc.tag_addr[held_tag]
+    open_buffer = sc.tag_addr[open_tag]
+    gen = sc.generation[held_tag]
+    following = tag_segment(sc, job_type, a, e, rntis)
+    quiet = sc.channel(sc.rng.integers(0, 2, open_len), 0.0, 30.0)
+    after = after_segment(contents, following, accumulate_mode)
+    mode = "accumulate" if accumulate_mode else "overwrite"
+    sc.comment(f"{open_len} LLRs on tag {open_tag}, then at once tag {held_tag} ({mode}) under a reader")
+    sc.emit("lat", ID_REC, 1500, 1600)
+    sc.watch(0, ID_REC, held_buffer, held_buffer + e)
+    sc.decode(job_type, a, e, 4, 0, llrs=contents, tag=held_tag, gen=gen, in_addr=held_buffer, rntis=rntis)
+    sc.poll(tag_reg(held_tag, TAG_STATE), 0, 0x1F0000, equal=False, timeout=20000)
+    sc.stream(segment_id, open_tag, quiet, gap=0)
+    sc.stream(segment_id + 1, held_tag, following, gap=0)
+    sc.emit("swait", 400000)
+    sc.done()
+    sc.emit("lat", ID_REC, 2, 24)
+    settle_tag(sc, open_tag)
+    settle_tag(sc, held_tag)
+    sc.emit("beat", segment_id)
+    sc.emit("beat", segment_id + 1)
+    sc.comment("an idle open tag costs exactly one cycle, the tag under a reader waits for its last read")
+    sc.emit("hold", segment_id, 1, 1)
+    sc.emit("after", segment_id + 1, 0)
+    expect_buffer(sc, open_buffer, quiet)
+    expect_buffer(sc, held_buffer, after)
+    sc.decode(job_type, a, e, 2, 1, llrs=after, tag=held_tag, gen=(gen + 1) & 0xFF, in_addr=held_buffer,
+              rntis=rntis)
+    sc.done()
+    return after
+
+
+def scenario_stream_two_tags(sc):
+    stream_setup(sc)
+    job_type, a, e, rntis = tag_job(sc)
+    segment_id = 1
+    sc.comment("two open tags back to back, the second first beat in the cycle after the first TLAST")
+    for first_len, second_len in ((8, 432), (432, 8), (1000, 64)):
+        first = sc.channel(sc.rng.integers(0, 2, first_len), 0.0, 30.0)
+        second = sc.channel(sc.rng.integers(0, 2, second_len), 0.0, 30.0)
+        first_buffer = sc.arm(2, first_len)
+        second_buffer = sc.arm(4, second_len)
+        sc.wait(20)
+        sc.stream(segment_id, 2, first, gap=0)
+        sc.stream(segment_id + 1, 4, second, gap=0)
+        sc.emit("swait", 50000)
+        settle_tag(sc, 2)
+        settle_tag(sc, 4)
+        sc.emit("beat", segment_id)
+        sc.emit("beat", segment_id + 1)
+        sc.emit("hold", segment_id, 1, 1)
+        sc.emit("hold", segment_id + 1, 1, 1000)
+        expect_buffer(sc, first_buffer, first)
+        expect_buffer(sc, second_buffer, second)
+        segment_id += 2
+    for held_tag, open_tag, accumulate_mode in ((3, 1, False), (12, 5, True)):
+        buffer = sc.arm(held_tag, e, accumulate=accumulate_mode)
+        sc.emit("zero", buffer, e + 16)
+        contents = tag_segment(sc, job_type, a, e, rntis)
+        sc.stream(segment_id, held_tag, contents, gap=0)
+        sc.emit("swait", 50000)
+        settle_tag(sc, held_tag)
+        segment_id += 1
+        if accumulate_mode:
+            contents = accumulate(np.zeros(e, dtype=np.int8), contents)
+        for open_len in (8, 64, 1000):
+            sc.arm(open_tag, open_len)
+            contents = two_tags_round(sc, open_tag, open_len, held_tag, accumulate_mode, contents, segment_id)
+            segment_id += 2
+    sc.emit("firstbeats", 0)
+    sc.finish()
+
+
+def arm_next_round(sc, tag, accumulate_mode, delay, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    gen = sc.generation.get(tag, 0)
+    old_buffer = sc.tag_addr.get(tag)
+    previous = sc.contents.get(tag)
+    buffer = sc.alloc(e + 64)
+    contents = sc.channel(sc.rng.integers(0, 2, e), 0.0, 20.0)
+    sc.mem(buffer, pack_bytes(contents))
+    following = tag_segment(sc, job_type, a, e, rntis)
+    after = after_segment(contents, following, accumulate_mode)
+    mode = "accumulate" if accumulate_mode else "overwrite"
+    what = "first arm" if old_buffer is None else "re-arm"
+    sc.comment(f"{what} of tag {tag} to a new buffer in {mode} mode, first beat {delay + 1} cycles after the arm")
+    if old_buffer is not None:
+        settle_tag(sc, tag)
+    sc.gate(True)
+    sc.stream(segment_id, tag, following, gap=0)
+    sc.wr(tag_reg(tag, TAG_ADDR), buffer)
+    sc.wr(tag_reg(tag, TAG_LEN), e)
+    sc.wrgate(tag_reg(tag, TAG_CFG), (1 << 31) | int(accumulate_mode), delay)
+    sc.tag_addr[tag] = buffer
+    sc.emit("swait", 100000)
+    sc.emit("beat", segment_id)
+    sc.comment("a beat that meets a waiting arm is decided again after the arm is applied")
+    sc.emit("hold", segment_id, 2 if delay == 0 else 1, 100000)
+    sc.comment("the arm is taken and the segment lands in the new buffer")
+    sc.rd(REG_ERR_STATUS, 0, ERR_TAG_REARM | ERR_TAG_LEN)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x100 | ((gen + 1) & 0xFF), 0x7FF, timeout=20000)
+    expect_buffer(sc, buffer, after)
+    if old_buffer is not None:
+        sc.comment("the old buffer keeps the previous segment")
+        expect_buffer(sc, old_buffer, previous)
+    sc.decode(job_type, a, e, 4, 0, llrs=after, tag=tag, gen=(gen + 1) & 0xFF, in_addr=buffer, rntis=rntis)
+    sc.done()
+    sc.contents[tag] = after
+
+
+def scenario_stream_arm_next_cycle(sc):
+    stream_setup(sc)
+    sc.contents = {}
+    segment_id = 1
+    tag = 6
+    for accumulate_mode, delay in ((False, 0), (True, 0), (False, 1), (True, 0), (False, 0)):
+        arm_next_round(sc, tag, accumulate_mode, delay, segment_id)
+        segment_id += 1
+    sc.comment("first arm after reset")
+    for accumulate_mode in (False, True):
+        sc.reset(EV_NOW, 0, 3)
+        sc.tag_addr = {}
+        sc.contents = {}
+        sc.setup()
+        sc.emit("cfg", "streamrule", 1)
+        arm_next_round(sc, tag, accumulate_mode, 0, segment_id)
+        segment_id += 1
+    sc.emit("firstbeats", 0)
+    sc.finish()
+
+
+def reader_race_round(sc, tag, contents, delay, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    buffer = sc.tag_addr[tag]
+    gen = sc.generation[tag]
+    following = tag_segment(sc, job_type, a, e, rntis)
+    sc.comment(f"first beat offered {delay + 1} cycles after the RING_PROD write of a reader of generation {gen}")
+    settle_tag(sc, tag)
+    sc.gate(True)
+    sc.stream(segment_id, tag, following, gap=0)
+    sc.watch(0, ID_REC, buffer, buffer + e)
+    job_id, _ = sc.decode(job_type, a, e, 4, 0, llrs=contents, tag=tag, gen=gen, in_addr=buffer, rntis=rntis,
+                          flags=FLAG_ALT_TAG, kick=False)
+    sc.emit("watchdesc", 1, job_id)
+    sc.emit("kickgate", 0, delay)
+    sc.emit("entered", job_id, 20000)
+    sc.emit("swait", 100000)
+    sc.done()
+    sc.emit("beat", segment_id)
+    sc.emit("racerule", job_id, segment_id, 1, 0)
+    settle_tag(sc, tag)
+    expect_buffer(sc, buffer, following)
+    return following
+
+
+def scenario_stream_reader_race(sc):
+    stream_setup(sc)
+    sc.emit("lat", ID_DESC, 2, 2)
+    sc.emit("lat", ID_REC, 200, 200)
+    job_type, a, e, rntis = tag_job(sc)
+    tag = 7
+    sc.arm(tag, e)
+    contents = tag_segment(sc, job_type, a, e, rntis)
+    segment_id = 1
+    sc.stream(segment_id, tag, contents, gap=0)
+    sc.emit("swait", 50000)
+    segment_id += 1
+    for delay in range(0, 49):
+        contents = reader_race_round(sc, tag, contents, delay, segment_id)
+        segment_id += 1
+    sc.emit("racesummary")
+    sc.emit("lat", ID_DESC, 2, 24)
+    sc.emit("lat", ID_REC, 2, 24)
+    sc.comment("the last generation still decodes")
+    sc.decode(job_type, a, e, 8, 2, llrs=contents, tag=tag, gen=sc.generation[tag], in_addr=sc.tag_addr[tag],
+              rntis=rntis)
+    sc.emit("firstbeats", 0)
+    sc.finish()
+
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -1922,6 +2124,9 @@ SCENARIOS = {
     "cover_pool":            scenario_cover_pool,
     "arbiter_all":           scenario_arbiter_all,
     "cpl_full_mixed":        scenario_cpl_full_mixed,
+    "stream_two_tags":       scenario_stream_two_tags,
+    "stream_arm_next_cycle": scenario_stream_arm_next_cycle,
+    "stream_reader_race":    scenario_stream_reader_race,
 }
 
 

@@ -591,6 +591,10 @@ module tb_top;
   longint first_beats = 0;
   longint first_ready_high = 0;
 
+  // outcome of each reader race round against the offer's distance from the descriptor
+  int     race_offsets          [           $];
+  bit     race_tags             [           $];
+
   initial for (int i = 0; i < MAX_SEGMENTS; i++) first_ready[i] = -1;
 
   always @(posedge clk) begin
@@ -1534,6 +1538,23 @@ module tb_top;
                    $time, addr, gate_write_cycle, delay);
         end
 
+        "kickgate": begin
+          automatic int unsigned ring = next_value();
+          automatic int unsigned delay = next_value();
+          logic [1:0] resp;
+          bit ok;
+          lock_bus();
+          u_src.close_gate(delay);
+          gate_requests++;
+          lite_write(ring_reg(ring, RING_PROD), 32'(ring_prod[ring]), 4'hF, resp, ok);
+          unlock_bus();
+          if (ok && resp != RESP_OKAY)
+            fail($sformatf("RING_PROD write of ring %0d: resp %0d", ring, resp));
+          $display(
+              "[%0t] host: RING_PROD of ring %0d taken at %08h, stream gate opens %0d cycles later",
+              $time, ring, gate_write_cycle, delay);
+        end
+
         "cplfail": begin
           logic [31:0] prod;
           reg_read(REG_CPL_PROD, prod);
@@ -1756,6 +1777,81 @@ module tb_top;
                  "TREADY high in the first offered cycle of %0d first beats, expected %0d",
                  first_ready_high,
                  want
+                 ));
+          end
+        end
+
+        "racerule": begin
+          automatic int id = int'(next_value());
+          automatic int segment = int'(next_value());
+          automatic int desc_slot = int'(next_value());
+          automatic int read_slot = int'(next_value());
+          if (!jobs.exists(id) || !jobs[id].seen || !jobs[id].entered) begin
+            fail($sformatf("race rule of job %0d without its completion or pool entry", id));
+          end else if (u_src.accept_cycle[segment] < 0 || u_mem.watch_beats[desc_slot] == 0) begin
+            fail($sformatf("segment %0d or the descriptor fetch of job %0d not seen", segment, id));
+          end else begin
+            automatic logic [31:0] fetched = u_mem.watch_last[desc_slot];
+            automatic logic [31:0] offered = 32'(u_src.first_cycle[segment]) + 32'd1;
+            automatic logic [31:0] taken = 32'(u_src.accept_cycle[segment]);
+            automatic int offset = int'(offered - fetched);
+            $display(
+                "RESULT race: job %0d descriptor in at %08h, segment %0d offered at %0d and taken at %0d cycles after it, %s",
+                id, fetched, segment, offset, int'(taken - fetched),
+                jobs[id].took_tag ? "LLR_TAG" : "decoded");
+            race_offsets.push_back(offset);
+            race_tags.push_back(jobs[id].took_tag);
+            // a decode needs the segment held past the reader's last LLR read
+            if (!jobs[id].took_tag) begin
+              if (u_mem.watch_beats[read_slot] == 0) begin
+                fail($sformatf("job %0d decoded without LLR reads in watch %0d", id, read_slot));
+              end else if (!cycle_after(taken, u_mem.watch_last[read_slot])) begin
+                fail($sformatf(
+                     "segment %0d taken at %08h, before the reader's last LLR read at %08h",
+                     segment,
+                     taken,
+                     u_mem.watch_last[read_slot]
+                     ));
+              end
+            end
+            // a segment that goes ahead of the reader is decided in the cycle it is offered
+            if (jobs[id].took_tag && u_src.hold_cycles[segment] != 1) begin
+              fail($sformatf(
+                   "job %0d got LLR_TAG, but segment %0d was held %0d cycles, expected 1",
+                   id,
+                   segment,
+                   u_src.hold_cycles[segment]
+                   ));
+            end
+            // LLR_TAG needs the segment to have opened before the job was in the pool
+            if (jobs[id].took_tag && cycle_after(taken, jobs[id].entered_by)) begin
+              fail($sformatf(
+                   "job %0d got LLR_TAG, but segment %0d opened at %08h, after the job entered the pool",
+                   id,
+                   segment,
+                   taken
+                   ));
+            end
+          end
+        end
+
+        "racesummary": begin
+          automatic int latest_tag = -1000000;
+          automatic int earliest_decode = 1000000;
+          foreach (race_offsets[i]) begin
+            if (race_tags[i] && race_offsets[i] > latest_tag) latest_tag = race_offsets[i];
+            if (!race_tags[i] && race_offsets[i] < earliest_decode)
+              earliest_decode = race_offsets[i];
+          end
+          $display(
+              "RESULT race: %0d rounds, LLR_TAG up to an offer %0d cycles after the descriptor, decodes from %0d",
+              race_offsets.size(), latest_tag, earliest_decode);
+          // one threshold: a later offer never takes the generation from a job that an earlier one left alone
+          if (latest_tag >= earliest_decode) begin
+            fail($sformatf(
+                 "LLR_TAG at offset %0d although a decode held an offer at %0d",
+                 latest_tag,
+                 earliest_decode
                  ));
           end
         end
