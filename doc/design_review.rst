@@ -179,7 +179,10 @@ following table.
      - top_tim_stream_two_tags, top_tim_stream_arm_next_cycle,
        top_tim_stream_reader_race and their small-cell runs (first beat
        held while the tag has a reader, buffer unchanged under the reader,
-       decodes against the model, TREADY low in every first offered cycle)
+       decodes against the model, an arm taken when the first beat comes
+       one cycle after it and refused when the beat comes in its handshake
+       cycle or earlier, one threshold between LLR_TAG and a held segment
+       in the reader race, TREADY low in every first offered cycle)
    * - SR-TIM-2
      - medium
      - The Liberty models written by OpenSTA's write_timing_model hold the

@@ -2002,12 +2002,34 @@ def arm_next_round(sc, tag, accumulate_mode, delay, segment_id):
     sc.rd(REG_ERR_STATUS, 0, ERR_TAG_REARM | ERR_TAG_LEN)
     sc.poll(tag_reg(tag, TAG_STATE), 0x100 | ((gen + 1) & 0xFF), 0x7FF, timeout=20000)
     expect_buffer(sc, buffer, after)
-    if old_buffer is not None:
+    if old_buffer is not None and previous is not None:
         sc.comment("the old buffer keeps the previous segment")
         expect_buffer(sc, old_buffer, previous)
     sc.decode(job_type, a, e, 4, 0, llrs=after, tag=tag, gen=(gen + 1) & 0xFF, in_addr=buffer, rntis=rntis)
     sc.done()
     sc.contents[tag] = after
+
+
+def arm_race_round(sc, tag, delay, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    buffer = sc.alloc(e + 64)
+    following = tag_segment(sc, job_type, a, e, rntis)
+    sc.comment(f"gate opens {delay} cycles after the TAG_LEN write, then the arm of tag {tag} to a new buffer")
+    settle_tag(sc, tag)
+    sc.gate(True)
+    sc.stream(segment_id, tag, following, gap=0)
+    sc.wr(tag_reg(tag, TAG_ADDR), buffer)
+    sc.wrgate(tag_reg(tag, TAG_LEN), e, delay)
+    sc.emit("wrmark", tag_reg(tag, TAG_CFG), 1 << 31, 0xF, OKAY)
+    sc.emit("swait", 100000)
+    settle_tag(sc, tag)
+    sc.emit("armrace", segment_id)
+    sc.wr(REG_ERR_STATUS, ERR_TAG_REARM)
+    sc.comment("a refused arm leaves the tag armed as before, so it is armed again to a known buffer")
+    sc.arm(tag, e, addr=buffer)
+    sc.wait(4)
+    sc.rd(REG_ERR_STATUS, 0, ERR_TAG_REARM)
+    sc.contents[tag] = None
 
 
 def scenario_stream_arm_next_cycle(sc):
@@ -2018,6 +2040,11 @@ def scenario_stream_arm_next_cycle(sc):
     for accumulate_mode, delay in ((False, 0), (True, 0), (False, 1), (True, 0), (False, 0)):
         arm_next_round(sc, tag, accumulate_mode, delay, segment_id)
         segment_id += 1
+    sc.comment("first beat offered around the arm's handshake, one cycle apart")
+    for delay in list(range(0, 14)) + list(range(2, 9)):
+        arm_race_round(sc, tag, delay, segment_id)
+        segment_id += 1
+    sc.emit("armsummary")
     sc.comment("first arm after reset")
     for accumulate_mode in (False, True):
         sc.reset(EV_NOW, 0, 3)
@@ -2028,7 +2055,7 @@ def scenario_stream_arm_next_cycle(sc):
         arm_next_round(sc, tag, accumulate_mode, 0, segment_id)
         segment_id += 1
     sc.emit("firstbeats", 0)
-    sc.finish()
+    sc.finish(err_allow=ERR_TAG_REARM)
 
 
 def reader_race_round(sc, tag, contents, delay, segment_id):

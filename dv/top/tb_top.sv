@@ -440,6 +440,26 @@ module tb_top;
       s_axil_rvalid, s_axil_rready, 256'({s_axil_rdata, s_axil_rresp})
   ));
 
+  // handshake cycle of a marked register write, the later of AW and W
+  bit          mark_pending = 1'b0;
+  bit          mark_aw = 1'b0;
+  bit          mark_w = 1'b0;
+  logic [31:0] mark_cycle_write = '0;
+  int          arm_offsets           [$];
+
+  always @(posedge clk) begin
+    if (mark_pending) begin
+      if (s_axil_awvalid && s_axil_awready) mark_aw = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) mark_w = 1'b1;
+      if (mark_aw && mark_w) begin
+        mark_cycle_write = cycle_count;
+        mark_pending     = 1'b0;
+        mark_aw          = 1'b0;
+        mark_w           = 1'b0;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Memory port monitor
   // --------------------------------------------------------------------------
@@ -1553,6 +1573,65 @@ module tb_top;
           $display(
               "[%0t] host: RING_PROD of ring %0d taken at %08h, stream gate opens %0d cycles later",
               $time, ring, gate_write_cycle, delay);
+        end
+
+        "wrmark": begin
+          automatic logic [11:0] addr = 12'(next_value());
+          automatic logic [31:0] data = next_value();
+          automatic logic [3:0] strb = 4'(next_value());
+          automatic logic [1:0] want = 2'(next_value());
+          logic [1:0] resp;
+          bit ok;
+          lock_bus();
+          mark_pending = 1'b1;
+          lite_write(addr, data, strb, resp, ok);
+          unlock_bus();
+          if (ok && resp != want)
+            fail($sformatf("write %03h: resp %0d, expected %0d", addr, resp, want));
+        end
+
+        "armrace": begin
+          automatic int segment = int'(next_value());
+          logic [31:0] value;
+          reg_read(REG_ERR_STATUS, value);
+          err_seen |= value;
+          if (u_src.accept_cycle[segment] < 0) begin
+            fail($sformatf("segment %0d was never accepted", segment));
+          end else begin
+            automatic logic [31:0] offered = 32'(u_src.first_cycle[segment]) + 32'd1;
+            automatic int offset = int'(offered - mark_cycle_write);
+            automatic bit refused = value[4];
+            $display(
+                "RESULT arm race: segment %0d offered %0d cycles after the arm's handshake, held %0d, arm %s",
+                segment, offset, u_src.hold_cycles[segment], refused ? "refused" : "taken");
+            arm_offsets.push_back(offset);
+            // the arm waits from the cycle after its handshake, and a beat offered from then on waits for it
+            if (offset >= 1 && refused)
+              fail($sformatf(
+                   "arm refused although segment %0d was offered after it started waiting", segment
+                   ));
+            if (offset <= 0 && !refused)
+              fail($sformatf(
+                   "arm taken although segment %0d was decided before it started waiting", segment
+                   ));
+            if (offset <= 0 && u_src.hold_cycles[segment] != 1)
+              fail($sformatf(
+                   "segment %0d decided ahead of the arm but held %0d cycles",
+                   segment,
+                   u_src.hold_cycles[segment]
+                   ));
+          end
+        end
+
+        "armsummary": begin
+          automatic bit at_handshake = 1'b0;
+          foreach (arm_offsets[i]) if (arm_offsets[i] == 0) at_handshake = 1'b1;
+          $display(
+              "RESULT arm race: %0d rounds, %s with the first beat offered in the handshake cycle",
+              arm_offsets.size(), at_handshake ? "one or more" : "none");
+          // the cycle after the handshake is covered by the arm written through wrgate
+          if (!at_handshake)
+            fail("no arm race round offered the first beat in the arm's handshake cycle");
         end
 
         "cplfail": begin

@@ -109,6 +109,9 @@ the following table.
 | `after` | segment slot | Check that the segment's first beat was taken after the last watched read beat |
 | `armrule` | job segment slot | Check a job against the arm before it: LLR_TAG only with ERR_STATUS bit 4 set, a decode only without it and with the segment taken after the job's last watched read beat |
 | `tagrule` | job segment slot | Check the outcome of a job against the first beat of a segment on its tag: LLR_TAG only if the segment started no later than the job's entry, a decode only if it started after the job's descriptor arrived |
+| `wrmark` | addr data strb resp | Register write whose handshake cycle (the later of AW and W) is kept for `armrace` |
+| `armrace` | segment | Check an arm written with `wrmark` against the segment's first offer: refused if the beat was offered in the arm's handshake cycle or earlier (and then held exactly one cycle), taken if it was offered later |
+| `armsummary` | | Report the arm race rounds and fail if none offered the first beat in the arm's handshake cycle |
 | `kickgate` | ring delay | Write RING_PROD and open the stream gate `delay` cycles after its AW and W handshake |
 | `racerule` | job segment descslot readslot | Check a job that became a reader while the segment's first beat was offered: LLR_TAG only if the segment was held exactly one cycle and taken no later than the job's entry, a decode only with the segment taken after the job's last watched LLR read |
 | `racesummary` | | Report the race rounds and check that one offer distance from the descriptor separates the LLR_TAG rounds from the decodes |
@@ -178,7 +181,7 @@ following table.
 | `top_cover_pool_exact` | handset | Pool at 16 entries (ring 0 with ten, the others with two), a further job kept in its ring |
 | `top_tim_arbiter_all`, `top_tim_arbiter_all_smallcell` | both | Descriptor fetch, accumulating intake, recovery, encoder and result writer in flight together under latency and backpressure, address windows per ID, bursts answered per ID, accumulated buffer and counters |
 | `top_tim_stream_two_tags`, `top_tim_stream_two_tags_smallcell` | both | Back-to-back segments on two open tags, then a segment on an open tag followed at once by one on a tag with a reader: one cycle of hold on an idle open tag, the second held past the reader's last LLR read, both buffers and the decodes of both generations against the model |
-| `top_tim_stream_arm_next_cycle`, `top_tim_stream_arm_next_cycle_smallcell` | both | First arm and re-arm to a new buffer and mode with the first beat offered in the cycle after the arm's register handshake (and one cycle later): arm taken, beat held at least two cycles, segment in the new buffer, old buffer unchanged, decode against the model |
+| `top_tim_stream_arm_next_cycle`, `top_tim_stream_arm_next_cycle_smallcell` | both | First arm and re-arm to a new buffer and mode with the first beat offered in the cycle after the arm's register handshake (and one cycle later): arm taken, beat held at least two cycles, segment in the new buffer, old buffer unchanged, decode against the model. Then the first beat offered from three cycles before to ten after the arm's handshake: refused up to the handshake cycle, taken after it |
 | `top_tim_stream_reader_race`, `top_tim_stream_reader_race_smallcell` | both | A reader of the current generation enters the pool while the next first beat of its tag is offered, the offer swept in one-cycle steps from 9 cycles before to 39 cycles after the descriptor arrives: LLR_TAG or a decode held past the reader's reads, one threshold between them |
 | `top_tim_cpl_full_mixed`, `top_tim_cpl_full_mixed_smallcell` | both | Completion ring of 4 held full three times with decodes, encodes, INVALID, DEADLINE and LLR_TAG results (and a segmented UCI in the small-cell build) queued behind it, counters at the end |
 
