@@ -177,7 +177,9 @@ nodes are listed in the following table.
      - model_spc (164 entries and 12 SPC shortcut nodes for that code, K
        entries on every random code, clean decode with SPC on),
        model_cases (SPC construction cases against the CRC of real
-       codewords); core and top-level tests with SPC on
+       codewords); core_handset_spc, core_smallcell_spc, core_layout_spc, the
+       core_*_spc_review tests, top_decode_spc, top_sr_spc1_dci and the
+       other top-level tests with SPC on
    * - SR-SPC-2
      - high
      - The first wording allowed SPC rules that differ from the full tree.
@@ -195,4 +197,49 @@ nodes are listed in the following table.
      - model_spc (rule against the full-tree walk on random codes of both
        builds and on single nodes, m 4 to 64 and L 1 to 8, ties listed
        apart; the three vectors, matched by the rule and missed by each
-       rejected rule); core and top-level tests with SPC on
+       rejected rule); core_handset_spc, core_smallcell_spc, core_layout_spc, the
+       core_*_spc_review tests, top_decode_spc, top_sr_spc1_dci and the
+       other top-level tests with SPC on
+
+The cases of the review of the whole-block timing plan are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-TIM-1
+     - high
+     - A TREADY taken from a flop or a skid buffer cannot see the tag of
+       the beat it accepts. A segment on tag 1 ends at cycle t and the
+       first beat of a segment on tag 3, which has a reader, is offered at
+       t + 1, so the beat is taken and tag 3's buffer changes under its
+       reader. An arm of tag 3 completing at cycle a with a first beat on
+       tag 3 at a + 1 fails the same way.
+     - No skid buffer sits in front of the tag check. TREADY is low in the
+       first cycle a segment's first beat is offered and rises one cycle
+       later only if the tag may open, judged from registered tag state
+       that changes in the cycle an arm or a new reader takes effect
+       (interface specification, sections 2.3 and 6.3).
+     - top_tim_stream_two_tags, top_tim_stream_arm_next_cycle,
+       top_tim_stream_reader_race and their small-cell runs (first beat
+       held while the tag has a reader, buffer unchanged under the reader,
+       decodes against the model, an arm taken when the first beat comes
+       one cycle after it and refused when the beat comes in its handshake
+       cycle or earlier, one threshold between LLR_TAG and a held segment
+       in the reader race, TREADY low in every first offered cycle)
+   * - SR-TIM-2
+     - medium
+     - The Liberty models written by OpenSTA's write_timing_model hold the
+       maximum delays of one corner, so the hierarchical timing run cannot
+       check hold across unit boundaries at the fast corner.
+     - The hierarchical run checks setup at the slow corner only. Hold
+       across unit boundaries is checked only where a layout is run, and
+       the README says so.
+     - ``make synth-top`` (reports setup only and states that hold is not
+       checked across boundaries)

@@ -108,6 +108,8 @@ class Scenario:
         self.cpl_addr = self.alloc(16 * 4096)
         self.tag_addr = {}
         self.generation = {}
+        self.track_ids = False
+        self.statuses = []
 
     # low-level commands
 
@@ -154,6 +156,10 @@ class Scenario:
     def watch(self, slot, requester, low, high):
         self.emit("watch", slot, requester, low, high)
 
+    def window(self, requester, write, low, high):
+        if self.track_ids:
+            self.emit("idwin", requester, int(write), low & ~15, (high + 15) & ~15)
+
     def reset(self, event, nth, hold):
         self.emit("reset", event, nth, hold)
         self.generation = {}
@@ -176,7 +182,9 @@ class Scenario:
         self.shortcuts = tuple(shortcuts) + ((True,) if self.spc else ())
         for ring, size in enumerate(ring_sizes):
             self.emit("ring", ring, self.ring_addr[ring], size)
+            self.window(ID_DESC, False, self.ring_addr[ring], self.ring_addr[ring] + 64 * size)
         self.emit("cpl", self.cpl_addr, cpl_size)
+        self.window(ID_RESULT, True, self.cpl_addr, self.cpl_addr + 16 * cpl_size)
         self.wr(REG_IRQ_COALESCE, coalesce)
         self.wr(REG_IRQ_MASK, 3)
         self.wr(REG_CTRL, self.ctrl_value())
@@ -185,6 +193,8 @@ class Scenario:
         if addr is None:
             addr = self.alloc(8192 + 64)
         self.tag_addr[tag] = addr
+        self.window(ID_INTAKE, False, addr, addr + length)
+        self.window(ID_INTAKE, True, addr, addr + length)
         self.wr(tag_reg(tag, TAG_ADDR), addr)
         self.wr(tag_reg(tag, TAG_LEN), length)
         self.wr(tag_reg(tag, TAG_CFG), (1 << 31) | int(accumulate))
@@ -215,6 +225,7 @@ class Scenario:
 
     def expect(self, job_id, status, flags=0, result=None, cycles=0, bound=0, bits=None):
         result = result or {}
+        self.statuses.append(status)
         words = pack_bits(bits) if bits is not None else []
         nbits = len(bits) if bits is not None else 0
         self.emit("exp", job_id, status, flags, result.get("rnti_idx", 0), result.get("metric", 0),
@@ -253,6 +264,8 @@ class Scenario:
                 self.mem(in_addr, pack_bytes(llrs))
         if result_addr is None:
             result_addr = self.alloc(32 + 16 * ((a + 127) // 128))
+        self.window(ID_REC, False, in_addr, in_addr + e)
+        self.window(ID_RESULT, True, result_addr, result_addr + 32 + 16 * ((a + 127) // 128))
         words = self.descriptor(job_type, job_id, a, e, list_size, tag, gen, shift, rntis, deadline, in_addr,
                                 result_addr, rnti_count=rnti_count)
         if status is None:
@@ -281,6 +294,9 @@ class Scenario:
         out_addr = self.alloc(16 * ((e + 127) // 128) + 16) + out_offset
         result_addr = self.alloc(32)
         self.mem(in_addr, pack_bits(payload))
+        self.window(ID_ENC, False, in_addr, in_addr + max(16, (a + 7) // 8))
+        self.window(ID_ENC, True, out_addr, out_addr + (e + 7) // 8)
+        self.window(ID_RESULT, True, result_addr, result_addr + 32)
         words = self.descriptor(job_type, job_id, a, e, 0, None, 0, 0, (rnti,), deadline, in_addr, result_addr,
                                 out_addr)
         if status is None:
@@ -1206,6 +1222,7 @@ def scenario_dr9(sc):
     sc.emit("swait", 2000000)
     sc.done(2000000)
     sc.emit("latency", 10 + coresets - 1, first_candidate, last_candidate, 48000)
+    sc.emit("concur", 1, 1)
     sc.finish()
 
 
@@ -1767,6 +1784,346 @@ def scenario_cover_pool(sc):
     sc.finish()
 
 
+# ----------------------------------------------------------------------------
+# Unit boundary handshakes
+# ----------------------------------------------------------------------------
+
+def expect_counters(sc):
+    done = sum(status in (ST_OK, ST_CRC_FAIL) for status in sc.statuses)
+    sc.rd(REG_CNT["DONE"], done)
+    sc.rd(REG_CNT["CRC_FAIL"], sum(status == ST_CRC_FAIL for status in sc.statuses))
+    sc.rd(REG_CNT["REJECT"], len(sc.statuses) - done)
+    sc.rd(REG_CNT["DEADLINE"], sum(status == ST_DEADLINE for status in sc.statuses))
+
+
+def combining_job(sc):
+    if sc.build == "handset":
+        return DEC_PBCH, 32, 864, ()
+    return DEC_UCI, 60, 864, ()
+
+
+def scenario_arbiter_all(sc):
+    sc.start(watchdog=4_000_000)
+    sc.track_ids = True
+    sc.emit("bp", 25, 15, 25, 15, 15)
+    sc.emit("lat", 0xFFFFFFFF, 40, 120)
+    sc.comment("the rarest requesters wait longest, so their bursts overlap the others")
+    sc.emit("lat", ID_DESC, 200, 300)
+    sc.emit("lat", ID_ENC, 200, 300)
+    sc.setup()
+
+    sc.comment("long accumulate segments without readers keep the intake reading")
+    fill_tag, fill_len = 9, 8192
+    fill_buffer = sc.arm(fill_tag, fill_len, accumulate=True)
+    sc.emit("zero", fill_buffer, fill_len)
+    fill = np.zeros(fill_len, dtype=np.int8)
+    fills = [sc.channel(sc.rng.integers(0, 2, fill_len), 0.0, 40.0) for _ in range(8)]
+
+    sc.comment("combining tag with one job per generation")
+    comb_tag = 8
+    job_type, a, e, rntis = combining_job(sc)
+    comb_buffer = sc.arm(comb_tag, e, accumulate=True)
+    sc.emit("zero", comb_buffer, e)
+    _, bits = sc.codeword(job_type, a, e)
+    blocks = [sc.channel(bits, -2.0, 12.0) for _ in range(4)]
+    running = np.zeros(e, dtype=np.int8)
+    for gen, block in enumerate(blocks, start=1):
+        running = accumulate(running, block)
+        sc.decode(job_type, a, e, 8, 0, llrs=running.copy(), tag=comb_tag, gen=gen, in_addr=comb_buffer,
+                  rntis=rntis)
+
+    for index, segment in enumerate(fills):
+        sc.stream(1 + 2 * index, fill_tag, segment, gap=0)
+        fill = accumulate(fill, segment)
+        if index % 2:
+            sc.stream(2 + 2 * index, comb_tag, blocks[index // 2], gap=0)
+
+    sc.comment("decodes and encodes on every ring, fetched while the others run")
+    for _ in range(40):
+        random_decode(sc, kick=False)
+    for _ in range(16):
+        random_encode(sc, kick=False)
+    for ring in range(4):
+        sc.emit("kick", ring)
+
+    sc.emit("swait", 1000000)
+    sc.done(1000000)
+    sc.emit("quiet", 20000)
+    sc.comment("accumulated buffer of the long segments")
+    sc.emit("memchk", fill_buffer, fill_len // 4, *pack_bytes(fill))
+    sc.emit("concur", 0, 100)
+    expect_counters(sc)
+    sc.finish()
+
+
+def mixed_round(sc, tag):
+    random_decode(sc, ring=0)
+    random_encode(sc, ring=1)
+    sc.decode(7, 40, 200, 4, 2, status=ST_INVALID)
+    random_decode(sc, ring=3)
+    sc.decode(DEC_DCI if sc.build == "handset" else DEC_UCI, 40, 200, 4, 1, deadline=5, status=ST_DEADLINE)
+    job_type, a, e, rntis = tag_job(sc)
+    sc.decode(job_type, a, e, 4, 2, tag=tag, gen=0x80, in_addr=sc.tag_addr[tag], rntis=rntis, status=ST_LLR_TAG)
+    if sc.build == "smallcell":
+        sc.decode(DEC_UCI, 400, 1200, 4, 0, snr_db=4.0)
+    random_encode(sc, ring=3)
+    random_decode(sc, ring=2)
+
+
+def scenario_cpl_full_mixed(sc):
+    sc.start()
+    sc.track_ids = True
+    sc.emit("bp", 0, 10, 0, 0, 40)
+    size = 4
+    sc.setup(cpl_size=size)
+    tag = 3
+    sc.arm(tag, 432)
+    for round_index in range(3):
+        written = len(sc.statuses)
+        sc.comment(f"round {round_index}: consumer stopped, every kind of result queued behind a full ring")
+        sc.emit("cpause", 1)
+        mixed_round(sc, tag)
+        full = (written + size - 1) % size
+        sc.poll(REG_CPL_PROD, full, timeout=100000)
+        sc.wait(4000)
+        sc.rd(REG_CPL_PROD, full)
+        sc.rd(REG_STATUS, 0, 0x10)
+        sc.emit("cpause", 0)
+        sc.done()
+    sc.emit("quiet", 20000)
+    expect_counters(sc)
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Registered stream ready
+# ----------------------------------------------------------------------------
+
+def stream_setup(sc):
+    sc.start()
+    sc.setup()
+    sc.emit("cfg", "streamrule", 1)
+
+
+def expect_buffer(sc, addr, llrs):
+    sc.emit("memchk", addr, (len(llrs) + 3) // 4, *pack_bytes(llrs))
+
+
+def settle_tag(sc, tag):
+    """Wait until the tag's last segment has every response and its generation shows."""
+    sc.poll(tag_reg(tag, TAG_STATE), 0x100 | (sc.generation.get(tag, 0) & 0xFF), 0x3FF, timeout=20000)
+    sc.wait(8)
+
+
+def two_tags_round(sc, open_tag, open_len, held_tag, accumulate_mode, contents, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    held_buffer = sc.tag_addr[held_tag]
+    open_buffer = sc.tag_addr[open_tag]
+    gen = sc.generation[held_tag]
+    following = tag_segment(sc, job_type, a, e, rntis)
+    quiet = sc.channel(sc.rng.integers(0, 2, open_len), 0.0, 30.0)
+    after = after_segment(contents, following, accumulate_mode)
+    mode = "accumulate" if accumulate_mode else "overwrite"
+    sc.comment(f"{open_len} LLRs on tag {open_tag}, then at once tag {held_tag} ({mode}) under a reader")
+    sc.emit("lat", ID_REC, 1500, 1600)
+    sc.watch(0, ID_REC, held_buffer, held_buffer + e)
+    sc.decode(job_type, a, e, 4, 0, llrs=contents, tag=held_tag, gen=gen, in_addr=held_buffer, rntis=rntis)
+    sc.poll(tag_reg(held_tag, TAG_STATE), 0, 0x1F0000, equal=False, timeout=20000)
+    sc.stream(segment_id, open_tag, quiet, gap=0)
+    sc.stream(segment_id + 1, held_tag, following, gap=0)
+    sc.emit("swait", 400000)
+    sc.done()
+    sc.emit("lat", ID_REC, 2, 24)
+    settle_tag(sc, open_tag)
+    settle_tag(sc, held_tag)
+    sc.emit("beat", segment_id)
+    sc.emit("beat", segment_id + 1)
+    sc.comment("an idle open tag costs exactly one cycle, the tag under a reader waits for its last read")
+    sc.emit("hold", segment_id, 1, 1)
+    sc.emit("after", segment_id + 1, 0)
+    expect_buffer(sc, open_buffer, quiet)
+    expect_buffer(sc, held_buffer, after)
+    sc.decode(job_type, a, e, 2, 1, llrs=after, tag=held_tag, gen=(gen + 1) & 0xFF, in_addr=held_buffer,
+              rntis=rntis)
+    sc.done()
+    return after
+
+
+def scenario_stream_two_tags(sc):
+    stream_setup(sc)
+    job_type, a, e, rntis = tag_job(sc)
+    segment_id = 1
+    sc.comment("two open tags back to back, the second first beat in the cycle after the first TLAST")
+    for first_len, second_len in ((8, 432), (432, 8), (1000, 64)):
+        first = sc.channel(sc.rng.integers(0, 2, first_len), 0.0, 30.0)
+        second = sc.channel(sc.rng.integers(0, 2, second_len), 0.0, 30.0)
+        first_buffer = sc.arm(2, first_len)
+        second_buffer = sc.arm(4, second_len)
+        sc.wait(20)
+        sc.stream(segment_id, 2, first, gap=0)
+        sc.stream(segment_id + 1, 4, second, gap=0)
+        sc.emit("swait", 50000)
+        settle_tag(sc, 2)
+        settle_tag(sc, 4)
+        sc.emit("beat", segment_id)
+        sc.emit("beat", segment_id + 1)
+        sc.emit("hold", segment_id, 1, 1)
+        sc.emit("hold", segment_id + 1, 1, 1000)
+        expect_buffer(sc, first_buffer, first)
+        expect_buffer(sc, second_buffer, second)
+        segment_id += 2
+    for held_tag, open_tag, accumulate_mode in ((3, 1, False), (12, 5, True)):
+        buffer = sc.arm(held_tag, e, accumulate=accumulate_mode)
+        sc.emit("zero", buffer, e + 16)
+        contents = tag_segment(sc, job_type, a, e, rntis)
+        sc.stream(segment_id, held_tag, contents, gap=0)
+        sc.emit("swait", 50000)
+        settle_tag(sc, held_tag)
+        segment_id += 1
+        if accumulate_mode:
+            contents = accumulate(np.zeros(e, dtype=np.int8), contents)
+        for open_len in (8, 64, 1000):
+            sc.arm(open_tag, open_len)
+            contents = two_tags_round(sc, open_tag, open_len, held_tag, accumulate_mode, contents, segment_id)
+            segment_id += 2
+    sc.emit("firstbeats", 0)
+    sc.finish()
+
+
+def arm_next_round(sc, tag, accumulate_mode, delay, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    gen = sc.generation.get(tag, 0)
+    old_buffer = sc.tag_addr.get(tag)
+    previous = sc.contents.get(tag)
+    buffer = sc.alloc(e + 64)
+    contents = sc.channel(sc.rng.integers(0, 2, e), 0.0, 20.0)
+    sc.mem(buffer, pack_bytes(contents))
+    following = tag_segment(sc, job_type, a, e, rntis)
+    after = after_segment(contents, following, accumulate_mode)
+    mode = "accumulate" if accumulate_mode else "overwrite"
+    what = "first arm" if old_buffer is None else "re-arm"
+    sc.comment(f"{what} of tag {tag} to a new buffer in {mode} mode, first beat {delay + 1} cycles after the arm")
+    if old_buffer is not None:
+        settle_tag(sc, tag)
+    sc.gate(True)
+    sc.stream(segment_id, tag, following, gap=0)
+    sc.wr(tag_reg(tag, TAG_ADDR), buffer)
+    sc.wr(tag_reg(tag, TAG_LEN), e)
+    sc.wrgate(tag_reg(tag, TAG_CFG), (1 << 31) | int(accumulate_mode), delay)
+    sc.tag_addr[tag] = buffer
+    sc.emit("swait", 100000)
+    sc.emit("beat", segment_id)
+    sc.comment("a beat that meets a waiting arm is decided again after the arm is applied")
+    sc.emit("hold", segment_id, 2 if delay == 0 else 1, 100000)
+    sc.comment("the arm is taken and the segment lands in the new buffer")
+    sc.rd(REG_ERR_STATUS, 0, ERR_TAG_REARM | ERR_TAG_LEN)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x100 | ((gen + 1) & 0xFF), 0x7FF, timeout=20000)
+    expect_buffer(sc, buffer, after)
+    if old_buffer is not None and previous is not None:
+        sc.comment("the old buffer keeps the previous segment")
+        expect_buffer(sc, old_buffer, previous)
+    sc.decode(job_type, a, e, 4, 0, llrs=after, tag=tag, gen=(gen + 1) & 0xFF, in_addr=buffer, rntis=rntis)
+    sc.done()
+    sc.contents[tag] = after
+
+
+def arm_race_round(sc, tag, delay, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    buffer = sc.alloc(e + 64)
+    following = tag_segment(sc, job_type, a, e, rntis)
+    sc.comment(f"gate opens {delay} cycles after the TAG_LEN write, then the arm of tag {tag} to a new buffer")
+    settle_tag(sc, tag)
+    sc.gate(True)
+    sc.stream(segment_id, tag, following, gap=0)
+    sc.wr(tag_reg(tag, TAG_ADDR), buffer)
+    sc.wrgate(tag_reg(tag, TAG_LEN), e, delay)
+    sc.emit("wrmark", tag_reg(tag, TAG_CFG), 1 << 31, 0xF, OKAY)
+    sc.emit("swait", 100000)
+    settle_tag(sc, tag)
+    sc.emit("armrace", segment_id)
+    sc.wr(REG_ERR_STATUS, ERR_TAG_REARM)
+    sc.comment("a refused arm leaves the tag armed as before, so it is armed again to a known buffer")
+    sc.arm(tag, e, addr=buffer)
+    sc.wait(4)
+    sc.rd(REG_ERR_STATUS, 0, ERR_TAG_REARM)
+    sc.contents[tag] = None
+
+
+def scenario_stream_arm_next_cycle(sc):
+    stream_setup(sc)
+    sc.contents = {}
+    segment_id = 1
+    tag = 6
+    for accumulate_mode, delay in ((False, 0), (True, 0), (False, 1), (True, 0), (False, 0)):
+        arm_next_round(sc, tag, accumulate_mode, delay, segment_id)
+        segment_id += 1
+    sc.comment("first beat offered around the arm's handshake, one cycle apart")
+    for delay in list(range(0, 14)) + list(range(2, 9)):
+        arm_race_round(sc, tag, delay, segment_id)
+        segment_id += 1
+    sc.emit("armsummary")
+    sc.comment("first arm after reset")
+    for accumulate_mode in (False, True):
+        sc.reset(EV_NOW, 0, 3)
+        sc.tag_addr = {}
+        sc.contents = {}
+        sc.setup()
+        sc.emit("cfg", "streamrule", 1)
+        arm_next_round(sc, tag, accumulate_mode, 0, segment_id)
+        segment_id += 1
+    sc.emit("firstbeats", 0)
+    sc.finish(err_allow=ERR_TAG_REARM)
+
+
+def reader_race_round(sc, tag, contents, delay, segment_id):
+    job_type, a, e, rntis = tag_job(sc)
+    buffer = sc.tag_addr[tag]
+    gen = sc.generation[tag]
+    following = tag_segment(sc, job_type, a, e, rntis)
+    sc.comment(f"first beat offered {delay + 1} cycles after the RING_PROD write of a reader of generation {gen}")
+    settle_tag(sc, tag)
+    sc.gate(True)
+    sc.stream(segment_id, tag, following, gap=0)
+    sc.watch(0, ID_REC, buffer, buffer + e)
+    job_id, _ = sc.decode(job_type, a, e, 4, 0, llrs=contents, tag=tag, gen=gen, in_addr=buffer, rntis=rntis,
+                          flags=FLAG_ALT_TAG, kick=False)
+    sc.emit("watchdesc", 1, job_id)
+    sc.emit("kickgate", 0, delay)
+    sc.emit("entered", job_id, 20000)
+    sc.emit("swait", 100000)
+    sc.done()
+    sc.emit("beat", segment_id)
+    sc.emit("racerule", job_id, segment_id, 1, 0)
+    settle_tag(sc, tag)
+    expect_buffer(sc, buffer, following)
+    return following
+
+
+def scenario_stream_reader_race(sc):
+    stream_setup(sc)
+    sc.emit("lat", ID_DESC, 2, 2)
+    sc.emit("lat", ID_REC, 200, 200)
+    job_type, a, e, rntis = tag_job(sc)
+    tag = 7
+    sc.arm(tag, e)
+    contents = tag_segment(sc, job_type, a, e, rntis)
+    segment_id = 1
+    sc.stream(segment_id, tag, contents, gap=0)
+    sc.emit("swait", 50000)
+    segment_id += 1
+    for delay in range(0, 49):
+        contents = reader_race_round(sc, tag, contents, delay, segment_id)
+        segment_id += 1
+    sc.emit("racesummary")
+    sc.emit("lat", ID_DESC, 2, 24)
+    sc.emit("lat", ID_REC, 2, 24)
+    sc.comment("the last generation still decodes")
+    sc.decode(job_type, a, e, 8, 2, llrs=contents, tag=tag, gen=sc.generation[tag], in_addr=sc.tag_addr[tag],
+              rntis=rntis)
+    sc.emit("firstbeats", 0)
+    sc.finish()
+
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -1811,6 +2168,11 @@ SCENARIOS = {
     "cover_mem_errors":      scenario_cover_mem_errors,
     "cover_reset":           scenario_cover_reset,
     "cover_pool":            scenario_cover_pool,
+    "arbiter_all":           scenario_arbiter_all,
+    "cpl_full_mixed":        scenario_cpl_full_mixed,
+    "stream_two_tags":       scenario_stream_two_tags,
+    "stream_arm_next_cycle": scenario_stream_arm_next_cycle,
+    "stream_reader_race":    scenario_stream_reader_race,
 }
 
 

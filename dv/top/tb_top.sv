@@ -440,6 +440,209 @@ module tb_top;
       s_axil_rvalid, s_axil_rready, 256'({s_axil_rdata, s_axil_rresp})
   ));
 
+  // handshake cycle of a marked register write, the later of AW and W
+  bit          mark_pending = 1'b0;
+  bit          mark_aw = 1'b0;
+  bit          mark_w = 1'b0;
+  logic [31:0] mark_cycle_write = '0;
+  int          arm_offsets           [$];
+
+  always @(posedge clk) begin
+    if (mark_pending) begin
+      if (s_axil_awvalid && s_axil_awready) mark_aw = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) mark_w = 1'b1;
+      if (mark_aw && mark_w) begin
+        mark_cycle_write = cycle_count;
+        mark_pending     = 1'b0;
+        mark_aw          = 1'b0;
+        mark_w           = 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Memory port monitor
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned NUM_IDS = 1 << MEM_ID_W;
+
+  typedef struct {
+    int unsigned id;
+    bit          write;
+    logic [31:0] low;
+    logic [31:0] high;
+  } window_t;
+
+  // bursts in flight per ID, from the address handshake to the last response
+  int      reads_open           [NUM_IDS];
+  int      writes_open          [NUM_IDS];
+  longint  reads_issued         [NUM_IDS];
+  longint  reads_closed         [NUM_IDS];
+  longint  writes_issued        [NUM_IDS];
+  longint  writes_closed        [NUM_IDS];
+  window_t windows              [      $];
+  longint  all_busy_cycles = 0;
+  longint  fill_busy_cycles = 0;
+  longint  ar_switches = 0;
+  int      last_arid = -1;
+
+  initial begin
+    for (int id = 0; id < NUM_IDS; id++) begin
+      reads_open[id]    = 0;
+      writes_open[id]   = 0;
+      reads_issued[id]  = 0;
+      reads_closed[id]  = 0;
+      writes_issued[id] = 0;
+      writes_closed[id] = 0;
+    end
+  end
+
+  // a burst outside every window of its ID and direction went to the wrong requester
+  function automatic void check_window(bit write, logic [3:0] id, logic [31:0] addr,
+                                       logic [7:0] len);
+    automatic logic [31:0] last = {addr[31:4], 4'd0} + (32'(len) + 32'd1) * 32'd16;
+    automatic bit          known = 1'b0;
+    automatic bit          matched = 1'b0;
+    foreach (windows[i]) begin
+      if (windows[i].id == int'(id) && windows[i].write == write) begin
+        known = 1'b1;
+        if (addr >= windows[i].low && last <= windows[i].high) matched = 1'b1;
+      end
+    end
+    if (windows.size() != 0 && !matched) begin
+      fail($sformatf(
+           "%s burst of ID %0d at %08h len %0d is outside %s",
+           write ? "write" : "read",
+           id,
+           addr,
+           len,
+           known ? "every window of that ID" : "any window (ID unused)"
+           ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      // bursts cut by the reset are neither lost nor answered
+      for (int id = 0; id < NUM_IDS; id++) begin
+        reads_issued[id]  = reads_closed[id];
+        writes_issued[id] = writes_closed[id];
+        reads_open[id]    = 0;
+        writes_open[id]   = 0;
+      end
+      last_arid = -1;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        check_window(1'b0, m_axi_arid, m_axi_araddr, m_axi_arlen);
+        reads_open[m_axi_arid]++;
+        reads_issued[m_axi_arid]++;
+        if (last_arid >= 0 && last_arid != int'(m_axi_arid)) ar_switches++;
+        last_arid = int'(m_axi_arid);
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        check_window(1'b1, m_axi_awid, m_axi_awaddr, m_axi_awlen);
+        writes_open[m_axi_awid]++;
+        writes_issued[m_axi_awid]++;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+        reads_open[m_axi_rid]--;
+        reads_closed[m_axi_rid]++;
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        writes_open[m_axi_bid]--;
+        writes_closed[m_axi_bid]++;
+      end
+
+      // descriptor fetch, intake reads, recovery, encoder and result writer together
+      if (reads_open[0] > 0 && reads_open[1] > 0 && reads_open[2] > 0 &&
+          (reads_open[3] > 0 || writes_open[3] > 0) && writes_open[4] > 0)
+        all_busy_cycles++;
+      if (reads_open[1] > 0 && reads_open[2] > 0) fill_busy_cycles++;
+    end
+  end
+
+  // every burst answered and the memory model empty
+  task automatic wait_quiet(longint timeout);
+    automatic longint start = cycles;
+    forever begin
+      automatic bit busy = u_mem.aw_queue.size() != 0 || u_mem.w_queue.size() != 0;
+      for (int id = 0; id < NUM_IDS; id++) begin
+        if (reads_open[id] != 0 || writes_open[id] != 0) busy = 1'b1;
+        if (u_mem.r_pending[id].size() != 0 || u_mem.b_pending[id].size() != 0) busy = 1'b1;
+      end
+      if (!busy) break;
+      if (cycles - start > timeout) begin
+        fail($sformatf(
+             "memory port still busy after %0d cycles (write queue %0d, data queue %0d)",
+             timeout,
+             u_mem.aw_queue.size(),
+             u_mem.w_queue.size()
+             ));
+        break;
+      end
+      @(posedge clk);
+    end
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (reads_issued[id] != 0 || writes_issued[id] != 0) begin
+        $display(
+            "RESULT bursts: ID %0d read %0d issued %0d answered, write %0d issued %0d answered",
+            id, reads_issued[id], reads_closed[id], writes_issued[id], writes_closed[id]);
+      end
+      if (reads_issued[id] != reads_closed[id] || writes_issued[id] != writes_closed[id]) begin
+        fail($sformatf("ID %0d: bursts issued and answered differ", id));
+      end
+      if (reads_open[id] < 0 || writes_open[id] < 0)
+        fail($sformatf("ID %0d: response without a burst", id));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stream first-beat monitor
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned MAX_SEGMENTS = 256;
+
+  // segment ids in stream order, as queued by the scenario
+  int     stream_ids            [           $];
+  bit     stream_first = 1'b1;
+  bit     stream_offered = 1'b0;
+  bit     stream_rule = 1'b1;
+  int     first_ready           [MAX_SEGMENTS];
+  longint first_beats = 0;
+  longint first_ready_high = 0;
+
+  // outcome of each reader race round against the offer's distance from the descriptor
+  int     race_offsets          [           $];
+  bit     race_tags             [           $];
+
+  initial for (int i = 0; i < MAX_SEGMENTS; i++) first_ready[i] = -1;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      stream_ids.delete();
+      stream_first   = 1'b1;
+      stream_offered = 1'b0;
+    end else if (s_axis_tvalid) begin
+      // TREADY in the first cycle a segment's first beat is offered
+      if (stream_first && !stream_offered) begin
+        automatic int segment = (stream_ids.size() != 0) ? stream_ids[0] : -1;
+        stream_offered = 1'b1;
+        first_beats++;
+        if (s_axis_tready) first_ready_high++;
+        if (segment >= 0) first_ready[segment] = int'(s_axis_tready);
+        if (stream_rule && s_axis_tready) begin
+          fail($sformatf(
+               "segment %0d: TREADY high in the first cycle its first beat was offered", segment));
+        end
+      end
+      if (s_axis_tready) begin
+        stream_first   = s_axis_tlast;
+        stream_offered = 1'b0;
+        if (s_axis_tlast && stream_ids.size() != 0) void'(stream_ids.pop_front());
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Register port driver
   // --------------------------------------------------------------------------
@@ -1046,6 +1249,7 @@ module tb_top;
             "litebp":     lite_bp = value;
             "interleave": u_mem.interleave = value[0];
             "errallow":   err_allow = value;
+            "streamrule": stream_rule = value[0];
             default:      fail($sformatf("unknown cfg %s", name));
           endcase
         end
@@ -1174,6 +1378,7 @@ module tb_top;
             for (int b = 0; b < 4; b++) if (4 * i + b < int'(llrs)) data.push_back(word[8*b+:8]);
           end
           u_src.push(segment, tag, gap, data);
+          stream_ids.push_back(segment);
         end
 
         "swait": begin
@@ -1328,9 +1533,10 @@ module tb_top;
 
         "beat": begin
           automatic int segment = int'(next_value());
-          $display("segment %0d first beat presented at %08h, taken at %08h, held %0d cycles",
-                   segment, 32'(u_src.first_cycle[segment]), 32'(u_src.accept_cycle[segment]),
-                   u_src.hold_cycles[segment]);
+          $display(
+              "segment %0d first beat presented at %08h, taken at %08h, held %0d cycles, TREADY %0d when first offered",
+              segment, 32'(u_src.first_cycle[segment]), 32'(u_src.accept_cycle[segment]),
+              u_src.hold_cycles[segment], first_ready[segment]);
         end
 
         "wrgate": begin
@@ -1350,6 +1556,82 @@ module tb_top;
             fail($sformatf("write %03h: resp %0d, expected %0d", addr, resp, want));
           $display("[%0t] host: write of %03h taken at %08h, stream gate opens %0d cycles later",
                    $time, addr, gate_write_cycle, delay);
+        end
+
+        "kickgate": begin
+          automatic int unsigned ring = next_value();
+          automatic int unsigned delay = next_value();
+          logic [1:0] resp;
+          bit ok;
+          lock_bus();
+          u_src.close_gate(delay);
+          gate_requests++;
+          lite_write(ring_reg(ring, RING_PROD), 32'(ring_prod[ring]), 4'hF, resp, ok);
+          unlock_bus();
+          if (ok && resp != RESP_OKAY)
+            fail($sformatf("RING_PROD write of ring %0d: resp %0d", ring, resp));
+          $display(
+              "[%0t] host: RING_PROD of ring %0d taken at %08h, stream gate opens %0d cycles later",
+              $time, ring, gate_write_cycle, delay);
+        end
+
+        "wrmark": begin
+          automatic logic [11:0] addr = 12'(next_value());
+          automatic logic [31:0] data = next_value();
+          automatic logic [3:0] strb = 4'(next_value());
+          automatic logic [1:0] want = 2'(next_value());
+          logic [1:0] resp;
+          bit ok;
+          lock_bus();
+          mark_pending = 1'b1;
+          lite_write(addr, data, strb, resp, ok);
+          unlock_bus();
+          if (ok && resp != want)
+            fail($sformatf("write %03h: resp %0d, expected %0d", addr, resp, want));
+        end
+
+        "armrace": begin
+          automatic int segment = int'(next_value());
+          logic [31:0] value;
+          reg_read(REG_ERR_STATUS, value);
+          err_seen |= value;
+          if (u_src.accept_cycle[segment] < 0) begin
+            fail($sformatf("segment %0d was never accepted", segment));
+          end else begin
+            automatic logic [31:0] offered = 32'(u_src.first_cycle[segment]) + 32'd1;
+            automatic int offset = int'(offered - mark_cycle_write);
+            automatic bit refused = value[4];
+            $display(
+                "RESULT arm race: segment %0d offered %0d cycles after the arm's handshake, held %0d, arm %s",
+                segment, offset, u_src.hold_cycles[segment], refused ? "refused" : "taken");
+            arm_offsets.push_back(offset);
+            // the arm waits from the cycle after its handshake, and a beat offered from then on waits for it
+            if (offset >= 1 && refused)
+              fail($sformatf(
+                   "arm refused although segment %0d was offered after it started waiting", segment
+                   ));
+            if (offset <= 0 && !refused)
+              fail($sformatf(
+                   "arm taken although segment %0d was decided before it started waiting", segment
+                   ));
+            if (offset <= 0 && u_src.hold_cycles[segment] != 1)
+              fail($sformatf(
+                   "segment %0d decided ahead of the arm but held %0d cycles",
+                   segment,
+                   u_src.hold_cycles[segment]
+                   ));
+          end
+        end
+
+        "armsummary": begin
+          automatic bit at_handshake = 1'b0;
+          foreach (arm_offsets[i]) if (arm_offsets[i] == 0) at_handshake = 1'b1;
+          $display(
+              "RESULT arm race: %0d rounds, %s with the first beat offered in the handshake cycle",
+              arm_offsets.size(), at_handshake ? "one or more" : "none");
+          // the cycle after the handshake is covered by the arm written through wrgate
+          if (!at_handshake)
+            fail("no arm race round offered the first beat in the arm's handshake cycle");
         end
 
         "cplfail": begin
@@ -1511,6 +1793,145 @@ module tb_top;
                    id
                    ));
             end
+          end
+        end
+
+        "idwin": begin
+          automatic window_t window;
+          window.id    = next_value();
+          window.write = next_value() != 0;
+          window.low   = next_value();
+          window.high  = next_value();
+          windows.push_back(window);
+        end
+
+        "quiet": wait_quiet(longint'(next_value()));
+
+        "memchk": begin
+          automatic logic [31:0] addr = next_value();
+          automatic int unsigned count = next_value();
+          automatic int unsigned mismatches = 0;
+          for (int i = 0; i < count; i++) begin
+            automatic logic [31:0] want = next_value();
+            automatic logic [31:0] actual = u_mem.read_word(addr + 32'(4 * i));
+            if (actual !== want) begin
+              if (mismatches < 4) begin
+                fail($sformatf(
+                     "memory word at %08h: expected %08h, observed %08h",
+                     addr + 32'(4 * i),
+                     want,
+                     actual
+                     ));
+              end
+              mismatches++;
+            end
+          end
+          if (mismatches > 4)
+            fail($sformatf("%0d of %0d words from %08h differ in all", mismatches, count, addr));
+        end
+
+        "concur": begin
+          automatic int unsigned kind = next_value();
+          automatic longint minimum = longint'(next_value());
+          automatic longint seen = (kind == 0) ? all_busy_cycles : fill_busy_cycles;
+          $display(
+              "RESULT concurrency: %0d cycles with all five requesters in flight, %0d with intake and recovery reads together, %0d read grant changes of ID",
+              all_busy_cycles, fill_busy_cycles, ar_switches);
+          if (seen < minimum) begin
+            fail($sformatf(
+                 "%0d cycles of %s, expected at least %0d",
+                 seen,
+                 (kind == 0) ? "all requesters in flight" : "intake and recovery reads",
+                 minimum
+                 ));
+          end
+        end
+
+        "firstbeats": begin
+          automatic longint want = longint'(next_value());
+          $display("RESULT stream: %0d first beats, TREADY high in the first offered cycle of %0d",
+                   first_beats, first_ready_high);
+          if (first_ready_high != want) begin
+            fail($sformatf(
+                 "TREADY high in the first offered cycle of %0d first beats, expected %0d",
+                 first_ready_high,
+                 want
+                 ));
+          end
+        end
+
+        "racerule": begin
+          automatic int id = int'(next_value());
+          automatic int segment = int'(next_value());
+          automatic int desc_slot = int'(next_value());
+          automatic int read_slot = int'(next_value());
+          if (!jobs.exists(id) || !jobs[id].seen || !jobs[id].entered) begin
+            fail($sformatf("race rule of job %0d without its completion or pool entry", id));
+          end else if (u_src.accept_cycle[segment] < 0 || u_mem.watch_beats[desc_slot] == 0) begin
+            fail($sformatf("segment %0d or the descriptor fetch of job %0d not seen", segment, id));
+          end else begin
+            automatic logic [31:0] fetched = u_mem.watch_last[desc_slot];
+            automatic logic [31:0] offered = 32'(u_src.first_cycle[segment]) + 32'd1;
+            automatic logic [31:0] taken = 32'(u_src.accept_cycle[segment]);
+            automatic int offset = int'(offered - fetched);
+            $display(
+                "RESULT race: job %0d descriptor in at %08h, segment %0d offered at %0d and taken at %0d cycles after it, %s",
+                id, fetched, segment, offset, int'(taken - fetched),
+                jobs[id].took_tag ? "LLR_TAG" : "decoded");
+            race_offsets.push_back(offset);
+            race_tags.push_back(jobs[id].took_tag);
+            // a decode needs the segment held past the reader's last LLR read
+            if (!jobs[id].took_tag) begin
+              if (u_mem.watch_beats[read_slot] == 0) begin
+                fail($sformatf("job %0d decoded without LLR reads in watch %0d", id, read_slot));
+              end else if (!cycle_after(taken, u_mem.watch_last[read_slot])) begin
+                fail($sformatf(
+                     "segment %0d taken at %08h, before the reader's last LLR read at %08h",
+                     segment,
+                     taken,
+                     u_mem.watch_last[read_slot]
+                     ));
+              end
+            end
+            // a segment that goes ahead of the reader is decided in the cycle it is offered
+            if (jobs[id].took_tag && u_src.hold_cycles[segment] != 1) begin
+              fail($sformatf(
+                   "job %0d got LLR_TAG, but segment %0d was held %0d cycles, expected 1",
+                   id,
+                   segment,
+                   u_src.hold_cycles[segment]
+                   ));
+            end
+            // LLR_TAG needs the segment to have opened before the job was in the pool
+            if (jobs[id].took_tag && cycle_after(taken, jobs[id].entered_by)) begin
+              fail($sformatf(
+                   "job %0d got LLR_TAG, but segment %0d opened at %08h, after the job entered the pool",
+                   id,
+                   segment,
+                   taken
+                   ));
+            end
+          end
+        end
+
+        "racesummary": begin
+          automatic int latest_tag = -1000000;
+          automatic int earliest_decode = 1000000;
+          foreach (race_offsets[i]) begin
+            if (race_tags[i] && race_offsets[i] > latest_tag) latest_tag = race_offsets[i];
+            if (!race_tags[i] && race_offsets[i] < earliest_decode)
+              earliest_decode = race_offsets[i];
+          end
+          $display(
+              "RESULT race: %0d rounds, LLR_TAG up to an offer %0d cycles after the descriptor, decodes from %0d",
+              race_offsets.size(), latest_tag, earliest_decode);
+          // one threshold: a later offer never takes the generation from a job that an earlier one left alone
+          if (latest_tag >= earliest_decode) begin
+            fail($sformatf(
+                 "LLR_TAG at offset %0d although a decode held an offer at %0d",
+                 latest_tag,
+                 earliest_decode
+                 ));
           end
         end
 

@@ -16,7 +16,11 @@ reset by `rst_ni` in the same cycle as the block.
 | Slot timer | `tb_slot_timer.sv` | Free-running cycle count from a chosen start value, slot strobe every 48,000 cycles by default |
 
 The memory model flags any burst that is not INCR with 16-byte beats, that
-crosses a 4 KB boundary, or whose WLAST is misplaced. Assertions in `tb_top`
+crosses a 4 KB boundary, or whose WLAST is misplaced. A monitor in `tb_top`
+counts the bursts of each ID from the address handshake to the last read
+beat or the write response, and can check every burst against address
+windows given per ID and direction. A second monitor records TREADY in the
+first cycle that each segment's first beat is offered. Assertions in `tb_top`
 check that VALID and payload stay stable until READY on the memory and
 register ports, and that every READY and VALID output of the block is low
 during reset and for two cycles after it.
@@ -40,6 +44,13 @@ wait longer than one slot period plus 5,000 cycles without an interrupt
 are an error. At the end, any ERR_STATUS bit outside the scenario's allowed
 set fails the test, and so does a non-zero CNT_MISS.
 
+A scenario that gives address windows (`idwin`) fails on any burst outside
+the windows of its ID and direction, which is how a burst routed to the
+wrong requester shows. `quiet` waits until no burst is open and the memory
+model holds nothing, then fails if the bursts issued and answered differ
+for any ID. With `cfg streamrule 1`, a first beat that finds TREADY high
+in the first cycle it is offered is an error.
+
 The run ends with `TEST PASSED` or `TEST FAILED`. A cycle watchdog fails a
 run that hangs.
 
@@ -59,7 +70,7 @@ the following table.
 
 | Command | Arguments | Action |
 |---|---|---|
-| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow` |
+| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow`, `streamrule` |
 | `mem` | addr count words | Write `count` 32-bit words into memory |
 | `zero` | addr bytes | Clear memory |
 | `wr` | addr data strb resp | Register write, check the response |
@@ -74,6 +85,8 @@ the following table.
 | `stream` | segment tag gap llrs words | Queue a segment, four LLRs per word, `gap` percent idle cycles |
 | `swait` | timeout | Wait until the stream is idle |
 | `hold` | segment min max | Check the cycles the segment was held at its first beat |
+| `beat` | segment | Report the cycles the segment's first beat was offered and taken, its hold and TREADY when it was first offered |
+| `firstbeats` | count | Report the first beats seen and check how many found TREADY high in their first offered cycle |
 | `wait` | cycles | Wait |
 | `done` | timeout | Wait until every posted job has completed |
 | `cpause` | flag | Stop or restart the completion consumer |
@@ -96,9 +109,19 @@ the following table.
 | `after` | segment slot | Check that the segment's first beat was taken after the last watched read beat |
 | `armrule` | job segment slot | Check a job against the arm before it: LLR_TAG only with ERR_STATUS bit 4 set, a decode only without it and with the segment taken after the job's last watched read beat |
 | `tagrule` | job segment slot | Check the outcome of a job against the first beat of a segment on its tag: LLR_TAG only if the segment started no later than the job's entry, a decode only if it started after the job's descriptor arrived |
+| `wrmark` | addr data strb resp | Register write whose handshake cycle (the later of AW and W) is kept for `armrace` |
+| `armrace` | segment | Check an arm written with `wrmark` against the segment's first offer: refused if the beat was offered in the arm's handshake cycle or earlier (and then held exactly one cycle), taken if it was offered later |
+| `armsummary` | | Report the arm race rounds and fail if none offered the first beat in the arm's handshake cycle |
+| `kickgate` | ring delay | Write RING_PROD and open the stream gate `delay` cycles after its AW and W handshake |
+| `racerule` | job segment descslot readslot | Check a job that became a reader while the segment's first beat was offered: LLR_TAG only if the segment was held exactly one cycle and taken no later than the job's entry, a decode only with the segment taken after the job's last watched LLR read |
+| `racesummary` | | Report the race rounds and check that one offer distance from the descriptor separates the LLR_TAG rounds from the decodes |
 | `cplfail` | | Make the write of the next completion entry fail and expect no entry there |
 | `cplerr` | | Check ERR_RESULT against the failed entry and that CPL_PROD moved past it |
 | `cycmax` | id limit | Report a job's decode cycle count and check it against a limit |
+| `idwin` | id write lo hi | Allow bursts of the ID and direction into [lo, hi) |
+| `quiet` | timeout | Wait until no burst is open, then check bursts issued against bursts answered per ID |
+| `memchk` | addr count words | Check `count` 32-bit words of memory |
+| `concur` | kind min | Report the cycles with all five requesters in flight and with intake and recovery reads in flight together, check kind 0 (all five) or 1 (the pair) against a minimum |
 | `end` | | Final checks |
 
 The `exp` flags are: 1 check the model fields and payload, 2 no record
@@ -139,7 +162,7 @@ following table.
 | `top_dr6_pool_reserve`, `top_dr6_tag_expiry` | handset | Ring 3 full of waiting jobs, expiry of jobs whose tag never arrives |
 | `top_dr7_uci_utilization` | small-cell | Core utilization for 40 short UCI jobs |
 | `top_dr8_short_codes`, `top_dr8_short_codes_smallcell` | both | N = 64 (handset) and N = 32 and 64 (small-cell) |
-| `top_dr9_pdcch48` | handset | 48 PDCCH candidates with PBCH combining in parallel, target 48,000 cycles from the last LLR |
+| `top_dr9_pdcch48` | handset | 48 PDCCH candidates with PBCH combining in parallel, target 48,000 cycles from the last LLR, cycles with intake and recovery reads in flight together |
 | `top_sr1_uci_encode_n1024` | handset | UCI encode at N = 1,024 |
 | `top_sr2_overwrite_retires_generation` | handset | Job on a generation being overwritten gets LLR_TAG |
 | `top_sr3_segment_hold` | handset | Segment held until the previous one has all its responses |
@@ -161,6 +184,11 @@ following table.
 | `top_py3gpp_handset_spc`, `top_py3gpp_smallcell_spc` | both | The py3gpp scenario with SPC on |
 | `top_dr9_pdcch48_spc` | handset | The 48-candidate scenario with SPC on, same target |
 | `top_n1024_latency_spc` | small-cell | The N = 1,024 decode with SPC on, same target |
+| `top_tim_arbiter_all`, `top_tim_arbiter_all_smallcell` | both | Descriptor fetch, accumulating intake, recovery, encoder and result writer in flight together under latency and backpressure, address windows per ID, bursts answered per ID, accumulated buffer and counters |
+| `top_tim_stream_two_tags`, `top_tim_stream_two_tags_smallcell` | both | Back-to-back segments on two open tags, then a segment on an open tag followed at once by one on a tag with a reader: one cycle of hold on an idle open tag, the second held past the reader's last LLR read, both buffers and the decodes of both generations against the model |
+| `top_tim_stream_arm_next_cycle`, `top_tim_stream_arm_next_cycle_smallcell` | both | First arm and re-arm to a new buffer and mode with the first beat offered in the cycle after the arm's register handshake (and one cycle later): arm taken, beat held at least two cycles, segment in the new buffer, old buffer unchanged, decode against the model. Then the first beat offered from three cycles before to ten after the arm's handshake: refused up to the handshake cycle, taken after it |
+| `top_tim_stream_reader_race`, `top_tim_stream_reader_race_smallcell` | both | A reader of the current generation enters the pool while the next first beat of its tag is offered, the offer swept in one-cycle steps from 9 cycles before to 39 cycles after the descriptor arrives: LLR_TAG or a decode held past the reader's reads, one threshold between them |
+| `top_tim_cpl_full_mixed`, `top_tim_cpl_full_mixed_smallcell` | both | Completion ring of 4 held full three times with decodes, encodes, INVALID, DEADLINE and LLR_TAG results (and a segmented UCI in the small-cell build) queued behind it, counters at the end |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
@@ -178,3 +206,15 @@ when the segment's first beat was taken no later than the cycle in which
 RING_CONS showed the job in the pool, and a decode only when that beat was
 taken after the job's descriptor arrived. A decode must match the model on
 the data of the generation the job named.
+
+The race between a new reader and a first beat is decided inside the block
+(interface specification, section 6.3): a segment decided no later than
+the cycle after the job enters the pool goes ahead and the job gets
+LLR_TAG, and a later one waits for the job's recovery. The pool entry
+cycle is not visible at the ports, so `top_tim_stream_reader_race` sweeps
+the offer past the descriptor's arrival one cycle at a time. It checks each
+round against the outcome it had and checks that the outcomes change once,
+from LLR_TAG to decodes, as the offer moves later. Before each round the
+tag's previous segment must have every response and its generation must
+show in TAG_STATE, so that no round is held by the writes of the one
+before.
