@@ -48,8 +48,9 @@ A scenario that gives address windows (`idwin`) fails on any burst outside
 the windows of its ID and direction, which is how a burst routed to the
 wrong requester shows. `quiet` waits until no burst is open and the memory
 model holds nothing, then fails if the bursts issued and answered differ
-for any ID. With `cfg streamrule 1`, a first beat that finds TREADY high
-in the first cycle it is offered is an error.
+for any ID. A first beat that finds TREADY high in the first cycle it is
+offered is an error, unless a scenario turns the check off with `cfg
+streamrule 0`.
 
 The run ends with `TEST PASSED` or `TEST FAILED`. A cycle watchdog fails a
 run that hangs.
