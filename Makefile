@@ -18,7 +18,7 @@ setup:
 # Lint: Verilator -Wall and slang on each build
 # ----------------------------------------------------------------------------
 
-lint:
+lint: lint-layout
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint: verilator $$build"; \
 	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/gw_$$build.f --top-module gw_top; \
@@ -27,20 +27,22 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Layout build at gw_core, since gw_sched and gw_result need two cores
+# The layout build holds gw_core alone
 lint-layout:
 	verilator --lint-only -Wall lint/verilator.vlt -f rtl/gw_layout.f --top-module gw_core
 	slang -q --top gw_core -f rtl/gw_layout.f
 	@echo "lint-layout: clean"
 
 # ----------------------------------------------------------------------------
-# Elaboration: latches, loops, undriven and multiply driven nets
+# Elaboration: latches, loops, undriven and multiply driven nets, then
+# slang at the corners of the parameter ranges
 # ----------------------------------------------------------------------------
 
 elab:
 	@set -e; for build in $(BUILDS); do \
-	  $(PYTHON) scripts/elab.py $$build; \
+	  $(PYTHON) scripts/elab.py $$build gw_top; \
 	done
+	$(PYTHON) scripts/elab.py layout gw_core
 
 # ----------------------------------------------------------------------------
 # Simulation tests

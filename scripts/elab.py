@@ -13,11 +13,12 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 def main():
     build = sys.argv[1]
+    top = sys.argv[2] if len(sys.argv) > 2 else "gw_top"
     out = ROOT / "build" / "elab" / build
     out.mkdir(parents=True, exist_ok=True)
     script = f"""
-read_slang -D SYNTHESIS -f rtl/gw_{build}.f --top gw_top
-hierarchy -check -top gw_top
+read_slang -D SYNTHESIS -f rtl/gw_{build}.f --top {top}
+hierarchy -check -top {top}
 proc
 opt_clean
 check
