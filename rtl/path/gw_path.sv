@@ -217,7 +217,7 @@ module gw_path
 
   always_comb begin
     for (int r = 0; r < LMAX; r++) begin
-      surv_o[r].parent    = 3'(sort_sel[r][CandW-1:1]);
+      surv_o[r].parent    = 3'(sort_sel[r] >> 1);
       surv_o[r].bit_value = sort_sel[r][0];
     end
   end
