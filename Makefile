@@ -43,6 +43,7 @@ elab:
 	  $(PYTHON) scripts/elab.py $$build gw_top; \
 	done
 	$(PYTHON) scripts/elab.py layout gw_core
+	$(PYTHON) scripts/corners.py
 
 # ----------------------------------------------------------------------------
 # Simulation tests
