@@ -43,7 +43,8 @@ map and differ in the package values of the following table.
 
 A third build (layout, BUILD[3:0] = 3) holds only ``gw_core`` with 16
 lanes, a list size limit of 2 and a largest decode mother code of 256, for
-the reduced layout. It decodes UCI as the small-cell build does.
+the reduced layout. It decodes UCI as the small-cell build does, for codes
+up to N = 256. Section 10 gives the legal range of every build value.
 
 The block runs on one clock (``clk_i``, 384 MHz in the reference flow) and
 one asynchronous active-low reset (``rst_ni``).
@@ -1127,3 +1128,130 @@ register, tag or resource in the same cycle.
      - Round robin per channel. The order is free.
    * - W1C write to IRQ_STATUS or ERR_STATUS in the cycle a bit sets
      - The new event wins and the bit stays set
+
+10. Build parameters
+====================
+
+A build is set by its package ``gw_cfg_pkg`` and by a few values of the
+shared packages and units. The following table gives each value in the
+three builds and the range in which the RTL may be built. Values marked
+unused do not reach ``gw_core``, the only unit of the layout build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Handset
+     - Small cell
+     - Layout
+     - Legal range
+   * - Lanes per path (LANES)
+     - 64
+     - 64
+     - 16
+     - Power of two from 8 to 64, and at least NMAX_DEC / 16. A channel
+       buffer row holds at least one group of 8 LLRs in each half, and a
+       stage memory has a 4-bit row index, so a stage spans at most 16
+       rows. Wider lanes were not examined.
+   * - List size limit (LMAX)
+     - 8
+     - 8
+     - 2
+     - 1, 2, 4 or 8. The candidate sorter and the selection reduce in
+       halving trees, so the limit is a power of two, and a slot index is
+       3 bits wide.
+   * - Largest decode N (NMAX_DEC)
+     - 512
+     - 1,024
+     - 256
+     - Power of two. In ``gw_top`` it is 512 or 1,024, and 1,024 when UCI
+       decoding is enabled, because the descriptor check does not compare
+       N with NMAX_DEC and so the limit must cover the largest code of
+       every enabled decode type. ``gw_core`` alone takes 32 to 1,024.
+   * - Largest encode N (NMAX_ENC)
+     - 1,024
+     - 512
+     - 128, unused
+     - 512 or 1,024, and 1,024 when UCI encoding is enabled, for the same
+       reason.
+   * - Decoder cores (NUM_CORES)
+     - 2
+     - 2
+     - 1, unused
+     - 2. The scheduler and the result unit index their recovered-LLR
+       halves, job slots and result contexts by a one-bit core number, as
+       the record's core field does (section 5.3), so ``gw_top`` does not
+       elaborate with one core.
+   * - Decode and encode job types (DEC_TYPES, ENC_TYPES)
+     - DCI and PBCH, UCI
+     - UCI, DCI and PBCH
+     - UCI, unused
+     - Any set of the types of section 5.2. A job of a disabled type is
+       rejected with INVALID.
+   * - Decoder CRC width (DEC_CRC_W)
+     - 24
+     - 11
+     - 11
+     - 24 when DCI or PBCH decoding is enabled, otherwise 11 or 24. It is
+       the width of the CRC column of the information table.
+   * - Build number (BUILD_ID)
+     - 1
+     - 2
+     - 3
+     - 1 to 15, read in BUILD[3:0]
+   * - Macro threshold in bits (MACRO_MIN_BITS)
+     - 4,096
+     - 4,096
+     - 512
+     - Any. It only chooses which ``gw_ram_1p`` arrays are built from
+       macros in the layout flow.
+   * - Pending pool entries (POOL_SIZE)
+     - 16
+     - 16
+     - unused
+     - 4 POOL_RSVD to 30. The reserved entries of the four rings must fit,
+       and the pool occupancy and a tag's reader count, which also counts
+       an arriving job, are 5 bits wide.
+   * - Reserved pool entries per ring (POOL_RSVD)
+     - 2
+     - 2
+     - unused
+     - 1 to POOL_SIZE / 4. Without a reserved entry a ring can be locked
+       out (section 6.2).
+   * - Recovery read FIFO (``gw_recovery_fetch`` FIFO_DEPTH)
+     - 32
+     - 32
+     - unused
+     - Power of two from 8 (one read burst, reserved before it is issued)
+   * - Intake accumulate-read FIFO (``gw_intake_pack`` READ_DEPTH)
+     - 32
+     - 32
+     - unused
+     - Power of two from 16 (one read burst, reserved before it is issued)
+   * - Intake write FIFO (``gw_intake_write`` DATA_DEPTH)
+     - 32
+     - 32
+     - unused
+     - Power of two from 32. A write burst of 16 beats is requested only
+       when all its beats are queued, and the queue keeps 2 beats of
+       margin.
+   * - Result slots (RES_DEPTH) and live records (RES_LIVE)
+     - 4, 4
+     - 4, 4
+     - unused
+     - 4 only. The two are sized together and other values were not
+       examined.
+   * - Rings, tags, job slots per core, halves per core
+     - 4, 16, 2, 2
+     - 4, 16, 2, 2
+     - 2 job slots and halves
+     - Fixed by the register map (section 4.2) and the descriptor and
+       record fields (section 5)
+
+The FIFO depths are powers of two because their pointers wrap. The other
+FIFOs of the block are sized inside their units from the values above.
+
+``make elab`` elaborates ``gw_top``, or ``gw_core`` for the decoder values,
+with slang at the ends of every range above (``scripts/corners.py``). Only
+the three builds are simulated, so the other values of each range are
+checked by elaboration alone.
