@@ -15,6 +15,8 @@ module gw_ram_1p #(
   output logic [WIDTH-1:0] rdata_o
 );
 
+  `include "gw_assert.svh"
+
   // One-cycle read latency, no write mask, read data held until the next
   // read. With GW_MACROS defined (layout flow), arrays above MACRO_MIN_BITS
   // of the build package are tiled from ASAP7 fakeram macros. Otherwise the
@@ -91,5 +93,15 @@ module gw_ram_1p #(
     assign rdata_o = rdata_q;
 
   end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // The wrapper has no reset, so its checks run from the first edge. An
+  // unknown enable or address makes the macro model corrupt the whole array.
+  `GW_ASSERT_KNOWN(req_known_a, req_i, clk_i, 1'b1)
+  `GW_ASSERT(ctrl_known_a, req_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+  `GW_ASSERT(addr_range_a, req_i |-> (32'(addr_i) < DEPTH), clk_i, 1'b1)
 
 endmodule

@@ -16,6 +16,8 @@ module gw_ram_1r1w #(
   output logic [WIDTH-1:0] rdata_o
 );
 
+  `include "gw_assert.svh"
+
   // One-cycle read latency, read data held until the next read. A read of the
   // row written in the same cycle returns the old contents.
 
@@ -185,5 +187,20 @@ module gw_ram_1r1w #(
     assign rdata_o = rdata_q;
 
   end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // The wrapper has no reset, so its checks run from the first edge.
+  `GW_ASSERT_KNOWN(enable_known_a, {we_i, re_i}, clk_i, 1'b1)
+  `GW_ASSERT(waddr_known_a, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)
+  `GW_ASSERT(raddr_known_a, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
+  `GW_ASSERT(waddr_range_a, we_i |-> (32'(waddr_i) < DEPTH), clk_i, 1'b1)
+  `GW_ASSERT(raddr_range_a, re_i |-> (32'(raddr_i) < DEPTH), clk_i, 1'b1)
+
+  // A register-file macro does not define a read of the row written on the
+  // same edge, so no user may depend on the old word.
+  `GW_ASSERT_NEVER(same_row_a, we_i && re_i && (waddr_i == raddr_i), clk_i, 1'b1)
 
 endmodule
