@@ -219,6 +219,9 @@ module gw_enc #(
   gw_enc_xform #(
     .VEC_W (VEC_W)
   ) u_xform (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    ((state_q == ST_RUN) && ((phase_q == PH_XFORM) || (phase_q == PH_SUBBLK))),
     .vec_i      (vec_q),
     .step_i     (count_q),
     .n_log2_i   (params.n_log2),
@@ -267,6 +270,9 @@ module gw_enc #(
   logic [4:0]  fill_acc;
 
   gw_enc_ufill u_ufill (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .valid_i      ((state_q == ST_RUN) && (phase_q == PH_UFILL) && (count_q != '0)),
     .leaf_type_i  (row_types),
     .source_i     (src_q[63:0]),
     .pc_acc_i     (pc_acc_q),
@@ -287,6 +293,9 @@ module gw_enc #(
     .VEC_W   (VEC_W),
     .ILV_MAX (ILV_MAX)
   ) u_ilv (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .valid_i     ((state_q == ST_RUN) && (phase_q == PH_ILV)),
     .group_i     (count_q[4:0]),
     .skip_i      (ilv_skip),
     .c_i         (c_q),

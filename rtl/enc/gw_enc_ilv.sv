@@ -6,6 +6,9 @@ module gw_enc_ilv #(
   parameter int unsigned VEC_W   = gw_cfg_pkg::NMAX_ENC,
   parameter int unsigned ILV_MAX = 164
 ) (
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  input  logic               valid_i,
   input  logic [4:0]         group_i,
   input  logic [7:0]         skip_i,
   input  logic [VEC_W-1:0]   c_i,
@@ -15,7 +18,10 @@ module gw_enc_ilv #(
   output logic [3:0]         count_o
 );
 
+  `include "gw_assert.svh"
+
   localparam int unsigned VEC_AW = $clog2(VEC_W);
+  localparam int unsigned GROUPS = (ILV_MAX + 7) / 8;
 
   logic [7:0]      ilv_valid;
   logic [7:0]      ilv_bits;
@@ -43,5 +49,17 @@ module gw_enc_ilv #(
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // the skip leaves K pattern entries, so every source bit lies below K
+  `GW_ASSERT(group_range_a, valid_i |-> (32'(group_i) < GROUPS), clk_i, rst_ni)
+  `GW_ASSERT(skip_range_a, valid_i |-> (32'(skip_i) < ILV_MAX), clk_i, rst_ni)
+  `GW_ASSERT(fill_range_a, valid_i |-> (32'(cil_count_i) + 32'(count_o) <= ILV_MAX), clk_i, rst_ni)
+  `GW_ASSERT(source_range_a, valid_i |-> (32'(cil_count_i) + 32'(count_o) <= ILV_MAX - 32'(skip_i)),
+             clk_i, rst_ni)
+  `GW_ASSERT_KNOWN(valid_known_a, valid_i, clk_i, rst_ni)
 
 endmodule

@@ -3,6 +3,9 @@
 // ============================================================================
 
 module gw_enc_ufill (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             valid_i,
   input  logic [63:0][1:0] leaf_type_i,
   input  logic [63:0]      source_i,
   input  logic [4:0]       pc_acc_i,
@@ -13,6 +16,8 @@ module gw_enc_ufill (
 );
 
   import gw_pkg::*;
+
+  `include "gw_assert.svh"
 
   localparam int unsigned LEVELS = 6;
 
@@ -102,5 +107,16 @@ module gw_enc_ufill (
       u_o[pos] = info_bit[pos] | (is_pc[pos] & class_xor[pos][pos_class[pos]]);
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // the PC classes run modulo 5, and every map entry is a defined leaf type
+  `GW_ASSERT(class_range_a, valid_i |-> (class_base_i <= 3'd4), clk_i, rst_ni)
+  for (genvar pos = 0; pos < 64; pos++) begin : g_check
+    `GW_ASSERT(leaf_type_a, valid_i |-> (leaf_type_i[pos] != 2'd3), clk_i, rst_ni)
+  end
+  `GW_ASSERT_KNOWN(valid_known_a, valid_i, clk_i, rst_ni)
 
 endmodule

@@ -5,6 +5,9 @@
 module gw_enc_xform #(
   parameter int unsigned VEC_W = gw_cfg_pkg::NMAX_ENC
 ) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic                      valid_i,
   input  logic [VEC_W-1:0]          vec_i,
   input  logic [12:0]               step_i,
   input  logic [gw_pkg::NLOG_W-1:0] n_log2_i,
@@ -13,6 +16,8 @@ module gw_enc_xform #(
 );
 
   import gw_pkg::*;
+
+  `include "gw_assert.svh"
 
   localparam int unsigned ROWS   = VEC_W / 64;
   localparam int unsigned ROW_AW = $clog2(ROWS);
@@ -69,5 +74,16 @@ module gw_enc_xform #(
   end
 
   assign subblock_o = subblock_by_n[n_log2_i-NLOG_W'(5)];
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // N lies within the vector, and step k > 0 spans rows only below log2 N
+  `GW_ASSERT(n_range_a, valid_i |-> ((n_log2_i >= NLOG_W'(5)) && ((1 << n_log2_i) <= VEC_W)), clk_i,
+             rst_ni)
+  `GW_ASSERT(step_range_a, (valid_i && (step_i != '0)) |-> (32'(step_i) + 6 <= 32'(n_log2_i)), clk_i,
+             rst_ni)
+  `GW_ASSERT_KNOWN(valid_known_a, valid_i, clk_i, rst_ni)
 
 endmodule
