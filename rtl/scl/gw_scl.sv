@@ -339,9 +339,11 @@ module gw_scl
       .NUM_REG(NUM_REG)
   ) u_regs (
       .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
       .wr_valid_i(wr_valid && !wr_sram),
       .wr_stage_i(wr_stage),
       .wr_data_i (lane_out),
+      .rd_valid_i(reg_op),
       .rd_stage_i(cur_op.stage),
       .rd_page_i (reg_page),
       .a_o       (reg_a),
@@ -361,11 +363,14 @@ module gw_scl
       .LANES(LANES),
       .LMAX (LMAX)
   ) u_lanes (
-      .g_op_i(lane_g),
-      .a_i   (lane_a),
-      .b_i   (lane_b),
-      .beta_i(lane_beta),
-      .out_o (lane_out)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(wr_valid),
+      .g_op_i (lane_g),
+      .a_i    (lane_a),
+      .b_i    (lane_b),
+      .beta_i (lane_beta),
+      .out_o  (lane_out)
   );
 
   assign wr_valid = pipe_c_q.valid || reg_op;

@@ -8,6 +8,9 @@ module gw_scl_lanes
     parameter int unsigned LANES = 64,
     parameter int unsigned LMAX  = 8
 ) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  valid_i,
     input  logic                                  g_op_i,
     input  logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] a_i,
     input  logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] b_i,
@@ -15,8 +18,11 @@ module gw_scl_lanes
     output logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] out_o
 );
 
+  `include "gw_assert.svh"
+
   localparam logic signed [LLR_W:0] SUM_MAX = (LLR_W + 1)'(LLR_MAX);
   localparam logic signed [LLR_W:0] SUM_MIN = -SUM_MAX;
+  localparam logic signed [LLR_W-1:0] LLR_LOW = {1'b1, {(LLR_W - 1) {1'b0}}};
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_slot
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -52,7 +58,19 @@ module gw_scl_lanes
       end
 
       assign out_o[slot][lane] = g_op_i ? g_value : f_value;
+
+      // Every source is a channel LLR or an earlier lane output, and F
+      // negates its inputs, so -128 must never arrive.
+      `GW_ASSERT(a_limit_a, valid_i |-> (a != LLR_LOW), clk_i, rst_ni)
+      `GW_ASSERT(b_limit_a, valid_i |-> (b != LLR_LOW), clk_i, rst_ni)
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `GW_ASSERT_KNOWN(valid_known_a, valid_i, clk_i, rst_ni)
+  `GW_ASSERT(op_known_a, valid_i |-> !$isunknown(g_op_i), clk_i, rst_ni)
 
 endmodule

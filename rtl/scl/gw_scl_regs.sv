@@ -11,16 +11,20 @@ module gw_scl_regs
     localparam int unsigned PAGE_W = (LMAX > 1) ? $clog2(LMAX) : 1
 ) (
     input logic clk_i,
+    input logic rst_ni,
 
     input logic                                    wr_valid_i,
     input logic [NLOG_W-1:0]                       wr_stage_i,
     input logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] wr_data_i,
 
+    input  logic                                     rd_valid_i,
     input  logic [NLOG_W-1:0]                        rd_stage_i,
     input  logic [  LMAX-1:0][PAGE_W-1:0]            rd_page_i,
     output logic [  LMAX-1:0][ LANES-1:0][LLR_W-1:0] a_o,
     output logic [  LMAX-1:0][ LANES-1:0][LLR_W-1:0] b_o
 );
+
+  `include "gw_assert.svh"
 
   typedef logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] bank_t;
 
@@ -80,5 +84,20 @@ module gw_scl_regs
     assign a_o[slot] = src_a[rd_page_i[slot]];
     assign b_o[slot] = src_b[rd_page_i[slot]];
   end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // Stage 0 holds one LLR and has no halves to read. A read of the stage
+  // being written would return the old LLRs.
+  `GW_ASSERT(wr_stage_range_a, wr_valid_i |-> (32'(wr_stage_i) < NUM_REG), clk_i, rst_ni)
+  `GW_ASSERT(rd_stage_range_a, rd_valid_i |-> ((rd_stage_i != '0) && (32'(rd_stage_i) < NUM_REG)),
+             clk_i, rst_ni)
+  `GW_ASSERT_NEVER(rd_wr_same_a, rd_valid_i && wr_valid_i && (rd_stage_i == wr_stage_i), clk_i, rst_ni)
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_page_check
+    `GW_ASSERT(rd_page_range_a, rd_valid_i |-> (32'(rd_page_i[slot]) < LMAX), clk_i, rst_ni)
+  end
+  `GW_ASSERT_KNOWN(valid_known_a, {wr_valid_i, rd_valid_i}, clk_i, rst_ni)
 
 endmodule
