@@ -700,4 +700,12 @@ module gw_enc #(
   `GW_ASSERT(start_when_loaded, start_i |-> (state_q == ST_LOADED), clk_i, rst_ni)
   `GW_ASSERT_HANDSHAKE(res_hold, res_valid_o, res_ready_i, res_o, clk_i, rst_ni)
 
+  // Descriptors are not checked against NMAX_ENC, so it must hold the largest
+  // code of every enabled encode type.
+  localparam int unsigned EncNeed = gw_cfg_pkg::ENC_TYPES[6] ? 1024 :
+                                    (gw_cfg_pkg::ENC_TYPES[5:4] != '0) ? 512 : 32;
+  if ((VEC_W < EncNeed) || (VEC_W > NMAX) || (VEC_W != (1 << VEC_AW))) begin : g_param_check
+    $error("gw_enc: NMAX_ENC must be a power of two that holds every enabled encode type");
+  end
+
 endmodule

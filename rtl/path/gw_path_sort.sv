@@ -192,4 +192,9 @@ module gw_path_sort
              rst_ni)
 `endif
 
+  // The rank and selection trees halve, and a slot index is 3 bits wide.
+  if ((LMAX > 8) || (LMAX != (1 << $clog2(LMAX)))) begin : g_param_check
+    $error("gw_path_sort: LMAX must be 1, 2, 4 or 8");
+  end
+
 endmodule

@@ -116,4 +116,12 @@ module gw_sched_intake
 
   `GW_ASSERT_KNOWN(intake_write_known, write_o, clk_i, rst_ni)
 
+  // Descriptors are not checked against NMAX_DEC, so it must hold the largest
+  // code of every enabled decode type.
+  localparam int unsigned DecNeed = gw_cfg_pkg::DEC_TYPES[2] ? 1024 :
+                                    (gw_cfg_pkg::DEC_TYPES[1:0] != '0) ? 512 : 32;
+  if (gw_cfg_pkg::NMAX_DEC < DecNeed) begin : g_param_check
+    $error("gw_sched_intake: NMAX_DEC must hold every enabled decode type");
+  end
+
 endmodule

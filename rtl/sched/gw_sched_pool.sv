@@ -158,4 +158,10 @@ module gw_sched_pool #(
                clk_i, rst_ni)
   end
 
+  // The occupancy and the tag reader counts, which include one arriving job,
+  // are 5 bits wide.
+  if ((RSVD < 1) || (SIZE < RINGS * RSVD) || (SIZE > 30)) begin : g_param_check
+    $error("gw_sched_pool: SIZE must lie from RINGS * RSVD to 30, with RSVD at least 1");
+  end
+
 endmodule

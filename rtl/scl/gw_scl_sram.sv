@@ -132,4 +132,10 @@ module gw_scl_sram
              wr_valid_i |-> ((32'(wr_stage_i) > LANES_LOG2) && (32'(wr_stage_i) < NLOG_MAX)),
              clk_i, rst_ni)
 
+  // A stage row index is NLOG_W bits wide, so the largest stage spans 16 rows.
+  if ((LANES < GROUP_LLRS) || (LANES != (1 << LANES_LOG2)) || (NMAX_DEC > 16 * LANES))
+  begin : g_param_check
+    $error("gw_scl_sram: LANES must be a power of two from 8 and at least NMAX_DEC / 16");
+  end
+
 endmodule
