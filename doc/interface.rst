@@ -1251,7 +1251,10 @@ unused do not reach ``gw_core``, the only unit of the layout build.
 The FIFO depths are powers of two because their pointers wrap. The other
 FIFOs of the block are sized inside their units from the values above.
 
-``make elab`` elaborates ``gw_top``, or ``gw_core`` for the decoder values,
-with slang at the ends of every range above (``scripts/corners.py``). Only
-the three builds are simulated, so the other values of each range are
-checked by elaboration alone.
+Lanes, list size limit, the two largest N and the pool sizes outside
+their ranges stop elaboration with an error, and a one-core ``gw_top`` does
+not elaborate. ``make elab`` elaborates ``gw_top``, or ``gw_core`` for the
+decoder values, with slang at the ends of every range above and just
+outside them (``scripts/corners.py``). The FIFO depths are elaborated in
+their own units. Only the three builds are simulated, so the other values
+of each range are checked by elaboration alone.

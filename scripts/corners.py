@@ -44,6 +44,22 @@ CORNERS = [
     ("data_fifo_64",    "handset",   "gw_intake_write",   {}, {"DATA_DEPTH": 64}),
 ]
 
+# Values just outside a range, which must fail to elaborate
+EXCLUDED = [
+    ("lanes_4",         "layout",    "gw_core",           {"LANES": 4, "NMAX_DEC": 64}, {}),
+    ("lanes_8_n256",    "layout",    "gw_core",           {"LANES": 8}, {}),
+    ("lmax_3",          "layout",    "gw_core",           {"LMAX": 3}, {}),
+    ("lmax_16",         "layout",    "gw_core",           {"LMAX": 16}, {}),
+    ("nmax_dec_256_top", "handset",  "gw_top",            {"NMAX_DEC": 256, "LANES": 16}, {}),
+    ("nmax_dec_512_uci", "smallcell", "gw_top",           {"NMAX_DEC": 512}, {}),
+    ("nmax_enc_256",    "smallcell", "gw_top",            {"NMAX_ENC": 256}, {}),
+    ("nmax_enc_512_uci", "handset",  "gw_top",            {"NMAX_ENC": 512}, {}),
+    ("cores_1",         "handset",   "gw_top",            {"NUM_CORES": 1}, {}),
+    ("pool_7",          "handset",   "gw_top",            {"POOL_SIZE": 7}, {}),
+    ("pool_31",         "handset",   "gw_top",            {"POOL_SIZE": 31}, {}),
+    ("pool_rsvd_0",     "handset",   "gw_top",            {"POOL_RSVD": 0}, {}),
+]
+
 
 def write_corner(out, build, values):
     """Copy the build's file list, replacing the named package values."""
@@ -82,14 +98,15 @@ def main():
     if shutil.which("slang") is None:
         print("corners: slang not found")
         return 1
-    known = {corner[0] for corner in CORNERS}
+    known = {corner[0] for corner in CORNERS + EXCLUDED}
     unknown = [name for name in args.names if name not in known]
     if unknown:
         print(f"corners: unknown corner {', '.join(unknown)}")
         return 1
 
     failed = []
-    for name, build, top, values, params in CORNERS:
+    runs = [(corner, True) for corner in CORNERS] + [(corner, False) for corner in EXCLUDED]
+    for (name, build, top, values, params), legal in runs:
         if args.names and name not in args.names:
             continue
         out = ROOT / "build" / "corners" / name
@@ -100,14 +117,23 @@ def main():
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
         (out / "slang.log").write_text(result.stdout + result.stderr)
         setting = " ".join(f"{k}={v}" for k, v in {**values, **params}.items())
-        if result.returncode != 0:
+        errors = [l for l in (result.stdout + result.stderr).splitlines() if "error" in l]
+        if legal and result.returncode != 0:
             failed.append(name)
-            errors = [l for l in (result.stdout + result.stderr).splitlines() if "error" in l]
             print(f"corners: {name:<18} {build:<9} {top:<17} {setting}: FAIL")
             for error in errors[:6]:
                 print(f"    {error.replace(str(ROOT) + '/', '')}")
-        else:
+        elif legal:
             print(f"corners: {name:<18} {build:<9} {top:<17} {setting}: elaborates")
+        elif result.returncode == 0:
+            failed.append(name)
+            print(f"corners: {name:<18} {build:<9} {top:<17} {setting}: FAIL, elaborates outside its range")
+        elif not errors:
+            failed.append(name)
+            print(f"corners: {name:<18} {build:<9} {top:<17} {setting}: FAIL, slang stopped without an error")
+        else:
+            first = errors[0].replace(str(ROOT) + "/", "")
+            print(f"corners: {name:<18} {build:<9} {top:<17} {setting}: refused ({first})")
 
     print(f"corners: {'clean' if not failed else f'{len(failed)} failed'}")
     return 1 if failed else 0
