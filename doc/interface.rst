@@ -1255,6 +1255,7 @@ Lanes, list size limit, the two largest N and the pool sizes outside
 their ranges stop elaboration with an error, and a one-core ``gw_top`` does
 not elaborate. ``make elab`` elaborates ``gw_top``, or ``gw_core`` for the
 decoder values, with slang at the ends of every range above and just
-outside them (``scripts/corners.py``). The FIFO depths are elaborated in
-their own units. Only the three builds are simulated, so the other values
-of each range are checked by elaboration alone.
+outside them (``scripts/corners.py``), and lints the ``gw_core`` corners
+with Verilator. The FIFO depths are elaborated in their own units. Only
+the three builds are simulated, so the other values of each range are
+checked by elaboration alone.

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# corners.py : slang elaboration at the parameter range corners
+# corners.py : elaboration at the ends of the parameter ranges
 # ============================================================================
 
 import argparse
@@ -95,9 +95,10 @@ def main():
     parser.add_argument("names", nargs="*", help="corners to run, all by default")
     args = parser.parse_args()
 
-    if shutil.which("slang") is None:
-        print("corners: slang not found")
-        return 1
+    for tool in ("slang", "verilator"):
+        if shutil.which(tool) is None:
+            print(f"corners: {tool} not found")
+            return 1
     known = {corner[0] for corner in CORNERS + EXCLUDED}
     unknown = [name for name in args.names if name not in known]
     if unknown:
@@ -116,8 +117,17 @@ def main():
             command += ["-G", f"{param}={value}"]
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
         (out / "slang.log").write_text(result.stdout + result.stderr)
+
+        # gw_core corners are also linted, since Verilator reads them in the tests
+        if legal and top == "gw_core" and result.returncode == 0:
+            lint = subprocess.run(["verilator", "--lint-only", "-Wall", "lint/verilator.vlt", "-f", str(files),
+                                   "--top-module", top], cwd=ROOT, capture_output=True, text=True)
+            (out / "verilator.log").write_text(lint.stdout + lint.stderr)
+            if lint.returncode != 0:
+                result = lint
         setting = " ".join(f"{k}={v}" for k, v in {**values, **params}.items())
-        errors = [l for l in (result.stdout + result.stderr).splitlines() if "error" in l]
+        errors = [line for line in (result.stdout + result.stderr).splitlines()
+                  if "error" in line.lower() or "%Warning" in line]
         if legal and result.returncode != 0:
             failed.append(name)
             print(f"corners: {name:<18} {build:<9} {top:<17} {setting}: FAIL")
