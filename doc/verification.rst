@@ -57,6 +57,11 @@ The following table lists the test groups and what each one checks.
      - dv/top
      - End-to-end decodes and encodes, errors, backpressure, reset in
        mid-traffic, the design review cases
+   * - Parameter ranges
+     - scripts/corners.py (``make elab``)
+     - Every build value elaborates in slang at both ends of its range in
+       the interface specification (section 10) and is refused just outside
+       it. The ``gw_core`` corners also pass Verilator lint.
 
 3. Cover points
 ===============
