@@ -19,7 +19,8 @@ module gw_ram_1r1w #(
   `include "gw_assert.svh"
 
   // One-cycle read latency, read data held until the next read. A read of the
-  // row written in the same cycle returns the old contents.
+  // row written in the same cycle returns the old contents from flops, but the
+  // macros do not specify that word, so a user must not depend on it.
 
   // --------------------------------------------------------------------------
   // Macro choice
@@ -154,9 +155,7 @@ module gw_ram_1r1w #(
     // ------------------------------------------------------------------------
 
     // The macro output is undefined after a cycle without a read, so the
-    // last read word is kept in flops. Both macro ports sample on the same
-    // edge, so a read of the row being written sees the old word, as in the
-    // flop array, and no bypass is needed.
+    // last read word is kept in flops.
     always_ff @(posedge clk_i) begin
       read_q <= re_i;
       if (re_i) begin
@@ -199,8 +198,9 @@ module gw_ram_1r1w #(
   `GW_ASSERT(waddr_range_a, we_i |-> (32'(waddr_i) < DEPTH), clk_i, 1'b1)
   `GW_ASSERT(raddr_range_a, re_i |-> (32'(raddr_i) < DEPTH), clk_i, 1'b1)
 
-  // A register-file macro does not define a read of the row written on the
-  // same edge, so no user may depend on the old word.
-  `GW_ASSERT_NEVER(same_row_a, we_i && re_i && (waddr_i == raddr_i), clk_i, 1'b1)
+  // gw_recovery_fold reads a row in the cycle it writes it and then takes
+  // its own forwarded write instead of the read word, so this is a cover
+  // point rather than an assertion.
+  `GW_COVER(same_row_c, we_i && re_i && (waddr_i == raddr_i), clk_i, 1'b1)
 
 endmodule
