@@ -48,8 +48,11 @@ CORNERS = [
 EXCLUDED = [
     ("lanes_4",         "layout",    "gw_core",           {"LANES": 4, "NMAX_DEC": 64}, {}),
     ("lanes_8_n256",    "layout",    "gw_core",           {"LANES": 8}, {}),
+    ("lanes_128",       "layout",    "gw_core",           {"LANES": 128, "NMAX_DEC": 1024}, {}),
     ("lmax_3",          "layout",    "gw_core",           {"LMAX": 3}, {}),
     ("lmax_16",         "layout",    "gw_core",           {"LMAX": 16}, {}),
+    ("nmax_dec_16",     "layout",    "gw_core",           {"NMAX_DEC": 16, "LANES": 8}, {}),
+    ("nmax_dec_2048",   "layout",    "gw_core",           {"NMAX_DEC": 2048, "LANES": 128}, {}),
     ("nmax_dec_256_top", "handset",  "gw_top",            {"NMAX_DEC": 256, "LANES": 16}, {}),
     ("nmax_dec_512_uci", "smallcell", "gw_top",           {"NMAX_DEC": 512}, {}),
     ("nmax_enc_256",    "smallcell", "gw_top",            {"NMAX_ENC": 256}, {}),

@@ -133,9 +133,12 @@ module gw_scl_sram
              clk_i, rst_ni)
 
   // A stage row index is NLOG_W bits wide, so the largest stage spans 16 rows.
-  if ((LANES < GROUP_LLRS) || (LANES != (1 << LANES_LOG2)) || (NMAX_DEC > 16 * LANES))
-  begin : g_param_check
-    $error("gw_scl_sram: LANES must be a power of two from 8 and at least NMAX_DEC / 16");
+  if ((LANES < GROUP_LLRS) || (LANES > 64) || (LANES != (1 << LANES_LOG2)) ||
+      (NMAX_DEC > 16 * LANES)) begin : g_lanes_check
+    $error("gw_scl_sram: LANES must be a power of two from 8 to 64 and at least NMAX_DEC / 16");
+  end
+  if ((NMAX_DEC < 32) || (NMAX_DEC > NMAX) || (NMAX_DEC != (1 << NLOG_MAX))) begin : g_nmax_check
+    $error("gw_scl_sram: NMAX_DEC must be a power of two from 32 to 1024");
   end
 
 endmodule
