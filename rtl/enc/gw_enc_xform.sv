@@ -82,8 +82,8 @@ module gw_enc_xform #(
   // N lies within the vector, and step k > 0 spans rows only below log2 N
   `GW_ASSERT(n_range_a, valid_i |-> ((n_log2_i >= NLOG_W'(5)) && ((1 << n_log2_i) <= VEC_W)), clk_i,
              rst_ni)
-  `GW_ASSERT(step_range_a, (valid_i && (step_i != '0)) |-> (32'(step_i) + 6 <= 32'(n_log2_i)), clk_i,
-             rst_ni)
+  `GW_ASSERT(step_range_a, (valid_i && (step_i != '0)) |-> (32'(step_i) + 6 <= 32'(n_log2_i)),
+             clk_i, rst_ni)
   `GW_ASSERT_KNOWN(valid_known_a, valid_i, clk_i, rst_ni)
 
 endmodule

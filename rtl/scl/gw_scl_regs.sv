@@ -94,7 +94,8 @@ module gw_scl_regs
   `GW_ASSERT(wr_stage_range_a, wr_valid_i |-> (32'(wr_stage_i) < NUM_REG), clk_i, rst_ni)
   `GW_ASSERT(rd_stage_range_a, rd_valid_i |-> ((rd_stage_i != '0) && (32'(rd_stage_i) < NUM_REG)),
              clk_i, rst_ni)
-  `GW_ASSERT_NEVER(rd_wr_same_a, rd_valid_i && wr_valid_i && (rd_stage_i == wr_stage_i), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(rd_wr_same_a, rd_valid_i && wr_valid_i && (rd_stage_i == wr_stage_i), clk_i,
+                   rst_ni)
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_page_check
     `GW_ASSERT(rd_page_range_a, rd_valid_i |-> (32'(rd_page_i[slot]) < LMAX), clk_i, rst_ni)
   end
