@@ -31,7 +31,7 @@ tee -o {out}/stat.txt stat
     log = (out / "elab.log").read_text() if (out / "elab.log").exists() else ""
     if result.returncode != 0:
         print(result.stdout[-3000:] + result.stderr[-3000:])
-        print(f"elab {build}: yosys failed")
+        print(f"elab {build}: yosys failed with exit code {result.returncode}")
         return 1
 
     findings = []
