@@ -1182,10 +1182,10 @@ unused do not reach ``gw_core``, the only unit of the layout build.
        halves, job slots and result contexts by a one-bit core number, as
        the record's core field does (section 5.3), so ``gw_top`` does not
        elaborate with one core.
-   * - Decode and encode job types (DEC_TYPES, ENC_TYPES)
-     - DCI and PBCH, UCI
-     - UCI, DCI and PBCH
-     - UCI, unused
+   * - Job types (DEC_TYPES, ENC_TYPES)
+     - Decode DCI and PBCH, encode UCI
+     - Decode UCI, encode DCI and PBCH
+     - Decode UCI
      - Any set of the types of section 5.2. A job of a disabled type is
        rejected with INVALID.
    * - Decoder CRC width (DEC_CRC_W)
