@@ -13,11 +13,12 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 def main():
     build = sys.argv[1]
+    top = sys.argv[2] if len(sys.argv) > 2 else "gw_top"
     out = ROOT / "build" / "elab" / build
     out.mkdir(parents=True, exist_ok=True)
     script = f"""
-read_slang -D SYNTHESIS -f rtl/gw_{build}.f --top gw_top
-hierarchy -check -top gw_top
+read_slang -D SYNTHESIS -f rtl/gw_{build}.f --top {top}
+hierarchy -check -top {top}
 proc
 opt_clean
 check
@@ -30,7 +31,7 @@ tee -o {out}/stat.txt stat
     log = (out / "elab.log").read_text() if (out / "elab.log").exists() else ""
     if result.returncode != 0:
         print(result.stdout[-3000:] + result.stderr[-3000:])
-        print(f"elab {build}: yosys failed")
+        print(f"elab {build}: yosys failed with exit code {result.returncode}")
         return 1
 
     findings = []

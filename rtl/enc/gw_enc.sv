@@ -219,6 +219,9 @@ module gw_enc #(
   gw_enc_xform #(
     .VEC_W (VEC_W)
   ) u_xform (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    ((state_q == ST_RUN) && ((phase_q == PH_XFORM) || (phase_q == PH_SUBBLK))),
     .vec_i      (vec_q),
     .step_i     (count_q),
     .n_log2_i   (params.n_log2),
@@ -267,6 +270,9 @@ module gw_enc #(
   logic [4:0]  fill_acc;
 
   gw_enc_ufill u_ufill (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .valid_i      ((state_q == ST_RUN) && (phase_q == PH_UFILL) && (count_q != '0)),
     .leaf_type_i  (row_types),
     .source_i     (src_q[63:0]),
     .pc_acc_i     (pc_acc_q),
@@ -287,6 +293,9 @@ module gw_enc #(
     .VEC_W   (VEC_W),
     .ILV_MAX (ILV_MAX)
   ) u_ilv (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .valid_i     ((state_q == ST_RUN) && (phase_q == PH_ILV)),
     .group_i     (count_q[4:0]),
     .skip_i      (ilv_skip),
     .c_i         (c_q),
@@ -690,5 +699,13 @@ module gw_enc #(
              rst_ni)
   `GW_ASSERT(start_when_loaded, start_i |-> (state_q == ST_LOADED), clk_i, rst_ni)
   `GW_ASSERT_HANDSHAKE(res_hold, res_valid_o, res_ready_i, res_o, clk_i, rst_ni)
+
+  // Descriptors are not checked against NMAX_ENC, so it must hold the largest
+  // code of every enabled encode type.
+  localparam int unsigned EncNeed = gw_cfg_pkg::ENC_TYPES[6] ? 1024 :
+                                    (gw_cfg_pkg::ENC_TYPES[5:4] != '0) ? 512 : 32;
+  if ((VEC_W < EncNeed) || (VEC_W > NMAX) || (VEC_W != (1 << VEC_AW))) begin : g_param_check
+    $error("gw_enc: NMAX_ENC must be a power of two that holds every enabled encode type");
+  end
 
 endmodule
