@@ -121,14 +121,17 @@ tree and runs its test. A mutant is killed only when the test fails in
 simulation or by its cycle watchdog. A mutant recorded as killed that
 survives fails the target.
 
-Four rows left the table because their lines are gone. Rows 11 and 12 (a
+Six rows left the table because their lines are gone. Rows 11 and 12 (a
 re-pick guard and a payload mask of the result writer), row 26 (a reset
 value of the path-memory bank register that every job start overwrote) and
-row 31 were redundant logic, which was removed from the RTL. They stay in the table as
-comment lines. Rows 21 and 29 widen a part-select whose extra bits the
-assignment truncates, and they are waived as equivalent. ``make mutants``
-proves each waived row equivalent to the original module with Yosys'
-equivalence passes and fails if a proof does not close.
+row 31 were redundant logic, which was removed from the RTL. The lines of
+row 4 (the Rate-1 top search of gw_construct_info, which now also takes SPC
+nodes) and row 20 (the beat push of gw_recovery_fetch, rewritten for the
+read-ahead) were rewritten. They stay in the table as comment lines. Rows
+21 and 29 widen a part-select whose extra bits the assignment truncates,
+and they are waived as equivalent. ``make mutants`` proves each waived row
+equivalent to the original module with Yosys' equivalence passes and fails
+if a proof does not close.
 
 Rows 33 to 38 were drawn over the lines that the SPC shortcut added or
 changed in the construct, scl, path and select folders (``mutants.py draw
@@ -138,7 +141,8 @@ Row 38 narrows the compare of the parity position, which only matters for
 positions 32 and above of a 64-leaf node, so its catching test is
 ``core_smallcell_spc``. The handset SPC test has no 64-leaf node and does
 not kill it, while ``core_handset_spc_wide`` does. Row 34 narrows the cast
-of a constant that still fits, and it is waived as equivalent.
+of a constant that still fits, and it is waived as equivalent, which makes
+three waived rows where the requirements allow two (section 6).
 
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
