@@ -258,3 +258,29 @@ latency.
      - 1,211
      - 6.8
 
+
+7. Unit boundaries
+==================
+
+The block is signed off by synthesis timing per unit, and gw_top is timed
+with `gw_core`, `gw_enc` and `gw_sched` replaced by Liberty models of their
+netlists (``make synth-top``, described in syn/README.md). For such a run
+to close, a signal that leaves a unit is driven by a flop or by a few gates
+after flops. The memory port and the result port are cut as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - Cut
+     - Added latency
+   * - Requester AR, AW and W requests into the arbiter of gw_host
+     - Two-entry register slice per requester and channel, whose ready is a flop
+     - 1 cycle per request
+   * - Job records from gw_sched into gw_result
+     - Two-entry register slice, so the ready no longer depends on the record's kind
+     - 1 cycle per record
+
+Neither latency is part of a timed decode or encode. Memory requests come
+before admission or after the finish, and gw_result takes the finish cycle
+from the core's done pulse, not from the job record.

@@ -137,6 +137,10 @@ write burst in progress.
 
 Requests are granted per channel in round-robin order. Once a write burst
 is granted on AW, its W beats follow without beats of any other burst.
+Every AR, AW and W request passes a register slice before the arbiter and
+another after it, so a request appears on the port two cycles after its
+requester offers it at the earliest. Memory latency does not enter the
+decode or encode cycle counts (section 3.8).
 A response of SLVERR or DECERR is a memory error for the requester that
 issued the burst (section 7).
 

@@ -63,5 +63,6 @@ rtl/enc/gw_enc.sv
 rtl/result/gw_result_pkg.sv
 rtl/result/gw_result_irq.sv
 rtl/result/gw_result_writer.sv
+rtl/result/gw_result_slice.sv
 rtl/result/gw_result.sv
 rtl/gw_top.sv

@@ -82,6 +82,63 @@ module gw_host_arb
   endfunction
 
   // --------------------------------------------------------------------------
+  // Requester slices
+  // --------------------------------------------------------------------------
+
+  // Every request enters through a register slice, so the grants below see
+  // only registered valids and each requester sees a registered ready.
+  logic       [NUM_REQ-1:0] ar_valid;
+  logic       [NUM_REQ-1:0] ar_ready;
+  mem_cmd_t   [NUM_REQ-1:0] ar_cmd;
+  logic       [NUM_REQ-1:0] aw_valid;
+  logic       [NUM_REQ-1:0] aw_ready;
+  mem_cmd_t   [NUM_REQ-1:0] aw_cmd;
+  logic       [NUM_REQ-1:0] w_valid;
+  logic       [NUM_REQ-1:0] w_ready;
+  mem_wdata_t [NUM_REQ-1:0] w_data;
+
+  for (genvar index = 0; index < NUM_REQ; index++) begin : g_slice
+    gw_host_skid #(
+        .WIDTH($bits(mem_cmd_t))
+    ) u_ar_req (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (req_ar_valid_i[index]),
+        .in_ready_o (req_ar_ready_o[index]),
+        .in_data_i  (req_ar_i[index]),
+        .out_valid_o(ar_valid[index]),
+        .out_ready_i(ar_ready[index]),
+        .out_data_o (ar_cmd[index])
+    );
+
+    gw_host_skid #(
+        .WIDTH($bits(mem_cmd_t))
+    ) u_aw_req (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (req_aw_valid_i[index]),
+        .in_ready_o (req_aw_ready_o[index]),
+        .in_data_i  (req_aw_i[index]),
+        .out_valid_o(aw_valid[index]),
+        .out_ready_i(aw_ready[index]),
+        .out_data_o (aw_cmd[index])
+    );
+
+    gw_host_skid #(
+        .WIDTH($bits(mem_wdata_t))
+    ) u_w_req (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (req_w_valid_i[index]),
+        .in_ready_o (req_w_ready_o[index]),
+        .in_data_i  (req_w_i[index]),
+        .out_valid_o(w_valid[index]),
+        .out_ready_i(w_ready[index]),
+        .out_data_o (w_data[index])
+    );
+  end
+
+  // --------------------------------------------------------------------------
   // Read address
   // --------------------------------------------------------------------------
 
@@ -94,12 +151,12 @@ module gw_host_arb
   logic     [CMD_W-1:0] ar_out;
   mem_cmd_t             ar_out_cmd;
 
-  assign ar_pick     = rr_pick(req_ar_valid_i, ar_last_q);
-  assign ar_in_valid = |req_ar_valid_i;
+  assign ar_pick     = rr_pick(ar_valid, ar_last_q);
+  assign ar_in_valid = |ar_valid;
 
   always_comb begin
-    req_ar_ready_o          = '0;
-    req_ar_ready_o[ar_pick] = ar_in_ready;
+    ar_ready          = '0;
+    ar_ready[ar_pick] = ar_in_ready;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,7 +174,7 @@ module gw_host_arb
       .rst_ni     (rst_ni),
       .in_valid_i (ar_in_valid),
       .in_ready_o (ar_in_ready),
-      .in_data_i  ({MEM_ID_W'(ar_pick), req_ar_i[ar_pick]}),
+      .in_data_i  ({MEM_ID_W'(ar_pick), ar_cmd[ar_pick]}),
       .out_valid_o(m_axi_arvalid_o),
       .out_ready_i(m_axi_arready_i),
       .out_data_o (ar_out)
@@ -182,13 +239,13 @@ module gw_host_arb
   req_idx_t             order_head;
   logic                 order_pop;
 
-  assign aw_pick     = rr_pick(req_aw_valid_i, aw_last_q);
-  assign aw_in_valid = |req_aw_valid_i && !order_full;
+  assign aw_pick     = rr_pick(aw_valid, aw_last_q);
+  assign aw_in_valid = |aw_valid && !order_full;
   assign aw_take     = aw_in_valid && aw_in_ready;
 
   always_comb begin
-    req_aw_ready_o          = '0;
-    req_aw_ready_o[aw_pick] = aw_in_ready && !order_full;
+    aw_ready          = '0;
+    aw_ready[aw_pick] = aw_in_ready && !order_full;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,7 +263,7 @@ module gw_host_arb
       .rst_ni     (rst_ni),
       .in_valid_i (aw_in_valid),
       .in_ready_o (aw_in_ready),
-      .in_data_i  ({MEM_ID_W'(aw_pick), req_aw_i[aw_pick]}),
+      .in_data_i  ({MEM_ID_W'(aw_pick), aw_cmd[aw_pick]}),
       .out_valid_o(m_axi_awvalid_o),
       .out_ready_i(m_axi_awready_i),
       .out_data_o (aw_out)
@@ -245,13 +302,13 @@ module gw_host_arb
   mem_wdata_t w_in;
   mem_wdata_t w_out;
 
-  assign w_in       = req_w_i[order_head];
-  assign w_in_valid = !order_empty && req_w_valid_i[order_head];
+  assign w_in       = w_data[order_head];
+  assign w_in_valid = !order_empty && w_valid[order_head];
   assign order_pop  = w_in_valid && w_in_ready && w_in.last;
 
   always_comb begin
-    req_w_ready_o             = '0;
-    req_w_ready_o[order_head] = !order_empty && w_in_ready;
+    w_ready             = '0;
+    w_ready[order_head] = !order_empty && w_in_ready;
   end
 
   gw_host_skid #(

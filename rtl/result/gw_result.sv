@@ -121,6 +121,11 @@ module gw_result
   logic      [  CYCLE_W-1:0]              enc_actual_q;
   status_e                                enc_status_q;
 
+  logic                                   job_valid;
+  logic                                   job_ready;
+  res_job_t                               job;
+  logic      [  NUM_CTX-1:0]              ctx_pending;
+  logic                                   enc_pending;
   logic                                   take;
   ctx_idx_t                               admit_ctx;
   logic                                   rej_push;
@@ -145,10 +150,28 @@ module gw_result
     end
   end
 
-  assign job_ready_o = active_q && ((job_i.kind != RES_REJECT) || !rej_full);
-  assign take        = job_valid_i && job_ready_o;
-  assign admit_ctx   = ctx_idx_t'({job_i.core, job_i.slot});
-  assign rej_push    = take && (job_i.kind == RES_REJECT);
+  // Job records pass a register slice, so the ready towards the scheduler
+  // does not depend on the kind of the record it offers. An admission still
+  // in the slice already holds its context.
+  gw_result_slice #(
+      .NUM_CTX(NUM_CTX)
+  ) u_job_slice (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (job_valid_i),
+      .in_ready_o   (job_ready_o),
+      .in_i         (job_i),
+      .out_valid_o  (job_valid),
+      .out_ready_i  (job_ready),
+      .out_o        (job),
+      .ctx_pending_o(ctx_pending),
+      .enc_pending_o(enc_pending)
+  );
+
+  assign job_ready = (job.kind != RES_REJECT) || !rej_full;
+  assign take      = job_valid && job_ready;
+  assign admit_ctx = ctx_idx_t'({job.core, job.slot});
+  assign rej_push  = take && (job.kind == RES_REJECT);
 
   gw_host_fifo #(
       .WIDTH($bits(res_job_t)),
@@ -157,7 +180,7 @@ module gw_result
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (rej_push),
-      .data_i (job_i),
+      .data_i (job),
       .pop_i  (rej_pop),
       .data_o (rej_head),
       .empty_o(rej_empty),
@@ -242,7 +265,7 @@ module gw_result
     localparam logic SLOT = 1'(ctx % JOB_SLOTS);
     logic admit;
 
-    assign admit = take && (job_i.kind == RES_ADMIT_CORE) && (admit_ctx == ctx_idx_t'(ctx));
+    assign admit = take && (job.kind == RES_ADMIT_CORE) && (admit_ctx == ctx_idx_t'(ctx));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -272,7 +295,7 @@ module gw_result
 
     always_ff @(posedge clk_i) begin
       if (admit) begin
-        job_q[ctx] <= job_i;
+        job_q[ctx] <= job;
       end
       if (core_done_i[CORE] && (done_slot[CORE] == SLOT)) begin
         actual_q[ctx] <= cycle_count_i;
@@ -297,14 +320,14 @@ module gw_result
           first_q[core] <= !first_q[core];
         end
       end
-      if (take && (job_i.kind == RES_ADMIT_CORE)) begin
-        if (!busy_q[{job_i.core, !job_i.slot}] || release_ctx[{job_i.core, !job_i.slot}]) begin
-          first_q[job_i.core] <= job_i.slot;
+      if (take && (job.kind == RES_ADMIT_CORE)) begin
+        if (!busy_q[{job.core, !job.slot}] || release_ctx[{job.core, !job.slot}]) begin
+          first_q[job.core] <= job.slot;
         end
-        if (job_i.segmented && !job_i.seg2) begin
+        if (job.segmented && !job.seg2) begin
           seg1_ctx_q <= admit_ctx;
         end
-        if (job_i.segmented && job_i.seg2) begin
+        if (job.segmented && job.seg2) begin
           partner_q[admit_ctx]  <= seg1_ctx_q;
           partner_q[seg1_ctx_q] <= admit_ctx;
         end
@@ -318,7 +341,7 @@ module gw_result
       enc_busy_q <= 1'b0;
       enc_done_q <= 1'b0;
       enc_head_q <= 1'b0;
-    end else if (take && (job_i.kind == RES_ADMIT_ENC)) begin
+    end else if (take && (job.kind == RES_ADMIT_ENC)) begin
       enc_busy_q <= 1'b1;
       enc_done_q <= 1'b0;
       enc_head_q <= 1'b0;
@@ -335,8 +358,8 @@ module gw_result
   end
 
   always_ff @(posedge clk_i) begin
-    if (take && (job_i.kind == RES_ADMIT_ENC)) begin
-      enc_job_q <= job_i;
+    if (take && (job.kind == RES_ADMIT_ENC)) begin
+      enc_job_q <= job;
     end
     if (enc_done_i) begin
       enc_actual_q <= cycle_count_i;
@@ -346,8 +369,8 @@ module gw_result
     end
   end
 
-  assign ctx_free_o = ~busy_q;
-  assign enc_free_o = !enc_busy_q;
+  assign ctx_free_o = ~(busy_q | ctx_pending);
+  assign enc_free_o = !enc_busy_q && !enc_pending;
 
   // --------------------------------------------------------------------------
   // Record assembly
@@ -578,13 +601,14 @@ module gw_result
       .irq_o         (irq_o)
   );
 
-  assign idle_o = !(|busy_q) && !enc_busy_q && rej_empty && !offer_valid_q && !in_writer_q && writer_idle;
+  assign idle_o = !job_valid && !(|busy_q) && !enc_busy_q && rej_empty && !offer_valid_q &&
+                  !in_writer_q && writer_idle;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
-  `GW_ASSERT_NEVER(a_enc_admit_busy, take && (job_i.kind == RES_ADMIT_ENC) && enc_busy_q, clk_i,
+  `GW_ASSERT_NEVER(a_enc_admit_busy, take && (job.kind == RES_ADMIT_ENC) && enc_busy_q, clk_i,
                    rst_ni)
   `GW_ASSERT_NEVER(a_enc_done_idle, enc_done_i && !(enc_busy_q && !enc_done_q), clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_enc_res_idle, enc_res_valid_i && !(enc_busy_q && !enc_head_q), clk_i, rst_ni)
