@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all setup lint lint-layout elab test coverage mutants formal tables synth pnr gatesim bler clean
+.PHONY: all setup lint lint-layout elab test coverage mutants formal tables synth-check synth synth-top pnr gatesim bler clean
 
 all: lint elab test
 
@@ -68,40 +68,64 @@ clean:
 # Synthesis and timing of one module (default gw_core) in ASAP7
 # ----------------------------------------------------------------------------
 
-# gw_top is synthesized with its decoder cores, encoder and scheduler as
-# black boxes, each synthesized alone. A whole top does not fit the memory of
-# one run (the encoder's technology mapping alone passes 7 GB), and mapping
-# the scheduler's pool takes more than 15 minutes. Each black box is timed
-# against a Liberty budget model that gives its pins the SDC input and
-# output delays of its own run. Such a run stops at the netlist, because the
-# database step needs a LEF view of every black box.
 SYN_TOP       ?= gw_core
 SYN_BUILD     ?= handset
-SYN_BLACKBOX  ?= $(if $(filter gw_top,$(SYN_TOP)),gw_core gw_enc gw_sched)
 SYN_DIR       := build/syn/$(SYN_TOP)_$(SYN_BUILD)
 SYN_BASE      := $(SYN_DIR)/results/asap7/$(SYN_TOP)_$(SYN_BUILD)/base
-SYN_BOX_NETS  ?= $(foreach box,$(SYN_BLACKBOX),build/syn/$(box)_$(SYN_BUILD)/results/asap7/$(box)_$(SYN_BUILD)/base/1_2_yosys.v)
 SYN_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-                 DESIGN_NAME=$(SYN_TOP) GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR)
+                 GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR)
+SYN_LIBS       = $$($(SYN_FLOW) DESIGN_NAME=$(SYN_TOP) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
 
-synth:
+synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME (the OpenROAD flow scripts) is not set"; exit 1; }
 	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
+
+synth: synth-check
 	mkdir -p $(SYN_DIR)
-	cd $(SYN_DIR) && $(SYN_FLOW) WORK_HOME=$(CURDIR)/$(SYN_DIR) SYNTH_BLACKBOXES="$(SYN_BLACKBOX)" \
-	  $(if $(SYN_BLACKBOX),SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl $(CURDIR)/$(SYN_BASE)/1_2_yosys.v,synth)
-	rm -f $(SYN_DIR)/budget.lib
-	$(if $(SYN_BLACKBOX),$(PYTHON) syn/box_budget.py --rtlil $(SYN_BASE)/1_1_yosys_canonicalize.rtlil \
-	  --module $(SYN_BLACKBOX) --sdc syn/constraint.sdc --out $(SYN_DIR)/budget.lib)
+	cd $(SYN_DIR) && $(SYN_FLOW) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(CURDIR)/$(SYN_DIR) synth
 	cd $(SYN_DIR) && NETLIST=$(CURDIR)/$(SYN_BASE)/1_2_yosys.v DESIGN_NAME=$(SYN_TOP) \
-	  SDC_FILE=$(CURDIR)/syn/constraint.sdc BUDGET_LIB=$(if $(SYN_BLACKBOX),$(CURDIR)/$(SYN_DIR)/budget.lib) \
-	  BLACKBOXES="$(SYN_BLACKBOX)" \
-	  WC_LIB_FILES="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+	  SDC_FILE=$(CURDIR)/syn/constraint.sdc WC_LIB_FILES="$(SYN_LIBS)" \
 	  sta -exit $(CURDIR)/syn/sta.tcl > timing.rpt 2>&1; status=$$?; cat timing.rpt; exit $$status
 	$(PYTHON) syn/summary.py --top $(SYN_TOP) --netlist $(SYN_BASE)/1_2_yosys.v --timing $(SYN_DIR)/timing.rpt \
-	  --libs "$$(cd $(SYN_DIR) && $(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
-	  --blackboxes "$(SYN_BLACKBOX)" --box-netlists "$(SYN_BOX_NETS)" > $(SYN_DIR)/summary.txt; \
-	  status=$$?; cat $(SYN_DIR)/summary.txt; exit $$status
+	  --libs "$(SYN_LIBS)" > $(SYN_DIR)/summary.txt; status=$$?; cat $(SYN_DIR)/summary.txt; exit $$status
+
+# ----------------------------------------------------------------------------
+# Hierarchical timing of gw_top: units as Liberty models of their netlists
+# ----------------------------------------------------------------------------
+
+# Each unit is synthesized alone and replaced in gw_top by the timing model
+# that OpenSTA writes from its netlist. The yosys abc pass is skipped
+# (SYNTH_ARGS=-noabc), because on gw_sched it runs for more than 25 minutes.
+# A unit's netlist is rebuilt by the flow whenever a file of the build is
+# newer, and the units run one after another to bound the memory in use.
+SYN_UNITS     := gw_core gw_enc gw_sched
+TOP_DIR       := build/syn/gw_top_$(SYN_BUILD)
+TOP_BASE      := $(TOP_DIR)/results/asap7/gw_top_$(SYN_BUILD)/base
+unit_dir       = build/syn/$(1)_$(SYN_BUILD)
+unit_net       = $(call unit_dir,$(1))/results/asap7/$(1)_$(SYN_BUILD)/base/1_2_yosys.v
+
+synth-top: synth-check
+	mkdir -p $(TOP_DIR)
+	@set -e; for unit in $(SYN_UNITS); do \
+	  dir=build/syn/$${unit}_$(SYN_BUILD); net=$$dir/results/asap7/$${unit}_$(SYN_BUILD)/base/1_2_yosys.v; \
+	  mkdir -p $$dir; \
+	  echo "synth-top: $$unit, $(SYN_BUILD) build"; \
+	  (cd $$dir && $(SYN_FLOW) DESIGN_NAME=$$unit WORK_HOME=$(CURDIR)/$$dir SYNTH_ARGS=-noabc $(CURDIR)/$$net); \
+	  NETLIST=$$net DESIGN_NAME=$$unit SDC_FILE=syn/constraint.sdc WC_LIB_FILES="$(SYN_LIBS)" \
+	    MODEL_OUT=$(TOP_DIR)/$$unit.lib sta -exit syn/sta.tcl > $(TOP_DIR)/$$unit.rpt 2>&1 \
+	    || { tail -20 $(TOP_DIR)/$$unit.rpt; exit 1; }; \
+	done
+	cd $(TOP_DIR) && $(SYN_FLOW) DESIGN_NAME=gw_top WORK_HOME=$(CURDIR)/$(TOP_DIR) SYNTH_ARGS=-noabc \
+	  SYNTH_BLACKBOXES="$(SYN_UNITS)" SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl \
+	  $(CURDIR)/$(TOP_BASE)/1_2_yosys.v
+	NETLIST=$(TOP_BASE)/1_2_yosys.v DESIGN_NAME=gw_top SDC_FILE=syn/constraint.sdc WC_LIB_FILES="$(SYN_LIBS)" \
+	  MODEL_LIBS="$(foreach unit,$(SYN_UNITS),$(TOP_DIR)/$(unit).lib)" BLACKBOXES="$(SYN_UNITS)" \
+	  sta -exit syn/sta.tcl > $(TOP_DIR)/timing.rpt 2>&1 || { tail -20 $(TOP_DIR)/timing.rpt; exit 1; }
+	$(PYTHON) syn/summary.py --top gw_top --netlist $(TOP_BASE)/1_2_yosys.v --timing $(TOP_DIR)/timing.rpt \
+	  --libs "$(SYN_LIBS)" --blackboxes "$(SYN_UNITS)" \
+	  --box-netlists "$(foreach unit,$(SYN_UNITS),$(call unit_net,$(unit)))" \
+	  --box-timing "$(foreach unit,$(SYN_UNITS),$(TOP_DIR)/$(unit).rpt)" > $(TOP_DIR)/summary.txt; \
+	  status=$$?; cat $(TOP_DIR)/summary.txt; exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout of gw_core in the reduced build, ASAP7 (syn/pnr)

@@ -1,12 +1,16 @@
 # ============================================================================
-# sta.tcl : timing of a synthesized netlist at the slow corner
+# sta.tcl : setup timing of a synthesized netlist, slow corner
 # ============================================================================
 
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty $lib
 }
-if {[info exists ::env(BUDGET_LIB)] && $::env(BUDGET_LIB) ne ""} {
-  read_liberty $::env(BUDGET_LIB)
+set models {}
+if {[info exists ::env(MODEL_LIBS)]} {
+  set models $::env(MODEL_LIBS)
+}
+foreach lib $models {
+  read_liberty $lib
 }
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
@@ -24,18 +28,6 @@ report_tns -digits 1
 # Worst path per class, one tagged line each for the summary
 # ----------------------------------------------------------------------------
 
-set box_names {}
-if {[info exists ::env(BLACKBOXES)]} {
-  set box_names $::env(BLACKBOXES)
-}
-set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*"]
-set boxes  {}
-foreach name $box_names {
-  foreach box [get_cells -hierarchical -quiet -filter "ref_name == $name"] {
-    lappend boxes $box
-  }
-}
-
 proc worst_path {tag args} {
   set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$args]
   if {[llength $ends] == 0} {
@@ -47,17 +39,18 @@ proc worst_path {tag args} {
   set from  [get_full_name [get_property $end startpoint]]
   set to    [get_full_name [get_property $end endpoint]]
   puts [format "GW_PATH %s %.1f %s %s" $tag $slack $from $to]
-  report_checks -path_delay max -digits 1 {*}$args
+  report_checks -path_delay max -digits 1 -fields {fanout} {*}$args
 }
 
-# The budget model of a black box has setup checks, so the analyzer counts
-# it as a register. It is kept out of the register class here.
-set regs {}
-foreach cell [all_registers -cells] {
-  if {[lsearch -exact $box_names [get_property $cell ref_name]] < 0} {
-    lappend regs $cell
-  }
+# A unit model has setup checks and clock-to-output arcs, so the analyzer
+# counts it as a register, as it does a RAM macro.
+set box_names {}
+if {[info exists ::env(BLACKBOXES)]} {
+  set box_names $::env(BLACKBOXES)
 }
+set regs   [all_registers -cells]
+set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*"]
+
 worst_path reg2reg -from $regs -to $regs
 worst_path input   -from [all_inputs -no_clocks] -to $regs
 worst_path output  -from $regs -to [all_outputs]
@@ -66,10 +59,51 @@ if {[llength $macros] > 0} {
   worst_path macro_out -from $macros
   worst_path macro_in  -to $macros
 }
-if {[llength $boxes] > 0} {
-  worst_path box_out -from $boxes
-  worst_path box_in  -to $boxes
+
+# ----------------------------------------------------------------------------
+# Per unit: paths inside each top-level instance and across its boundary
+# ----------------------------------------------------------------------------
+
+# Registers are grouped by the top-level instance that holds them. A black
+# box is one group of its own, whose inside paths come from its own run.
+if {[llength $box_names] > 0} {
+  set groups [dict create]
+  foreach cell $regs {
+    set name [get_full_name $cell]
+    set unit [lindex [split $name "/"] 0]
+    if {$unit eq $name && [lsearch -exact $box_names [get_property $cell ref_name]] < 0} {
+      set unit top
+    }
+    dict lappend groups $unit $cell
+  }
+  if {[dict exists $groups top]} {
+    set own [dict get $groups top]
+    worst_path inside:top -from $own -to $own
+  }
+  foreach inst [get_cells *] {
+    set unit [get_full_name $inst]
+    if {![dict exists $groups $unit]} {
+      continue
+    }
+    set own [dict get $groups $unit]
+    if {[lsearch -exact $box_names [get_property $inst ref_name]] < 0} {
+      worst_path inside:$unit -from $own -to $own
+    }
+    worst_path boundary:$unit -from $regs -through [get_pins -of_objects $inst] -to $regs
+  }
 }
 
 puts [format "GW_TNS %.1f" [sta::total_negative_slack -max]]
 puts [format "GW_WNS %.1f" [sta::worst_slack -max]]
+
+# ----------------------------------------------------------------------------
+# Timing model of the netlist for a hierarchical run
+# ----------------------------------------------------------------------------
+
+# The model keeps one corner and setup only, so hold across the boundary of
+# a modelled unit is not checked by the hierarchical run.
+if {[info exists ::env(MODEL_OUT)] && $::env(MODEL_OUT) ne ""} {
+  write_timing_model -library_name $::env(DESIGN_NAME)_model -cell_name $::env(DESIGN_NAME) \
+    $::env(MODEL_OUT)
+  puts "GW_MODEL $::env(MODEL_OUT)"
+}

@@ -14,11 +14,10 @@ TIMING_CLASSES = [
     ("reg2reg", "register to register", True),
     ("macro_out", "out of RAM macro", False),
     ("macro_in", "into RAM macro", False),
-    ("box_out", "out of black box (budget model)", False),
-    ("box_in", "into black box (budget model)", False),
     ("input", "input port to register", True),
     ("output", "register to output port", True),
     ("through", "input port to output port", False),
+    ("inside:top", "inside the top-level glue", False),
 ]
 
 
@@ -122,7 +121,7 @@ def unit_rows(modules, areas, top, boxes=()):
 
 
 # ----------------------------------------------------------------------------
-# Timing report
+# Timing reports
 # ----------------------------------------------------------------------------
 
 def read_timing(path):
@@ -145,6 +144,13 @@ def read_timing(path):
     return paths, totals
 
 
+def path_row(label, found):
+    if found is None:
+        return f"{label:<44} {'no path':>9}"
+    slack, start, end = found
+    return f"{label:<44} {slack:>9.1f}  {start} -> {end}"
+
+
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
@@ -155,46 +161,56 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--timing", required=True)
     parser.add_argument("--libs", required=True, help="space-separated Liberty files")
-    parser.add_argument("--blackboxes", default="", help="space-separated modules kept as black boxes")
-    parser.add_argument("--box-netlists", default="", help="space-separated netlists of their own runs")
+    parser.add_argument("--blackboxes", default="", help="space-separated units timed as models")
+    parser.add_argument("--box-netlists", default="", help="netlists of their own runs, in the same order")
+    parser.add_argument("--box-timing", default="", help="timing reports of their own runs, in the same order")
     opts = parser.parse_args()
 
-    status = 0
+    boxes = opts.blackboxes.split()
+    box_nets = dict(zip(boxes, opts.box_netlists.split()))
+    box_reports = dict(zip(boxes, opts.box_timing.split()))
     try:
-        lib_files = opts.libs.split()
-        areas = read_areas(lib_files)
+        areas = read_areas(opts.libs.split())
         modules = read_netlist(opts.netlist)
         if opts.top not in modules:
             raise Missing(f"top {opts.top} not in {opts.netlist}")
         paths, totals = read_timing(opts.timing)
+        box_modules = {}
+        box_paths = {}
+        for box in boxes:
+            if box not in box_nets or box not in box_reports:
+                raise Missing(f"no netlist or timing report given for {box}")
+            box_modules[box] = read_netlist(box_nets[box])
+            if box not in box_modules[box]:
+                raise Missing(f"{box} not in {box_nets[box]}")
+            box_paths[box], _ = read_timing(box_reports[box])
     except (Missing, OSError) as error:
         print(f"summary: {error}")
         return 1
 
+    status = 0
     print(f"Synthesis summary of {opts.top}")
     print()
-    boxes = opts.blackboxes.split()
     print(f"{'Instance':<34} {'Module':<22} {'Cells':>10} {'Area um2':>12}")
+    units = []
+    total = [0, 0.0]
     for name, kind, cells, area in unit_rows(modules, areas, opts.top, boxes):
         if cells is None:
-            print(f"{name:<34} {kind:<22} {'black box':>10} {'':>12}")
+            cells, area = tally(box_modules[kind], areas, kind, {})
+        if name == opts.top:
+            kind = "without the units" if boxes else kind
         else:
-            print(f"{name:<34} {kind:<22} {cells:>10,} {area:>12,.1f}")
-    found = {}
-    for path in opts.box_netlists.split():
-        if pathlib.Path(path).exists():
-            found.update({box: path for box in boxes if box in read_netlist(path)})
-    for box in boxes:
-        if box not in found:
-            print(f"{box} was not synthesized in this run and no netlist of its own run was found,")
-            print(f"so its cells are left out of the totals above (make synth SYN_TOP={box}).")
-            status = 1
-            continue
-        print(f"{box} from its own run, one instance:")
-        for name, kind, cells, area in unit_rows(read_netlist(found[box]), areas, box):
-            print(f"  {name:<32} {kind:<22} {cells:>10,} {area:>12,.1f}")
+            units.append((name.strip(), kind))
+        if name == opts.top or kind in boxes:
+            total = [total[0] + cells, total[1] + area]
+        print(f"{name:<34} {kind:<22} {cells:>10,} {area:>12,.1f}")
+    if boxes:
+        print(f"{'total':<34} {'':<22} {total[0]:>10,} {total[1]:>12,.1f}")
     print()
     macros = macros_under(modules, opts.top, "")
+    for name, kind in units:
+        if kind in boxes:
+            macros += macros_under(box_modules[kind], kind, f"{name}/")
     print(f"{'RAM instance':<58} {'Macro':<20} {'Count':>5} {'Area um2':>10}")
     if not macros:
         print("no RAM macros")
@@ -206,26 +222,33 @@ def main():
 
     print()
     print(f"{'Worst path':<44} {'Slack ps':>9}  Start -> end")
-    for tag, label, required in TIMING_CLASSES:
-        if tag not in paths:
+    rows = [(paths, tag, label, required) for tag, label, required in TIMING_CLASSES]
+    for name, kind in units if boxes else []:
+        if kind in boxes:
+            rows.append((box_paths[kind], "reg2reg", f"inside {name} (own run)", True))
+        else:
+            rows.append((paths, f"inside:{name}", f"inside {name}", True))
+        rows.append((paths, f"boundary:{name}", f"across {name} boundary", True))
+    for found, tag, label, required in rows:
+        if tag not in found:
             if required:
-                print(f"summary: timing class {tag} missing from {opts.timing}")
+                print(f"summary: timing class {tag} of {label} missing")
                 status = 1
             continue
-        if paths[tag] is None:
-            if required:
-                print(f"{label:<44} {'no path':>9}")
-                status = 1
-            continue
-        slack, start, end = paths[tag]
-        print(f"{label:<44} {slack:>9.1f}  {start} -> {end}")
+        if found[tag] is None and required:
+            status = 1
+        if found[tag] is not None or required:
+            print(path_row(label, found[tag]))
     print(f"{'worst slack, all paths':<44} {totals['WNS']:>9.1f}")
     print(f"{'total negative slack':<44} {totals['TNS']:>9.1f}")
     if boxes:
         print()
-        print(f"Black boxes ({' '.join(boxes)}) are timed with a Liberty budget model: each of their inputs")
-        print("must arrive within the SDC input delay after the clock, and each output appears at the")
-        print("period less the SDC output delay, as in the constraints of their own runs.")
+        print(f"The units {' '.join(boxes)} are timed with the Liberty models that OpenSTA writes from their")
+        print("netlists. The models hold setup at the slow corner only, so hold across their boundaries")
+        print("is not checked here; it is checked only where a layout runs.")
+        if totals["WNS"] < 0:
+            print(f"summary: setup fails by {-totals['WNS']:.1f} ps")
+            status = 1
     return status
 
 

@@ -1,0 +1,55 @@
+# Synthesis and timing
+
+## 1. Design
+
+Synthesis uses the stock OpenROAD flow scripts in ASAP7 with the settings of
+`syn/config.mk` and the single clock of `syn/constraint.sdc` (2,604 ps).
+Every input and output port has 30 % of the period as its external delay.
+RAM arrays map to the fakeram and fakeregfile macros that `GW_MACROS`
+selects in `gw_ram_1p` and `gw_ram_1r1w`. Timing is checked with OpenSTA at
+the slow corner (WC) before placement, setup only.
+
+The whole block does not fit one synthesis run on the build machine (two
+decoder cores are about 1.3 million cells), so gw_top is signed off
+hierarchically. `gw_core`, `gw_enc` and `gw_sched` are synthesized alone,
+OpenSTA writes a Liberty timing model of each netlist
+(`write_timing_model`), and gw_top is then synthesized with these units as
+black boxes and timed with their models. A path that crosses a unit
+boundary is timed with the real delay on both sides.
+
+The models keep setup checks and maximum delays of the slow corner only.
+Hold across unit boundaries is checked only where a layout runs (design
+review, SR-TIM-2), so the hierarchical run reports setup only.
+
+## 2. Targets
+
+The following table lists the targets. Both read `SYN_BUILD` (handset or
+smallcell) and write to `build/syn`.
+
+| Target | Action |
+|---|---|
+| `make synth SYN_TOP=module` | Synthesis of one module, its timing under the SDC and a summary of cells, macros and worst paths |
+| `make synth-top SYN_BUILD=build` | Hierarchical timing of gw_top as described above, with the summary in `build/syn/gw_top_<build>/summary.txt` |
+
+`make synth-top` runs the units one after another, each with
+`SYNTH_ARGS=-noabc`, because yosys' own abc pass runs for more than 25
+minutes on the scheduler's pool. A unit's netlist is rebuilt whenever a
+file of the build is newer than it. The models and each unit's own timing
+report are written next to the top run (`<unit>.lib`, `<unit>.rpt`).
+
+## 3. Summary
+
+`syn/summary.py` reads the netlists and the tagged lines of the timing
+reports. For gw_top it gives the following results.
+
+| Result | Source |
+|---|---|
+| Cells and area per top-level instance | top netlist, and each unit's own netlist |
+| Macros per RAM instance with their area | all netlists |
+| Worst register-to-register path inside each unit | top run, or the unit's own run for a modelled unit |
+| Worst register-to-register path across each unit boundary | top run |
+| Worst path from input ports, to output ports and between ports | top run, under the SDC port delays |
+| Worst slack and total negative slack | top run |
+
+The summary fails when a netlist, a report or a timing class is missing, a
+tagged line cannot be parsed, or setup fails anywhere in the top run.
