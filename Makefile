@@ -97,7 +97,8 @@ synth: synth-check
 # that OpenSTA writes from its netlist. The yosys abc pass is skipped
 # (SYNTH_ARGS=-noabc), because on gw_sched it runs for more than 25 minutes.
 # A unit's netlist is rebuilt by the flow whenever a file of the build is
-# newer, and the units run one after another to bound the memory in use.
+# newer, and its model whenever the netlist is. The units run one after
+# another to bound the memory in use.
 SYN_UNITS     := gw_core gw_enc gw_sched
 TOP_DIR       := build/syn/gw_top_$(SYN_BUILD)
 TOP_BASE      := $(TOP_DIR)/results/asap7/gw_top_$(SYN_BUILD)/base
@@ -111,9 +112,12 @@ synth-top: synth-check
 	  mkdir -p $$dir; \
 	  echo "synth-top: $$unit, $(SYN_BUILD) build"; \
 	  (cd $$dir && $(SYN_FLOW) DESIGN_NAME=$$unit WORK_HOME=$(CURDIR)/$$dir SYNTH_ARGS=-noabc $(CURDIR)/$$net); \
+	  lib=$(TOP_DIR)/$$unit.lib; \
+	  if [ -s $$lib ] && [ $$lib -nt $$net ] && [ $$lib -nt syn/sta.tcl ]; then continue; fi; \
+	  rm -f $$lib; \
 	  NETLIST=$$net DESIGN_NAME=$$unit SDC_FILE=syn/constraint.sdc WC_LIB_FILES="$(SYN_LIBS)" \
-	    MODEL_OUT=$(TOP_DIR)/$$unit.lib sta -exit syn/sta.tcl > $(TOP_DIR)/$$unit.rpt 2>&1 \
-	    || { tail -20 $(TOP_DIR)/$$unit.rpt; exit 1; }; \
+	    MODEL_OUT=$$lib sta -exit syn/sta.tcl > $(TOP_DIR)/$$unit.rpt 2>&1 \
+	    || { tail -20 $(TOP_DIR)/$$unit.rpt; rm -f $$lib; exit 1; }; \
 	done
 	cd $(TOP_DIR) && $(SYN_FLOW) DESIGN_NAME=gw_top WORK_HOME=$(CURDIR)/$(TOP_DIR) SYNTH_ARGS=-noabc \
 	  SYNTH_BLACKBOXES="$(SYN_UNITS)" SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl \

@@ -64,32 +64,57 @@ if {[llength $macros] > 0} {
 # Per unit: paths inside each top-level instance and across its boundary
 # ----------------------------------------------------------------------------
 
-# Registers are grouped by the top-level instance that holds them. A black
-# box is one group of its own, whose inside paths come from its own run.
+# Registers are grouped by the top-level instance that holds them, which is
+# the name up to the first dot or slash, because the flow flattens small
+# units into the top. A modelled unit is one group of its own, whose inside
+# paths come from its own run.
+# A path end is freed by the next search, so only its values are kept.
+proc worst_of {tag args} {
+  set best {}
+  foreach query $args {
+    set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$query]
+    if {[llength $ends] > 0} {
+      set end [lindex $ends 0]
+      set slack [get_property $end slack]
+      if {$best eq {} || $slack < [lindex $best 0]} {
+        set best [list $slack [get_full_name [get_property $end startpoint]] \
+          [get_full_name [get_property $end endpoint]] $query]
+      }
+    }
+  }
+  if {$best eq {}} {
+    puts "GW_PATH $tag none"
+    return
+  }
+  lassign $best slack from to query
+  puts [format "GW_PATH %s %.1f %s %s" $tag $slack $from $to]
+  report_checks -path_delay max -digits 1 -fields {fanout} {*}$query
+}
+
 if {[llength $box_names] > 0} {
   set groups [dict create]
   foreach cell $regs {
     set name [get_full_name $cell]
-    set unit [lindex [split $name "/"] 0]
-    if {$unit eq $name && [lsearch -exact $box_names [get_property $cell ref_name]] < 0} {
+    if {[lsearch -exact $box_names [get_property $cell ref_name]] >= 0} {
+      set unit $name
+    } elseif {![regexp {^([^./]+)[./]} $name -> unit]} {
       set unit top
     }
     dict lappend groups $unit $cell
   }
-  if {[dict exists $groups top]} {
-    set own [dict get $groups top]
-    worst_path inside:top -from $own -to $own
-  }
-  foreach inst [get_cells *] {
-    set unit [get_full_name $inst]
-    if {![dict exists $groups $unit]} {
-      continue
-    }
+  foreach unit [lsort [dict keys $groups]] {
     set own [dict get $groups $unit]
-    if {[lsearch -exact $box_names [get_property $inst ref_name]] < 0} {
+    set rest {}
+    foreach other [dict keys $groups] {
+      if {$other ne $unit} {
+        lappend rest {*}[dict get $groups $other]
+      }
+    }
+    set cell [lindex $own 0]
+    if {[get_full_name $cell] ne $unit || [lsearch -exact $box_names [get_property $cell ref_name]] < 0} {
       worst_path inside:$unit -from $own -to $own
     }
-    worst_path boundary:$unit -from $regs -through [get_pins -of_objects $inst] -to $regs
+    worst_of boundary:$unit [list -from $own -to $rest] [list -from $rest -to $own]
   }
 }
 

@@ -10,6 +10,8 @@ import re
 import sys
 
 MACRO_PREFIX = "fake"
+# The reset synchronizer's paths are false paths in the SDC.
+UNTIMED_UNITS = ("u_rst_sync",)
 TIMING_CLASSES = [
     ("reg2reg", "register to register", True),
     ("macro_out", "out of RAM macro", False),
@@ -18,6 +20,7 @@ TIMING_CLASSES = [
     ("output", "register to output port", True),
     ("through", "input port to output port", False),
     ("inside:top", "inside the top-level glue", False),
+    ("boundary:top", "across the top-level glue", False),
 ]
 
 
@@ -120,6 +123,35 @@ def unit_rows(modules, areas, top, boxes=()):
     return rows
 
 
+def unit_name(instance):
+    found = re.match(r"([^./]+)[./]", instance)
+    return found.group(1) if found else "top"
+
+
+def unit_groups(modules, areas, top, box_modules):
+    """Cells of the top grouped by unit, the name up to the first dot,
+    because the flow flattens small units into the top."""
+    groups = {}
+    cache = {}
+    for kind, instance in modules[top]:
+        if kind in box_modules:
+            unit, module = instance, kind
+            cells, area = tally(box_modules[kind], areas, kind, {})
+        elif kind in modules:
+            unit = unit_name(instance) if re.search(r"[./]", instance) else instance
+            module = kind.split("$")[0] if unit == instance else ""
+            cells, area = tally(modules, areas, kind, cache)
+        else:
+            if kind not in areas:
+                raise Missing(f"cell {kind} has no area in the libraries")
+            unit, module = unit_name(instance), ""
+            cells, area = 1, areas[kind]
+        row = groups.setdefault(unit, [module, 0, 0.0])
+        row[1] += cells
+        row[2] += area
+    return groups
+
+
 # ----------------------------------------------------------------------------
 # Timing reports
 # ----------------------------------------------------------------------------
@@ -191,21 +223,20 @@ def main():
     status = 0
     print(f"Synthesis summary of {opts.top}")
     print()
-    print(f"{'Instance':<34} {'Module':<22} {'Cells':>10} {'Area um2':>12}")
     units = []
-    total = [0, 0.0]
-    for name, kind, cells, area in unit_rows(modules, areas, opts.top, boxes):
-        if cells is None:
-            cells, area = tally(box_modules[kind], areas, kind, {})
-        if name == opts.top:
-            kind = "without the units" if boxes else kind
-        else:
-            units.append((name.strip(), kind))
-        if name == opts.top or kind in boxes:
-            total = [total[0] + cells, total[1] + area]
-        print(f"{name:<34} {kind:<22} {cells:>10,} {area:>12,.1f}")
+    print(f"{'Unit':<34} {'Module':<22} {'Cells':>10} {'Area um2':>12}")
     if boxes:
-        print(f"{'total':<34} {'':<22} {total[0]:>10,} {total[1]:>12,.1f}")
+        groups = unit_groups(modules, areas, opts.top, box_modules)
+        for unit, (kind, cells, area) in sorted(groups.items()):
+            if unit != "top":
+                units.append((unit, kind))
+            print(f"{unit:<34} {kind:<22} {cells:>10,} {area:>12,.1f}")
+        cells = sum(row[1] for row in groups.values())
+        area = sum(row[2] for row in groups.values())
+        print(f"{'total':<34} {'':<22} {cells:>10,} {area:>12,.1f}")
+    else:
+        for name, kind, cells, area in unit_rows(modules, areas, opts.top):
+            print(f"{name:<34} {kind:<22} {cells:>10,} {area:>12,.1f}")
     print()
     macros = macros_under(modules, opts.top, "")
     for name, kind in units:
@@ -223,12 +254,12 @@ def main():
     print()
     print(f"{'Worst path':<44} {'Slack ps':>9}  Start -> end")
     rows = [(paths, tag, label, required) for tag, label, required in TIMING_CLASSES]
-    for name, kind in units if boxes else []:
+    for name, kind in units:
         if kind in boxes:
             rows.append((box_paths[kind], "reg2reg", f"inside {name} (own run)", True))
         else:
-            rows.append((paths, f"inside:{name}", f"inside {name}", True))
-        rows.append((paths, f"boundary:{name}", f"across {name} boundary", True))
+            rows.append((paths, f"inside:{name}", f"inside {name}", name not in UNTIMED_UNITS))
+        rows.append((paths, f"boundary:{name}", f"across {name} boundary", name not in UNTIMED_UNITS))
     for found, tag, label, required in rows:
         if tag not in found:
             if required:
@@ -237,8 +268,7 @@ def main():
             continue
         if found[tag] is None and required:
             status = 1
-        if found[tag] is not None or required:
-            print(path_row(label, found[tag]))
+        print(path_row(label, found[tag]))
     print(f"{'worst slack, all paths':<44} {totals['WNS']:>9.1f}")
     print(f"{'total negative slack':<44} {totals['TNS']:>9.1f}")
     if boxes:

@@ -51,5 +51,9 @@ reports. For gw_top it gives the following results.
 | Worst path from input ports, to output ports and between ports | top run, under the SDC port delays |
 | Worst slack and total negative slack | top run |
 
-The summary fails when a netlist, a report or a timing class is missing, a
-tagged line cannot be parsed, or setup fails anywhere in the top run.
+A unit is the top-level instance named before the first dot or slash of a
+cell's name, because the flow flattens the smaller units (gw_host, for
+example) into gw_top. The reset synchronizer has no timed path, since the
+SDC makes its paths false paths. The summary fails when a netlist, a report
+or a timing class is missing, a tagged line cannot be parsed, or setup fails
+anywhere in the top run.
