@@ -264,7 +264,7 @@ latency.
 
 The block is signed off by synthesis timing per unit, and gw_top is timed
 with `gw_core`, `gw_enc` and `gw_sched` replaced by Liberty models of their
-netlists (``make synth-top``, described in syn/README.md). For such a run
+netlists (``make synth-top``). For such a run
 to close, a signal that leaves a unit is driven by a flop or by a few gates
 after flops. The memory port and the result port are cut as follows.
 
