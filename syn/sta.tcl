@@ -1,12 +1,16 @@
 # ============================================================================
-# sta.tcl : timing of a synthesized netlist at the slow corner
+# sta.tcl : setup timing of a synthesized netlist, slow corner
 # ============================================================================
 
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty $lib
 }
-if {[info exists ::env(BUDGET_LIB)] && $::env(BUDGET_LIB) ne ""} {
-  read_liberty $::env(BUDGET_LIB)
+set models {}
+if {[info exists ::env(MODEL_LIBS)]} {
+  set models $::env(MODEL_LIBS)
+}
+foreach lib $models {
+  read_liberty $lib
 }
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
@@ -24,18 +28,6 @@ report_tns -digits 1
 # Worst path per class, one tagged line each for the summary
 # ----------------------------------------------------------------------------
 
-set box_names {}
-if {[info exists ::env(BLACKBOXES)]} {
-  set box_names $::env(BLACKBOXES)
-}
-set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*"]
-set boxes  {}
-foreach name $box_names {
-  foreach box [get_cells -hierarchical -quiet -filter "ref_name == $name"] {
-    lappend boxes $box
-  }
-}
-
 proc worst_path {tag args} {
   set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$args]
   if {[llength $ends] == 0} {
@@ -47,17 +39,18 @@ proc worst_path {tag args} {
   set from  [get_full_name [get_property $end startpoint]]
   set to    [get_full_name [get_property $end endpoint]]
   puts [format "GW_PATH %s %.1f %s %s" $tag $slack $from $to]
-  report_checks -path_delay max -digits 1 {*}$args
+  report_checks -path_delay max -digits 1 -fields {fanout} {*}$args
 }
 
-# The budget model of a black box has setup checks, so the analyzer counts
-# it as a register. It is kept out of the register class here.
-set regs {}
-foreach cell [all_registers -cells] {
-  if {[lsearch -exact $box_names [get_property $cell ref_name]] < 0} {
-    lappend regs $cell
-  }
+# A unit model has setup checks and clock-to-output arcs, so the analyzer
+# counts it as a register, as it does a RAM macro.
+set box_names {}
+if {[info exists ::env(BLACKBOXES)]} {
+  set box_names $::env(BLACKBOXES)
 }
+set regs   [all_registers -cells]
+set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*"]
+
 worst_path reg2reg -from $regs -to $regs
 worst_path input   -from [all_inputs -no_clocks] -to $regs
 worst_path output  -from $regs -to [all_outputs]
@@ -66,10 +59,76 @@ if {[llength $macros] > 0} {
   worst_path macro_out -from $macros
   worst_path macro_in  -to $macros
 }
-if {[llength $boxes] > 0} {
-  worst_path box_out -from $boxes
-  worst_path box_in  -to $boxes
+
+# ----------------------------------------------------------------------------
+# Per unit: paths inside each top-level instance and across its boundary
+# ----------------------------------------------------------------------------
+
+# Registers are grouped by the top-level instance that holds them, which is
+# the name up to the first dot or slash, because the flow flattens small
+# units into the top. A modelled unit is one group of its own, whose inside
+# paths come from its own run.
+# A path end is freed by the next search, so only its values are kept.
+proc worst_of {tag args} {
+  set best {}
+  foreach query $args {
+    set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$query]
+    if {[llength $ends] > 0} {
+      set end [lindex $ends 0]
+      set slack [get_property $end slack]
+      if {$best eq {} || $slack < [lindex $best 0]} {
+        set best [list $slack [get_full_name [get_property $end startpoint]] \
+          [get_full_name [get_property $end endpoint]] $query]
+      }
+    }
+  }
+  if {$best eq {}} {
+    puts "GW_PATH $tag none"
+    return
+  }
+  lassign $best slack from to query
+  puts [format "GW_PATH %s %.1f %s %s" $tag $slack $from $to]
+  report_checks -path_delay max -digits 1 -fields {fanout} {*}$query
+}
+
+if {[llength $box_names] > 0} {
+  set groups [dict create]
+  foreach cell $regs {
+    set name [get_full_name $cell]
+    if {[lsearch -exact $box_names [get_property $cell ref_name]] >= 0} {
+      set unit $name
+    } elseif {![regexp {^([^./]+)[./]} $name -> unit]} {
+      set unit top
+    }
+    dict lappend groups $unit $cell
+  }
+  foreach unit [lsort [dict keys $groups]] {
+    set own [dict get $groups $unit]
+    set rest {}
+    foreach other [dict keys $groups] {
+      if {$other ne $unit} {
+        lappend rest {*}[dict get $groups $other]
+      }
+    }
+    set cell [lindex $own 0]
+    if {[get_full_name $cell] ne $unit || [lsearch -exact $box_names [get_property $cell ref_name]] < 0} {
+      worst_path inside:$unit -from $own -to $own
+    }
+    worst_of boundary:$unit [list -from $own -to $rest] [list -from $rest -to $own]
+  }
 }
 
 puts [format "GW_TNS %.1f" [sta::total_negative_slack -max]]
 puts [format "GW_WNS %.1f" [sta::worst_slack -max]]
+
+# ----------------------------------------------------------------------------
+# Timing model of the netlist for a hierarchical run
+# ----------------------------------------------------------------------------
+
+# The model keeps one corner and setup only, so hold across the boundary of
+# a modelled unit is not checked by the hierarchical run.
+if {[info exists ::env(MODEL_OUT)] && $::env(MODEL_OUT) ne ""} {
+  write_timing_model -library_name $::env(DESIGN_NAME)_model -cell_name $::env(DESIGN_NAME) \
+    $::env(MODEL_OUT)
+  puts "GW_MODEL $::env(MODEL_OUT)"
+}
