@@ -204,7 +204,9 @@ reasons are listed in dv/cover/exclusions.txt. The method and the meaning
 of each figure are given in dv/cover/README.md. Toggle and expression
 coverage are not collected.
 
-The last full run, ``make coverage COV_JOBS=2`` on the release RTL, ran the
+The last full run, ``make coverage COV_JOBS=2``, was made on the RTL
+before the SPC shortcut, the recovery read-ahead, the registered stream and
+memory-port boundaries and the wrapper assertions were merged. It ran the
 118 simulation tests in 64 minutes and all of them passed. The target
 failed on two exclusions that no longer matched the RTL, which were then
 corrected, along with new rules for elaboration-only functions and for case
@@ -322,40 +324,47 @@ figures above unchanged. The full run was not repeated with them.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- The whole block is not timed as one netlist. gw_core, gw_sched, gw_enc,
-  gw_construct, gw_host, gw_intake, gw_recovery and gw_result each meet
-  2.604 ns register to register alone (``make synth SYN_TOP=<unit>``), and
-  gw_top meets it with the two cores, gw_enc and gw_sched as black boxes
-  (+590 ps handset, +806 ps small-cell). A whole gw_top did not fit the
-  machine (yosys reached 12.5 GB in the technology mapping of gw_enc's
-  1,792-bit shifters). At the black-box boundary the 30 % input and output
-  budgets do not add up on a direct wire between two black boxes, so every
-  scheduler-to-core and scheduler-to-encoder wire shows -1,042 ps by
-  construction, and these paths also fail at that boundary: the memory
-  arbiter's request ready depends on the request valids (-1,449 ps from
-  gw_enc), gw_result's job ready depends on the job's kind (-1,166 ps), and
-  gw_sched's tag readers feed deep into gw_intake (-313 ps). The total
-  negative slack of the black-boxed top is -358 ns.
-- ``s_axis_tready_o`` does not come from a flop. It meets the 30 % output
-  delay only if gw_sched's tag reader counts are registered, which was not
-  done because it changes the stream handshake timing.
-- gw_sched's tag_state_i input cone is 1,789 ps, over the 1,573 ps that a
-  30 % budget with 250 ps of margin allows.
-- gw_enc was last synthesized before its output beat count was registered,
-  and the regfile macros that gw_ram_1r1w now uses under GW_MACROS (walk map
-  of each core, encoder buffers) were not in the gw_core and gw_enc runs.
+- The small-cell gw_top misses 2.604 ns by 233.5 ps (total negative slack
+  -861 ps) in the hierarchical run (``make synth-top SYN_BUILD=smallcell``).
+  The four failing paths are inside gw_recovery: the fold's write outputs
+  (``wr_o``) drive the LLR write inputs of both cores from one unbuffered
+  inverter, and ``done_o`` misses by 212 ps. Duplicating the write
+  registers per core, or registering the write inside gw_core, was not
+  tried. This was the first attempt on the small-cell build. The handset
+  build meets the clock with +607 ps.
+- The hierarchical figures were measured on the RTL before the SPC
+  shortcut, the recovery read-ahead, the registered stream boundary and the
+  wrapper assertions were merged. gw_core, gw_sched, gw_enc, gw_recovery and
+  gw_intake have changed since, and ``make synth-top`` has not been rerun
+  (a full run of one build takes about 2 hours on the build machine). The
+  SPC unit alone meets 2.604 ns (``make synth SYN_TOP=gw_scl_spc``, +651
+  ps), and gw_recovery alone meets it after the read-ahead (``make synth
+  SYN_TOP=gw_recovery SYN_BUILD=smallcell``, +533 ps), but neither was
+  timed inside gw_core or gw_top.
+- ``make synth-top`` checks setup at the slow corner only. Hold across unit
+  boundaries is checked only where a layout runs (design review, SR-TIM-2),
+  because the models of write_timing_model keep one corner.
+- The tag state and reader counts between gw_intake and gw_sched are
+  registered where they enter each unit. The race rule of the specification
+  (section 6.3) depends on two fixed values, the intake's three-cycle hold
+  after a segment's writes and the three cycles a new pool entry spends
+  before it can be selected. The second is asserted in simulation, the first
+  only checked by the intake unit testbench.
 - The default ``make synth`` does not finish on gw_sched, because yosys' own
-  abc pass runs for more than 25 minutes on the pool. Its figures, and those
-  of gw_enc, gw_construct and gw_core, were taken with SYNTH_ARGS=-noabc.
-- Area: the small-cell core is 793,421 cells and the handset core 649,869.
-  The page crossbar and the F/G lanes were not narrowed. The recovery fold
-  banks, the host descriptor buffers, the result FIFOs and the core's
-  channel columns stay in flops, because a macro gave less than a twofold
-  saving or they are read in parallel.
-- Rate recovery misses its budget of 8 LLRs per cycle (design review DR-9)
-  in some modes: 7.0 LLRs per cycle at N = 1,024 and E = 1,024, 6.8 at
-  N = 512 and E = 864 and with the channel deinterleaver, because each job
-  waits about 18 cycles for its first read (``recovery_rate_handset``).
+  abc pass runs for more than 25 minutes on the pool. Every synthesis
+  figure is taken with SYNTH_ARGS=-noabc.
+- Area: a small-cell core is 709,680 cells and a handset core 638,459
+  before the SPC unit (about 79,000 cells per core alone). The page crossbar
+  and the F/G lanes were not narrowed. The recovery read-ahead grew
+  gw_recovery from 94,118 to 146,527 cells (small-cell).
+- Rate recovery with the channel deinterleaver reaches 6.7 LLRs per cycle
+  at N = E = 256 against the budget of 8 (design review DR-9), because takes
+  stop at column ends and bank clashes (``recovery_rate_uplink256_smallcell``).
+  Codes with N below 256 reach 2.8 to 3.8 LLRs per cycle, because of the
+  two-pass write-out and the read latency that one job of read-ahead cannot
+  hide (``recovery_rate_short_handset``, ``recovery_rate_short_smallcell``).
+  These three tests fail and are listed as known issues in their test list.
+  The rate tests use a fixed read latency of 8 cycles without stalls.
 - The encoder's uplink channel interleaver delivers one bit per cycle, so a
   UCI encode with E = 8,192 takes about 8,300 cycles.
 - Only two jobs can share one recovered-LLR half at a time, because a job
@@ -369,48 +378,70 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   16-entry pool proof assumes two counting facts that are proven at 4
   entries only. The pool's watched-descriptor properties and the core queue
   properties have no concurrent SVA form in simulation.
-- Coverage was not measured on this release's RTL (section 5). In the last
-  run the encoder cover points E = N and E next to the puncture/shorten
-  boundary and the intake-read memory error were missed. Directed tests for
-  them were added afterwards (``top_cover_rate_match``,
-  ``top_cover_mem_errors``) but have not been measured. The clear path of
-  the intake's small FIFO is never exercised. Expression coverage is not
-  part of the figures, because it makes the top-level image too large.
+- Mutants: three rows are waived as equivalent (21, 29 and 34), where the
+  requirements allow two. Row 34 narrows the cast of a constant that still
+  fits, and its equivalence is proven at the default parameters only. Row
+  32 is still marked pending in the table.
+- Coverage (section 5) was measured on the RTL at the start of this
+  release's last changes, before the SPC shortcut, the recovery read-ahead,
+  the registered stream and memory-port boundaries and the wrapper
+  assertions were merged, so the new lines are not in the figures. The
+  encoder edge tests were measured by a subset run. 12 lines and 12
+  branches are never hit (listed in section 5), including the clear path of
+  the intake's small FIFO. Toggle and expression coverage are not
+  collected. Verilator never counts case items that only return, so the
+  arms of ``crc_poly`` (gw_enc) and ``pc_rotate`` (gw_path) are excluded.
 - The error-rate bound was measured on two codes (DCI at N = 512 and UCI at
-  N = 1,024, both with E = N) over BPSK and AWGN. Codes with puncturing,
-  shortening or repetition were not measured. Each crossing is known to
-  about 0.03 to 0.05 dB.
-- The layout (``make pnr``) has not reached a routed design. The first
-  attempt stopped in clock-tree synthesis after hold repair could not place
-  its buffers (input and output delays were then measured from the ideal
-  clock). The second passed clock-tree synthesis with +9.3 ps setup and
-  0.0 ps hold slack, and its global routing ended with congestion: 26
-  overflowing edges on layers M3 to M7 at 10.6 % average use, so the flow
-  stopped there. The router DRC count, the routed slacks and the
-  unrouted-net count are therefore missing. A third attempt with a lower
-  utilization or a larger macro halo was not run for lack of time.
-- The layout (``make pnr``) is of gw_core in the reduced layout build and
-  was run on the RTL before the core's timing changes of this release and
-  before gw_ram_1r1w mapped arrays to regfile macros. Its figures are in
-  syn/pnr/README.md and the README. The full configuration is signed off by
-  synthesis timing only.
-- The gate-level core test (``make gatesim``, tb_core on the synthesized
-  layout netlist in Verilator) gave no result: the unoptimized netlist
-  model ran past 20 minutes on a one-job case file without finishing. The
-  reset check from X in Icarus passed on that netlist.
-- The layout build is the smallest that the RTL elaborates with. At 8 lanes
-  gw_scl_chan selects a negative bit range, at NMAX_DEC = 128
-  gw_select_trace has a zero-width beat index, at LMAX = 1 gw_path selects
-  out of range, and gw_top does not elaborate with one core (gw_sched,
-  gw_result). ``make lint-layout`` fails on Verilator width warnings at
-  LMAX below 8 (gw_path, gw_select_trace), and ``make elab`` covers the
-  handset and small-cell builds only.
+  N = 1,024, both with E = N) over BPSK and AWGN, with and without the SPC
+  shortcut. Codes with puncturing, shortening or repetition were not
+  measured. Each crossing is known to about 0.03 to 0.05 dB.
+- SPC equivalence with ties: on equal magnitudes the SPC shortcut and the
+  full tree can keep different words at the same metric (alpha = (-6, 4, 4,
+  8) at L = 1 gives 1100 and 1010, both at metric 4). As for design review
+  DR-1, equivalence is claimed for tie-free decodes only, and tie-affected
+  decodes are listed apart.
+- The SPC shortcut is off after reset (CTRL bit 4 is 0), so a host must set
+  it to get the shorter decode times.
+- The layout (``make pnr``) has no routed design. It was run on the RTL
+  before the SPC shortcut, with 6 um macro halos and 35 % utilization:
+  global routing finished with no overflow (the earlier run had 26
+  overflowing edges with 2 um halos and 40 %), with +542.7 ps setup and
+  +1.8 ps hold. Detailed routing with four threads was killed by the
+  machine's out-of-memory killer at 24.3 GB, 40 % into its first
+  iteration. A second run with two threads and swap finished the first
+  iteration after 57 minutes with 11,026 violations and was still routing
+  when the time ran out. The router DRC count, the routed slacks and the
+  unrouted-net count are therefore missing, and the gate-level test runs on
+  the synthesized netlist only. The SPC core has not been laid out.
+- The gate-level core test uses the Verilator flop models of dv/gate
+  instead of the library's flop primitives, which Verilator 5.052 evaluates
+  wrongly (a flop takes the value its source flop gets on the same edge).
+  Flop X behaviour is checked only by the Icarus reset check.
+- Build values are checked over their ranges (interface specification,
+  section 10) by elaboration only (``make elab``). Simulation covers the
+  handset, small-cell and layout builds, and a run of the layout unit tests
+  at 8 lanes and NMAX_DEC = 128 (with the model's build table changed to
+  match) passed, but it is not in the test list.
+- gw_top needs exactly two cores, because the scheduler and the result unit
+  index by a one-bit core number. The layout build decodes UCI only up to
+  N = 256, and gw_core does not reject a larger code.
+- gw_ram_1p's macro path holds no copy of the read word, unlike the
+  fakeram simulation model of the platform. Which users read the word
+  later than the cycle after the read was not checked. gw_recovery_fold
+  reads a row in the cycle it writes it and discards that word, so
+  gw_ram_1r1w covers that case instead of asserting against it.
 - The top-level scenario generator has no layout build, so the layout
   configuration is tested by the core, SCL and path unit tests only.
-- The 10-minute aim for CI is not met. A clean ``.ci/run`` took 18 minutes
-  24 seconds on 8 cores, with a layout run sharing the machine: about 3
-  minutes of lint and elaboration, 7 of tests, 4 of proofs and 4 of
-  mutants.
+- ``top_tim_stream_reader_race`` checks that one offer distance separates
+  LLR_TAG from a held segment, not that it falls exactly one cycle after
+  pool entry, because the specification does not give the delay from a
+  descriptor's last read beat to pool entry. Bursts reordered within one
+  memory ID are found only through the data they carry. The stream tests
+  also passed on the RTL before the registered TREADY, so they were not
+  shown to catch a broken registered TREADY.
+- The 10-minute aim for CI is not met. The steps of ``.ci/run`` took about
+  6 minutes of lint and elaboration, 6 of tests, 7 of proofs and 10 of
+  mutants on 8 cores, with a layout run sharing the machine.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.

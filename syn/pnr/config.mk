@@ -18,13 +18,22 @@ export SYNTH_ARGS            = -noabc
 export SYNTH_MEMORY_MAX_BITS = 16384
 export ADDER_MAP_FILE       :=
 
-# Macros of gw_ram_1p
+# Macros of gw_ram_1p and gw_ram_1r1w
 export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-                               $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+                               $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                               $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                               $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                               $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS       = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
-                               $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+                               $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY       = fake.*
-export MACRO_PLACE_HALO      = 2 2
+
+# With 2 um halos global routing overflowed beside the macros' pin edges.
+# Wider halos leave pin-access channels there.
+export MACRO_PLACE_HALO      = 6 6
 
 # Corners
 export CORNER                = WC
@@ -33,10 +42,17 @@ export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION      = 40
-export PLACE_DENSITY         = 0.60
+export CORE_UTILIZATION      = 35
+export PLACE_DENSITY         = 0.55
 
-export NUM_CORES             = 4
+# Global routing goes on past residual overflow and writes its congestion
+# report, so detailed routing can clear the overflow or the report shows
+# where it sits.
+export GLOBAL_ROUTE_ARGS     = -congestion_iterations 50 -congestion_report_iter_step 10 -allow_congestion -verbose
+
+# Detailed routing holds more than 20 GB at any thread count, so it runs
+# with two threads beside other work, on a machine with swap.
+export NUM_CORES             = 2
 
 # Sign-off figures after routing, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(GW_ROOT)/syn/pnr/signoff.tcl

@@ -8,7 +8,9 @@ includes rate recovery, LLR intake with soft combining, code construction,
 an encoder and rate matcher, and the host, memory and result ports. Two
 builds come from one RTL tree: a handset build (DCI and PBCH decoding up to
 N = 512, UCI encoding) and a small-cell build (UCI decoding up to N = 1,024,
-DCI and PBCH encoding). This is release 1.0, which reads as 1 in BUILD[31:28].
+DCI and PBCH encoding). This tree is release 1.0, which reads as 1 in
+BUILD[31:28], with the single-parity-check (SPC) node shortcut of release
+1.1 added. Release 1.1 is not yet signed off (section 5).
 
 ```
  LLR stream --> gw_intake --+               +--> gw_core 0 --+
@@ -43,21 +45,23 @@ The test command, which CI runs after installing the Python packages of
 make lint elab test formal mutants
 ```
 
-`make test TESTS=name` runs the tests whose names contain `name`.
+`make lint` lints the three builds, `make elab` elaborates the handset and
+small-cell tops with Yosys and the corners of every build-value range with
+slang. `make test TESTS=name` runs the tests whose names contain `name`.
 `make formal` runs every proof and fails on any failed, undecided or
 timed-out proof. `make mutants` applies each deliberate test bug of
 `dv/mutants/table.tsv` to a copy of the tree and runs its catching test,
-and proves the two waived rows equivalent. The following targets run
-outside CI:
+and proves the waived rows equivalent. The following targets run outside
+CI:
 
 | Target | Action |
 |---|---|
-| `make synth SYN_TOP=module SYN_BUILD=handset` | ASAP7 synthesis of one module at 2.604 ns and its timing and summary (`SYN_BLACKBOX` lists modules kept as black boxes) |
+| `make synth SYN_TOP=module SYN_BUILD=handset` | ASAP7 synthesis of one module at 2.604 ns, its timing and summary |
+| `make synth-top SYN_BUILD=handset` | Hierarchical timing of gw_top: gw_core, gw_enc and gw_sched synthesized alone, replaced by Liberty models of their netlists, setup at the slow corner (syn/README.md) |
 | `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` |
-| `make gatesim` | Reset check from X in Icarus and a core test on the synthesized layout netlist |
-| `make coverage` | Line, branch, toggle and cover-point coverage over every simulation test |
-| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL |
-| `make lint-layout` | Lint of the layout build |
+| `make gatesim` | Reset check from X in Icarus and a core test on the layout netlist against the RTL run |
+| `make coverage` | Line, branch and cover-point coverage over every simulation test, merged by `verilator_coverage` |
+| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_SPC=1` with the SPC shortcut) |
 
 ## 3. Features
 
@@ -67,10 +71,12 @@ reference model and py3gpp:
 
 - descriptor rings with four priorities, the 16-entry pending pool with
   per-ring reservation, completion ring, interrupts with coalescing;
-- LLR intake with tag generations, reader hold and saturating combining;
+- LLR intake with tag generations, reader hold and saturating combining,
+  with TREADY from a flop and the first beat of a segment decided from
+  registered tag state;
 - rate recovery in every rate-matching mode, with the uplink channel
-  deinterleaver and shared recoveries;
-- code construction at run time with Rate-0, Rate-1 and repetition
+  deinterleaver, shared recoveries and read-ahead of the next job;
+- code construction at run time with Rate-0, Rate-1, repetition and SPC
   shortcuts, PC bits and segmentation;
 - CA-SCL decoding at L = 1 to 8 on two cores, bit-exact against the model in
   the full-tree walk and with shortcuts, with RNTI lists for DCI;
@@ -78,43 +84,55 @@ reference model and py3gpp:
   to the predicted finish on every job of every top-level test;
 - encoding of DCI, PBCH and UCI (N up to 1,024, PC bits, segmentation,
   channel interleaver), bit for bit against py3gpp and the model;
+- memory-port requests and result records registered at the unit
+  boundaries;
 - memory errors, invalid descriptors, and reset in mid-traffic.
 
 py3gpp 0.6.0 rate-matches by repetition only and has no puncturing,
 shortening, uplink channel interleaver or PC bits. Codes it covers (N = 512
 downlink, PBCH) are checked against py3gpp directly, and the others against
 the reference model, whose encoder matches py3gpp wherever py3gpp applies
-(`model_py3gpp`).
+(`model_py3gpp`). The SPC shortcut is enabled by CTRL bit 4 and is off
+after reset.
 
 ## 4. Measured results
 
-The following table gives the measured results of release 1.0. Each figure
+The following table gives the measured results of this tree. Each figure
 names the command that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,082 cycles | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` |
-| N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles | 3,500 cycles | `make test TESTS=top_n1024_latency` |
+| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,034 cycles, 9,599 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
+| N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles, 2,010 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
 | Jobs with actual finish different from predicted | 0 | 0 | `make test` (every core and top-level test) |
-| Core utilization, 40 short UCI jobs (small-cell) | 90.2 % | none given | `make test TESTS=top_dr7_uci_utilization` |
-| BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024), each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames, at least 100 frame errors at each point bracketing 1 %) |
-| Same gap to floating-point CA-SCL with exact LLR updates (information) | 0.014 dB (N = 512), 0.023 dB (N = 1,024) | none given | `make bler` |
-| Rate recovery throughput | 6.8 to 7.9 LLRs per cycle, by mode | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs killed | 26 of 28 rows, 2 waived with an equivalence proof | every one killed or proved equivalent | `make mutants` |
+| Core utilization, 40 short UCI jobs (small-cell) | 90.8 % | none given | `make test TESTS=top_dr7_uci_utilization` |
+| BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
+| SPC shortcut against the full-tree walk (wide, non-saturating model) | 0 mismatches on 265 tie-free random codes and 1,562 tie-free single nodes (m = 4 to 64, L = 1 to 8) | 0 | `make test TESTS=model_spc` |
+| Rate recovery throughput | 8.0 to 16.0 LLRs per cycle for N of 256 and above, except 6.7 with the channel deinterleaver at N = E = 256; 2.8 to 3.8 below N = 256 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
+| Deliberate test bugs | 29 of 32 rows killed, 3 waived with an equivalence proof | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 24 SymbiYosys tasks, see doc/verification.rst, section 4 | pass | `make formal` |
-| Line and branch coverage of rtl/ | 99.0 % and 98.4 %, on the RTL before the timing changes of this release | 90 % | `make coverage` |
-| Worst register-to-register setup slack, ASAP7 slow corner, 2.604 ns, before placement | gw_core +305 ps (handset, 649,869 cells) and +522 ps (small-cell, 793,421 cells), gw_sched +460 ps, gw_enc +371 ps (before its output beat count was registered), gw_construct +636 ps, gw_recovery +875 ps, gw_result +1,031 ps, gw_intake +1,133 ps, gw_host +1,705 ps, gw_top with both cores, gw_sched and gw_enc as black boxes +590 ps (handset) and +806 ps (small-cell) | 0 ps or more | `make synth SYN_TOP=<module>` (gw_sched, gw_enc and gw_construct with `SYNTH_ARGS=-noabc`), each a query of register-to-register paths of the netlist. The gw_top figures come from the steps of `make synth SYN_TOP=gw_top SYN_BLACKBOX="gw_core gw_enc gw_sched"` run one by one, because the target ends non-zero without the black boxes' own netlists |
-| Layout of `gw_core`, reduced layout build (16 lanes, L up to 2, N up to 256) | Placed and clock-tree synthesized with +9.3 ps worst setup slack and 0.0 ps worst hold slack at both corners (65,502 cells, 8 fakeram7_64x256 and 2 fakeram7_256x256, 40 % utilization). Global routing ended with congestion (26 overflowing edges at 10.6 % average use), so the routed figures are missing | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
+| Line, branch and cover-point coverage of rtl/ | 99.7 %, 99.6 % and 112 of 112, on the RTL before the SPC shortcut, the recovery read-ahead and the boundary registers were merged | 90 % | `make coverage` |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +607 ps (TNS 0), small-cell -233.5 ps (TNS -861 ps, inside gw_recovery), both on the RTL before the SPC shortcut and the recovery read-ahead were merged | 0 ps or more | `make synth-top SYN_BUILD=handset`, `make synth-top SYN_BUILD=smallcell` |
+| Worst setup slack inside the units in that run | handset: gw_core +427, gw_enc +287, gw_sched +460, gw_construct +655, gw_recovery +607, gw_result +1,054, gw_intake +1,204, gw_host +1,476 ps; small-cell: gw_core +671, gw_enc +402, gw_sched +459 ps | about 250 ps of margin | same |
+| Worst setup slack across unit boundaries in that run | handset +694 ps (gw_intake to gw_sched), small-cell +153 ps (gw_recovery to gw_core) | 0 ps or more | same |
+| Cells | handset gw_top 1,713,448 (gw_core 638,459 each), small-cell 1,843,853 (gw_core 709,680 each) | none given | same |
+| SPC unit of the core alone | +651 ps, 79,118 cells | 0 ps or more | `make synth SYN_TOP=gw_scl_spc` |
+| Layout of `gw_core`, reduced layout build (16 lanes, L up to 2, N up to 256), RTL before the SPC shortcut | Placed, clock-tree synthesized and globally routed with no overflow (39,216 cells, 8 fakeram7_64x256, 2 fakeram7_256x256, 11 fakeregfile_32x46, 35 % utilization): +646.7 ps setup after clock-tree synthesis, +542.7 ps setup and +1.8 ps hold after global routing. Detailed routing did not finish, so the routed figures are missing | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
+| Gate-level core test | 4 jobs (N = 32, 64 and 128, L = 2) pass on the synthesized layout netlist with results and finish cycles equal to the RTL run, and the reset check from X passes | pass | `make gatesim` |
 
 ## 5. Limits of this release
 
-The full configuration is signed off by synthesis timing only. The layout
-is of `gw_core` in the reduced layout build, whose values are the smallest
-at which the RTL elaborates, because one full core is about 650,000 cells
-after synthesis and cannot be placed and routed on the project's machines.
-The whole block has not been timed as one netlist: the units meet 2.604 ns
-alone, and the top meets it with the cores, the scheduler and the encoder
-as black boxes, but several paths across those boundaries fail under the
-30 % port budgets. The known-issues list in doc/verification.rst, section
-6, gives these and every other unmet target, skipped check and open item
-with its reason.
+The release checks that are still open are the routed layout, the timing
+of the final RTL across unit boundaries and coverage of the final RTL.
+Detailed routing of the reduced core needs more than 20 GB and did not
+finish within the time available, so `make pnr` has no routed figures and
+the gate-level test ran on the synthesized layout netlist. The
+hierarchical timing (`make synth-top`) was measured on the RTL before the
+SPC shortcut and the recovery read-ahead were merged. It meets 2.604 ns in
+the handset build and misses it by 233.5 ps in the small-cell build, on
+the recovery-to-core write net. Hold across unit boundaries is checked
+only where a layout runs (design review, SR-TIM-2), so the hierarchical
+run reports setup only. The full configuration has no layout, because one
+full core is about 640,000 to 710,000 cells after synthesis. The
+known-issues list in doc/verification.rst, section 6, gives these and
+every other unmet target, skipped check and open item with its reason.
