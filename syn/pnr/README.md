@@ -3,11 +3,12 @@
 ## 1. Design
 
 The layout flow places and routes `gw_core` in ASAP7 with the stock OpenROAD
-flow scripts at 384 MHz (2,604 ps). A full handset `gw_core` synthesizes to
-about 702,000 cells, which is far beyond what can be routed on the build
-machine, so the layout is made of a reduced build of the same RTL. The
-reduced build differs from the full builds only in its package values. The
-full builds are signed off by synthesis timing (`make synth`).
+flow scripts at 384 MHz (2,604 ps). A full `gw_core` synthesizes to about
+640,000 cells (handset) or 710,000 cells (small-cell), which is far beyond
+what can be routed on the build machine, so the layout is made of a reduced
+build of the same RTL. The reduced build differs from the full builds only
+in its package values. The full builds are timed after synthesis
+(`make synth-top`).
 
 `make pnr` runs the flow from synthesis to the final report in `build/pnr`
 and then `scripts/pnr_report.py`, which reads the routed design's reports
@@ -29,12 +30,11 @@ listed below next to the small-cell build.
 | Decode types, DEC_CRC_W | UCI, 11 | UCI, 11 |
 | MACRO_MIN_BITS | 512 | 4,096 |
 
-The values are the smallest that the RTL elaborates with. At 8 lanes
-`gw_scl_chan` selects a negative bit range (it needs two LLR groups per
-row), at NMAX_DEC = 128 `gw_select_trace` has a one-beat payload buffer
-and a zero-width beat index, and at LMAX = 1 `gw_path` selects a parent
-field out of range. With LMAX = 4 the core synthesized to 144,084 cells,
-and with LMAX = 2 to 65,502 cells, so LMAX = 2 was taken.
+With LMAX = 4 the core synthesized to 144,084 cells and with LMAX = 2 to
+65,502 cells, so LMAX = 2 was taken. Smaller values now elaborate (the
+legal ranges are in the interface specification, section 10), but the
+layout keeps these values, which the core unit tests of the layout build
+run at.
 
 `gw_ram_1p` tiles an array from fakeram macros when its size is above
 MACRO_MIN_BITS of the build package and `GW_MACROS` is defined. The layout
@@ -49,9 +49,8 @@ core is a macro, as the large arrays are in the full builds.
 | Information table (`gw_select`) | fakeram7_256x256, 2 | fakeram7_64x256, 2 |
 
 The full-handset counts follow from the RTL parameters. The channel LLR
-memories and the tree map go through `gw_ram_1r1w`. They were flops in the
-layout run, which predates the mapping of `gw_ram_1r1w` arrays to
-fakeregfile macros where those take less than half the area of flops.
+memories and the tree map go through `gw_ram_1r1w`, which maps them to 11
+fakeregfile_32x46 macros in the layout build.
 
 ## 3. Flow settings
 
@@ -66,8 +65,9 @@ The flow configuration is `syn/pnr/config.mk` with the constraints in
 | Input and output delay | 781.2 ps maximum (30 % of the period), 20 ps minimum, every port, from the clock at a leaf flop |
 | Reset | `rst_ni` false path |
 | Synthesis | slang front end, `-noabc`, no adder map, `GW_MACROS` defined |
-| Floorplan | 40 % core utilization, placement density 0.60, macro halo 2 um |
-| Threads | 4 |
+| Floorplan | 35 % core utilization, placement density 0.55, macro halo 6 um |
+| Global routing | 50 congestion iterations, continues past residual overflow and writes the congestion report |
+| Threads | 2 |
 
 Every port of `gw_core` is driven or sampled by a flop of `gw_top` on the
 same clock tree, so the port delays are given with `-reference_pin` at the
@@ -80,34 +80,32 @@ here.
 
 ## 4. Results
 
-No run has reached detailed routing yet, so the routed sign-off figures
-(slack per corner after routing, router DRC count, unrouted nets) are
-missing. The first attempt, with the port delays taken from the ideal
-clock, stopped in clock-tree synthesis after the hold repair had inserted
-buffers for 8,319 failing endpoints (worst hold slack -607 ps) and
-detailed placement could not place them (DPL-0036). The second attempt,
-with the port delays taken from a leaf flop, passed clock-tree synthesis,
-and its global routing ended with congestion (GRT-0116) after 20 minutes:
-26 overflowing edges on layers M3 to M7 at 10.6 % average use, so the flow
-stopped before detailed routing. Its figures are listed below.
+No run has reached a routed design, so the routed sign-off figures (slack
+per corner after routing, router DRC count, unrouted nets) are missing.
+Earlier runs stopped in clock-tree synthesis (port delays from the ideal
+clock, hold buffers that could not be placed) and in global routing (26
+overflowing edges on M3 to M7 with 2 um halos at 40 % utilization). The
+last run, on the RTL before the SPC shortcut, used 6 um halos at 35 %
+utilization, and global routing finished with no overflow. Its detailed
+routing with four threads was killed by the out-of-memory killer at 24.3
+GB, 40 % into the first iteration. Restarted from the global route with
+two threads and swap, it finished the first iteration after 57 minutes with
+11,026 violations and was still routing at the end of the time available.
+The figures of that run are listed below.
 
 | Figure | Value | Stage |
 |---|---|---|
-| Standard cells | 65,502 | synthesis |
-| Flops | 8,886 | synthesis |
-| Macros | 8 fakeram7_64x256, 2 fakeram7_256x256 | synthesis |
-| Cell area | 26,260 um2, of which 18,035 um2 macros | synthesis, floorplan |
-| Core area | 66,542 um2 | floorplan |
-| Utilization | 40 % | floorplan |
-| Worst setup slack, both corners | +89.5 ps | detailed placement |
-| Worst setup slack, both corners | +9.3 ps | clock-tree synthesis |
-| Total negative setup slack | 0 | clock-tree synthesis |
-| Worst hold slack, both corners | 0.0 ps, after 1,897 hold buffers | clock-tree synthesis |
-| Peak memory of one step | 1.5 GB | global placement |
-| Run time to global routing | 36 min | second attempt |
-
-The worst setup path after clock-tree synthesis runs from `start_i` to the
-stage LLR memory (`gw_scl_sram`, parity 1, bank 0).
+| Standard cells | 39,216 | synthesis |
+| Flops | 3,989 | synthesis |
+| Macros | 8 fakeram7_64x256, 2 fakeram7_256x256, 11 fakeregfile_32x46 | synthesis |
+| Cell area | 23,461 um2 | synthesis |
+| Core area | 68,662 um2 | floorplan |
+| Utilization | 35 % | floorplan |
+| Worst setup slack | +646.7 ps, after 1,186 hold buffers | clock-tree synthesis |
+| Global routing overflow | none, 9.8 % average use, M3 the fullest at 17.4 % | global routing |
+| Worst setup and hold slack | +542.7 ps and +1.8 ps | global routing |
+| Peak memory | 1.9 GB to global routing, 24.3 GB in detailed routing | global and detailed routing |
+| Run time | 16 min global placement, 3 min clock-tree synthesis, 16 min global routing | last run |
 
 ## 5. Gate-level check
 
