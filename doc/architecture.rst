@@ -331,7 +331,8 @@ The block is signed off by synthesis timing per unit, and gw_top is timed
 with `gw_core`, `gw_enc` and `gw_sched` replaced by Liberty models of their
 netlists (``make synth-top``). For such a run
 to close, a signal that leaves a unit is driven by a flop or by a few gates
-after flops. The memory port and the result port are cut as follows.
+after flops. The memory port, the result port and the recovered LLR writes
+are cut as follows.
 
 .. list-table::
    :header-rows: 1
@@ -345,7 +346,11 @@ after flops. The memory port and the result port are cut as follows.
    * - Job records from gw_sched into gw_result
      - Two-entry register slice, so the ready no longer depends on the record's kind
      - 1 cycle per record
+   * - Recovered LLR group writes from gw_recovery into the cores
+     - One write register per core, loaded only by that core's writes, so no
+       pre-placement net drives the inputs of both cores
+     - None
 
-Neither latency is part of a timed decode or encode. Memory requests come
+Neither added latency is part of a timed decode or encode. Memory requests come
 before admission or after the finish, and gw_result takes the finish cycle
 from the core's done pulse, not from the job record.

@@ -146,7 +146,7 @@ module gw_top #(
   logic                             rec_done_valid;
   rec_done_t                        rec_done;
   logic [NUM_CORES-1:0]             llr_wr_valid;
-  llr_wr_t                          llr_wr;
+  llr_wr_t [NUM_CORES-1:0]          llr_wr;
   logic                             con_req_valid;
   logic                             con_req_ready;
   con_req_t                         con_req;
@@ -475,7 +475,7 @@ module gw_top #(
       .slot_wr_valid_i (slot_wr_valid[core]),
       .slot_wr_i       (slot_wr),
       .llr_wr_valid_i  (llr_wr_valid[core]),
-      .llr_wr_i        (llr_wr),
+      .llr_wr_i        (llr_wr[core]),
       .start_i         (core_start[core]),
       .job_i           (core_job[core]),
       .done_o          (core_done[core]),

@@ -25,7 +25,7 @@ module gw_recovery #(
 
     // core LLR buffers
     output logic [NUM_CORES-1:0] llr_wr_valid_o,
-    output gw_pkg::llr_wr_t llr_wr_o,
+    output gw_pkg::llr_wr_t [NUM_CORES-1:0] llr_wr_o,
     output logic [gw_pkg::NUM_ERR-1:0] err_o
 );
 
@@ -124,9 +124,8 @@ module gw_recovery #(
   logic                                 fold_busy;
   logic                                 fold_idle;
   logic                                 fold_done;
-  logic                                 fold_wr_valid;
-  logic                                 fold_wr_core;
-  llr_wr_t                              fold_wr;
+  logic                                 fold_done_core;
+  logic                                 fold_done_half;
 
   logic                                 done_valid_q;
   rec_done_t                            done_q;
@@ -323,7 +322,7 @@ module gw_recovery #(
 
       if (fold_done) begin
         done_valid_q <= 1'b1;
-        done_q       <= '{core: fold_wr_core, half: fold_wr.half, error: 1'b0};
+        done_q       <= '{core: fold_done_core, half: fold_done_half, error: 1'b0};
       end
 
       case (state_q)
@@ -423,6 +422,7 @@ module gw_recovery #(
   end
 
   gw_recovery_fold #(
+      .NUM_CORES(NUM_CORES),
       .CODE_MAX(CODE_MAX),
       .BANKS(BANKS),
       .LANES(LANES)
@@ -445,16 +445,12 @@ module gw_recovery #(
       .busy_o       (fold_busy),
       .idle_o       (fold_idle),
       .done_o       (fold_done),
-      .wr_valid_o   (fold_wr_valid),
-      .wr_core_o    (fold_wr_core),
-      .wr_o         (fold_wr)
+      .done_core_o  (fold_done_core),
+      .done_half_o  (fold_done_half),
+      .wr_valid_o   (llr_wr_valid_o),
+      .wr_o         (llr_wr_o)
   );
 
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_valid
-    assign llr_wr_valid_o[core] = fold_wr_valid && (fold_wr_core == 1'(core));
-  end
-
-  assign llr_wr_o     = fold_wr;
   assign done_valid_o = done_valid_q;
   assign done_o       = done_q;
 

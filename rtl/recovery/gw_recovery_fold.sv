@@ -5,6 +5,7 @@
 `include "gw_assert.svh"
 
 module gw_recovery_fold #(
+    parameter int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES,
     parameter int unsigned CODE_MAX = gw_cfg_pkg::NMAX_DEC,
     parameter int unsigned BANKS = 16,
     parameter int unsigned LANES = 16
@@ -30,10 +31,11 @@ module gw_recovery_fold #(
     output logic busy_o,
     output logic idle_o,
     output logic done_o,
+    output logic done_core_o,
+    output logic done_half_o,
 
-    output logic            wr_valid_o,
-    output logic            wr_core_o,
-    output gw_pkg::llr_wr_t wr_o
+    output logic            [NUM_CORES-1:0] wr_valid_o,
+    output gw_pkg::llr_wr_t [NUM_CORES-1:0] wr_o
 );
 
   import gw_pkg::*;
@@ -503,19 +505,25 @@ module gw_recovery_fold #(
   // Group writes
   // --------------------------------------------------------------------------
 
-  logic                  large_emit;
-  logic                  small_emit;
-  logic    [GROUP_W-1:0] large_group;
-  logic    [        4:0] block;
-  logic    [GROUP_W-1:0] block_offset;
-  logic    [        1:0] large_shift;
-  logic                  out_valid_q;
-  logic                  out_core_q;
-  llr_wr_t               out_q;
-  logic                  done_q;
+  logic                    large_emit;
+  logic                    small_emit;
+  logic                    emit;
+  logic                    emit_core;
+  logic                    emit_last;
+  logic    [  GROUP_W-1:0] large_group;
+  logic    [          4:0] block;
+  logic    [  GROUP_W-1:0] block_offset;
+  logic    [          1:0] large_shift;
+  llr_wr_t                 emit_wr;
+  logic    [NUM_CORES-1:0] out_valid_q;
+  llr_wr_t [NUM_CORES-1:0] out_q;
+  logic                    done_q;
+  logic                    done_core_q;
+  logic                    done_half_q;
 
   assign large_emit = ret_valid_q && !ret_small;
   assign small_emit = (state_q == DUMP_EMIT) && !ret_valid_q;
+  assign emit       = large_emit || small_emit;
 
   // for N >= 256 one stored group maps onto one code-bit group
   always_comb begin
@@ -525,45 +533,62 @@ module gw_recovery_fold #(
     large_group  = (GROUP_W'(gw_tables_pkg::SUBBLOCK_PATTERN[block]) << large_shift) | block_offset;
   end
 
+  always_comb begin
+    if (large_emit) begin
+      emit_core    = set_core_q[ret_set_q];
+      emit_wr.half = set_half_q[ret_set_q];
+      emit_wr.addr = GROUP_ADDR_W'(large_group);
+      emit_wr.data = filled;
+      emit_last    = (ret_group_q == ret_last_group);
+    end else begin
+      emit_core    = set_core_q[dump_set_q];
+      emit_wr.half = set_half_q[dump_set_q];
+      emit_wr.addr = GROUP_ADDR_W'(group_q);
+      for (int lane = 0; lane < GROUP; lane++) begin
+        emit_wr.data[lane] = gather_q[{group_q[SMALL_W-4:0], 3'(lane)}];
+      end
+      emit_last = (group_q == dump_last_group);
+    end
+  end
+
+  // Every core has its own write register, loaded only for its own writes.
+  // One shared register drove the inputs of both cores and missed the clock
+  // before placement, and distinct enables keep synthesis from merging them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_core_q  <= 1'b0;
+      out_valid_q <= '0;
       out_q       <= '0;
       done_q      <= 1'b0;
+      done_core_q <= 1'b0;
+      done_half_q <= 1'b0;
     end else begin
-      out_valid_q <= large_emit || small_emit;
-      done_q      <= 1'b0;
-      if (large_emit) begin
-        out_core_q <= set_core_q[ret_set_q];
-        out_q.half <= set_half_q[ret_set_q];
-        out_q.addr <= GROUP_ADDR_W'(large_group);
-        out_q.data <= filled;
-        done_q     <= (ret_group_q == ret_last_group);
-      end else if (small_emit) begin
-        out_core_q <= set_core_q[dump_set_q];
-        out_q.half <= set_half_q[dump_set_q];
-        out_q.addr <= GROUP_ADDR_W'(group_q);
-        for (int lane = 0; lane < GROUP; lane++) begin
-          out_q.data[lane] <= gather_q[{group_q[SMALL_W-4:0], 3'(lane)}];
+      done_q <= emit && emit_last;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        out_valid_q[core] <= emit && (emit_core == 1'(core));
+        if (emit && (emit_core == 1'(core))) begin
+          out_q[core] <= emit_wr;
         end
-        done_q <= (group_q == dump_last_group);
+      end
+      if (emit) begin
+        done_core_q <= emit_core;
+        done_half_q <= emit_wr.half;
       end
     end
   end
 
   // no job waits for or is in its write-out
   always_comb begin
-    idle_o = (state_q == DUMP_IDLE) && !ret_valid_q && !out_valid_q && !done_q;
+    idle_o = (state_q == DUMP_IDLE) && !ret_valid_q && (out_valid_q == '0) && !done_q;
     for (int set = 0; set < SETS; set++) begin
       if ((set_state_q[set] == SET_FULL) || (set_state_q[set] == SET_DUMP)) idle_o = 1'b0;
     end
   end
 
-  assign wr_valid_o = out_valid_q;
-  assign wr_core_o  = out_core_q;
-  assign wr_o       = out_q;
-  assign done_o     = done_q;
+  assign wr_valid_o  = out_valid_q;
+  assign wr_o        = out_q;
+  assign done_o      = done_q;
+  assign done_core_o = done_core_q;
+  assign done_half_o = done_half_q;
 
   // --------------------------------------------------------------------------
   // Checks

@@ -32,6 +32,7 @@ module tb_recovery;
   logic                       r_ready;
   mem_rdata_t                 r;
   logic       [NUM_CORES-1:0] wr_valid;
+  llr_wr_t    [NUM_CORES-1:0] wr_port;
   llr_wr_t                    wr;
   logic       [  NUM_ERR-1:0] err;
 
@@ -52,7 +53,7 @@ module tb_recovery;
       .mem_r_ready_o (r_ready),
       .mem_r_i       (r),
       .llr_wr_valid_o(wr_valid),
-      .llr_wr_o      (wr),
+      .llr_wr_o      (wr_port),
       .err_o         (err)
   );
 
@@ -233,6 +234,14 @@ module tb_recovery;
   int unsigned        groups_seen    [int];
   int unsigned        cases_done = 0;
   longint             last_done = 0;
+
+  // write of whichever core is valid
+  always_comb begin
+    wr = wr_port[0];
+    for (int core = 1; core < NUM_CORES; core++) begin
+      if (wr_valid[core]) wr = wr_port[core];
+    end
+  end
 
   // A done pulse can share its cycle with the first write of the next job,
   // so the done is taken first.
