@@ -324,23 +324,16 @@ figures above unchanged. The full run was not repeated with them.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- The small-cell gw_top misses 2.604 ns by 233.5 ps (total negative slack
-  -861 ps) in the hierarchical run (``make synth-top SYN_BUILD=smallcell``).
-  The four failing paths are inside gw_recovery: the fold's write outputs
-  (``wr_o``) drive the LLR write inputs of both cores from one unbuffered
-  inverter, and ``done_o`` misses by 212 ps. Duplicating the write
-  registers per core, or registering the write inside gw_core, was not
-  tried. This was the first attempt on the small-cell build. The handset
-  build meets the clock with +607 ps.
-- The hierarchical figures were measured on the RTL before the SPC
-  shortcut, the recovery read-ahead, the registered stream boundary and the
-  wrapper assertions were merged. gw_core, gw_sched, gw_enc, gw_recovery and
-  gw_intake have changed since, and ``make synth-top`` has not been rerun
-  (a full run of one build takes about 2 hours on the build machine). The
-  SPC unit alone meets 2.604 ns (``make synth SYN_TOP=gw_scl_spc``, +651
-  ps), and gw_recovery alone meets it after the read-ahead (``make synth
-  SYN_TOP=gw_recovery SYN_BUILD=smallcell``, +533 ps), but neither was
-  timed inside gw_core or gw_top.
+- The handset gw_top was timed hierarchically (``make synth-top
+  SYN_BUILD=handset``, +607.3 ps, TNS 0) on the RTL before the SPC
+  shortcut, the recovery read-ahead, the registered stream boundary, the
+  per-core recovery write registers and the wrapper assertions were merged,
+  and it was not rerun (a run of one build takes one to two hours on the
+  build machine). The small-cell run (+502.1 ps, TNS 0) is on this tree.
+  The first small-cell run missed by 233.5 ps because one write register of
+  gw_recovery drove the LLR write inputs of both cores, which now have one
+  register each. gw_construct's slot write still drives both cores from one
+  net, with +2,060 ps of slack.
 - ``make synth-top`` checks setup at the slow corner only. Hold across unit
   boundaries is checked only where a layout runs (design review, SR-TIM-2),
   because the models of write_timing_model keep one corner.
@@ -353,8 +346,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The default ``make synth`` does not finish on gw_sched, because yosys' own
   abc pass runs for more than 25 minutes on the pool. Every synthesis
   figure is taken with SYNTH_ARGS=-noabc.
-- Area: a small-cell core is 709,680 cells and a handset core 638,459
-  before the SPC unit (about 79,000 cells per core alone). The page crossbar
+- Area: a small-cell core is 793,584 cells with the SPC unit, and a
+  handset core 638,459 before it (the SPC unit alone is 79,118 cells,
+  ``make synth SYN_TOP=gw_scl_spc``). The page crossbar
   and the F/G lanes were not narrowed. The recovery read-ahead grew
   gw_recovery from 94,118 to 146,527 cells (small-cell).
 - Rate recovery with the channel deinterleaver reaches 6.7 LLRs per cycle
@@ -391,6 +385,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   the intake's small FIFO. Toggle and expression coverage are not
   collected. Verilator never counts case items that only return, so the
   arms of ``crc_poly`` (gw_enc) and ``pc_rotate`` (gw_path) are excluded.
+  The exclusions of dv/cover/exclusions.txt were moved to the current lines
+  of gw_recovery and gw_recovery_fold by reading the RTL, but ``make
+  coverage`` was not run on them, and exclusions of other changed files may
+  no longer match, which fails the target.
 - The error-rate bound was measured on two codes (DCI at N = 512 and UCI at
   N = 1,024, both with E = N) over BPSK and AWGN, with and without the SPC
   shortcut. Codes with puncturing, shortening or repetition were not
@@ -409,8 +407,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   +1.8 ps hold. Detailed routing with four threads was killed by the
   machine's out-of-memory killer at 24.3 GB, 40 % into its first
   iteration. A second run with two threads and swap finished the first
-  iteration after 57 minutes with 11,026 violations and was still routing
-  when the time ran out. The router DRC count, the routed slacks and the
+  iteration after 57 minutes with 11,026 violations and was stopped 30 %
+  into the second with 8,238 violations, because the time ran out. The router DRC count, the routed slacks and the
   unrouted-net count are therefore missing, and the gate-level test runs on
   the synthesized netlist only. The SPC core has not been laid out.
 - The gate-level core test uses the Verilator flop models of dv/gate

@@ -112,27 +112,25 @@ names the command that measured it.
 | Deliberate test bugs | 29 of 32 rows killed, 3 waived with an equivalence proof | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 24 SymbiYosys tasks, see doc/verification.rst, section 4 | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | 99.7 %, 99.6 % and 112 of 112, on the RTL before the SPC shortcut, the recovery read-ahead and the boundary registers were merged | 90 % | `make coverage` |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +607 ps (TNS 0), small-cell -233.5 ps (TNS -861 ps, inside gw_recovery), both on the RTL before the SPC shortcut and the recovery read-ahead were merged | 0 ps or more | `make synth-top SYN_BUILD=handset`, `make synth-top SYN_BUILD=smallcell` |
-| Worst setup slack inside the units in that run | handset: gw_core +427, gw_enc +287, gw_sched +460, gw_construct +655, gw_recovery +607, gw_result +1,054, gw_intake +1,204, gw_host +1,476 ps; small-cell: gw_core +671, gw_enc +402, gw_sched +459 ps | about 250 ps of margin | same |
-| Worst setup slack across unit boundaries in that run | handset +694 ps (gw_intake to gw_sched), small-cell +153 ps (gw_recovery to gw_core) | 0 ps or more | same |
-| Cells | handset gw_top 1,713,448 (gw_core 638,459 each), small-cell 1,843,853 (gw_core 709,680 each) | none given | same |
-| SPC unit of the core alone | +651 ps, 79,118 cells | 0 ps or more | `make synth SYN_TOP=gw_scl_spc` |
-| Layout of `gw_core`, reduced layout build (16 lanes, L up to 2, N up to 256), RTL before the SPC shortcut | Placed, clock-tree synthesized and globally routed with no overflow (39,216 cells, 8 fakeram7_64x256, 2 fakeram7_256x256, 11 fakeregfile_32x46, 35 % utilization): +646.7 ps setup after clock-tree synthesis, +542.7 ps setup and +1.8 ps hold after global routing. Detailed routing did not finish, so the routed figures are missing | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | small-cell +502.1 ps (TNS 0) on this tree; handset +607.3 ps (TNS 0) on the RTL before the SPC shortcut, the recovery read-ahead and the per-core recovery write registers | 0 ps or more | `make synth-top SYN_BUILD=smallcell`, `make synth-top SYN_BUILD=handset` |
+| Worst setup slack inside the units, small-cell run | gw_core +645.2 (own run), gw_enc +408.3 (own run), gw_sched +576.8 (own run), gw_recovery +502.1, gw_construct +769.7, gw_result +1,089.7, gw_host +1,419.5, gw_intake +1,421.7 ps | about 250 ps of margin | `make synth-top SYN_BUILD=smallcell` |
+| Worst setup slack across unit boundaries, small-cell run | +746.4 ps (gw_host and gw_sched), +1,120.2 ps into gw_core | 0 ps or more | same |
+| Cells, small-cell run | gw_top 2,069,410, of which gw_core 793,584 each (SPC unit included) | none given | same |
+| Layout of `gw_core`, reduced layout build (16 lanes, L up to 2, N up to 256), RTL before the SPC shortcut | Placed, clock-tree synthesized and globally routed with no overflow (39,216 cells, 8 fakeram7_64x256, 2 fakeram7_256x256, 11 fakeregfile_32x46, 35 % utilization): +646.7 ps setup after clock-tree synthesis, +542.7 ps setup and +1.8 ps hold after global routing. Detailed routing was stopped in its second iteration with 8,238 violations, so the routed figures are missing | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 | Gate-level core test | 4 jobs (N = 32, 64 and 128, L = 2) pass on the synthesized layout netlist with results and finish cycles equal to the RTL run, and the reset check from X passes | pass | `make gatesim` |
 
 ## 5. Limits of this release
 
-The release checks that are still open are the routed layout, the timing
-of the final RTL across unit boundaries and coverage of the final RTL.
-Detailed routing of the reduced core needs more than 20 GB and did not
-finish within the time available, so `make pnr` has no routed figures and
-the gate-level test ran on the synthesized layout netlist. The
-hierarchical timing (`make synth-top`) was measured on the RTL before the
-SPC shortcut and the recovery read-ahead were merged. It meets 2.604 ns in
-the handset build and misses it by 233.5 ps in the small-cell build, on
-the recovery-to-core write net. Hold across unit boundaries is checked
-only where a layout runs (design review, SR-TIM-2), so the hierarchical
-run reports setup only. The full configuration has no layout, because one
-full core is about 640,000 to 710,000 cells after synthesis. The
-known-issues list in doc/verification.rst, section 6, gives these and
-every other unmet target, skipped check and open item with its reason.
+The release checks that are still open are the routed layout, the
+hierarchical timing of the handset build on the final RTL and coverage of
+the final RTL. Detailed routing of the reduced core needs more than 20 GB
+and about three hours on the build machine, so `make pnr` has no routed
+figures and the gate-level test ran on the synthesized layout netlist. The
+small-cell gw_top meets 2.604 ns in the hierarchical run on this tree. The
+handset run meets it on the RTL before the SPC shortcut and the recovery
+changes and was not repeated. Hold across unit boundaries is checked only
+where a layout runs (design review, SR-TIM-2), so the hierarchical run
+reports setup only. The full configuration has no layout, because one full
+core is about 640,000 to 790,000 cells after synthesis. The known-issues
+list in doc/verification.rst, section 6, gives these and every other unmet
+target, skipped check and open item with its reason.
