@@ -124,7 +124,7 @@ names the command that measured it.
 The release checks that are still open are the routed layout, the
 hierarchical timing of the handset build on the final RTL and coverage of
 the final RTL. Detailed routing of the reduced core needs more than 20 GB
-and about three hours on the build machine, so `make pnr` has no routed
+and more than the two hours it was given on the build machine, so `make pnr` has no routed
 figures and the gate-level test ran on the synthesized layout netlist. The
 small-cell gw_top meets 2.604 ns in the hierarchical run on this tree. The
 handset run meets it on the RTL before the SPC shortcut and the recovery

@@ -90,7 +90,8 @@ utilization, and global routing finished with no overflow. Its detailed
 routing with four threads was killed by the out-of-memory killer at 24.3
 GB, 40 % into the first iteration. Restarted from the global route with
 two threads and swap, it finished the first iteration after 57 minutes with
-11,026 violations and was still routing at the end of the time available.
+11,026 violations and was stopped 30 % into the second iteration with 8,238
+violations, because the time available ran out.
 The figures of that run are listed below.
 
 | Figure | Value | Stage |
