@@ -117,15 +117,16 @@ names the command that measured it.
 | Worst setup slack across unit boundaries, small-cell run | +746.4 ps (gw_host and gw_sched), +1,120.2 ps into gw_core | 0 ps or more | same |
 | Cells, small-cell run | gw_top 2,069,410, of which gw_core 793,584 each (SPC unit included) | none given | same |
 | Layout of `gw_core`, reduced layout build (16 lanes, L up to 2, N up to 256), RTL before the SPC shortcut | Placed, clock-tree synthesized and globally routed with no overflow (39,216 cells, 8 fakeram7_64x256, 2 fakeram7_256x256, 11 fakeregfile_32x46, 35 % utilization): +646.7 ps setup after clock-tree synthesis, +542.7 ps setup and +1.8 ps hold after global routing. Detailed routing was stopped in its second iteration with 8,238 violations, so the routed figures are missing | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
-| Gate-level core test | 4 jobs (N = 32, 64 and 128, L = 2) pass on the synthesized layout netlist with results and finish cycles equal to the RTL run, and the reset check from X passes | pass | `make gatesim` |
+| Gate-level core test | 4 jobs (N = 32, 64 and 128, L = 2) pass on the synthesized layout netlist (RTL before the SPC shortcut) with results and finish cycles equal to the RTL run, and the reset check from X passes | pass | `make gatesim` |
 
 ## 5. Limits of this release
 
 The release checks that are still open are the routed layout, the
 hierarchical timing of the handset build on the final RTL and coverage of
 the final RTL. Detailed routing of the reduced core needs more than 20 GB
-and more than the two hours it was given on the build machine, so `make pnr` has no routed
-figures and the gate-level test ran on the synthesized layout netlist. The
+and more than the two hours it was given on the build machine, so
+`make pnr` has no routed figures and the gate-level test ran on the
+synthesized layout netlist of the RTL before the SPC shortcut. The
 small-cell gw_top meets 2.604 ns in the hierarchical run on this tree. The
 handset run meets it on the RTL before the SPC shortcut and the recovery
 changes and was not repeated. Hold across unit boundaries is checked only
