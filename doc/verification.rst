@@ -437,9 +437,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory ID are found only through the data they carry. The stream tests
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
-- The 10-minute aim for CI is not met. The steps of ``.ci/run`` took about
-  6 minutes of lint and elaboration, 6 of tests, 7 of proofs and 10 of
-  mutants on 8 cores, with a layout run sharing the machine.
+- The 10-minute aim for CI is not met. A clean ``.ci/run`` took 23 minutes
+  on 8 cores: about 9 minutes of lint and elaboration (three builds and the
+  range corners), 6.5 of tests, and the rest proofs and mutants.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.
