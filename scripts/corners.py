@@ -16,7 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # build's file list. Module parameters go to the top through -G.
 CORNERS = [
     # name              build        top                  package values, top parameters
-    ("lanes_8",         "layout",    "gw_core",           {"LANES": 8, "NMAX_DEC": 128}, {}),
+    ("lanes_16",        "layout",    "gw_core",           {"LANES": 16, "NMAX_DEC": 256}, {}),
     ("lanes_32",        "handset",   "gw_top",            {"LANES": 32}, {}),
     ("lanes_64_core",   "layout",    "gw_core",           {"LANES": 64, "NMAX_DEC": 1024}, {}),
     ("lmax_1",          "layout",    "gw_core",           {"LMAX": 1}, {}),
@@ -26,7 +26,7 @@ CORNERS = [
     ("lmax_8_core",     "layout",    "gw_core",           {"LMAX": 8}, {}),
     ("nmax_dec_32",     "layout",    "gw_core",           {"NMAX_DEC": 32, "LANES": 8}, {}),
     ("nmax_dec_64",     "layout",    "gw_core",           {"NMAX_DEC": 64, "LANES": 8}, {}),
-    ("nmax_dec_128",    "layout",    "gw_core",           {"NMAX_DEC": 128}, {}),
+    ("nmax_dec_256",    "layout",    "gw_core",           {"NMAX_DEC": 256, "LANES": 16}, {}),
     ("nmax_dec_1024",   "handset",   "gw_top",            {"NMAX_DEC": 1024}, {}),
     ("nmax_enc_1024",   "smallcell", "gw_top",            {"NMAX_ENC": 1024}, {}),
     ("all_types",       "handset",   "gw_top",            {"DEC_TYPES": "8'b0000_0111", "ENC_TYPES": "8'b0111_0000",
@@ -47,7 +47,7 @@ CORNERS = [
 # Values just outside a range, which must fail to elaborate
 EXCLUDED = [
     ("lanes_4",         "layout",    "gw_core",           {"LANES": 4, "NMAX_DEC": 64}, {}),
-    ("lanes_8_n256",    "layout",    "gw_core",           {"LANES": 8}, {}),
+    ("lanes_8_n256",    "layout",    "gw_core",           {"LANES": 8, "NMAX_DEC": 256}, {}),
     ("lanes_128",       "layout",    "gw_core",           {"LANES": 128, "NMAX_DEC": 1024}, {}),
     ("lmax_3",          "layout",    "gw_core",           {"LMAX": 3}, {}),
     ("lmax_16",         "layout",    "gw_core",           {"LMAX": 16}, {}),

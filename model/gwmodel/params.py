@@ -40,7 +40,7 @@ BUILDS = {
     },
     "layout": {
         "id": 3, "decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH),
-        "n_max_dec": 8, "n_max_enc": 7, "cores": 1, "list_max": 2, "lanes": 16,
+        "n_max_dec": 7, "n_max_enc": 7, "cores": 1, "list_max": 2, "lanes": 8,
     },
 }
 

@@ -5,11 +5,11 @@
 package gw_cfg_pkg;
 
   localparam int unsigned BUILD_ID      = 3;
-  localparam int unsigned NMAX_DEC      = 256;
+  localparam int unsigned NMAX_DEC      = 128;
   localparam int unsigned NMAX_ENC      = 128;
   localparam int unsigned NUM_CORES     = 1;
   localparam int unsigned LMAX          = 2;
-  localparam int unsigned LANES         = 16;
+  localparam int unsigned LANES         = 8;
 
   // job type enables, one bit per gw_pkg::job_type_e value
   localparam logic [7:0]  DEC_TYPES     = 8'b0000_0100;

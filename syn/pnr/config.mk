@@ -50,9 +50,9 @@ export PLACE_DENSITY         = 0.55
 # where it sits.
 export GLOBAL_ROUTE_ARGS     = -congestion_iterations 50 -congestion_report_iter_step 10 -allow_congestion -verbose
 
-# Detailed routing holds more than 20 GB at any thread count, so it runs
-# with two threads beside other work, on a machine with swap.
-export NUM_CORES             = 2
+# Detailed routing of the 16-lane core held more than 20 GB at any thread
+# count. The 8-lane core is routed with four threads on a machine with swap.
+export NUM_CORES             = 4
 
 # Sign-off figures after routing, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(GW_ROOT)/syn/pnr/signoff.tcl
