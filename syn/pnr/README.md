@@ -22,34 +22,35 @@ listed below next to the small-cell build.
 
 | Value | Layout | Small-cell |
 |---|---|---|
-| LANES | 16 | 64 |
+| LANES | 8 | 64 |
 | LMAX | 2 | 8 |
-| NMAX_DEC | 256 | 1,024 |
+| NMAX_DEC | 128 | 1,024 |
 | NMAX_ENC | 128 | 512 |
 | NUM_CORES | 1 | 2 |
 | Decode types, DEC_CRC_W | UCI, 11 | UCI, 11 |
 | MACRO_MIN_BITS | 512 | 4,096 |
 
 With LMAX = 4 the core synthesized to 144,084 cells and with LMAX = 2 to
-65,502 cells, so LMAX = 2 was taken. Smaller values now elaborate (the
-legal ranges are in the interface specification, section 10), but the
-layout keeps these values, which the core unit tests of the layout build
-run at.
+65,502 cells, so LMAX = 2 was taken. Detailed routing of the 16-lane core
+(N up to 256) held more than 20 GB, so the build was then reduced to 8
+lanes and N up to 128. The layout unit tests (core, SCL and path) run at
+these values.
 
 `gw_ram_1p` tiles an array from fakeram macros when its size is above
 MACRO_MIN_BITS of the build package and `GW_MACROS` is defined. The layout
-build lowers the threshold to 512 bits, so every `gw_ram_1p` array of the
-core is a macro, as the large arrays are in the full builds.
+build lowers the threshold to 512 bits, so the large arrays of the core are
+macros, as they are in the full builds. The path u-bit words fall below the
+threshold at 8 lanes and N up to 128 and are built from flops.
 
 | Memory | Full handset | Layout |
 |---|---|---|
-| Stage LLR memories (`gw_scl_sram`) | fakeram7_64x256, 32 | fakeram7_64x256, 4 |
+| Stage LLR memories (`gw_scl_sram`) | fakeram7_64x256, 32 | fakeram7_64x256, 2 |
 | Path rows (`gw_path`) | fakeram7_256x256, 4 | fakeram7_256x256, 2 |
-| Path u-bit words (`gw_path`) | fakeram7_256x256, 2 | fakeram7_64x256, 2 |
+| Path u-bit words (`gw_path`) | fakeram7_256x256, 2 | flops |
 | Information table (`gw_select`) | fakeram7_256x256, 2 | fakeram7_64x256, 2 |
 
 The full-handset counts follow from the RTL parameters. The channel LLR
-memories and the tree map go through `gw_ram_1r1w`, which maps them to 11
+memories and the tree map go through `gw_ram_1r1w`, which maps them to 9
 fakeregfile_32x46 macros in the layout build.
 
 ## 3. Flow settings
@@ -67,7 +68,7 @@ The flow configuration is `syn/pnr/config.mk` with the constraints in
 | Synthesis | slang front end, `-noabc`, no adder map, `GW_MACROS` defined |
 | Floorplan | 35 % core utilization, placement density 0.55, macro halo 6 um |
 | Global routing | 50 congestion iterations, continues past residual overflow and writes the congestion report |
-| Threads | 2 |
+| Threads | 4 |
 
 Every port of `gw_core` is driven or sampled by a flop of `gw_top` on the
 same clock tree, so the port delays are given with `-reference_pin` at the
