@@ -688,7 +688,7 @@ The multi-field registers are laid out as follows.
      - [3:0], [7:4], [11:8], [15:12], [19:16], [27:20], [31:28]
      - Build (1 handset, 2 small-cell, 3 layout), log2 of the largest
        decode N, log2 of the largest encode N, cores, list size limit,
-       lanes, release (1 for version 1.0)
+       lanes, release (1 for version 1.0, 2 for version 1.1)
    * - CTRL
      - [0]
      - Enable. Descriptor fetch and admission run only while it is set.
