@@ -39,6 +39,69 @@ OPERATORS = [
     ("xor_to_or", r"\^(?!\{)", "|"),
 ]
 
+# A widened part-select whose extra bits the assignment truncates, or a
+# resized cast of a literal that still fits, gives an equivalent mutant.
+# The script cannot see the target width, so these forms are never drawn.
+LITERAL = re.compile(r"\s*(\d+|\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ]+)\s*")
+
+
+def enclosing(code, position, opening, closing):
+    """Start of the innermost opening bracket around position, or -1."""
+    depth = 0
+    for index in range(position - 1, -1, -1):
+        if code[index] == closing:
+            depth += 1
+        elif code[index] == opening:
+            if depth == 0:
+                return index
+            depth -= 1
+    return -1
+
+
+def closing_of(code, start, opening, closing):
+    depth = 0
+    for index in range(start, len(code)):
+        if code[index] == opening:
+            depth += 1
+        elif code[index] == closing:
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def equivalent_form(code, name, match):
+    # upper bound of a part-select made wider
+    if name == "minus_to_plus":
+        bracket = enclosing(code, match.start(), "[", "]")
+        if bracket >= 0:
+            end = closing_of(code, bracket, "[", "]")
+            inner = code[bracket + 1:end if end >= 0 else len(code)]
+            colon = inner.find(":")
+            if colon >= 0 and match.start() < bracket + 1 + colon:
+                return True
+
+    # width of a cast of a literal
+    if name in ("plus_to_minus", "minus_to_plus"):
+        start = match.start()
+        while True:
+            paren = enclosing(code, start, "(", ")")
+            if paren < 0:
+                break
+            end = closing_of(code, paren, "(", ")")
+            if end >= 0 and code[end + 1:end + 3] == "'(":
+                operand_end = closing_of(code, end + 2, "(", ")")
+                if operand_end >= 0 and LITERAL.fullmatch(code[end + 3:operand_end]):
+                    return True
+            start = paren
+    return False
+
+
+def usable_matches(code, operator):
+    name, pattern, _ = operator
+    return [match for match in re.finditer(pattern, code) if not equivalent_form(code, name, match)]
+
+
 CONTROL_HINTS = re.compile(r"state|phase|valid|ready|done|start|count|_q\s*<=|if\s*\(|case|last|free|busy")
 
 
@@ -59,7 +122,7 @@ def rtl_lines(units):
                     continue
                 if not re.search(r"<=|[^=!<>]=[^=]|\bif\s*\(|\?", code):
                     continue
-                if any(re.search(op[1], code) for op in OPERATORS):
+                if any(usable_matches(code, op) for op in OPERATORS):
                     kind = "control" if CONTROL_HINTS.search(line) else "datapath"
                     candidates.append((unit, str(path.relative_to(ROOT)), number, kind, line))
     return candidates
@@ -105,10 +168,10 @@ def draw(opts):
     drawn = []
     for unit, file, number, kind, line in picked:
         code = line.split("//")[0]
-        usable = [op for op in OPERATORS if re.search(op[1], code)]
-        name, pattern, replacement = chooser.choice(usable)
-        matches = list(re.finditer(pattern, code))
-        match = chooser.choice(matches)
+        usable = [op for op in OPERATORS if usable_matches(code, op)]
+        operator = chooser.choice(usable)
+        match = chooser.choice(usable_matches(code, operator))
+        replacement = operator[2]
         new = line[: match.start()] + replacement + line[match.end():]
         drawn.append({"id": str(next_id), "unit": unit, "file": file, "line": str(number), "kind": kind,
                       "old": line.strip(), "new": new.strip(), "test": opts.test_for.get(unit, ""),
