@@ -15,35 +15,63 @@ setup:
 	$(PYTHON) -m pip install --quiet -r requirements.txt
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each build
+# Lint and elaboration
 # ----------------------------------------------------------------------------
 
-lint: lint-layout
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint: verilator $$build"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/gw_$$build.f --top-module gw_top; \
-	  echo "lint: slang $$build"; \
-	  slang -q --top gw_top -f rtl/gw_$$build.f; \
-	done
-	@echo "lint: clean"
+# Every lint, elaboration and corner run is a target of its own, run by a
+# sub-make in a pool of CHECK_JOBS. Make starts them in the order listed,
+# so the longest come first. -k lets every job report before the goal fails,
+# and -O keeps the output of each job together. When lint and elab are both
+# goals, lint runs the two sets in one pool and elab has nothing left to do.
+CHECK_JOBS     ?= $(JOBS)
+CHECK_MAKE      = $(MAKE) --no-print-directory -j$(CHECK_JOBS) -O -k
+top_of          = $(if $(filter layout,$(1)),gw_core,gw_top)
+
+CORNERS        := $(shell $(PYTHON) scripts/corners.py --list)
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS) layout)
+LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS) layout)
+ELAB_BUILDS    := $(addprefix elab-,$(BUILDS) layout)
+ELAB_CORNERS   := $(addprefix corner-,$(CORNERS))
+
+LINT_JOBS      := $(LINT_VERILATOR) $(LINT_SLANG)
+ELAB_JOBS      := $(ELAB_BUILDS) $(ELAB_CORNERS)
+CHECK_ORDER    := $(filter-out %-layout,$(ELAB_BUILDS) $(LINT_VERILATOR)) elab-layout lint-verilator-layout \
+                  $(ELAB_CORNERS) $(LINT_SLANG)
+BOTH_CHECKS    := $(and $(filter lint,$(MAKECMDGOALS)),$(filter elab,$(MAKECMDGOALS)))
+
+.PHONY: check-corners $(LINT_JOBS) $(ELAB_JOBS)
+
+lint:
+	@$(CHECK_MAKE) $(if $(BOTH_CHECKS),check-corners $(CHECK_ORDER),$(LINT_JOBS))
+	@echo "lint: clean$(if $(BOTH_CHECKS), and elab: clean)"
+
+elab:
+	@$(if $(BOTH_CHECKS),echo "elab: run in the lint pool",$(CHECK_MAKE) check-corners $(ELAB_JOBS) && echo "elab: clean")
 
 # The layout build holds gw_core alone
 lint-layout:
-	verilator --lint-only -Wall lint/verilator.vlt -f rtl/gw_layout.f --top-module gw_core
-	slang -q --top gw_core -f rtl/gw_layout.f
+	@$(CHECK_MAKE) lint-verilator-layout lint-slang-layout
 	@echo "lint-layout: clean"
 
-# ----------------------------------------------------------------------------
-# Elaboration: latches, loops, undriven and multiply driven nets, then
-# slang at the corners of the parameter ranges
-# ----------------------------------------------------------------------------
+# An empty corner list would skip every corner, so it fails
+check-corners:
+	@test -n "$(CORNERS)" || { echo "elab: scripts/corners.py --list gave no corners"; exit 1; }
 
-elab:
-	@set -e; for build in $(BUILDS); do \
-	  $(PYTHON) scripts/elab.py $$build gw_top; \
-	done
-	$(PYTHON) scripts/elab.py layout gw_core
-	$(PYTHON) scripts/corners.py
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "lint: verilator $*"
+	@verilator --lint-only -Wall lint/verilator.vlt -f rtl/gw_$*.f --top-module $(call top_of,$*)
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "lint: slang $*"
+	@slang -q --top $(call top_of,$*) -f rtl/gw_$*.f
+
+# Latches, loops, undriven and multiply driven nets in Yosys
+$(ELAB_BUILDS): elab-%:
+	@$(PYTHON) scripts/elab.py $* $(call top_of,$*)
+
+# slang at the ends of the parameter ranges
+$(ELAB_CORNERS): corner-%:
+	@$(PYTHON) scripts/corners.py $*
 
 # ----------------------------------------------------------------------------
 # Simulation tests

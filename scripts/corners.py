@@ -96,7 +96,14 @@ def write_corner(out, build, values):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*", help="corners to run, all by default")
+    parser.add_argument("--list", action="store_true", help="print the corner names, longest run first")
     args = parser.parse_args()
+
+    # legal gw_core corners are also linted by Verilator, so they take longest
+    if args.list:
+        runs = sorted(CORNERS, key=lambda corner: corner[2] != "gw_core") + EXCLUDED
+        print(" ".join(corner[0] for corner in runs))
+        return 0
 
     for tool in ("slang", "verilator"):
         if shutil.which(tool) is None:
@@ -148,7 +155,8 @@ def main():
             first = errors[0].replace(str(ROOT) + "/", "")
             print(f"corners: {name:<18} {build:<9} {top:<17} {setting}: refused ({first})")
 
-    print(f"corners: {'clean' if not failed else f'{len(failed)} failed'}")
+    if len(args.names) != 1:
+        print(f"corners: {'clean' if not failed else f'{len(failed)} failed'}")
     return 1 if failed else 0
 
 

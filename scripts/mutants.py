@@ -11,6 +11,7 @@ A waived row must instead pass an equivalence proof against the clean RTL."""
 import argparse
 import concurrent.futures
 import csv
+import json
 import os
 import pathlib
 import random
@@ -18,9 +19,15 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+HISTORY = ROOT / "build" / "mutants" / "durations.json"
+
+# A waiver's proof runs for minutes in one Yosys process, so without a
+# recorded time it is placed among the first jobs.
+PROOF_WEIGHT = 600
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "state"]
 
 # fixed operator list: (name, pattern, replacement)
@@ -306,6 +313,34 @@ def run_one(row, workdir):
     return "no result"
 
 
+def load_history():
+    try:
+        return json.loads(HISTORY.read_text())
+    except (OSError, ValueError):
+        return {}
+
+
+def expected_seconds(row, history):
+    """Time of the row's last run, else the clean build and run time of its test."""
+    if row["id"] in history:
+        return history[row["id"]]
+    if row["state"].startswith("waived"):
+        return PROOF_WEIGHT
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import run_tests
+    tests = run_tests.load_tests([row["test"]], exact=True)
+    if not tests:
+        return 0
+    clean = run_tests.load_history()
+    key = run_tests.image_key(tests[0])
+    if key[0] == "script":
+        compile_time = 0
+    else:
+        compile_time = clean.get("compile " + run_tests.image_name(key),
+                                 run_tests.HEAVY_IMAGES.get(key[1], run_tests.LIGHT_WEIGHT))
+    return compile_time + clean.get(tests[0]["name"], tests[0]["timeout"] / 6)
+
+
 def run(opts):
     rows = load()
     if not rows:
@@ -321,9 +356,24 @@ def run(opts):
         print("no mutant selected")
         return 1
     workers = opts.jobs or max(1, (os.cpu_count() or 2) // 2)
+    history = load_history()
+
+    # Runs and proofs share one pool, and the longest start first
+    def timed(action, row):
+        begin = time.monotonic()
+        state = action(row, ROOT / "build" / "mutants" / row["id"])
+        history[row["id"]] = round(time.monotonic() - begin, 1)
+        return state
+
+    jobs = [(run_one, row) for row in selected] + [(prove_one, row) for row in waived]
+    jobs.sort(key=lambda job: -expected_seconds(job[1], history))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        states = list(pool.map(lambda row: run_one(row, ROOT / "build" / "mutants" / row["id"]), selected))
-        proofs = list(pool.map(lambda row: prove_one(row, ROOT / "build" / "mutants" / row["id"]), waived))
+        futures = {job[1]["id"]: pool.submit(timed, *job) for job in jobs}
+        outcome = {key: future.result() for key, future in futures.items()}
+    states = [outcome[row["id"]] for row in selected]
+    proofs = [outcome[row["id"]] for row in waived]
+    HISTORY.parent.mkdir(parents=True, exist_ok=True)
+    HISTORY.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
     # a row recorded as killed must stay killed; listed survivors are reported
     killed = survived = regressions = 0
