@@ -22,7 +22,8 @@ setup:
 # sub-make in a pool of CHECK_JOBS. Make starts them in the order listed,
 # so the longest come first. -k lets every job report before the goal fails,
 # and -O keeps the output of each job together. When lint and elab are both
-# goals, lint runs the two sets in one pool and elab has nothing left to do.
+# goals (or all), lint runs the two sets in one pool and elab has nothing left
+# to do.
 CHECK_JOBS     ?= $(JOBS)
 CHECK_MAKE      = $(MAKE) --no-print-directory -j$(CHECK_JOBS) -O -k
 top_of          = $(if $(filter layout,$(1)),gw_core,gw_top)
@@ -37,7 +38,8 @@ LINT_JOBS      := $(LINT_VERILATOR) $(LINT_SLANG)
 ELAB_JOBS      := $(ELAB_BUILDS) $(ELAB_CORNERS)
 CHECK_ORDER    := $(filter-out %-layout,$(ELAB_BUILDS) $(LINT_VERILATOR)) elab-layout lint-verilator-layout \
                   $(ELAB_CORNERS) $(LINT_SLANG)
-BOTH_CHECKS    := $(and $(filter lint,$(MAKECMDGOALS)),$(filter elab,$(MAKECMDGOALS)))
+GOALS          := $(or $(MAKECMDGOALS),all)
+BOTH_CHECKS    := $(or $(filter all,$(GOALS)),$(and $(filter lint,$(GOALS)),$(filter elab,$(GOALS))))
 
 .PHONY: check-corners $(LINT_JOBS) $(ELAB_JOBS)
 
