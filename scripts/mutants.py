@@ -11,6 +11,7 @@ A waived row must instead pass an equivalence proof against the clean RTL."""
 import argparse
 import concurrent.futures
 import csv
+import json
 import os
 import pathlib
 import random
@@ -18,9 +19,15 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+HISTORY = ROOT / "build" / "mutants" / "durations.json"
+
+# A waiver's proof runs for minutes in one Yosys process, so without a
+# recorded time it is placed among the first jobs.
+PROOF_WEIGHT = 600
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "state"]
 
 # fixed operator list: (name, pattern, replacement)
@@ -38,6 +45,69 @@ OPERATORS = [
     ("zero_to_one", r"1'b0", "1'b1"),
     ("xor_to_or", r"\^(?!\{)", "|"),
 ]
+
+# A widened part-select whose extra bits the assignment truncates, or a
+# resized cast of a literal that still fits, gives an equivalent mutant.
+# The script cannot see the target width, so these forms are never drawn.
+LITERAL = re.compile(r"\s*(\d+|\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ]+)\s*")
+
+
+def enclosing(code, position, opening, closing):
+    """Start of the innermost opening bracket around position, or -1."""
+    depth = 0
+    for index in range(position - 1, -1, -1):
+        if code[index] == closing:
+            depth += 1
+        elif code[index] == opening:
+            if depth == 0:
+                return index
+            depth -= 1
+    return -1
+
+
+def closing_of(code, start, opening, closing):
+    depth = 0
+    for index in range(start, len(code)):
+        if code[index] == opening:
+            depth += 1
+        elif code[index] == closing:
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def equivalent_form(code, name, match):
+    # upper bound of a part-select made wider
+    if name == "minus_to_plus":
+        bracket = enclosing(code, match.start(), "[", "]")
+        if bracket >= 0:
+            end = closing_of(code, bracket, "[", "]")
+            inner = code[bracket + 1:end if end >= 0 else len(code)]
+            colon = inner.find(":")
+            if colon >= 0 and match.start() < bracket + 1 + colon:
+                return True
+
+    # width of a cast of a literal
+    if name in ("plus_to_minus", "minus_to_plus"):
+        start = match.start()
+        while True:
+            paren = enclosing(code, start, "(", ")")
+            if paren < 0:
+                break
+            end = closing_of(code, paren, "(", ")")
+            if end >= 0 and code[end + 1:end + 3] == "'(":
+                operand_end = closing_of(code, end + 2, "(", ")")
+                if operand_end >= 0 and LITERAL.fullmatch(code[end + 3:operand_end]):
+                    return True
+            start = paren
+    return False
+
+
+def usable_matches(code, operator):
+    name, pattern, _ = operator
+    return [match for match in re.finditer(pattern, code) if not equivalent_form(code, name, match)]
+
 
 CONTROL_HINTS = re.compile(r"state|phase|valid|ready|done|start|count|_q\s*<=|if\s*\(|case|last|free|busy")
 
@@ -59,7 +129,7 @@ def rtl_lines(units):
                     continue
                 if not re.search(r"<=|[^=!<>]=[^=]|\bif\s*\(|\?", code):
                     continue
-                if any(re.search(op[1], code) for op in OPERATORS):
+                if any(usable_matches(code, op) for op in OPERATORS):
                     kind = "control" if CONTROL_HINTS.search(line) else "datapath"
                     candidates.append((unit, str(path.relative_to(ROOT)), number, kind, line))
     return candidates
@@ -105,10 +175,10 @@ def draw(opts):
     drawn = []
     for unit, file, number, kind, line in picked:
         code = line.split("//")[0]
-        usable = [op for op in OPERATORS if re.search(op[1], code)]
-        name, pattern, replacement = chooser.choice(usable)
-        matches = list(re.finditer(pattern, code))
-        match = chooser.choice(matches)
+        usable = [op for op in OPERATORS if usable_matches(code, op)]
+        operator = chooser.choice(usable)
+        match = chooser.choice(usable_matches(code, operator))
+        replacement = operator[2]
         new = line[: match.start()] + replacement + line[match.end():]
         drawn.append({"id": str(next_id), "unit": unit, "file": file, "line": str(number), "kind": kind,
                       "old": line.strip(), "new": new.strip(), "test": opts.test_for.get(unit, ""),
@@ -243,6 +313,34 @@ def run_one(row, workdir):
     return "no result"
 
 
+def load_history():
+    try:
+        return json.loads(HISTORY.read_text())
+    except (OSError, ValueError):
+        return {}
+
+
+def expected_seconds(row, history):
+    """Time of the row's last run, else the clean build and run time of its test."""
+    if row["id"] in history:
+        return history[row["id"]]
+    if row["state"].startswith("waived"):
+        return PROOF_WEIGHT
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import run_tests
+    tests = run_tests.load_tests([row["test"]], exact=True)
+    if not tests:
+        return 0
+    clean = run_tests.load_history()
+    key = run_tests.image_key(tests[0])
+    if key[0] == "script":
+        compile_time = 0
+    else:
+        compile_time = clean.get("compile " + run_tests.image_name(key),
+                                 run_tests.HEAVY_IMAGES.get(key[1], run_tests.LIGHT_WEIGHT))
+    return compile_time + clean.get(tests[0]["name"], tests[0]["timeout"] / 6)
+
+
 def run(opts):
     rows = load()
     if not rows:
@@ -258,9 +356,24 @@ def run(opts):
         print("no mutant selected")
         return 1
     workers = opts.jobs or max(1, (os.cpu_count() or 2) // 2)
+    history = load_history()
+
+    # Runs and proofs share one pool, and the longest start first
+    def timed(action, row):
+        begin = time.monotonic()
+        state = action(row, ROOT / "build" / "mutants" / row["id"])
+        history[row["id"]] = round(time.monotonic() - begin, 1)
+        return state
+
+    jobs = [(run_one, row) for row in selected] + [(prove_one, row) for row in waived]
+    jobs.sort(key=lambda job: -expected_seconds(job[1], history))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        states = list(pool.map(lambda row: run_one(row, ROOT / "build" / "mutants" / row["id"]), selected))
-        proofs = list(pool.map(lambda row: prove_one(row, ROOT / "build" / "mutants" / row["id"]), waived))
+        futures = {job[1]["id"]: pool.submit(timed, *job) for job in jobs}
+        outcome = {key: future.result() for key, future in futures.items()}
+    states = [outcome[row["id"]] for row in selected]
+    proofs = [outcome[row["id"]] for row in waived]
+    HISTORY.parent.mkdir(parents=True, exist_ok=True)
+    HISTORY.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
     # a row recorded as killed must stay killed; listed survivors are reported
     killed = survived = regressions = 0
