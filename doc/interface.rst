@@ -1077,7 +1077,9 @@ hold back one that can. The job's recovery key is its LLR
 address, tag, generation, E, N, rate-matching mode, channel-interleaver flag
 and LLR shift. Each core has two recovered-LLR buffer halves, each free,
 loading, full or in error, with a count of sharers. A job whose key matches
-a loading or full half joins it and runs on that core. A job joins a half
+a loading or full half that has at least one sharer joins it and runs on
+that core. A loading half whose sharers have all finished or been rejected
+is never joined, and it becomes free when its load is complete. A job joins a half
 when it is bound to the core, which needs a free job slot there, so at most
 two jobs share a half at a time. A job that is not yet bound is not a sharer,
 and an error on the half does not touch it. Otherwise the core
