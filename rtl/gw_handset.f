@@ -59,6 +59,7 @@ rtl/enc/gw_enc_xform.sv
 rtl/enc/gw_enc_ilv.sv
 rtl/enc/gw_enc_ufill.sv
 rtl/enc/gw_enc_out.sv
+rtl/enc/gw_enc_tri.sv
 rtl/enc/gw_enc_mem.sv
 rtl/enc/gw_enc.sv
 rtl/result/gw_result_pkg.sv

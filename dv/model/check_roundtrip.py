@@ -71,8 +71,10 @@ for n in range(code.n_size):
 
 # encoder time: DCI A=40 E=432 is 3 + 1 + 1 + 8 + 24 + 21 + 8 + 1 + 4 + 1 + 7
 check(encoder.enc_cycles(prm.ENC_DCI, 40, 432) == 79, "encoder cycles DCI A=40 E=432")
-# UCI A=1013 E=2000, two segments with A_seg = 507 and E_seg = 1000
-check(encoder.enc_cycles(prm.ENC_UCI, 1013, 2000) == 3 + 2 * (1 + 15 + 27 + 11 + 16 + 1 + 5 + 1 + 1000),
+# UCI A=1013 E=2000, two segments with A_seg = 507 and E_seg = 1000. The
+# interleaver triangle has side 45, so its columns of 45 down to 1 rows take
+# 16 x 1 + 16 x 2 + 13 x 3 = 87 groups of 16 rows, and 4 cycles drain them.
+check(encoder.enc_cycles(prm.ENC_UCI, 1013, 2000) == 3 + 2 * (1 + 15 + 27 + 11 + 16 + 1 + 5 + 1 + 87 + 4),
       "encoder cycles UCI A=1013 E=2000")
 
 # ----------------------------------------------------------------------------

@@ -135,6 +135,28 @@ def encode(job_type, payload_bits, e, rnti=0, shortcuts=construct.SHORTCUTS_ALL)
     return np.concatenate(coded)
 
 
+# ----------------------------------------------------------------------------
+# Compute time
+# ----------------------------------------------------------------------------
+
+TRI_LANES = 16
+TRI_DRAIN = 4
+
+
+def triangle_side(e_len):
+    """Smallest T with T (T + 1) / 2 >= E."""
+    side = 0
+    while side * (side + 1) // 2 < e_len:
+        side += 1
+    return side
+
+
+def tri_groups(e_len):
+    """Row groups the channel interleaver reads, ceil((T - c) / 16) per column."""
+    side_groups, side_rest = divmod(triangle_side(e_len), TRI_LANES)
+    return (side_groups + 1) * (side_groups * TRI_LANES // 2 + side_rest)
+
+
 def enc_cycles(job_type, a, e):
     """Encoder compute time from start to finish, both segments."""
     params = prm.code_params(job_type, a, e)
@@ -145,7 +167,7 @@ def enc_cycles(job_type, a, e):
     interleave = 0 if uplink else 21
     rows = max(1, (1 << n_log2) // 64)
     transform = max(1, n_log2 - 5)
-    output = e_seg if uplink else -(-e_seg // 64)
+    output = tri_groups(e_seg) + TRI_DRAIN if uplink else -(-e_seg // 64)
     per_segment = (1 + a_seg // 32 + a_seg % 32 + tables.crc_length(params["crc_type"]) + interleave
                    + rows + 1 + transform + 1 + output)
     return 3 + per_segment * (2 if params["segmented"] else 1)

@@ -74,6 +74,8 @@ package gw_pkg;
   localparam int unsigned COST_TURNAROUND = 4;
   localparam int unsigned ADMIT_LATENCY   = 8;
   localparam int unsigned ENC_ILV_CYCLES  = 21;
+  localparam int unsigned ENC_TRI_LANES   = 16;
+  localparam int unsigned ENC_TRI_DRAIN   = 4;
 
   // --------------------------------------------------------------------------
   // Enumerations
@@ -723,9 +725,28 @@ package gw_pkg;
     logic [CYCLES_W-1:0] transform;
     logic [CYCLES_W-1:0] output_len;
     logic [CYCLES_W-1:0] per_segment;
+    logic [128:1]        side_below;
+    logic [CYCLES_W-1:0] tri_groups;
+
+    // The channel interleaver reads a triangle of side T, the smallest with
+    // T (T + 1) / 2 >= E_seg, in ceil((T - c) / lanes) groups per column c.
+    // The flags of the sides up to T form a prefix, so the group count of
+    // T is picked at the flags' edge rather than through a priority chain.
+    for (int unsigned side = 1; side <= 128; side++) begin
+      side_below[side] = (32'(params.e_seg) > side * (side - 1) / 2);
+    end
+    tri_groups = '0;
+    for (int unsigned side = 1; side <= 128; side++) begin
+      if (side_below[side] && ((side == 128) || !side_below[(side%128)+1])) begin
+        tri_groups = tri_groups | CYCLES_W'((side / ENC_TRI_LANES + 1) *
+                                            (side / ENC_TRI_LANES * ENC_TRI_LANES / 2 + side % ENC_TRI_LANES));
+      end
+    end
+
     rows        = (params.n_log2 <= NLOG_W'(6)) ? CYCLES_W'(1) : CYCLES_W'((1 << params.n_log2) >> 6);
     transform   = (params.n_log2 > NLOG_W'(6)) ? CYCLES_W'(params.n_log2) - CYCLES_W'(5) : CYCLES_W'(1);
-    output_len  = params.uplink ? CYCLES_W'(params.e_seg) : ((CYCLES_W'(params.e_seg) + CYCLES_W'(63)) >> 6);
+    output_len  = params.uplink ? tri_groups + CYCLES_W'(ENC_TRI_DRAIN)
+                                : ((CYCLES_W'(params.e_seg) + CYCLES_W'(63)) >> 6);
     per_segment = CYCLES_W'(1)
                 + CYCLES_W'(params.a_seg >> 5)
                 + CYCLES_W'(params.a_seg[4:0])

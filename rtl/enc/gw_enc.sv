@@ -153,10 +153,6 @@ module gw_enc #(
   logic [4:0]                  pc_acc_q;
   logic [2:0]                  class_base_q;
   logic [9:0]                  out_pos_q;
-  logic [7:0]                  tri_size_q;
-  logic [7:0]                  tri_row_q;
-  logic [7:0]                  tri_col_q;
-  logic [E_W-1:0]              tri_idx_q;
   logic [MEM_DATA_W-1:0]       pack_q;
   logic [6:0]                  pack_fill_q;
   logic [6:0]                  out_words_q;
@@ -183,6 +179,7 @@ module gw_enc #(
   logic [7:0]                  ilv_skip;
   logic [3:0]                  xform_len;
   logic [12:0]                 out_len;
+  logic                        tri_last;
 
   assign params    = job_q.params;
   assign is_dci    = (job_q.job_type == JOB_ENC_DCI);
@@ -194,7 +191,7 @@ module gw_enc #(
   assign ilv_skip  = 8'(ILV_MAX) - 8'(params.k);
   assign xform_len = (params.n_log2 > 4'd6) ? params.n_log2 - 4'd5 : 4'd1;
   assign offset    = (params.rm_mode == RM_PUNCT) ? 10'(n_full - 11'(params.e_seg)) : 10'd0;
-  assign out_len   = params.uplink ? 13'(params.e_seg) : 13'((params.e_seg + 14'd63) >> 6);
+  assign out_len   = 13'((params.e_seg + 14'd63) >> 6);
 
   logic [E_W:0] coded_bits;
   assign coded_bits = params.segmented ? {params.e_seg, 1'b0} : {1'b0, job_q.e_len};
@@ -310,9 +307,8 @@ module gw_enc #(
   // Output selection and buffer
   // --------------------------------------------------------------------------
 
-  logic [E_W:0]                  tri_next_idx;
-  logic                          tri_stay;
-  logic [7:0]                    tri_size;
+  logic                          tri_we;
+  logic [MEM_DATA_W-1:0]         tri_word;
   logic                          out_we;
   logic                          out_re;
   logic [$clog2(OUT_WORDS)-1:0]  out_raddr;
@@ -330,17 +326,12 @@ module gw_enc #(
     .n_log2_i         (params.n_log2),
     .uplink_i         (params.uplink),
     .e_seg_i          (params.e_seg),
-    .n_full_i         (n_full),
     .rows_i           (rows),
     .offset_i         (offset),
     .count_i          (count_q),
     .out_pos_i        (out_pos_q),
-    .tri_idx_i        (tri_idx_q),
-    .tri_size_i       (tri_size_q),
-    .tri_row_i        (tri_row_q),
-    .tri_col_i        (tri_col_q),
-    .tri_next_idx_o   (tri_next_idx),
-    .tri_stay_o       (tri_stay),
+    .tri_we_i         (tri_we),
+    .tri_word_i       (tri_word),
     .out_i            ((state_q == ST_RUN) && (phase_q == PH_OUT)),
     .flush_i          ((state_q == ST_RUN) && (phase_q == PH_FLUSH)),
     .pack_i           (pack_q),
@@ -355,12 +346,42 @@ module gw_enc #(
     .out_rdata_o      (out_rdata)
   );
 
-  // smallest T with T (T + 1) / 2 >= E
-  always_comb begin
-    tri_size = 8'd1;
-    for (int unsigned side = 1; side <= 128; side++) begin
-      if ((side * (side + 1)) / 2 < 32'(params.e_seg)) tri_size = 8'(side + 1);
-    end
+  // --------------------------------------------------------------------------
+  // Uplink channel interleaver
+  // --------------------------------------------------------------------------
+
+  if (gw_cfg_pkg::ENC_TYPES[6]) begin : g_tri
+
+    logic tri_busy;
+
+    gw_enc_tri #(
+      .VEC_W (VEC_W)
+    ) u_tri (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .vec_i     (vec_q),
+      .n_full_i  (n_full),
+      .e_seg_i   (params.e_seg),
+      .offset_i  (offset),
+      .clear_i   ((state_q == ST_RUN) && (phase_q == PH_SETUP)),
+      .load_i    ((state_q == ST_RUN) && (phase_q == PH_SUBBLK) && params.uplink),
+      .flush_i   ((state_q == ST_RUN) && (phase_q == PH_FLUSH) && params.uplink),
+      .busy_o    (tri_busy),
+      .last_o    (tri_last),
+      .word_we_o (tri_we),
+      .word_o    (tri_word)
+    );
+
+    `GW_ASSERT(tri_in_out_a, tri_busy |-> ((state_q == ST_RUN) && (phase_q == PH_OUT) && params.uplink),
+               clk_i, rst_ni)
+    `GW_ASSERT(tri_last_in_out_a, tri_last |-> ((state_q == ST_RUN) && (phase_q == PH_OUT)), clk_i, rst_ni)
+
+  end else begin : g_no_tri
+
+    assign tri_last = 1'b0;
+    assign tri_we   = 1'b0;
+    assign tri_word = '0;
+
   end
 
   // --------------------------------------------------------------------------
@@ -490,7 +511,7 @@ module gw_enc #(
               phase_q <= PH_OUT;
             end
             PH_OUT: begin
-              if (count_q + 13'd1 == out_len) begin
+              if (params.uplink ? tri_last : (count_q + 13'd1 == out_len)) begin
                 count_q <= '0;
                 if (params.segmented && !seg_q) begin
                   seg_q   <= 1'b1;
@@ -569,7 +590,6 @@ module gw_enc #(
           cil_count_q  <= '0;
           pc_acc_q     <= '0;
           class_base_q <= '0;
-          tri_size_q   <= tri_size;
         end
         PH_CRC_WORD: begin
           crc_q              <= crc_word(crc_q, pay_q[31:0], poly);
@@ -612,21 +632,10 @@ module gw_enc #(
         PH_SUBBLK: begin
           vec_q     <= subblock_next;
           out_pos_q <= offset;
-          tri_row_q <= '0;
-          tri_col_q <= '0;
-          tri_idx_q <= '0;
         end
         PH_OUT: begin
           pack_q    <= pack_full ? '0 : pack_next;
           out_pos_q <= (params.n_log2 == 4'd5) ? out_pos_q : 10'((11'(out_pos_q) + 11'd64) & (n_full - 11'd1));
-          if (tri_stay) begin
-            tri_row_q <= tri_row_q + 8'd1;
-            tri_idx_q <= E_W'(tri_next_idx);
-          end else begin
-            tri_row_q <= '0;
-            tri_col_q <= tri_col_q + 8'd1;
-            tri_idx_q <= E_W'(tri_col_q) + E_W'(1);
-          end
         end
         default: ;
       endcase

@@ -13,19 +13,16 @@ module gw_enc_out #(
   input  logic [gw_pkg::NLOG_W-1:0]           n_log2_i,
   input  logic                                uplink_i,
   input  logic [gw_pkg::E_W-1:0]              e_seg_i,
-  input  logic [10:0]                         n_full_i,
   input  logic [4:0]                          rows_i,
   input  logic [9:0]                          offset_i,
   input  logic [12:0]                         count_i,
 
-  // read positions
+  // read position
   input  logic [9:0]                          out_pos_i,
-  input  logic [gw_pkg::E_W-1:0]              tri_idx_i,
-  input  logic [7:0]                          tri_size_i,
-  input  logic [7:0]                          tri_row_i,
-  input  logic [7:0]                          tri_col_i,
-  output logic [gw_pkg::E_W:0]                tri_next_idx_o,
-  output logic                                tri_stay_o,
+
+  // uplink words from the channel interleaver
+  input  logic                                tri_we_i,
+  input  logic [gw_pkg::MEM_DATA_W-1:0]       tri_word_i,
 
   // packing
   input  logic                                out_i,
@@ -50,7 +47,6 @@ module gw_enc_out #(
 
   localparam int unsigned ROWS      = VEC_W / 64;
   localparam int unsigned ROW_AW    = $clog2(ROWS);
-  localparam int unsigned VEC_AW    = $clog2(VEC_W);
   localparam int unsigned OUT_WORDS = EMAX / MEM_DATA_W;
 
   // --------------------------------------------------------------------------
@@ -59,13 +55,10 @@ module gw_enc_out #(
 
   logic [63:0]       out_chunk;
   logic [6:0]        out_chunk_bits;
-  logic              out_bit;
   logic [63:0]       row_low;
   logic [63:0]       row_high;
   logic [ROW_AW-1:0] row_index;
   logic [63:0]       pair_unused;
-  logic [E_W:0]      tri_next_idx;
-  logic              tri_stay;
 
   // downlink: 64 bits a cycle from the circular buffer, two rows funnel-shifted
   always_comb begin
@@ -89,19 +82,6 @@ module gw_enc_out #(
     end
   end
 
-  // uplink: triangular channel interleaver read by columns, one bit a cycle
-  always_comb begin
-    logic [VEC_AW-1:0] position;
-    position     = VEC_AW'(tri_idx_i) + VEC_AW'(offset_i);
-    out_bit      = vec_i[position & VEC_AW'(n_full_i - 11'd1)];
-    tri_next_idx = (E_W + 1)'(tri_idx_i) + (E_W + 1)'(tri_size_i) - (E_W + 1)'(tri_row_i);
-    tri_stay     = (tri_row_i + 8'd1 <= tri_size_i - 8'd1 - tri_col_i) &&
-                   (tri_next_idx < (E_W + 1)'(e_seg_i));
-  end
-
-  assign tri_next_idx_o = tri_next_idx;
-  assign tri_stay_o     = tri_stay;
-
   // --------------------------------------------------------------------------
   // Output buffer
   // --------------------------------------------------------------------------
@@ -117,7 +97,7 @@ module gw_enc_out #(
     .clk_i   (clk_i),
     .we_i    (out_we_o),
     .waddr_i (out_words_i[$clog2(OUT_WORDS)-1:0]),
-    .wdata_i (flush_i ? pack_i : pack_next),
+    .wdata_i (uplink_i ? tri_word_i : flush_i ? pack_i : pack_next),
     .re_i    (out_re_i),
     .raddr_i (out_raddr_i),
     .rdata_o (out_rdata_o)
@@ -127,20 +107,15 @@ module gw_enc_out #(
     logic [7:0] fill_sum;
     pack_next = pack_i;
     fill_sum  = {1'b0, pack_fill_i};
-    if (out_i) begin
-      if (uplink_i) begin
-        pack_next[pack_fill_i] = out_bit;
-        fill_sum = {1'b0, pack_fill_i} + 8'd1;
-      end else begin
-        pack_next[64*pack_fill_i[6]+:64] = out_chunk;
-        fill_sum = {1'b0, pack_fill_i} + 8'(out_chunk_bits);
-      end
+    if (out_i && !uplink_i) begin
+      pack_next[64*pack_fill_i[6]+:64] = out_chunk;
+      fill_sum = {1'b0, pack_fill_i} + 8'(out_chunk_bits);
     end
     pack_full      = fill_sum[7];
     pack_fill_next = fill_sum[6:0];
   end
 
-  assign out_we_o         = (out_i && pack_full) || (flush_i && (pack_fill_i != '0));
+  assign out_we_o         = uplink_i ? tri_we_i : (out_i && pack_full) || (flush_i && (pack_fill_i != '0));
   assign pack_next_o      = pack_next;
   assign pack_fill_next_o = pack_fill_next;
   assign pack_full_o      = pack_full;

@@ -13,11 +13,19 @@ ENC_DCI, ENC_PBCH, ENC_UCI = 4, 5, 6
 CRC_LEN = {ENC_DCI: 24, ENC_PBCH: 24}
 
 
+def interleaver_groups(e_seg):
+    """Row groups of 16 over the columns of the channel interleaver triangle."""
+    side = 1
+    while side * (side + 1) // 2 < e_seg:
+        side += 1
+    return sum(-(-(side - column) // 16) for column in range(side))
+
+
 def spec_cycles(uplink, segmented, a_seg, e_seg, crc_len, n_log2):
     """Encoder compute time of the interface specification, section 3.8."""
     rows = max(1, (1 << n_log2) // 64)
     transform = max(1, n_log2 - 5)
-    out = e_seg if uplink else -(-e_seg // 64)
+    out = interleaver_groups(e_seg) + 4 if uplink else -(-e_seg // 64)
     per_segment = 1 + a_seg // 32 + a_seg % 32 + crc_len + (0 if uplink else 21) + rows + 1 + transform + 1 + out
     return 3 + (2 * per_segment if segmented else per_segment)
 
