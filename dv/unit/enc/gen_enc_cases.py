@@ -47,6 +47,48 @@ def to_hex(bits):
     return f"{value:x}"
 
 
+def channel_interleave(bits):
+    """TS 38.212 section 5.4.1.3, written out from its pseudo-code."""
+    e_len = len(bits)
+    side = 1
+    while side * (side + 1) // 2 < e_len:
+        side += 1
+    table = {}
+    k = 0
+    for row in range(side):
+        for column in range(side - row):
+            if k < e_len:
+                table[row, column] = bits[k]
+            k += 1
+    return np.array([table[row, column] for column in range(side) for row in range(side - column)
+                     if (row, column) in table])
+
+
+def py3gpp_uci_case(rng, a_len, e_len):
+    """An uplink case with N = 1024, repetition and no PC bits.
+
+    py3gpp 0.6.0 raises on ibil=True, so its rate-matched bits go through
+    the channel interleaver above."""
+    from py3gpp.helper import generate_5g_ranking
+    from py3gpp.nrCRCEncode import nrCRCEncode
+    from py3gpp.nrPolarEncode import nrPolarEncode
+    from py3gpp.nrRateMatchPolar import nrRateMatchPolar
+    from gwmodel import params as gwparams
+
+    p = gwparams.code_params(ENC_UCI, a_len, e_len)
+    if p["n_log2"] != 10 or p["segmented"] or p["n_pc"] or e_len < 1024:
+        raise ValueError(f"A = {a_len}, E = {e_len} is not a code that py3gpp encodes alike")
+    payload = rng.integers(0, 2, a_len)
+    bits = np.asarray(nrCRCEncode(payload, "11")).ravel()
+    k = len(bits)
+    coded = channel_interleave(np.asarray(nrRateMatchPolar(nrPolarEncode(bits, e_len, nmax=10), k, e_len)).ravel())
+    _, info = generate_5g_ranking(k, 1024)
+    leaf_types = np.zeros(1024, int)
+    leaf_types[info] = 1
+    cycles = spec_cycles(True, False, a_len, e_len, 11, 10)
+    return payload, 0, map_words(leaf_types, 1024), coded, cycles
+
+
 def py3gpp_case(rng, job_type, a_len, e_len):
     """A downlink case with N = 512 and repetition, which py3gpp covers."""
     from py3gpp.helper import generate_5g_ranking
@@ -54,6 +96,8 @@ def py3gpp_case(rng, job_type, a_len, e_len):
     from py3gpp.nrPolarEncode import nrPolarEncode
     from py3gpp.nrRateMatchPolar import nrRateMatchPolar
 
+    if job_type == ENC_UCI:
+        return py3gpp_uci_case(rng, a_len, e_len)
     payload = rng.integers(0, 2, a_len)
     rnti = int(rng.integers(0, 1 << 16)) if job_type == ENC_DCI else 0
     if job_type == ENC_DCI:
@@ -126,6 +170,9 @@ def main():
             a_len = int(rng.integers(12, 141))
             lo = 512 if opts.source == "py3gpp" else a_len + 24
             e_len = int(rng.integers(max(lo, a_len + 24), 1729))
+        elif opts.source == "py3gpp":
+            a_len = int(rng.integers(60, 300))
+            e_len = int(rng.integers(1100, 8193)) if index else 8192
         else:
             band = index % 3
             if band == 0:
