@@ -59,7 +59,14 @@ def encoder_cycles(params):
     crc_len = {prm.tables.CRC_24C: 24, prm.tables.CRC_11: 11, prm.tables.CRC_6: 6}[params["crc_type"]]
     rows = max(1, (1 << n_log2) // 64)
     stages = max(1, n_log2 - 5)
-    out_len = params["e_seg"] if uplink else -(-params["e_seg"] // 64)
+    if uplink:
+        # channel interleaver: 16-row groups over the triangle columns, then a drain of 4
+        side = 1
+        while side * (side + 1) // 2 < params["e_seg"]:
+            side += 1
+        out_len = sum(-(-(side - column) // 16) for column in range(side)) + 4
+    else:
+        out_len = -(-params["e_seg"] // 64)
     segment = (1 + params["a_seg"] // 32 + params["a_seg"] % 32 + crc_len + (0 if uplink else 21)
                + rows + 1 + stages + 1 + out_len)
     return 3 + (2 * segment if params["segmented"] else segment)
