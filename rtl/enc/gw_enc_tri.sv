@@ -266,6 +266,8 @@ module gw_enc_tri #(
   // --------------------------------------------------------------------------
 
   `GW_ASSERT(load_when_idle_a, load_i |-> !busy_o, clk_i, rst_ni)
+  `GW_ASSERT(load_settled_a, load_i |-> ((side_q == side) && $stable(side_q) && (offset_q == offset_i)), clk_i,
+             rst_ni)
   `GW_ASSERT(clear_when_idle_a, clear_i |-> !busy_o, clk_i, rst_ni)
   `GW_ASSERT(flush_when_drained_a, flush_i |-> !busy_o, clk_i, rst_ni)
   `GW_ASSERT(code_stable_a, issue_q |=> ($stable(vec_i) && $stable(n_full_i)), clk_i, rst_ni)
