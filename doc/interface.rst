@@ -512,17 +512,16 @@ for each segment,
   1 + floor(A_seg / 32) + (A_seg mod 32) + L_crc + I + R + 1 + X + 1 + O
 
 cycles, where I is 21 for DCI and PBCH and 0 for UCI, R = max(1, N / 64),
-X = max(1, n - 5), and O is ceil(E_seg / 64) for DCI and PBCH. For UCI the
-channel interleaver reads its triangle of side T, the smallest T with
-T (T + 1) / 2 >= E_seg, one column at a time in groups of 16 rows, one
-group per cycle, and four more cycles drain its pipeline. With
-T = 16 q + s (0 <= s < 16), O is then
+X = max(1, n - 5), and O is ceil(E_seg / 64) for DCI and PBCH and G + 4
+for UCI. The channel interleaver reads its triangle (side T, the smallest
+T with T (T + 1) / 2 >= E_seg) column by column in groups of 16 rows, one
+group per cycle, and its pipeline takes 4 more cycles to drain. With
+T = 16 q + s (0 <= s < 16), the number of groups is
 
-  G + 4, where G = sum over c = 0 to T - 1 of ceil((T - c) / 16) = (q + 1) (8 q + s).
+  G = sum over c = 0 to T - 1 of ceil((T - c) / 16) = (q + 1) (8 q + s).
 
-Groups that fall wholly on the unused end of the triangle still take their
-cycle. The functions ``op_cost`` and ``enc_cycles`` of ``gw_pkg`` hold
-these formulas.
+Groups that lie wholly beyond E_seg still take their cycle. The functions
+``op_cost`` and ``enc_cycles`` of ``gw_pkg`` hold these formulas.
 
 4. Registers
 ============
