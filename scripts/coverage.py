@@ -47,6 +47,8 @@ RM_ALL = ["rm_repeat_e_equal_n", "rm_repeat_e_above_n", "rm_puncture", "rm_short
 RM_REC = RM_ALL[:4]
 N_ALL = ["n_32", "n_64", "n_128", "n_256", "n_512", "n_1024"]
 PC_ALL = ["uci_segmented", "pc_with_row_weight", "pc_without_row_weight"]
+SPC_ALL = ["spc_list_1", "spc_list_2", "spc_list_3_4", "spc_list_5_8", "spc_entry_flip", "spc_fork_flip",
+           "spc_fork_minus"]
 PLACES = {
     "recovery": ("recovery_",),
     "construction": ("construct_",),
@@ -76,8 +78,12 @@ PLAN = [
         ("top level", "gw_cover_core", ["list_1", "list_2", "list_4", "list_8"]),
     ]),
     ("Each node type taken as a shortcut and walked", [
-        ("core", "gw_cover_walk", ["rate0_shortcut", "rate1_shortcut", "rep_shortcut",
-                                   "rate0_walked", "rate1_walked", "rep_walked"]),
+        ("core", "gw_cover_walk", ["rate0_shortcut", "rate1_shortcut", "rep_shortcut", "spc_shortcut",
+                                   "rate0_walked", "rate1_walked", "rep_walked", "spc_walked"]),
+    ]),
+    ("SPC shortcut with each list size class, x_p flipped at entry, by a fork and before a fork", [
+        ("core", "gw_cover_path", SPC_ALL),
+        ("top level", "gw_cover_path", SPC_ALL),
     ]),
     ("Sorter ties on metric, on parent slot and on bit", [
         ("sorter", "gw_cover_sort", ["tie_on_metric", "tie_decided_by_parent", "tie_decided_by_bit"]),

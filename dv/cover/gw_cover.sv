@@ -187,7 +187,8 @@ endmodule
 // ----------------------------------------------------------------------------
 
 // A node is counted as walked when all its leaves leave the walker one by one
-// as leaf operations, and its type follows from their leaf types.
+// as leaf operations, and its type follows from their leaf types. An SPC node
+// has at least four leaves, the first frozen and the others information.
 module gw_cover_walk (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -211,11 +212,13 @@ module gw_cover_walk (
   logic [SPAN_MAX:1][RUN_W-1:0]         run_q;
   logic [SPAN_MAX:1]                    frozen_q;
   logic [SPAN_MAX:1]                    info_q;
+  logic [SPAN_MAX:1]                    spc_q;
   logic [SPAN_MAX:1][RUN_W-1:0]         pos;
   logic [SPAN_MAX:1]                    block_done;
   logic                                 walked_rate0;
   logic                                 walked_rate1;
   logic                                 walked_rep;
+  logic                                 walked_spc;
   logic                                 leaf_frozen;
   logic                                 leaf_info;
 
@@ -228,12 +231,14 @@ module gw_cover_walk (
     walked_rate0 = 1'b0;
     walked_rate1 = 1'b0;
     walked_rep   = 1'b0;
+    walked_spc   = 1'b0;
     for (int unsigned span = 1; span <= SPAN_MAX; span++) begin
       pos[span]        = RUN_W'(op_o.leaf) & ((RUN_W'(1) << span) - RUN_W'(1));
       block_done[span] = pop_leaf && (pos[span] == (RUN_W'(1) << span) - RUN_W'(1)) && (run_q[span] == pos[span]);
       if (block_done[span] && frozen_q[span] && leaf_frozen) walked_rate0 = 1'b1;
       if (block_done[span] && info_q[span] && leaf_info) walked_rate1 = 1'b1;
       if (block_done[span] && frozen_q[span] && leaf_info) walked_rep = 1'b1;
+      if (block_done[span] && (span >= 2) && spc_q[span] && leaf_info) walked_spc = 1'b1;
     end
   end
 
@@ -242,6 +247,7 @@ module gw_cover_walk (
       run_q    <= {SPAN_MAX{RUN_BROKEN}};
       frozen_q <= '0;
       info_q   <= '0;
+      spc_q    <= '0;
     end else if (start_i) begin
       run_q <= {SPAN_MAX{RUN_BROKEN}};
     end else if (pop_leaf) begin
@@ -250,15 +256,17 @@ module gw_cover_walk (
           run_q[span]    <= RUN_W'(1);
           frozen_q[span] <= leaf_frozen;
           info_q[span]   <= leaf_info;
+          spc_q[span]    <= leaf_frozen;
         end else if (run_q[span] == pos[span]) begin
           run_q[span]    <= run_q[span] + RUN_W'(1);
           frozen_q[span] <= frozen_q[span] && leaf_frozen;
           info_q[span]   <= info_q[span] && leaf_info;
+          spc_q[span]    <= spc_q[span] && leaf_info;
         end else begin
           run_q[span] <= RUN_BROKEN;
         end
       end
-    end else if (pop && (op_o.kind inside {OP_RATE0, OP_RATE1, OP_REP})) begin
+    end else if (pop && (op_o.kind inside {OP_RATE0, OP_RATE1, OP_REP, OP_SPC})) begin
       run_q <= {SPAN_MAX{RUN_BROKEN}};
     end
   end
@@ -275,9 +283,94 @@ module gw_cover_walk (
   `GW_COVER(rate0_shortcut, pop && (op_o.kind == OP_RATE0), clk_i, rst_ni)
   `GW_COVER(rate1_shortcut, pop && (op_o.kind == OP_RATE1), clk_i, rst_ni)
   `GW_COVER(rep_shortcut, pop && (op_o.kind == OP_REP), clk_i, rst_ni)
+  `GW_COVER(spc_shortcut, pop && (op_o.kind == OP_SPC), clk_i, rst_ni)
   `GW_COVER(rate0_walked, walked_rate0, clk_i, rst_ni)
   `GW_COVER(rate1_walked, walked_rate1, clk_i, rst_ni)
   `GW_COVER(rep_walked, walked_rep, clk_i, rst_ni)
+  `GW_COVER(spc_walked, walked_spc, clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// SPC nodes at the path manager
+// ----------------------------------------------------------------------------
+
+// The SPC entry reaches the path manager as a Rate-0 step without rotation,
+// with the parity charge of each slot in pen0. A slot's x_p is tracked as
+// flipped from an entry charge until a survivor takes bit 1, copied with the
+// survivor map. A node whose alpha_p is zero has no charge and is never
+// counted as flipped, since its two penalties are equal.
+module gw_cover_path #(
+    parameter int unsigned LMAX = 8
+) (
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                start_i,
+    input gw_pkg::core_job_t                   job_i,
+    input logic                                evt_valid_i,
+    input gw_pkg::dec_evt_t                    evt_i,
+    input logic [LMAX-1:0][gw_pkg::PM_W-1:0]   pen0_i,
+    input logic                                surv_valid_o,
+    input gw_pkg::surv_t [LMAX-1:0]            surv_o,
+    input logic [LMAX-1:0]                     inf_o
+);
+
+  import gw_pkg::*;
+
+
+  localparam int unsigned PAGE_W = (LMAX > 1) ? $clog2(LMAX) : 1;
+
+  logic [3:0]      list_q;
+  logic            spc_fork_q;
+  logic [LMAX-1:0] flip_q;
+  logic [LMAX-1:0] bit_one_q;
+  logic            spc_entry;
+  logic            spc_fork;
+  logic            spc_first;
+  logic [LMAX-1:0] live;
+  logic [LMAX-1:0] entry_flip;
+
+  assign spc_entry = evt_valid_i && (evt_i.kind == DEC_RATE0) && (evt_i.rotate == '0);
+  assign spc_fork  = evt_valid_i && (evt_i.kind == DEC_FORK) && evt_i.spc;
+  assign spc_first = spc_fork && evt_i.node_first;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_slot
+    assign live[slot]       = !inf_o[slot] && (4'(slot) < list_q);
+    assign entry_flip[slot] = live[slot] && (pen0_i[slot] != '0);
+  end
+
+  // list size, kind of the last fork, and x_p state per slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_q     <= 4'd1;
+      spc_fork_q <= 1'b0;
+      flip_q     <= '0;
+      bit_one_q  <= '0;
+    end else begin
+      bit_one_q <= '0;
+      if (start_i) list_q <= job_i.list_size;
+      if (evt_valid_i && (evt_i.kind == DEC_FORK)) spc_fork_q <= evt_i.spc;
+      if (spc_entry) begin
+        flip_q <= entry_flip;
+      end else if (surv_valid_o && spc_fork_q) begin
+        for (int unsigned slot = 0; slot < LMAX; slot++) begin
+          flip_q[slot]    <= flip_q[PAGE_W'(surv_o[slot].parent)] ^ surv_o[slot].bit_value;
+          bit_one_q[slot] <= surv_o[slot].bit_value;
+        end
+      end
+    end
+  end
+
+  // list size classes at the first fork of a node
+  `GW_COVER(spc_list_1, spc_first && (list_q == 4'd1), clk_i, rst_ni)
+  `GW_COVER(spc_list_2, spc_first && (list_q == 4'd2), clk_i, rst_ni)
+  `GW_COVER(spc_list_3_4, spc_first && (list_q inside {4'd3, 4'd4}), clk_i, rst_ni)
+  `GW_COVER(spc_list_5_8, spc_first && (list_q inside {[4'd5 : 4'd8]}), clk_i, rst_ni)
+
+  // x_p flipped at entry, by a fork, and before a fork
+  `GW_COVER(spc_entry_flip, spc_entry && (entry_flip != '0), clk_i, rst_ni)
+  `GW_COVER(spc_fork_flip, (bit_one_q & ~inf_o) != '0, clk_i, rst_ni)
+  `GW_COVER(spc_fork_minus, spc_fork && ((flip_q & live) != '0), clk_i, rst_ni)
 
 endmodule
 

@@ -70,6 +70,21 @@ bind gw_scl_walk gw_cover_walk u_cover_walk (
     .op_pop_i      (op_pop_i)
 );
 
+bind gw_path gw_cover_path #(
+    .LMAX(LMAX)
+) u_cover_path (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (start_i),
+    .job_i       (job_i),
+    .evt_valid_i (evt_valid_i),
+    .evt_i       (evt_i),
+    .pen0_i      (pen0_i),
+    .surv_valid_o(surv_valid_o),
+    .surv_o      (surv_o),
+    .inf_o       (inf_o)
+);
+
 bind gw_path_sort gw_cover_sort #(
     .LMAX(LMAX)
 ) u_cover_sort (

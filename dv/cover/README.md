@@ -63,6 +63,7 @@ table gives the modules and what their points observe.
 | `gw_cover_recovery`  | `gw_recovery`   | Rate-matching mode and E against N of each request, channel deinterleaver |
 | `gw_cover_core`      | `gw_core`       | List size at start, CRC failure, matching RNTI entry of DCI results, segmentation and PC bits from the slot parameters |
 | `gw_cover_walk`      | `gw_scl_walk`   | N at start, each node type as a shortcut and walked                     |
+| `gw_cover_path`      | `gw_path`       | SPC nodes by list size class, x_p flipped at entry, by a fork and before a fork |
 | `gw_cover_sort`      | `gw_path_sort`  | Metric ties, and ties decided by parent slot or by bit                  |
 | `gw_cover_sched`     | `gw_sched`      | Pool full                                                               |
 | `gw_cover_result`    | `gw_result`     | Completion ring full and wrap-around                                    |
@@ -79,6 +80,18 @@ The following definitions apply where the plan leaves room.
 - Walked node: an aligned block of 2 to 64 leaves whose leaves all leave the
   walker as single leaf operations. Its type follows from the leaf types
   (all frozen, all information, or frozen with a last information leaf).
+- Walked SPC node: an aligned block of 4 to 64 leaves, walked as above,
+  whose first leaf is frozen and whose other leaves are information bits.
+- SPC points: the SPC entry is the Rate-0 event without rotation that the
+  core sends to the path manager, with the parity charge of each slot in
+  pen0. The list size classes are 1, 2, 3 to 4 and 5 to 8, taken at the
+  first fork of an SPC node. x_p is flipped at entry when a finite slot is
+  charged, by a fork when a finite survivor of an SPC fork took bit 1, and
+  before a fork when a finite slot forks while its x_p differs from its hard
+  decision, so that candidate 1 takes the penalty abs(alpha_j) -
+  abs(alpha_p). That state is tracked from the entry charge through the
+  survivor maps, so a node whose alpha_p is zero is never counted as
+  flipped.
 - Sorter ties: two live finite candidates with the same metric. The tie is
   decided by parent slot or by bit when one of the two survives and the
   other does not.
