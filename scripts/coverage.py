@@ -522,7 +522,7 @@ def plan_rows(points):
     return out, hit, total
 
 
-def write_summary(totals, rules, points, runs, scripts, took):
+def write_summary(totals, rules, points, runs, scripts, known_issue, took):
     units = module_units()
     point_totals = collections.defaultdict(lambda: [0, 0])
     for (module, _), entry in points.items():
@@ -602,7 +602,8 @@ def write_summary(totals, rules, points, runs, scripts, took):
     out.append("----")
     out.append("")
     for name, (ok, why, seconds) in runs.items():
-        out.append(f"{'PASS' if ok else 'FAIL':4} {name:<40} {seconds:7.1f} s {why}")
+        known = f" (known issue: {known_issue[name]})" if name in known_issue else ""
+        out.append(f"{'PASS' if ok else 'FAIL':4} {name:<40} {seconds:7.1f} s {why}{known}")
     for name in scripts:
         out.append(f"SKIP {name:<40} script test, no simulation image")
     out.append("")
@@ -652,7 +653,9 @@ def main():
     for path in data_files:
         if not path.is_file():
             runs[path.stem] = (False, "no coverage data file", runs[path.stem][2])
-    failed = [name for name, (ok, _, _) in runs.items() if not ok]
+    # a test of the lists' known issues is listed but does not fail the target
+    known_issue = {test["name"]: test["known_issue"] for test in tests if test.get("known_issue")}
+    failed = [name for name, (ok, _, _) in runs.items() if not ok and name not in known_issue]
     if not present:
         print("no coverage data to summarize")
         return 1
@@ -662,8 +665,8 @@ def main():
     tool("--annotate", BUILD / "annotated", "--annotate-min", "1", merged)
     totals = code_figures(merged, rules)
     points = collect_points(present)
-    summary, goal_met, plan_met, stale = write_summary(totals, rules, points, runs, scripts,
-                                             None if opts.report else time.time() - began)
+    summary, goal_met, plan_met, stale = write_summary(totals, rules, points, runs, scripts, known_issue,
+                                                       None if opts.report else time.time() - began)
     (BUILD / "summary.txt").write_text(summary)
     print(summary)
 
