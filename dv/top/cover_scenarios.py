@@ -173,10 +173,27 @@ def scenario_ring_off_full_slot(sc):
     sc.finish()
 
 
+def scenario_result_backpressure(sc):
+    sc.start()
+    sc.setup()
+    dec = gs.DEC_DCI if sc.build == "handset" else gs.DEC_UCI
+    sc.comment("slow record writes, rejected descriptors queue up between admissions")
+    sc.emit("bp", 95, 95, 0, 0, 95)
+    for index in range(12):
+        sc.decode(dec, 40, 200, 0, 0, status=gs.ST_INVALID)
+        sc.decode(dec, 40, 200, 0, 2, status=gs.ST_INVALID)
+        gs.short_decode(sc, ring=1, list_size=int(sc.rng.integers(1, 9)))
+        gs.short_decode(sc, ring=3, list_size=int(sc.rng.integers(1, 9)))
+    sc.done()
+    sc.emit("bp", 0, 0, 0, 0, 0)
+    sc.finish()
+
+
 SCENARIOS = {
     "page_bursts":        scenario_page_bursts,
     "tag_cfg_strobes":    scenario_tag_cfg_strobes,
     "ring_off_full_slot": scenario_ring_off_full_slot,
+    "result_backpressure": scenario_result_backpressure,
 }
 
 
