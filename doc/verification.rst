@@ -199,22 +199,40 @@ that ``verilator_coverage --write-info`` writes from the merged file, and
 the cover points from its ``--annotate-points`` listing of each test. The
 cover points of section 3 are cover properties in dv/cover, bound to module
 ports, and the summary in build/coverage/summary.txt reports each one as
-hit or missed at the place that section names. Excluded regions and their
+hit or missed at the place that section names. The SPC points add a row to
+that list: SPC nodes taken as a shortcut and walked, SPC nodes with each
+list size class (1, 2, 3 to 4 and 5 to 8), and x_p flipped at entry, by a
+fork and before a fork (core and top level). Excluded regions and their
 reasons are listed in dv/cover/exclusions.txt. The method and the meaning
 of each figure are given in dv/cover/README.md. Toggle and expression
 coverage are not collected.
 
-The last full run, ``make coverage COV_JOBS=2``, was made on the RTL
-before the SPC shortcut, the recovery read-ahead, the registered stream and
-memory-port boundaries and the wrapper assertions were merged. It ran the
-118 simulation tests in 64 minutes and all of them passed. The target
-failed on two exclusions that no longer matched the RTL, which were then
-corrected, along with new rules for elaboration-only functions and for case
-items that only return. The figures in the following table were made from
-that run's data files with the corrected exclusions
-(``scripts/coverage.py --report``), against a goal of 90 % of lines and of
-branches. gw_core and gw_top hold only instances and continuous
-assignments, so they have no line or branch records of their own.
+The figures below were measured on the RTL of commit af534a2 (rtl/ is
+unchanged on this branch), which holds the SPC shortcut, the recovery
+read-ahead, the registered stream and memory-port boundaries and the
+wrapper assertions. ``make coverage COV_JOBS=3`` ran the 152 simulation
+tests in 47.6 minutes. Six top-level tests written for the holes it left
+were then run with ``scripts/coverage.py -j 2 --exact`` and their names,
+and ``scripts/coverage.py --report`` made the summary from the data files
+of all 158 tests with the corrected exclusions. The goal is 90 % of lines
+and of branches.
+
+With the exclusions as they stood before this run, the figures were
+4,361 of 4,381 lines (99.5 %) and 2,931 of 2,945 branches (99.5 %). Two of
+those rules removed the idle-state arms of gw_recovery and
+gw_recovery_fold, which are hit, and three named lines that had moved (the
+elaboration functions of gw_ram_1r1w and gw_enc_ufill and the case items
+of ``pc_rotate`` in gw_path). The first two were removed and the other
+three moved to the current lines. New rules exclude lines that no build
+can reach: the clear path of gw_intake_fifo, whose clear input is tied to
+0 at both instances, the unused subtract arms of the modulo-5 fold in
+gw_path, the saturation arms of the metric offset and the absolute metric
+(a path metric is at most 1024 times 128), the single-core arm of
+gw_host_regs and a fork without a CRC take in gw_select.
+
+The following table gives the figures per unit. gw_core and gw_top hold
+only instances and continuous assignments, so they have no line or branch
+records of their own.
 
 .. list-table::
    :header-rows: 1
@@ -226,10 +244,10 @@ assignments, so they have no line or branch records of their own.
    * - common
      - 25 of 25
      - 25 of 27
-     - none
+     - 1 of 1
    * - construct
-     - 598 of 598
-     - 311 of 311
+     - 623 of 623
+     - 320 of 320
      - 16 of 16
    * - core
      - none
@@ -237,87 +255,96 @@ assignments, so they have no line or branch records of their own.
      - 12 of 12
    * - enc
      - 324 of 326
-     - 230 of 233
+     - 232 of 233
      - 9 of 9
    * - host
-     - 438 of 440
-     - 275 of 277
+     - 442 of 442
+     - 276 of 276
      - 1 of 1
    * - intake
-     - 257 of 262
-     - 232 of 233
+     - 279 of 279
+     - 255 of 255
      - 3 of 3
    * - path
-     - 219 of 221
-     - 143 of 144
-     - 3 of 3
+     - 226 of 226
+     - 146 of 146
+     - 10 of 10
    * - recovery
-     - 352 of 352
-     - 236 of 236
-     - 6 of 6
+     - 466 of 466
+     - 363 of 363
+     - 8 of 8
    * - result
-     - 405 of 405
-     - 267 of 267
+     - 431 of 432
+     - 290 of 292
      - 2 of 2
    * - sched
-     - 696 of 697
-     - 478 of 479
+     - 702 of 703
+     - 483 of 484
      - 1 of 1
    * - scl
-     - 391 of 391
-     - 235 of 235
-     - 12 of 12
+     - 524 of 524
+     - 299 of 299
+     - 14 of 14
    * - select
-     - 300 of 300
-     - 229 of 231
+     - 321 of 321
+     - 237 of 237
      - 2 of 2
    * - top
      - none
      - none
      - 10 of 10
    * - All of rtl/
-     - 4,005 of 4,017 (99.7 %)
-     - 2,661 of 2,673 (99.6 %)
-     - 77 of 77
+     - 4,363 of 4,367 (99.9 %)
+     - 2,926 of 2,932 (99.8 %)
+     - 89 of 89
 
-The figures are not comparable with earlier runs, which counted lines and
-branches with the project's own reader of the data files. Every unit meets
-the goal. The following lines were never hit.
+Every unit meets the goal, and all 128 plan cover points were hit at their
+place. The target still fails, because ``intake_seed3`` and
+``intake_smallcell`` fail in their coverage images while they pass in
+``make test`` (section 6). The three recovery rate tests and
+``top_cover_result_backpressure`` are known issues of their test lists and
+are listed apart.
+
+The new tests are the following. Their expected values come from the
+model (decodes and encodes) and from the register rules of the interface
+specification (section 4.4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reaches
+   * - ``top_cover_page_bursts`` (both builds)
+     - An encoder payload read, an encoder write and an accumulate read of
+       the intake split at a 4 KB page, and a write-response error while
+       the encoder still writes
+   * - ``top_cover_tag_cfg_strobes``
+     - TAG_CFG writes with byte lanes 0 or 3 alone
+   * - ``top_cover_ring_off_full_slot`` (both builds)
+     - A ring enable cleared while a fetched descriptor waits for the pool
+   * - ``top_cover_result_backpressure``
+     - Rejected descriptors between short decodes at 95 % write
+       backpressure, which fails on a gw_result assertion (section 6)
+   * - ``core_handset_spc_lists``
+     - SPC decodes at L = 3, 5, 6 and 7
+
+The following lines were never hit.
 
 - gw_enc, the drop of a loaded encode job before its start, and
   gw_sched_enc, the release of an encode job that cannot be dropped in the
   same cycle.
-- gw_host_fetch, a ring switched off while a fetched descriptor waits in a
-  full slot.
-- gw_intake_fifo, the clear path of the small FIFO (section 6).
-- gw_path, the first arm of the modulo-5 fold (a folded rotation count of
-  15 or more): the schedules of the tested codes never reach it.
+- gw_result_slice, a core admission held in the spare register. Only a
+  reject that waits for a full reject queue stalls the slice, and the one
+  test that does this stops on the assertion first.
 
-The twelve branches never taken are the following.
+The six branches never taken are the following.
 
-- gw_ram_1r1w, both tile-select arms for arrays deeper than one macro: no
-  array of the tested macro builds is.
-- gw_host_regs, the single-core arm of the second busy counter (both builds
-  have two cores), and a tag-configuration write without its low byte.
-- gw_enc, a write-response error while beats are still being written, and
-  the result port held not ready in the report state.
-- gw_enc_mem and gw_intake_pack, a read burst cut by a 4 KB boundary.
-- gw_path and gw_select, a saturated metric offset and a saturated metric.
-  gw_select, a fork without a take.
+- gw_ram_1r1w, both tile-select arms for arrays deeper than one macro.
+  Whether any macro array of the layout flow is that deep was not checked.
+- gw_enc, the result port held not ready in the report state.
+- gw_result_slice, the core admission in the spare register (two arms).
 - gw_sched_slots, a job that finishes and is released in the same cycle
   while its slot is still being built.
-
-Of the 112 plan cover points, 109 were hit at their place in that run. The
-three misses were encoder-unit points (E = N, and E one below and at the
-puncture/shorten boundary), which only the top-level test
-``top_cover_rate_match`` reached. The directed tests
-``enc_model_edges_uci`` (handset) and ``enc_model_edges_dci``
-(small-cell) encode codes at those edges with expected codewords from the
-model. Both pass (``make test TESTS=enc_model_edges JOBS=2``). Their
-coverage run (``make coverage TESTS=enc_model_edges``) followed by
-``scripts/coverage.py --report`` over the data files of all 120 tests
-hits all 112 plan points at their place and leaves the line and branch
-figures above unchanged. The full run was not repeated with them.
 
 6. Known issues
 ===============

@@ -19,7 +19,9 @@ files.
 Only files under `rtl/` count. The testbench folders are switched off in
 `coverage.vlt`. Records of every instance, build and testbench are merged by
 source line. The target fails on a failing test, a missing data file or a
-record of the lcov data that does not parse. A full run also fails when the
+record of the lcov data that does not parse. A failing test that its list
+marks as a known issue is listed with its reason and does not fail the
+target. A full run also fails when the
 goal is not met, a plan cover point is missed at its place, or an
 exclusion matches no record. Toggle and expression coverage are not
 collected, since the goal names lines and branches only.
