@@ -199,7 +199,7 @@ that ``verilator_coverage --write-info`` writes from the merged file, and
 the cover points from its ``--annotate-points`` listing of each test. The
 cover points of section 3 are cover properties in dv/cover, bound to module
 ports, and the summary in build/coverage/summary.txt reports each one as
-hit or missed at the place that section names. The SPC points add a row to
+hit or missed at the place that section names. The SPC points extend
 that list: SPC nodes taken as a shortcut and walked, SPC nodes with each
 list size class (1, 2, 3 to 4 and 5 to 8), and x_p flipped at entry, by a
 fork and before a fork (core and top level). Excluded regions and their
@@ -212,8 +212,8 @@ unchanged on this branch), which holds the SPC shortcut, the recovery
 read-ahead, the registered stream and memory-port boundaries and the
 wrapper assertions. ``make coverage COV_JOBS=3`` ran the 152 simulation
 tests in 47.6 minutes. Six top-level tests written for the holes it left
-were then run with ``scripts/coverage.py -j 2 --exact`` and their names,
-and ``scripts/coverage.py --report`` made the summary from the data files
+were then run by ``scripts/coverage.py -j 2 --exact`` followed by their
+names, and ``scripts/coverage.py --report`` made the summary from the data files
 of all 158 tests with the corrected exclusions. The goal is 90 % of lines
 and of branches.
 
@@ -326,9 +326,9 @@ specification (section 4.4).
      - Rejected descriptors between short decodes at 95 % write
        backpressure, which fails on a gw_result assertion (section 6)
    * - ``core_handset_spc_lists``
-     - SPC decodes at L = 3, 5, 6 and 7
+     - SPC decodes drawn at L = 3, 5, 6 and 7
 
-The following lines were never hit.
+The four lines never hit are the following.
 
 - gw_enc, the drop of a loaded encode job before its start, and
   gw_sched_enc, the release of an encode job that cannot be dropped in the
