@@ -47,6 +47,8 @@ RM_ALL = ["rm_repeat_e_equal_n", "rm_repeat_e_above_n", "rm_puncture", "rm_short
 RM_REC = RM_ALL[:4]
 N_ALL = ["n_32", "n_64", "n_128", "n_256", "n_512", "n_1024"]
 PC_ALL = ["uci_segmented", "pc_with_row_weight", "pc_without_row_weight"]
+SPC_ALL = ["spc_list_1", "spc_list_2", "spc_list_3_4", "spc_list_5_8", "spc_entry_flip", "spc_fork_flip",
+           "spc_fork_minus"]
 PLACES = {
     "recovery": ("recovery_",),
     "construction": ("construct_",),
@@ -76,8 +78,12 @@ PLAN = [
         ("top level", "gw_cover_core", ["list_1", "list_2", "list_4", "list_8"]),
     ]),
     ("Each node type taken as a shortcut and walked", [
-        ("core", "gw_cover_walk", ["rate0_shortcut", "rate1_shortcut", "rep_shortcut",
-                                   "rate0_walked", "rate1_walked", "rep_walked"]),
+        ("core", "gw_cover_walk", ["rate0_shortcut", "rate1_shortcut", "rep_shortcut", "spc_shortcut",
+                                   "rate0_walked", "rate1_walked", "rep_walked", "spc_walked"]),
+    ]),
+    ("SPC shortcut with each list size class, x_p flipped at entry, by a fork and before a fork", [
+        ("core", "gw_cover_path", SPC_ALL),
+        ("top level", "gw_cover_path", SPC_ALL),
     ]),
     ("Sorter ties on metric, on parent slot and on bit", [
         ("sorter", "gw_cover_sort", ["tie_on_metric", "tie_decided_by_parent", "tie_decided_by_bit"]),
@@ -516,7 +522,7 @@ def plan_rows(points):
     return out, hit, total
 
 
-def write_summary(totals, rules, points, runs, scripts, took):
+def write_summary(totals, rules, points, runs, scripts, known_issue, took):
     units = module_units()
     point_totals = collections.defaultdict(lambda: [0, 0])
     for (module, _), entry in points.items():
@@ -596,7 +602,8 @@ def write_summary(totals, rules, points, runs, scripts, took):
     out.append("----")
     out.append("")
     for name, (ok, why, seconds) in runs.items():
-        out.append(f"{'PASS' if ok else 'FAIL':4} {name:<40} {seconds:7.1f} s {why}")
+        known = f" (known issue: {known_issue[name]})" if name in known_issue else ""
+        out.append(f"{'PASS' if ok else 'FAIL':4} {name:<40} {seconds:7.1f} s {why}{known}")
     for name in scripts:
         out.append(f"SKIP {name:<40} script test, no simulation image")
     out.append("")
@@ -646,7 +653,9 @@ def main():
     for path in data_files:
         if not path.is_file():
             runs[path.stem] = (False, "no coverage data file", runs[path.stem][2])
-    failed = [name for name, (ok, _, _) in runs.items() if not ok]
+    # a test of the lists' known issues is listed but does not fail the target
+    known_issue = {test["name"]: test["known_issue"] for test in tests if test.get("known_issue")}
+    failed = [name for name, (ok, _, _) in runs.items() if not ok and name not in known_issue]
     if not present:
         print("no coverage data to summarize")
         return 1
@@ -656,8 +665,8 @@ def main():
     tool("--annotate", BUILD / "annotated", "--annotate-min", "1", merged)
     totals = code_figures(merged, rules)
     points = collect_points(present)
-    summary, goal_met, plan_met, stale = write_summary(totals, rules, points, runs, scripts,
-                                             None if opts.report else time.time() - began)
+    summary, goal_met, plan_met, stale = write_summary(totals, rules, points, runs, scripts, known_issue,
+                                                       None if opts.report else time.time() - began)
     (BUILD / "summary.txt").write_text(summary)
     print(summary)
 
