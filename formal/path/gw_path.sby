@@ -25,8 +25,8 @@ cover2: mode cover
 cover2: depth 12
 slots8: mode prove
 slots8: depth 6
-metric8: mode bmc
-metric8: depth 12
+metric8: mode prove
+metric8: depth 3
 cover8: mode cover
 cover8: depth 12
 
@@ -37,7 +37,7 @@ bmc4: abc bmc3
 bmc8: abc bmc3
 cover2: smtbmc yices
 slots8: smtbmc yices
-metric8: abc bmc3
+metric8: smtbmc bitwuzla
 cover8: smtbmc yices
 
 [script]
@@ -47,7 +47,7 @@ bmc4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_
 bmc8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G PENALTY_W=1
 cover2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
 slots8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1 -G METRIC=0
-metric8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1 -G PENALTY_W=1
+metric8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1
 cover8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1
 slots8: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
 metric8: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm

@@ -211,6 +211,20 @@ module gw_path_formal
       assert ((u_path.list_q != '0) && (u_path.list_q <= 4'(LIST_MAX)));
       assert (!u_check.fork1_q || (u_check.list1_q == u_check.list_q));
       assert (!u_check.fork2_q || (u_check.list2_q == u_check.list_q));
+      // the finite slots copied at a fork are a prefix of the list
+      if (u_check.fork1_q) assert (u_check.live1_q[0]);
+      if (u_check.fork2_q) assert (u_check.live2_q[0]);
+      if (u_check.fork3_q) assert (u_check.live3_q[0]);
+      for (int unsigned p = 0; p + 1 < LMAX; p++) begin
+        if (u_check.fork1_q) assert (u_check.live1_q[p] || !u_check.live1_q[p+1]);
+        if (u_check.fork2_q) assert (u_check.live2_q[p] || !u_check.live2_q[p+1]);
+        if (u_check.fork3_q) assert (u_check.live3_q[p] || !u_check.live3_q[p+1]);
+      end
+      for (int unsigned p = 0; p < LMAX; p++) begin
+        if (u_check.fork1_q) assert (!u_check.live1_q[p] || (4'(p) < u_check.list1_q));
+        if (u_check.fork2_q) assert (!u_check.live2_q[p] || (4'(p) < u_check.list2_q));
+        if (u_check.fork3_q) assert (!u_check.live3_q[p] || (4'(p) < u_check.list3_q));
+      end
     end
   end
 

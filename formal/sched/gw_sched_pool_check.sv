@@ -61,6 +61,60 @@ module gw_sched_pool_check #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Watched descriptor
+  // --------------------------------------------------------------------------
+
+  // One accepted descriptor at a time is followed through the pool, as in the
+  // proof harness. A new one is picked by a free-running LFSR once the last
+  // one has left, so that every entry gets watched over a long run.
+  logic [    15:0] pick_q;
+  logic [SIZE-1:0] holds_q;
+  logic            watch_q;
+  logic [     1:0] left_q;
+  logic            take;
+  logic [SIZE-1:0] hit;
+
+  assign take = alloc_i && !watch_q && pick_q[0];
+  assign hit  = release_i & holds_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q  <= 16'hace1;
+      holds_q <= '0;
+      watch_q <= 1'b0;
+      left_q  <= '0;
+    end else begin
+      pick_q <= {pick_q[14:0], pick_q[15] ^ pick_q[13] ^ pick_q[12] ^ pick_q[10]};
+      if (take) begin
+        watch_q              <= 1'b1;
+        left_q               <= '0;
+        holds_q              <= '0;
+        holds_q[alloc_idx_i] <= 1'b1;
+      end else if (hit != '0) begin
+        holds_q <= holds_q & ~release_i;
+        left_q  <= left_q + 2'd1;
+      end else if (watch_q && (holds_q == '0)) begin
+        watch_q <= 1'b0;
+      end
+    end
+  end
+
+  // next live set from the current one
+  logic [SIZE-1:0] valid_next_q;
+  logic            valid_next_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_next_q    <= '0;
+      valid_next_ok_q <= 1'b0;
+    end else begin
+      valid_next_ok_q <= 1'b1;
+      valid_next_q    <= valid_i & ~release_i;
+      if (alloc_i) valid_next_q[alloc_idx_i] <= 1'b1;
+    end
+  end
+
   logic counts_ok;
   logic step_ok;
   logic reserve_ok;
@@ -89,6 +143,25 @@ module gw_sched_pool_check #(
   pool_count_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_ok)
   else $error("%m: ring count did not move by its allocation less its releases");
+  pool_watch_one_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holds_q))
+  else $error("%m: watched descriptor held by more than one entry");
+  pool_watch_live_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (holds_q & ~valid_i) == '0)
+  else $error("%m: watched descriptor lost before it left");
+  pool_watch_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (left_q <= 2'd1) && ((left_q == '0) || (holds_q == '0)))
+  else $error("%m: watched descriptor left more than once");
+  pool_watch_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (watch_q && (left_q == '0)) |-> $onehot(
+      holds_q & valid_i
+  ))
+  else $error("%m: watched descriptor not held by exactly one live entry");
+  pool_valid_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_next_ok_q |-> (valid_i == valid_next_q))
+  else $error("%m: live entries changed other than by allocation and release");
   pool_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (credit_i != '0) |-> (count_i < CNT_W'(SIZE)))
   else $error("%m: credit without a free entry");

@@ -1,5 +1,5 @@
 // ============================================================================
-// gw_sched_pool_bind.sv : pool checker bound into gw_sched_pool
+// tb_sched_bind.sv : pool and start queue checkers bound in
 // ============================================================================
 
 bind gw_sched_pool gw_sched_pool_check #(
@@ -20,4 +20,23 @@ bind gw_sched_pool gw_sched_pool_check #(
     .ring_count_i (ring_count_o),
     .shared_used_i(shared_used),
     .active_i     (active_q)
+);
+
+bind gw_sched_core_queue gw_sched_queue_check #(
+    .DEPTH (DEPTH),
+    .TIME_W(TIME_W),
+    .DATA_W(DATA_W)
+) u_queue_check (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cycle_i     (cycle_i),
+    .push_i      (push_i),
+    .push_start_i(push_start_i),
+    .push_data_i (push_data_i),
+    .count_i     (count_o),
+    .start_i     (start_o),
+    .start_data_i(start_data_o),
+    .done_i      (done_i),
+    .running_i   (running_o),
+    .done_data_i (done_data_o)
 );
