@@ -160,8 +160,8 @@ formal/. The following table summarizes them.
      - Nothing lost or duplicated, ring reservations kept
      - k-induction, with two counting facts assumed (each ring count moves
        by its allocations minus its releases, and the ring counts add up to
-       the occupancy). The facts are proven at 4 entries and checked in
-       simulation at 16 (``formal_sched_pool_check``).
+       the occupancy). The facts are proven by k-induction for each group of
+       four entries and, from those, for the whole pool.
    * - Pending pool, 4 and 8 entries
      - Same, without assumed facts
      - k-induction
@@ -174,20 +174,26 @@ formal/. The following table summarizes them.
      - k-induction with the sorter's proven contract assumed
    * - Path manager, L = 8
      - Normalization, metrics, sorted survivors
-     - Bounded, depth 12 with penalties below 2 and depth 9 at full width.
-       Unbounded for L up to 2.
+     - k-induction at the full metric width with the sorter's proven
+       contract assumed. With the sorter itself in place, k-induction for L
+       up to 2, and bounded to depth 9 for L up to 4 and depth 8 for L = 8,
+       with small penalties.
    * - 16-to-8 sorter
      - The 8 best candidates under the tie rule, each once
-     - Comparison matrix proven at full width. Rank count and select
-       proven with the signal between them cut, at 32 metric values, which
-       covers any 16 keys. The select part is bounded at depth 4, which
-       covers every input of the stateless pipeline.
+     - Comparison matrix, rank count and select each proven by k-induction,
+       with the signal between two parts cut. The select part runs at 32
+       metric values, which covers any 16 keys.
    * - LLR page pointers (gw_scl), L = 8
      - Every complete stage's pointer names a page of its slot's lineage
      - k-induction, both builds
    * - LLR page reads (gw_scl)
      - Every read in a depth-first walk finds the page it expects
      - Bounded, depth 24
+
+The pool and start queue properties, the watched descriptor included, also
+run as concurrent assertions bound into the scheduler unit testbench
+(``sched_unit_handset``, ``sched_unit_smallcell`` and
+``formal_sched_pool_check``).
 
 5. Coverage
 ===========

@@ -9,6 +9,8 @@ cover4
 compare8
 count8
 select8
+order8
+best8
 
 [options]
 prove2: mode prove
@@ -21,8 +23,12 @@ compare8: mode prove
 compare8: depth 2
 count8: mode prove
 count8: depth 2
-select8: mode bmc
-select8: depth 4
+select8: mode prove
+select8: depth 2
+order8: mode prove
+order8: depth 2
+best8: mode prove
+best8: depth 2
 
 [engines]
 prove2: smtbmc yices
@@ -30,7 +36,9 @@ bmc4: abc bmc3
 cover4: smtbmc yices
 compare8: smtbmc yices
 count8: smtbmc yices
-select8: smtbmc yices
+select8: smtbmc bitwuzla
+order8: smtbmc bitwuzla
+best8: smtbmc bitwuzla
 
 [script]
 prove2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=2
@@ -38,9 +46,13 @@ bmc4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_
 cover4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=4
 compare8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=1
 count8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=2
-select8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=3 -G METRIC_W=5
+select8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=3 -G METRIC_W=5 -G CHECKS=1
+order8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=3 -G METRIC_W=5 -G CHECKS=2
+best8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=3 -G METRIC_W=5 -G CHECKS=3
 count8: cutpoint gw_path_sort_formal/w:u_sort.ahead
 select8: cutpoint gw_path_sort_formal/w:u_sort.rank
+order8: cutpoint gw_path_sort_formal/w:u_sort.rank
+best8: cutpoint gw_path_sort_formal/w:u_sort.rank
 prep -top gw_path_sort_formal
 
 [files]

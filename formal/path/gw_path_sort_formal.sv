@@ -7,7 +7,8 @@ module gw_path_sort_formal
 #(
     parameter int unsigned LMAX     = 4,
     parameter int unsigned PART     = 0,
-    parameter int unsigned METRIC_W = PM_W
+    parameter int unsigned METRIC_W = PM_W,
+    parameter int unsigned CHECKS   = 0
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -193,7 +194,10 @@ module gw_path_sort_formal
 
   // PART selects the whole proof (0) or one step of the full-size
   // decomposition: the comparison matrix (1), the rank count on a free
-  // comparison matrix (2) and the rank select on free ranks (3).
+  // comparison matrix (2) and the rank select on free ranks (3). CHECKS
+  // keeps every sorter property (0), all but order and best (1), order (2)
+  // or best (3). The induction step of all of them together takes more than
+  // twice as long as any one part, so the rank select proof is split.
   if (PART == 1) begin : g_compare
     always_ff @(posedge clk_i) begin
       if (rst_ni) sort_compare : assert (compare_ok);
@@ -214,14 +218,16 @@ module gw_path_sort_formal
 
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        sort_latency : assert (latency_ok);
-        sort_distinct : assert (!valid_o || distinct_ok);
-        sort_order : assert (!valid_o || order_ok);
-        sort_best : assert (!valid_o || best_ok);
-        sort_fields : assert (!valid_o || fields_ok);
-        sort_idle : assert (!valid_o || idle_ok);
-        sort_finite : assert (!valid_o || finite_ok);
-        sort_tail : assert (!valid_o || tail_ok);
+        if (CHECKS <= 1) begin
+          sort_latency : assert (latency_ok);
+          sort_distinct : assert (!valid_o || distinct_ok);
+          sort_fields : assert (!valid_o || fields_ok);
+          sort_idle : assert (!valid_o || idle_ok);
+          sort_finite : assert (!valid_o || finite_ok);
+          sort_tail : assert (!valid_o || tail_ok);
+        end
+        if ((CHECKS == 0) || (CHECKS == 2)) sort_order : assert (!valid_o || order_ok);
+        if ((CHECKS == 0) || (CHECKS == 3)) sort_best : assert (!valid_o || best_ok);
       end
     end
 

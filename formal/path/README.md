@@ -79,28 +79,35 @@ sees it as a free input.
 |------------|---------|------------------------------------------------------------------|
 | `compare8` | none    | `ahead[i][j]` is the key order for every pair, full metric width |
 | `count8`   | `ahead` | `rank[i]` is the number of candidates j with `ahead[j][i]`       |
-| `select8`  | `rank`  | With the rank facts below assumed, every sorter property holds   |
+| select     | `rank`  | With the rank facts below assumed, every sorter property holds   |
 
-The rank facts assumed by `select8` are that every value 0 to 15 is the rank
-of exactly one candidate, that i sorts before j exactly when `rank[i]` is
+The rank facts assumed by the select part are that every value 0 to 15 is
+the rank of exactly one candidate, that i sorts before j exactly when `rank[i]` is
 below `rank[j]`, that a candidate is finite exactly when its rank is below
 the number of finite candidates, and that a candidate from 2L up is ranked
 at 2L or later when all those candidates are infinite with the largest
 metric. By the first two parts `rank[i]` is the number of candidates ahead of
 i in the key order, which is a strict total order, and each fact is an
 elementary property of such ranks. The comparison matrix is the only place
-where metric values meet the rank select, so `select8` narrows the metric to
-the values 0 to 30 and the largest one (`PM_MAX`). The 16 metrics of one
+where metric values meet the rank select, so the select part narrows the
+metric to the values 0 to 30 and the largest one (`PM_MAX`). The 16 metrics of one
 sort take at most 16 values, and an order-preserving map onto those 32 values
 that keeps `PM_MAX` keeps every comparison, equality and `PM_MAX` test that
 the properties make.
 
-`select8` is a bounded proof of depth 4 that is complete for this pipeline.
-The sorter output depends only on the input of two cycles before, and the
-harness input is free in every cycle, so depth 4 checks a result computed
-from an arbitrary input vector. The sorter properties are also checked in
-simulation by `formal_path_sort_random`, together with the rank lemmas as
-concurrent assertions.
+The select part closes by k-induction at depth 2 (smtbmc bitwuzla), with the
+lemmas that tie both pipeline stages to the input copy. It is split into
+three tasks over the same harness, `select8` (latency, distinct, fields,
+idle, finite and tail), `order8` and `best8`, because the induction step of
+all properties together took about 3.5 minutes on the shared machine,
+against 40 to 85 s for each part. smtbmc yices and boolector did not finish the
+whole step in 6 minutes. The select part was earlier a bounded proof of
+depth 4, complete only by the argument that the sorter output depends on the
+input of two cycles before and nothing else.
+
+The sorter properties are also checked in simulation by
+`formal_path_sort_random`, together with the rank lemmas as concurrent
+assertions.
 
 ## 4. Path manager at L = 8
 
@@ -112,18 +119,17 @@ then close by k-induction at depth 6 (`slots8`). The lemmas tie the copies
 kept by the checker to those of the contract, and the harness keeps the
 walker rules of section 2.
 
-The metric properties (`path_norm_zero`, `path_metric`, `path_sorted`) did
-not close at L = 8. With the contract and the full metric width, k-induction
-at depth 6 ran out of 10 minutes (smtbmc yices), without the `best` part of
-the contract it ran out of 5 minutes, and with penalties below 2 it ran out
-of 2 minutes. With the full metric width they hold to depth 9 by
-bounded model checking, and depth 10 did not finish in 2 minutes (smtbmc
-yices) nor in 1 minute (abc bmc3). With penalties below 2 they hold to
-depth 12 (`metric8`, the state after three forks from reset), and depth 13
-did not finish in 2 minutes. A penalty bound keeps every metric
-small from reset, so saturation is not reached in these bounded runs. The
-metric properties remain proven without bound for list sizes up to 2
-(`prove2`).
+The metric properties (`path_norm_zero`, `path_metric`, `path_sorted`) close
+at L = 8 and the full metric width by k-induction at depth 3 (`metric8`, smtbmc
+bitwuzla). The induction needs three lemmas on the slots that the checker
+copies at a fork, which hold because the slot flags obey `path_inf_order` and
+`path_inf_list` at the fork. Slot 0 is finite, the finite slots form a prefix,
+and no finite slot lies at or above the list size. Without these lemmas the
+induction fails at depth 3 on `path_norm_zero` and `path_inf_order`, and at
+depth 6 it ran out of 10 minutes (smtbmc yices). With the lemmas, smtbmc
+yices did not finish depth 3 in the 90 s it was given. The metric properties
+were earlier checked by bounded model checking only, to depth 12 with
+penalties below 2.
 
 ## 5. Proofs
 
@@ -140,19 +146,21 @@ instead. The proofs are listed below, with the time of one run under
 | `gw_path_sort cover4`   | LMAX 4, full metric                         | smtbmc yices | cover, depth 6       | 2 s  |
 | `gw_path_sort compare8` | LMAX 8, full metric                         | smtbmc yices | k-induction, depth 2 | 14 s |
 | `gw_path_sort count8`   | LMAX 8, `ahead` cut                         | smtbmc yices | k-induction, depth 2 | 16 s |
-| `gw_path_sort select8`  | LMAX 8, `rank` cut, 32 metric values        | smtbmc yices | bounded, depth 4     | 15 s |
+| `gw_path_sort select8`  | LMAX 8, `rank` cut, 32 metric values, no order or best | smtbmc bitwuzla | k-induction, depth 2 | @S8@ |
+| `gw_path_sort order8`   | LMAX 8, `rank` cut, 32 metric values, order | smtbmc bitwuzla | k-induction, depth 2 | @O8@ |
+| `gw_path_sort best8`    | LMAX 8, `rank` cut, 32 metric values, best  | smtbmc bitwuzla | k-induction, depth 2 | @B8@ |
 | `gw_path bmc2`          | L up to 2, full metric                      | smtbmc yices | bounded, depth 12    | 10 s |
 | `gw_path prove2`        | L up to 2, full metric                      | smtbmc yices | k-induction, depth 6 | 6 s  |
 | `gw_path bmc4`          | L up to 4, penalty bound 2                  | abc bmc3     | bounded, depth 9     | 16 s |
 | `gw_path bmc8`          | L up to 8, penalty bound 1                  | abc bmc3     | bounded, depth 8     | 45 s |
 | `gw_path cover2`        | L up to 2, full metric                      | smtbmc yices | cover, depth 12      | 6 s  |
 | `gw_path slots8`        | L up to 8, sorter contract, slot properties | smtbmc yices | k-induction, depth 6 | 7 s  |
-| `gw_path metric8`       | L up to 8, sorter contract, penalty bound 1 | abc bmc3     | bounded, depth 12    | 18 s |
+| `gw_path metric8`       | L up to 8, sorter contract, full metric     | smtbmc bitwuzla | k-induction, depth 3 | 14 s |
 | `gw_path cover8`        | L up to 8, sorter contract                  | smtbmc yices | cover, depth 12      | 8 s  |
 
 The sorter holds no state beyond its two pipeline stages, and its harness
-ties both stages to the input copy by lemmas, so the bounded sorter proofs
-of depth 4 and 5 check a result computed from an arbitrary input vector. In
+ties both stages to the input copy by lemmas, so the bounded sorter proof
+`bmc4` of depth 5 checks a result computed from an arbitrary input vector. In
 `gw_path`, depth 8 reaches the state after one fork that follows a job start,
 depth 9 the survivor map of a second fork and depth 12 the state after three
 forks from reset.

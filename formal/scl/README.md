@@ -85,6 +85,15 @@ correct whenever it targets a complete stage, so the bounded part only
 concerns the walk order, which the page tags inside `gw_scl` and the read
 properties in `formal_scl_page_list8` also check in simulation.
 
+The read properties have no inductive proof because the walk task holds no
+invariant that ties the walk model (the stage of the next node and the open
+right branches) and the operation in flight in the executor to the set of
+complete stages and to the pages a node operation owns. Without such an
+invariant, k-induction at depth 4 (smtbmc bitwuzla) fails in a few seconds on
+`page_node_own` from a walk state that no walk reaches. Writing that
+invariant means following the executor's read pipeline, operation costs and
+fork timing for every operation kind, which was not done.
+
 The checker also runs bound into the `gw_scl` unit testbench
 (`formal_scl_page_list8`, list size 8, N = 32, 256, 512 and 1,024) against
 the real walker.
