@@ -21,8 +21,8 @@ prove_small: depth 4
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
-prove: smtbmc yices
-prove_small: smtbmc yices
+prove: smtbmc bitwuzla
+prove_small: smtbmc bitwuzla
 
 [script]
 bmc: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal

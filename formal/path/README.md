@@ -129,7 +129,10 @@ induction fails at depth 3 on `path_norm_zero` and `path_inf_order`, and at
 depth 6 it ran out of 10 minutes (smtbmc yices). With the lemmas, smtbmc
 yices did not finish depth 3 in the 90 s it was given. The metric properties
 were earlier checked by bounded model checking only, to depth 12 with
-penalties below 2.
+penalties below 2. With the sorter itself in place of its contract, and
+further lemmas that tie the sorter's stage metrics to the checker's copies,
+k-induction at depth 3 (smtbmc bitwuzla) did not finish in 10 minutes, so
+`bmc4` and `bmc8` stay bounded.
 
 ## 5. Proofs
 

@@ -66,11 +66,14 @@ for every walk.
 ## 4. Proofs
 
 The proofs are listed below, with the time of one run under `make formal`.
+The pointer proofs use bitwuzla because smtbmc yices took 216 s and 385 s for
+them on the loaded shared machine, close to the 420 s limit of `make formal`,
+against 14 s and 42 s with bitwuzla.
 
 | Proof                | Size                                         | Engine       | Kind                 | Time  |
 |----------------------|----------------------------------------------|--------------|----------------------|-------|
-| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc yices | k-induction, depth 4 | 103 s |
-| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc yices | k-induction, depth 4 | 26 s  |
+| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | @SP@ |
+| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | @SPS@ |
 | `gw_scl bmc`         | L = 8, depth-first walk, read properties     | abc bmc3     | bounded, depth 24    | 56 s  |
 | `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices | cover, depth 16      | 29 s  |
 
