@@ -9,14 +9,14 @@ descriptor or job through it.
 
 The following files are placed in this folder.
 
-| File                       | Contents                                         |
-|----------------------------|--------------------------------------------------|
-| `gw_sched_pool_formal.sv`  | Pool harness with the watched descriptor          |
-| `gw_sched_queue_formal.sv` | Queue harness with its reference order            |
-| `gw_sched_pool_check.sv`   | Pool checker with concurrent assertions           |
-| `gw_sched_queue_check.sv`  | Start queue checker with concurrent assertions    |
-| `gw_sched_pool.sby`        | Pool proofs at 4, 8 and 16 entries                |
-| `gw_sched_queue.sby`       | Queue proofs                                      |
+| File                       | Contents                                       |
+|----------------------------|------------------------------------------------|
+| `gw_sched_pool_formal.sv`  | Pool harness with the watched descriptor       |
+| `gw_sched_queue_formal.sv` | Queue harness with its reference order         |
+| `gw_sched_pool_check.sv`   | Pool checker with concurrent assertions        |
+| `gw_sched_queue_check.sv`  | Start queue checker with concurrent assertions |
+| `gw_sched_pool.sby`        | Pool proofs at 4, 8 and 16 entries             |
+| `gw_sched_queue.sby`       | Queue proofs                                   |
 
 Both checkers are bound into every `gw_sched_pool` and
 `gw_sched_core_queue` instance by `dv/unit/sched/tb_sched_bind.sv`, which is
@@ -53,7 +53,8 @@ ring, and the ring counts add up to the occupancy. `counts16` proves both
 facts for the whole pool from the same facts for each group of four entries,
 which `groups16` proves. The group counts are added in the order of the
 pool's own adder tree, so that the group sums are nodes of the pool's count.
-No task assumes a fact that a later one proves.
+`groups16` assumes no fact, `counts16` only the group facts and `prove16`
+only the whole-pool facts, so the assumptions form no cycle.
 
 A step of the counts is only stated for an allocation onto a free entry. The
 facts of one cycle do not depend on the allocation in that cycle, and
@@ -62,10 +63,10 @@ of the cycles up to then, so the chain holds in every cycle. `cover16` shows
 that the assumptions of `prove16` still allow a full pool and a watched
 descriptor that leaves, and `prove4` proves the facts directly at 4 entries.
 
-A direct proof of the facts at 16 entries, without the group step, also
-closes (smtbmc bitwuzla, k-induction at depth 3), but it took 225 s on the
-shared machine against the 420 s limit of `make formal`, so it is not part of
-the target.
+A direct proof at 16 entries, which asserts the facts instead of assuming
+them as `prove4` does, also closes (smtbmc bitwuzla, k-induction at depth 3).
+It took 225 s on the shared machine against the 420 s limit of `make formal`,
+so it is not part of the target.
 
 In simulation `gw_sched_pool_check` states the facts, the occupancy, room,
 shared bound and reservation properties and the watched descriptor as
@@ -89,16 +90,16 @@ takes the start data from the wrong slot, applied to a copy of the tree, fails
 The proofs are listed below, with the time of one run under `make formal`
 on a shared machine (two solver processes).
 
-| Proof                    | Size                                  | Engine           | Kind                  | Time  |
-|--------------------------|---------------------------------------|------------------|-----------------------|-------|
-| `gw_sched_pool prove4`   | 4 entries, 2 rings, counts proven     | smtbmc boolector | k-induction, depth 8  | @P4@  |
-| `gw_sched_pool prove8`   | 8 entries, 4 rings                    | smtbmc boolector | k-induction, depth 8  | @P8@  |
-| `gw_sched_pool groups16` | 16 entries, 4 rings, group counts     | smtbmc yices     | k-induction, depth 2  | @G16@ |
-| `gw_sched_pool counts16` | 16 entries, 4 rings, counts by groups | smtbmc bitwuzla  | k-induction, depth 2  | @C16@ |
-| `gw_sched_pool prove16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | k-induction, depth 3  | @P16@ |
-| `gw_sched_pool cover16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | cover, depth 20       | @V16@ |
-| `gw_sched_queue prove`   | depth 2, 6-bit cycle count            | smtbmc boolector | k-induction, depth 12 | @QP@  |
-| `gw_sched_queue cover`   | depth 2, 6-bit cycle count            | smtbmc boolector | cover, depth 24       | @QC@  |
+| Proof                    | Size                                  | Engine           | Kind                  | Time |
+|--------------------------|---------------------------------------|------------------|-----------------------|------|
+| `gw_sched_pool prove4`   | 4 entries, 2 rings, counts proven     | smtbmc boolector | k-induction, depth 8  | 1 s  |
+| `gw_sched_pool prove8`   | 8 entries, 4 rings                    | smtbmc boolector | k-induction, depth 8  | 23 s |
+| `gw_sched_pool groups16` | 16 entries, 4 rings, group counts     | smtbmc yices     | k-induction, depth 2  | 2 s  |
+| `gw_sched_pool counts16` | 16 entries, 4 rings, counts by groups | smtbmc bitwuzla  | k-induction, depth 2  | 37 s |
+| `gw_sched_pool prove16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | k-induction, depth 3  | 4 s  |
+| `gw_sched_pool cover16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | cover, depth 20       | 3 s  |
+| `gw_sched_queue prove`   | depth 2, 6-bit cycle count            | smtbmc boolector | k-induction, depth 12 | 9 s  |
+| `gw_sched_queue cover`   | depth 2, 6-bit cycle count            | smtbmc boolector | cover, depth 24       | 1 s  |
 
 Earlier attempts to close 16 entries in one step did not finish. The harness
 with a lemma that ties `active_q` to the reset ran out of 5 minutes by

@@ -70,12 +70,12 @@ The pointer proofs use bitwuzla because smtbmc yices took 216 s and 385 s for
 them on the loaded shared machine, close to the 420 s limit of `make formal`,
 against 14 s and 42 s with bitwuzla.
 
-| Proof                | Size                                         | Engine       | Kind                 | Time  |
-|----------------------|----------------------------------------------|--------------|----------------------|-------|
-| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | @SP@ |
-| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | @SPS@ |
-| `gw_scl bmc`         | L = 8, depth-first walk, read properties     | abc bmc3     | bounded, depth 24    | 56 s  |
-| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices | cover, depth 16      | 29 s  |
+| Proof                | Size                                         | Engine          | Kind                 | Time |
+|----------------------|----------------------------------------------|-----------------|----------------------|------|
+| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | 20 s |
+| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | 20 s |
+| `gw_scl bmc`         | L = 8, depth-first walk, read properties     | abc bmc3        | bounded, depth 24    | 82 s |
+| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices    | cover, depth 16      | 34 s |
 
 The pointer property holds without bound. The read properties are bounded
 at depth 24, which covers a job start, the root F, memory stage reads and
