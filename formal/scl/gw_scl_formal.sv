@@ -299,6 +299,78 @@ module gw_scl_formal
   end
 
   // --------------------------------------------------------------------------
+  // Walk invariants
+  // --------------------------------------------------------------------------
+
+  // The operation in flight is the one that led the walk to its state. An F
+  // or G at level_q + 1 writes the stage of the next node, and a node
+  // operation at level_q runs while its G or the end waits. Every stage above
+  // level_q is complete, and so is level_q once its node operation runs.
+  if (WALK) begin : g_walk_lemmas
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        assert (!walking_q || u_scl.active_q);
+        assert (walking_q || !pending_g_q);
+        assert (walking_q || !u_scl.active_q || (u_scl.op_q.kind == OP_END));
+        if (walking_q) begin
+          assert (n_log2_q == u_scl.n_log2_q);
+          assert ((n_log2_q >= NLOG_W'(N_LOG2_MIN)) && (n_log2_q <= NLOG_W'(N_LOG2_MAX)));
+          assert (level_q < n_log2_q);
+          for (int k = 1; k < 16; k++) begin
+            if ((k <= int'(level_q)) || (k > int'(n_log2_q))) assert (!right_q[k]);
+          end
+          if (!pending_g_q) begin
+            assert ((u_scl.op_q.kind == OP_F) || (u_scl.op_q.kind == OP_G));
+            assert (u_scl.op_q.stage == level_q + NLOG_W'(1));
+            assert ((u_scl.op_q.node == NODE_W'(1)) ==
+                    ((u_scl.op_q.kind == OP_F) && (u_scl.op_q.stage == n_log2_q)));
+          end else begin
+            assert (u_scl.cur_node_op && (u_scl.op_q.stage == level_q));
+            assert ((u_scl.op_q.kind == OP_LEAF) == (level_q == '0));
+            assert (u_scl.op_q.node != NODE_W'(1));
+            if (!pending_end_q) begin
+              assert ((pending_stage_q > level_q) && (pending_stage_q <= n_log2_q));
+              assert (!right_q[pending_stage_q]);
+            end
+            for (int k = 1; k < 16; k++) begin
+              if ((k > int'(level_q)) && (k <= int'(n_log2_q))) begin
+                if (pending_end_q) begin
+                  assert (right_q[k]);
+                end else if (k < int'(pending_stage_q)) begin
+                  assert (!right_q[k]);
+                end
+              end
+            end
+            if (u_scl.cnt_q == '0) begin
+              for (int unsigned s = 0; s < LMAX; s++) assert (u_check.held_q[s][s][level_q]);
+            end
+          end
+          for (int unsigned t = 0; t < NLOG_MAX; t++) begin
+            if ((NLOG_W'(t) > level_q) && (NLOG_W'(t) < n_log2_q)) begin
+              assert (u_check.done_q[t] && !u_check.pending_q[t]);
+            end
+            if (pending_g_q && (NLOG_W'(t) == level_q)) begin
+              assert (u_check.done_q[t] && !u_check.pending_q[t]);
+            end
+          end
+        end
+        if (u_scl.active_q) assert (u_scl.cnt_q < u_scl.cur_cost);
+        if (u_scl.pipe_b_q.valid) begin
+          assert (u_scl.cur_valid && u_scl.cur_fg && u_scl.cur_ram);
+          assert (u_scl.pipe_b_q.stage == u_scl.cur_op.stage);
+          assert (u_scl.pipe_b_q.chan == u_scl.cur_chan);
+          assert (u_scl.cur_cnt == 8'(u_scl.pipe_b_q.row) + 8'd1);
+        end
+        if (u_scl.pipe_c_q.valid) begin
+          assert (u_scl.cur_valid && u_scl.cur_fg && u_scl.cur_ram);
+          assert (u_scl.pipe_c_q.stage == u_scl.cur_op.stage);
+          assert (u_scl.cur_cnt == 8'(u_scl.pipe_c_q.row) + 8'd2);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Reachability
   // --------------------------------------------------------------------------
 
