@@ -186,9 +186,9 @@ formal/. The following table summarizes them.
    * - LLR page pointers (gw_scl), L = 8
      - Every complete stage's pointer names a page of its slot's lineage
      - k-induction, both builds
-   * - LLR page reads (gw_scl)
+   * - LLR page reads (gw_scl), L = 8
      - Every read in a depth-first walk finds the page it expects
-     - Bounded, depth 24
+     - k-induction, both builds, with the pointer property assumed
 
 The pool and start queue properties, the watched descriptor included, also
 run as concurrent assertions bound into the scheduler unit testbench

@@ -4,7 +4,7 @@
 
 [tasks]
 prove2
-bmc4
+prove4
 cover4
 compare8
 count8
@@ -15,8 +15,8 @@ best8
 [options]
 prove2: mode prove
 prove2: depth 5
-bmc4: mode bmc
-bmc4: depth 5
+prove4: mode prove
+prove4: depth 2
 cover4: mode cover
 cover4: depth 6
 compare8: mode prove
@@ -32,7 +32,7 @@ best8: depth 2
 
 [engines]
 prove2: smtbmc yices
-bmc4: abc bmc3
+prove4: smtbmc bitwuzla
 cover4: smtbmc yices
 compare8: smtbmc yices
 count8: smtbmc yices
@@ -42,7 +42,7 @@ best8: smtbmc bitwuzla
 
 [script]
 prove2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=2
-bmc4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=4
+prove4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=4
 cover4: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=4
 compare8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=1
 count8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_sort_formal.sv --top gw_path_sort_formal -G LMAX=8 -G PART=2

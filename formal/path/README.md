@@ -145,7 +145,7 @@ instead. The proofs are listed below, with the time of one run under
 | Proof                   | Size                                                   | Engine          | Kind                 | Time |
 |-------------------------|--------------------------------------------------------|-----------------|----------------------|------|
 | `gw_path_sort prove2`   | LMAX 2, full metric                                    | smtbmc yices    | k-induction, depth 5 | 2 s  |
-| `gw_path_sort bmc4`     | LMAX 4, full metric                                    | abc bmc3        | bounded, depth 5     | 26 s |
+| `gw_path_sort prove4` | LMAX 4, full metric | smtbmc bitwuzla | k-induction, depth 2 | @X@ |
 | `gw_path_sort cover4`   | LMAX 4, full metric                                    | smtbmc yices    | cover, depth 6       | 2 s  |
 | `gw_path_sort compare8` | LMAX 8, full metric                                    | smtbmc yices    | k-induction, depth 2 | 13 s |
 | `gw_path_sort count8`   | LMAX 8, `ahead` cut                                    | smtbmc yices    | k-induction, depth 2 | 17 s |
@@ -161,12 +161,10 @@ instead. The proofs are listed below, with the time of one run under
 | `gw_path metric8`       | L up to 8, sorter contract, full metric                | smtbmc bitwuzla | k-induction, depth 3 | 12 s |
 | `gw_path cover8`        | L up to 8, sorter contract                             | smtbmc yices    | cover, depth 12      | 8 s  |
 
-The sorter holds no state beyond its two pipeline stages, and its harness
-ties both stages to the input copy by lemmas, so the bounded sorter proof
-`bmc4` of depth 5 checks a result computed from an arbitrary input vector. In
-`gw_path`, depth 8 reaches the state after one fork that follows a job start,
-depth 9 the survivor map of a second fork and depth 12 the state after three
-forks from reset.
+In the bounded `gw_path` runs, depth 8 reaches the state after one fork that
+follows a job start, depth 9 the survivor map of a second fork and depth 12
+the state after three forks from reset. `gw_path_sort prove4` was a bounded
+run of depth 5 (abc bmc3) before.
 
 ## 6. Running
 

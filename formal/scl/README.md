@@ -1,4 +1,4 @@
-# LLR Page Pointer Proofs
+# LLR Page Pointer and Read Proofs
 
 ## 1. Design
 
@@ -19,7 +19,7 @@ The following files are placed in this folder.
 | `gw_scl_page_check.sv` | Lineage checker, bindable into `gw_scl`        |
 | `gw_scl_page_bind.sv`  | Binds `gw_scl_page_check` into every `gw_scl`  |
 | `gw_scl_formal.sv`     | `gw_scl` harness with a depth-first walk model |
-| `gw_scl.sby`           | Page pointer proofs                            |
+| `gw_scl.sby`           | Page pointer and page read proofs              |
 
 ## 2. Properties
 
@@ -49,19 +49,31 @@ or pending. `prove` reads the handset build (N up to 512) and `prove_small`
 the small-cell build (N up to 1,024). Only `page_ptr_live` is asserted
 there, because the read properties also depend on the walk order.
 
-In the `bmc` and `cover` tasks the harness walks a code tree depth first
+In the `reads` and `cover` tasks the harness walks a code tree depth first
 instead. At every node it chooses freely between a split (F, the left child,
 G, the right child) and a node operation (a leaf at stage 0, or Rate-0,
-repetition, Rate-1 or SPC up to stage 6). The walk model limits Rate-1 and
-SPC nodes to stage 2 or below (SPC nodes start at stage 2) and N to 32 up to
-512, so that a bounded run reaches forks
-followed by reads of shared register and memory stages. The covers reach a
-memory stage read by slot 1 through the page of slot 0 (step 15), a G read
-through a copied pointer (step 11) and the first memory stage read (step 7).
-In both modes the path manager answers every fork in the cycle the datapath
-expects it, with a free survivor map. The walk tasks assume `page_ptr_live`,
-which the `prove` task establishes for every legal operation order and so
-for every walk.
+repetition, Rate-1 or SPC up to stage 6). The `reads` tasks allow Rate-1 and
+SPC nodes up to stage 6 (SPC nodes start at stage 2), as the walker does. The
+`cover` task limits them to stage 2 and N to 32 up to 512, so that a short
+trace reaches forks followed by reads of shared register and memory stages.
+The covers reach a memory stage read by slot 1 through the page of slot 0
+(step 15), a G read through a copied pointer (step 11) and the first memory
+stage read (step 7). In both modes the path manager answers every fork in the
+cycle the datapath expects it, with a free survivor map. The walk tasks
+assume `page_ptr_live`, which the `prove` tasks establish for every legal
+operation order and so for every walk.
+
+With `page_ptr_live` proven, a read is correct whenever it targets a complete
+stage, so the read proofs only concern the walk order. The harness asserts
+walk invariants that make them inductive. The operation in flight is the one
+that led the walk model to its state. While no G is waiting it is an F or G
+one stage above the next node, and while a G or the end of the walk waits it
+is the node operation of the current stage. Every stage between the next node and the
+channel is complete, and so is the stage of a node operation while it runs.
+A node operation at count 0 finds every slot's own page in its lineage. The
+open right branches lie between the next node and the channel, none lies
+below the waiting G, and all of them are open when the end waits. The lemmas
+on the read pipeline are those of the `prove` tasks.
 
 ## 4. Proofs
 
@@ -72,30 +84,20 @@ against 14 s and 42 s with bitwuzla.
 
 | Proof                | Size                                         | Engine          | Kind                 | Time |
 |----------------------|----------------------------------------------|-----------------|----------------------|------|
-| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | 20 s |
-| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | 20 s |
-| `gw_scl bmc`         | L = 8, depth-first walk, read properties     | abc bmc3        | bounded, depth 24    | 82 s |
-| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices    | cover, depth 16      | 34 s |
+| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | @A@ |
+| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | @B@ |
+| `gw_scl reads`       | L = 8, handset, depth-first walk             | smtbmc bitwuzla | k-induction, depth 4 | @C@ |
+| `gw_scl reads_small` | L = 8, small-cell, depth-first walk          | smtbmc bitwuzla | k-induction, depth 4 | @D@ |
+| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices    | cover, depth 16      | @E@ |
 
-The pointer property holds without bound. The read properties are bounded
-at depth 24, which covers a job start, the root F, memory stage reads and
-forks followed by register and memory stage reads through copied pointers
-(the first such memory read comes at step 15). The best bound reached is
-depth 30, in 8 minutes with abc bmc3 outside `make formal`. Without
-`page_ptr_live` assumed, depth 16 did not finish in 13 minutes with smtbmc
-yices nor in 2 minutes with abc bmc3. With `page_ptr_live` proven, a read is
-correct whenever it targets a complete stage, so the bounded part only
-concerns the walk order, which the page tags inside `gw_scl` and the read
-properties in `formal_scl_page_list8` also check in simulation.
-
-The read properties have no inductive proof because the walk task holds no
-invariant that ties the walk model (the stage of the next node and the open
-right branches) and the operation in flight in the executor to the set of
-complete stages and to the pages a node operation owns. Without such an
-invariant, k-induction at depth 4 (smtbmc bitwuzla) fails in a few seconds on
-`page_node_own` from a walk state that no walk reaches. Writing that
-invariant means following the executor's read pipeline, operation costs and
-fork timing for every operation kind, which was not done.
+Both the pointer and the read properties hold without bound. The read
+properties were earlier checked by a bounded run of depth 24 (abc bmc3), and
+without the walk invariants k-induction at depth 4 fails in a few seconds on
+`page_node_own` from a walk state that no walk reaches. A copy of the tree
+whose F and G operations end one cycle before their last write fails the
+`reads` proof on the read pipeline lemmas. The page tags inside `gw_scl` and
+the read properties in `formal_scl_page_list8` also check the walk order in
+simulation.
 
 The checker also runs bound into the `gw_scl` unit testbench
 (`formal_scl_page_list8`, list size 8, N = 32, 256, 512 and 1,024) against
