@@ -71,7 +71,9 @@ proofs.
 ## 3. Sorter at full size
 
 The 16-to-8 sorter is proven in three parts that meet at the comparison
-matrix `ahead` and the rank vector `rank` of `gw_path_sort`. The sby script
+matrix `ahead` and the rank vector `rank` of `gw_path_sort`. A direct
+k-induction of the whole sorter at this size (depth 2, smtbmc bitwuzla) did
+not finish in 7 minutes, while the 8-to-4 sorter closes that way (`prove4`). The sby script
 cuts the signal between two parts with `cutpoint`, so that the later part
 sees it as a free input.
 
