@@ -147,21 +147,21 @@ instead. The proofs are listed below, with the time of one run under
 | Proof                   | Size                                                   | Engine          | Kind                 | Time |
 |-------------------------|--------------------------------------------------------|-----------------|----------------------|------|
 | `gw_path_sort prove2`   | LMAX 2, full metric                                    | smtbmc yices    | k-induction, depth 5 | 2 s  |
-| `gw_path_sort prove4` | LMAX 4, full metric | smtbmc bitwuzla | k-induction, depth 2 | @X@ |
+| `gw_path_sort prove4`   | LMAX 4, full metric                                    | smtbmc bitwuzla | k-induction, depth 2 | 8 s  |
 | `gw_path_sort cover4`   | LMAX 4, full metric                                    | smtbmc yices    | cover, depth 6       | 2 s  |
 | `gw_path_sort compare8` | LMAX 8, full metric                                    | smtbmc yices    | k-induction, depth 2 | 13 s |
-| `gw_path_sort count8`   | LMAX 8, `ahead` cut                                    | smtbmc yices    | k-induction, depth 2 | 17 s |
-| `gw_path_sort select8`  | LMAX 8, `rank` cut, 32 metric values, no order or best | smtbmc bitwuzla | k-induction, depth 2 | 19 s |
-| `gw_path_sort order8`   | LMAX 8, `rank` cut, 32 metric values, order            | smtbmc bitwuzla | k-induction, depth 2 | 50 s |
-| `gw_path_sort best8`    | LMAX 8, `rank` cut, 32 metric values, best             | smtbmc bitwuzla | k-induction, depth 2 | 24 s |
-| `gw_path bmc2`          | L up to 2, full metric                                 | smtbmc yices    | bounded, depth 12    | 10 s |
+| `gw_path_sort count8`   | LMAX 8, `ahead` cut                                    | smtbmc yices    | k-induction, depth 2 | 18 s |
+| `gw_path_sort select8`  | LMAX 8, `rank` cut, 32 metric values, no order or best | smtbmc bitwuzla | k-induction, depth 2 | 12 s |
+| `gw_path_sort order8`   | LMAX 8, `rank` cut, 32 metric values, order            | smtbmc bitwuzla | k-induction, depth 2 | 46 s |
+| `gw_path_sort best8`    | LMAX 8, `rank` cut, 32 metric values, best             | smtbmc bitwuzla | k-induction, depth 2 | 26 s |
+| `gw_path bmc2`          | L up to 2, full metric                                 | smtbmc yices    | bounded, depth 12    | 9 s  |
 | `gw_path prove2`        | L up to 2, full metric                                 | smtbmc yices    | k-induction, depth 6 | 4 s  |
-| `gw_path bmc4`          | L up to 4, penalty bound 2                             | abc bmc3        | bounded, depth 9     | 18 s |
-| `gw_path bmc8`          | L up to 8, penalty bound 1                             | abc bmc3        | bounded, depth 8     | 50 s |
-| `gw_path cover2`        | L up to 2, full metric                                 | smtbmc yices    | cover, depth 12      | 6 s  |
-| `gw_path slots8`        | L up to 8, sorter contract, slot properties            | smtbmc yices    | k-induction, depth 6 | 6 s  |
-| `gw_path metric8`       | L up to 8, sorter contract, full metric                | smtbmc bitwuzla | k-induction, depth 3 | 12 s |
-| `gw_path cover8`        | L up to 8, sorter contract                             | smtbmc yices    | cover, depth 12      | 8 s  |
+| `gw_path bmc4`          | L up to 4, penalty bound 2                             | abc bmc3        | bounded, depth 9     | 12 s |
+| `gw_path bmc8`          | L up to 8, penalty bound 1                             | abc bmc3        | bounded, depth 8     | 37 s |
+| `gw_path cover2`        | L up to 2, full metric                                 | smtbmc yices    | cover, depth 12      | 4 s  |
+| `gw_path slots8`        | L up to 8, sorter contract, slot properties            | smtbmc yices    | k-induction, depth 6 | 4 s  |
+| `gw_path metric8`       | L up to 8, sorter contract, full metric                | smtbmc bitwuzla | k-induction, depth 3 | 13 s |
+| `gw_path cover8`        | L up to 8, sorter contract                             | smtbmc yices    | cover, depth 12      | 5 s  |
 
 In the bounded `gw_path` runs, depth 8 reaches the state after one fork that
 follows a job start, depth 9 the survivor map of a second fork and depth 12

@@ -92,13 +92,13 @@ on a shared machine (two solver processes).
 
 | Proof                    | Size                                  | Engine           | Kind                  | Time |
 |--------------------------|---------------------------------------|------------------|-----------------------|------|
-| `gw_sched_pool prove4`   | 4 entries, 2 rings, counts proven     | smtbmc boolector | k-induction, depth 8  | 1 s  |
-| `gw_sched_pool prove8`   | 8 entries, 4 rings                    | smtbmc boolector | k-induction, depth 8  | 23 s |
+| `gw_sched_pool prove4`   | 4 entries, 2 rings, counts proven     | smtbmc boolector | k-induction, depth 8  | 2 s  |
+| `gw_sched_pool prove8`   | 8 entries, 4 rings                    | smtbmc boolector | k-induction, depth 8  | 17 s |
 | `gw_sched_pool groups16` | 16 entries, 4 rings, group counts     | smtbmc yices     | k-induction, depth 2  | 2 s  |
-| `gw_sched_pool counts16` | 16 entries, 4 rings, counts by groups | smtbmc bitwuzla  | k-induction, depth 2  | 37 s |
-| `gw_sched_pool prove16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | k-induction, depth 3  | 4 s  |
+| `gw_sched_pool counts16` | 16 entries, 4 rings, counts by groups | smtbmc bitwuzla  | k-induction, depth 2  | 42 s |
+| `gw_sched_pool prove16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | k-induction, depth 3  | 6 s  |
 | `gw_sched_pool cover16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | cover, depth 20       | 3 s  |
-| `gw_sched_queue prove`   | depth 2, 6-bit cycle count            | smtbmc boolector | k-induction, depth 12 | 9 s  |
+| `gw_sched_queue prove`   | depth 2, 6-bit cycle count            | smtbmc boolector | k-induction, depth 12 | 8 s  |
 | `gw_sched_queue cover`   | depth 2, 6-bit cycle count            | smtbmc boolector | cover, depth 24       | 1 s  |
 
 Earlier attempts to close 16 entries in one step did not finish. The harness

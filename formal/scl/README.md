@@ -84,11 +84,11 @@ against 14 s and 42 s with bitwuzla.
 
 | Proof                | Size                                         | Engine          | Kind                 | Time |
 |----------------------|----------------------------------------------|-----------------|----------------------|------|
-| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | @A@ |
-| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | @B@ |
-| `gw_scl reads`       | L = 8, handset, depth-first walk             | smtbmc bitwuzla | k-induction, depth 4 | @C@ |
-| `gw_scl reads_small` | L = 8, small-cell, depth-first walk          | smtbmc bitwuzla | k-induction, depth 4 | @D@ |
-| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices    | cover, depth 16      | @E@ |
+| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | 16 s |
+| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | 13 s |
+| `gw_scl reads`       | L = 8, handset, depth-first walk             | smtbmc bitwuzla | k-induction, depth 4 | 15 s |
+| `gw_scl reads_small` | L = 8, small-cell, depth-first walk          | smtbmc bitwuzla | k-induction, depth 4 | 19 s |
+| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices    | cover, depth 16      | 30 s |
 
 Both the pointer and the read properties hold without bound. The read
 properties were earlier checked by a bounded run of depth 24 (abc bmc3), and
