@@ -8,12 +8,13 @@ module gw_recovery_fetch #(
     parameter  int unsigned FIFO_DEPTH = 32,
     parameter  int unsigned MAX_BURST  = 8,
     parameter  int unsigned LANES      = 16,
+    parameter  int unsigned JOBS       = 5,
     localparam int unsigned TAKE_W     = $clog2(LANES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // read issue, one job at a time, at most two jobs open
+    // read issue, one job at a time, up to JOBS jobs open
     input  logic                      issue_i,
     output logic                      issue_ready_o,
     input  logic [gw_pkg::ADDR_W-1:0] addr_i,
@@ -47,6 +48,7 @@ module gw_recovery_fetch #(
   localparam int unsigned BEAT_LLRS = MEM_DATA_W / LLR_MEM_W;
   localparam int unsigned WINDOW = 2 * BEAT_LLRS;
   localparam int unsigned HOLD = 4;
+  localparam int unsigned JOB_W = $clog2(JOBS + 1);
 
   localparam logic signed [LLR_MEM_W-1:0] CH_HIGH = LLR_MEM_W'(LLR_CH_MAX);
   localparam logic signed [LLR_MEM_W-1:0] CH_LOW = -CH_HIGH;
@@ -75,12 +77,13 @@ module gw_recovery_fetch #(
   logic                                pop;
 
   // beats still to return and error flag of the open jobs, oldest first
-  logic     [        1:0]              jobs_q;
-  logic     [        1:0]              jobs_d;
-  logic     [        1:0][BEATS_W-1:0] owed_q;
-  logic     [        1:0][BEATS_W-1:0] owed_d;
-  logic     [        1:0]              failed_q;
-  logic     [        1:0]              failed_d;
+  logic     [  JOB_W-1:0]              jobs_q;
+  logic     [  JOB_W-1:0]              jobs_d;
+  logic     [   JOBS-1:0][BEATS_W-1:0] owed_q;
+  logic     [   JOBS-1:0][BEATS_W-1:0] owed_d;
+  logic     [   JOBS-1:0]              failed_q;
+  logic     [   JOBS-1:0]              failed_d;
+  logic     [   JOBS-1:0]              owner;
 
   assign beats_total = BEATS_W'(({1'b0, e_len_i} + (E_W + 1)'(addr_i[3:0]) + (E_W + 1)'(15)) >> 4);
   assign to_boundary = 9'd256 - 9'(beat_addr_q[11:4]);
@@ -91,7 +94,7 @@ module gw_recovery_fetch #(
     if (burst_beats > BEATS_W'(to_boundary)) burst_beats = BEATS_W'(to_boundary);
   end
 
-  assign issue_ready_o = (beats_left_q == '0) && (failed_q == '0) && (jobs_q < 2'd2);
+  assign issue_ready_o = (beats_left_q == '0) && (failed_q == '0) && (32'(jobs_q) < JOBS);
 
   assign issue   = ready_q && !ar_valid_q && (failed_q == '0) && (beats_left_q != '0) &&
                    ((32'(reserved_q) + 32'(burst_beats)) <= FIFO_DEPTH);
@@ -105,31 +108,37 @@ module gw_recovery_fetch #(
   assign push = r_beat && !r_bad && (failed_q == '0);
 
   // A returned beat belongs to the oldest job that is still owed beats,
-  // because both jobs read on one ID and beats return in order.
+  // because every job reads on one ID and beats return in order.
+  always_comb begin
+    owner = '0;
+    for (int job = JOBS - 1; job >= 0; job--) begin
+      if (owed_q[job] != '0) owner = JOBS'(1) << job;
+    end
+  end
+
   always_comb begin
     owed_d   = owed_q;
     failed_d = failed_q;
     jobs_d   = jobs_q;
 
     if (r_beat) begin
-      if (owed_q[0] != '0) begin
-        owed_d[0] = owed_q[0] - BEATS_W'(1);
-        if (r_bad) failed_d[0] = 1'b1;
-      end else begin
-        owed_d[1] = owed_q[1] - BEATS_W'(1);
-        if (r_bad) failed_d[1] = 1'b1;
+      for (int job = 0; job < JOBS; job++) begin
+        if (owner[job]) begin
+          owed_d[job] = owed_q[job] - BEATS_W'(1);
+          if (r_bad) failed_d[job] = 1'b1;
+        end
       end
     end
 
     if (end_i) begin
-      owed_d   = {BEATS_W'(0), owed_d[1]};
-      failed_d = {1'b0, failed_d[1]};
-      jobs_d   = jobs_d - 2'd1;
+      owed_d   = {BEATS_W'(0), owed_d[JOBS-1:1]};
+      failed_d = {1'b0, failed_d[JOBS-1:1]};
+      jobs_d   = jobs_d - JOB_W'(1);
     end
 
     if (issue_i) begin
-      owed_d[jobs_d[0]] = beats_total;
-      jobs_d            = jobs_d + 2'd1;
+      owed_d[jobs_d] = beats_total;
+      jobs_d         = jobs_d + JOB_W'(1);
     end
   end
 
@@ -315,6 +324,13 @@ module gw_recovery_fetch #(
   `GW_ASSERT_NEVER(end_with_beats_owed, end_i && (owed_q[0] != '0), clk_i, rst_ni)
   `GW_ASSERT_NEVER(end_without_job, end_i && (jobs_q == '0), clk_i, rst_ni)
   `GW_ASSERT_NEVER(end_without_take, end_i && (take_i == '0), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(too_many_jobs, 32'(jobs_q) > JOBS, clk_i, rst_ni)
   `GW_ASSERT_NEVER(restart_in_flight, restart_i && !drained_o, clk_i, rst_ni)
+
+  // nothing is owed to or failed on a job that is not open
+  for (genvar job = 0; job < JOBS; job++) begin : g_job_checks
+    `GW_ASSERT_NEVER(state_past_open,
+                     (32'(jobs_q) <= job) && ((owed_q[job] != '0) || failed_q[job]), clk_i, rst_ni)
+  end
 
 endmodule
