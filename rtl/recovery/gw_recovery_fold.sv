@@ -49,6 +49,8 @@ module gw_recovery_fold #(
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned SMALL = 128;
   localparam int unsigned SMALL_W = $clog2(SMALL);
+  localparam int unsigned SMALL_GROUPS = SMALL / GROUP;
+  localparam int unsigned SMALL_GROUP_W = $clog2(SMALL_GROUPS);
   localparam int unsigned SETS = 3;
   localparam int unsigned SET_W = $clog2(SETS);
 
@@ -56,32 +58,74 @@ module gw_recovery_fold #(
   localparam logic signed [LLR_CH_W:0] CH_LOW = -CH_HIGH;
 
   // --------------------------------------------------------------------------
-  // Deinterleaver tables
+  // Short-code tables
   // --------------------------------------------------------------------------
 
-  typedef logic [SMALL-1:0][SMALL_W-1:0] small_map_t;
+  // Below N = 256 a sub-block holds fewer than eight LLRs, so the code bits of
+  // one output group come from scattered positions. The sub-block pattern
+  // puts the eight of every group in different banks, so a group is still one
+  // read, at a row of its own in each bank.
+  typedef logic [SMALL_GROUPS-1:0][GROUP-1:0][SMALL_W-1:0] small_source_t;
+  typedef logic [SMALL_GROUPS-1:0][BANKS-1:0][ROW_W-1:0] small_row_t;
 
-  // circular-buffer position of code bit d for N = 2^n_log2 (n_log2 5 to 7)
-  function automatic small_map_t small_source(input int unsigned n_log2);
-    small_map_t              map;
-    logic        [31:0][4:0] inverse;
-    int unsigned             size;
-    int unsigned             block;
+  // circular-buffer position of each code bit of a group, N = 2^n_log2
+  function automatic small_source_t small_source(input int unsigned n_log2);
+    small_source_t             map;
+    logic          [31:0][4:0] inverse;
+    int unsigned               size;
+    int unsigned               bit_index;
     size = 1 << (n_log2 - 5);
     for (int i = 0; i < 32; i++) begin
       inverse[gw_tables_pkg::SUBBLOCK_PATTERN[i]] = 5'(i);
     end
     map = '0;
-    for (int d = 0; d < (1 << n_log2); d++) begin
-      block  = d / size;
-      map[d] = SMALL_W'(inverse[block] * size + (d % size));
+    for (int group = 0; group < (1 << n_log2) / GROUP; group++) begin
+      for (int lane = 0; lane < GROUP; lane++) begin
+        bit_index = group * GROUP + lane;
+        map[group][lane] = SMALL_W'(inverse[bit_index/size] * size + bit_index % size);
+      end
     end
     return map;
   endfunction
 
-  localparam small_map_t SOURCE_32 = small_source(5);
-  localparam small_map_t SOURCE_64 = small_source(6);
-  localparam small_map_t SOURCE_128 = small_source(7);
+  function automatic small_row_t small_rows(input small_source_t map);
+    small_row_t rows;
+    rows = '0;
+    for (int group = 0; group < SMALL_GROUPS; group++) begin
+      for (int lane = 0; lane < GROUP; lane++) begin
+        rows[group][int'(map[group][lane])%BANKS] = ROW_W'(int'(map[group][lane]) / BANKS);
+      end
+    end
+    return rows;
+  endfunction
+
+  function automatic bit small_banks_distinct();
+    small_source_t map;
+    for (int n_log2 = 5; n_log2 < 8; n_log2++) begin
+      map = small_source(n_log2);
+      for (int group = 0; group < (1 << n_log2) / GROUP; group++) begin
+        for (int lane = 1; lane < GROUP; lane++) begin
+          for (int other = 0; other < lane; other++) begin
+            if ((int'(map[group][lane]) % BANKS) == (int'(map[group][other]) % BANKS)) return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  localparam small_source_t SOURCE_32 = small_source(5);
+  localparam small_source_t SOURCE_64 = small_source(6);
+  localparam small_source_t SOURCE_128 = small_source(7);
+  localparam small_row_t ROWS_32 = small_rows(SOURCE_32);
+  localparam small_row_t ROWS_64 = small_rows(SOURCE_64);
+  localparam small_row_t ROWS_128 = small_rows(SOURCE_128);
+
+  localparam bit SMALL_BANKS_DISTINCT = small_banks_distinct();
+
+  if (!SMALL_BANKS_DISTINCT) begin : g_bank_check
+    $error("a short-code output group reads one bank twice");
+  end
 
   // --------------------------------------------------------------------------
   // Staging sets
@@ -268,7 +312,7 @@ module gw_recovery_fold #(
   // --------------------------------------------------------------------------
 
   logic                           dump_read;
-  logic [ROW_W-1:0]               dump_row;
+  logic [BANKS-1:0][   ROW_W-1:0] dump_row;
   logic [SET_W-1:0]               ret_set_q;
   logic [BANKS-1:0][LLR_CH_W-1:0] bank_rdata;
 
@@ -308,7 +352,7 @@ module gw_recovery_fold #(
           .waddr_i(b_row_q[bank]),
           .wdata_i(bank_wdata[bank]),
           .re_i   (dump_here || fill_read),
-          .raddr_i(dump_here ? dump_row : a_row_q[bank]),
+          .raddr_i(dump_here ? dump_row[bank] : a_row_q[bank]),
           .rdata_o(set_rdata[set])
       );
 
@@ -328,10 +372,10 @@ module gw_recovery_fold #(
   always_comb begin
     for (int set = 0; set < SETS; set++) begin
       set_state_d[set] = set_state_q[set];
+      if (dump_release && (dump_set_q == SET_W'(set))) set_state_d[set] = SET_FREE;
       if (start_i && (fill_next_q == SET_W'(set))) set_state_d[set] = SET_FILL;
       if (b_last_q && (b_set_q == SET_W'(set))) set_state_d[set] = SET_FULL;
       if (dump_take && (dump_next_q == SET_W'(set))) set_state_d[set] = SET_DUMP;
-      if (dump_release && (dump_set_q == SET_W'(set))) set_state_d[set] = SET_FREE;
       if (abort_i && (fill_set_q == SET_W'(set))) set_state_d[set] = SET_FREE;
     end
   end
@@ -354,101 +398,138 @@ module gw_recovery_fold #(
     end
   end
 
-  assign start_ready_o = (set_state_q[fill_next_q] == SET_FREE);
+  // A set can be filled again from the cycle of its last read, because the
+  // new job's first write comes three cycles later and the returning read
+  // keeps its settings in flops.
+  assign start_ready_o = (set_state_q[fill_next_q] == SET_FREE) ||
+                         (dump_release && (dump_set_q == fill_next_q));
 
   // --------------------------------------------------------------------------
   // Dump sequencing
   // --------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    DUMP_IDLE = 2'd0,
-    DUMP_READ = 2'd1,
-    DUMP_EMIT = 2'd2
+  typedef enum logic {
+    DUMP_IDLE = 1'b0,
+    DUMP_READ = 1'b1
   } dump_state_e;
 
-  dump_state_e               state_q;
-  logic        [GROUP_W-1:0] group_q;
-  logic                      ret_valid_q;
-  logic        [GROUP_W-1:0] ret_group_q;
+  dump_state_e                                state_q;
+  logic        [      GROUP_W-1:0]            group_q;
+  logic                                       ret_valid_q;
+  logic        [      GROUP_W-1:0]            ret_group_q;
+  logic        [        GROUP-1:0][POS_W-1:0] ret_pos_q;
 
   // settings of the set being read, and of the set whose read returns
-  logic        [ NLOG_W-1:0] dump_n_log2;
-  logic        [GROUP_W-1:0] dump_last_group;
-  logic                      dump_small;
-  logic        [ NLOG_W-1:0] ret_n_log2;
-  logic        [GROUP_W-1:0] ret_last_group;
-  logic                      ret_small;
-  logic        [    POS_W:0] ret_size;
+  logic        [       NLOG_W-1:0]            next_n_log2;
+  logic        [       NLOG_W-1:0]            dump_n_log2_q;
+  logic        [      GROUP_W-1:0]            dump_last_group_q;
+  logic                                       dump_small;
+  logic        [SMALL_GROUP_W-1:0]            dump_small_group;
+  logic        [        GROUP-1:0][POS_W-1:0] dump_pos;
+  logic        [       NLOG_W-1:0]            ret_n_log2_q;
+  rm_mode_e                                   ret_rm_mode_q;
+  logic        [          E_W-1:0]            ret_e_len_q;
+  logic        [          E_W-1:0]            ret_offset_q;
+  logic                                       ret_core_q;
+  logic                                       ret_half_q;
+  logic                                       ret_last_q;
+  logic                                       ret_small;
 
-  assign dump_n_log2 = set_n_log2_q[dump_set_q];
-  assign dump_last_group = GROUP_W'((((POS_W + 1)'(1) << dump_n_log2) >> 3) - (POS_W + 1)'(1));
-  assign dump_small = (dump_n_log2 < NLOG_W'(8));
-  assign ret_n_log2 = set_n_log2_q[ret_set_q];
-  assign ret_size = (POS_W + 1)'(1) << ret_n_log2;
-  assign ret_last_group = GROUP_W'((ret_size >> 3) - (POS_W + 1)'(1));
-  assign ret_small = (ret_n_log2 < NLOG_W'(8));
+  assign next_n_log2 = set_n_log2_q[dump_next_q];
+  assign dump_small = (dump_n_log2_q < NLOG_W'(8));
+  assign dump_small_group = group_q[SMALL_GROUP_W-1:0];
+  assign ret_small = (ret_n_log2_q < NLOG_W'(8));
 
   assign dump_read = (state_q == DUMP_READ);
-  assign dump_row = ROW_W'(group_q >> (BANK_W - 3));
-  assign dump_finish = dump_read && (group_q == dump_last_group);
+  assign dump_finish = dump_read && (group_q == dump_last_group_q);
+  assign dump_release = dump_finish;
 
-  // a small code keeps its set, and so its settings, until the emit is over
-  assign dump_release = dump_small ? ((state_q == DUMP_EMIT) && !ret_valid_q &&
-                                      (group_q == dump_last_group)) : dump_finish;
+  // positions of the group being read and the row each bank reads them from
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) begin
+      dump_pos[lane] = POS_W'({group_q, 3'(lane)});
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      dump_row[bank] = ROW_W'(group_q >> (BANK_W - 3));
+    end
+    if (dump_small) begin
+      for (int lane = 0; lane < GROUP; lane++) begin
+        case (dump_n_log2_q)
+          NLOG_W'(5): dump_pos[lane] = POS_W'(SOURCE_32[dump_small_group][lane]);
+          NLOG_W'(6): dump_pos[lane] = POS_W'(SOURCE_64[dump_small_group][lane]);
+          default:    dump_pos[lane] = POS_W'(SOURCE_128[dump_small_group][lane]);
+        endcase
+      end
+      for (int bank = 0; bank < BANKS; bank++) begin
+        case (dump_n_log2_q)
+          NLOG_W'(5): dump_row[bank] = ROWS_32[dump_small_group][bank];
+          NLOG_W'(6): dump_row[bank] = ROWS_64[dump_small_group][bank];
+          default:    dump_row[bank] = ROWS_128[dump_small_group][bank];
+        endcase
+      end
+    end
+  end
 
-  // Write-outs of large codes follow each other without a gap. Small codes
-  // gather in flops first, so the next one waits for the emit.
+  // Write-outs follow each other without a gap. A set may start its
+  // write-out in the cycle of its last fill write, as the read comes after it.
   always_comb begin
     dump_take = 1'b0;
-    if (set_state_q[dump_next_q] == SET_FULL) begin
-      dump_take = (state_q == DUMP_IDLE) || (dump_finish && !dump_small);
+    if ((set_state_q[dump_next_q] == SET_FULL) || (b_last_q && (b_set_q == dump_next_q))) begin
+      dump_take = (state_q == DUMP_IDLE) || dump_finish;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= DUMP_IDLE;
-      group_q     <= '0;
-      dump_next_q <= '0;
-      dump_set_q  <= '0;
-      ret_valid_q <= 1'b0;
-      ret_group_q <= '0;
-      ret_set_q   <= '0;
+      state_q           <= DUMP_IDLE;
+      group_q           <= '0;
+      dump_next_q       <= '0;
+      dump_set_q        <= '0;
+      dump_n_log2_q     <= NLOG_W'(5);
+      dump_last_group_q <= '0;
+      ret_valid_q       <= 1'b0;
+      ret_group_q       <= '0;
+      ret_pos_q         <= '0;
+      ret_set_q         <= '0;
+      ret_n_log2_q      <= NLOG_W'(5);
+      ret_rm_mode_q     <= RM_REPEAT;
+      ret_e_len_q       <= '0;
+      ret_offset_q      <= '0;
+      ret_core_q        <= 1'b0;
+      ret_half_q        <= 1'b0;
+      ret_last_q        <= 1'b0;
     end else begin
-      ret_valid_q <= dump_read;
-      ret_group_q <= group_q;
-      ret_set_q   <= dump_set_q;
+      ret_valid_q   <= dump_read;
+      ret_group_q   <= group_q;
+      ret_pos_q     <= dump_pos;
+      ret_set_q     <= dump_set_q;
+      ret_n_log2_q  <= dump_n_log2_q;
+      ret_rm_mode_q <= set_rm_mode_q[dump_set_q];
+      ret_e_len_q   <= set_e_len_q[dump_set_q];
+      ret_offset_q  <= set_offset_q[dump_set_q];
+      ret_core_q    <= set_core_q[dump_set_q];
+      ret_half_q    <= set_half_q[dump_set_q];
+      ret_last_q    <= dump_finish;
 
-      case (state_q)
-        DUMP_READ: begin
-          group_q <= group_q + GROUP_W'(1);
-          if (dump_finish) begin
-            group_q <= '0;
-            state_q <= dump_small ? DUMP_EMIT : DUMP_IDLE;
-          end
+      if (dump_read) begin
+        group_q <= group_q + GROUP_W'(1);
+        if (dump_finish) begin
+          group_q <= '0;
+          state_q <= DUMP_IDLE;
         end
-        DUMP_EMIT: begin
-          // the first group waits one cycle for the last read to land
-          if (!ret_valid_q) begin
-            group_q <= group_q + GROUP_W'(1);
-            if (group_q == dump_last_group) begin
-              group_q <= '0;
-              state_q <= DUMP_IDLE;
-            end
-          end
-        end
-        default: ;
-      endcase
+      end
 
       if (abort_i) begin
         dump_next_q <= fill_set_q;
       end
 
       if (dump_take) begin
-        state_q     <= DUMP_READ;
-        group_q     <= '0;
-        dump_set_q  <= dump_next_q;
-        dump_next_q <= after(dump_next_q);
+        state_q           <= DUMP_READ;
+        group_q           <= '0;
+        dump_set_q        <= dump_next_q;
+        dump_next_q       <= after(dump_next_q);
+        dump_n_log2_q     <= next_n_log2;
+        dump_last_group_q <= GROUP_W'((((POS_W + 1)'(1) << next_n_log2) >> 3) - (POS_W + 1)'(1));
       end
     end
   end
@@ -457,46 +538,18 @@ module gw_recovery_fold #(
   // Puncture and shortening fill
   // --------------------------------------------------------------------------
 
-  logic [ GROUP-1:0][LLR_CH_W-1:0] filled;
-  logic [BANK_W-4:0]               ret_half;
-
-  assign ret_half = ret_group_q[BANK_W-4:0];
+  logic [GROUP-1:0][LLR_CH_W-1:0] filled;
 
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       logic [E_W-1:0] position;
-      position     = E_W'({ret_group_q, 3'(lane)});
-      filled[lane] = bank_rdata[{ret_half, 3'(lane)}];
-      if ((set_rm_mode_q[ret_set_q] == RM_PUNCT) && (position < set_offset_q[ret_set_q])) begin
+      position     = E_W'(ret_pos_q[lane]);
+      filled[lane] = bank_rdata[ret_pos_q[lane][BANK_W-1:0]];
+      if ((ret_rm_mode_q == RM_PUNCT) && (position < ret_offset_q)) begin
         filled[lane] = '0;
       end
-      if ((set_rm_mode_q[ret_set_q] == RM_SHORTEN) && (position >= set_e_len_q[ret_set_q])) begin
+      if ((ret_rm_mode_q == RM_SHORTEN) && (position >= ret_e_len_q)) begin
         filled[lane] = CH_HIGH[LLR_CH_W-1:0];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Short codes
-  // --------------------------------------------------------------------------
-
-  // Below N = 256 a sub-block holds fewer than eight LLRs, so one output group
-  // draws on several reads. Those codes are gathered in flops in code-bit
-  // order first and written out afterwards.
-  logic [SMALL-1:0][LLR_CH_W-1:0] gather_q;
-
-  always_ff @(posedge clk_i) begin
-    if (ret_valid_q && ret_small) begin
-      for (int d = 0; d < SMALL; d++) begin
-        logic [SMALL_W-1:0] source;
-        case (ret_n_log2)
-          NLOG_W'(5): source = SOURCE_32[d];
-          NLOG_W'(6): source = SOURCE_64[d];
-          default:    source = SOURCE_128[d];
-        endcase
-        if ((d < 32'(ret_size)) && (GROUP_W'(source[SMALL_W-1:3]) == ret_group_q)) begin
-          gather_q[d] <= filled[source[2:0]];
-        end
       end
     end
   end
@@ -505,8 +558,6 @@ module gw_recovery_fold #(
   // Group writes
   // --------------------------------------------------------------------------
 
-  logic                    large_emit;
-  logic                    small_emit;
   logic                    emit;
   logic                    emit_core;
   logic                    emit_last;
@@ -521,34 +572,23 @@ module gw_recovery_fold #(
   logic                    done_core_q;
   logic                    done_half_q;
 
-  assign large_emit = ret_valid_q && !ret_small;
-  assign small_emit = (state_q == DUMP_EMIT) && !ret_valid_q;
-  assign emit       = large_emit || small_emit;
+  assign emit = ret_valid_q;
 
-  // for N >= 256 one stored group maps onto one code-bit group
+  // for N >= 256 one stored group maps onto one code-bit group, and a short
+  // code's group was read in code-bit order
   always_comb begin
-    large_shift  = 2'(ret_n_log2 - NLOG_W'(8));
+    large_shift  = 2'(ret_n_log2_q - NLOG_W'(8));
     block        = 5'(ret_group_q >> large_shift);
     block_offset = ret_group_q & ((GROUP_W'(1) << large_shift) - GROUP_W'(1));
     large_group  = (GROUP_W'(gw_tables_pkg::SUBBLOCK_PATTERN[block]) << large_shift) | block_offset;
   end
 
   always_comb begin
-    if (large_emit) begin
-      emit_core    = set_core_q[ret_set_q];
-      emit_wr.half = set_half_q[ret_set_q];
-      emit_wr.addr = GROUP_ADDR_W'(large_group);
-      emit_wr.data = filled;
-      emit_last    = (ret_group_q == ret_last_group);
-    end else begin
-      emit_core    = set_core_q[dump_set_q];
-      emit_wr.half = set_half_q[dump_set_q];
-      emit_wr.addr = GROUP_ADDR_W'(group_q);
-      for (int lane = 0; lane < GROUP; lane++) begin
-        emit_wr.data[lane] = gather_q[{group_q[SMALL_W-4:0], 3'(lane)}];
-      end
-      emit_last = (group_q == dump_last_group);
-    end
+    emit_core    = ret_core_q;
+    emit_wr.half = ret_half_q;
+    emit_wr.addr = GROUP_ADDR_W'(ret_small ? ret_group_q : large_group);
+    emit_wr.data = filled;
+    emit_last    = ret_last_q;
   end
 
   // Every core has its own write register, loaded only for its own writes.
@@ -595,6 +635,7 @@ module gw_recovery_fold #(
   // --------------------------------------------------------------------------
 
   logic [BANKS-1:0] bank_hits;
+  logic [BANKS-1:0] group_banks;
 
   always_comb begin
     bank_hits = '0;
@@ -602,6 +643,13 @@ module gw_recovery_fold #(
       if (chunk_valid_i && chunk_mask_i[lane]) begin
         bank_hits[chunk_pos_i[lane][BANK_W-1:0]] = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    group_banks = '0;
+    for (int lane = 0; lane < GROUP; lane++) begin
+      group_banks[ret_pos_q[lane][BANK_W-1:0]] = 1'b1;
     end
   end
 
@@ -614,5 +662,10 @@ module gw_recovery_fold #(
                    clk_i, rst_ni)
   `GW_ASSERT_NEVER(bank_collision, chunk_valid_i && ($countones(bank_hits) != $countones
                    (chunk_mask_i)), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(group_bank_clash, ret_valid_q && ($countones(group_banks) != GROUP), clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(group_past_code,
+                   ret_valid_q && ({1'b0, ret_pos_q[0]} >= ((POS_W + 1)'(1) << ret_n_log2_q)),
+                   clk_i, rst_ni)
 
 endmodule
