@@ -33,12 +33,15 @@ module gw_recovery #(
 
   localparam int unsigned CODE_MAX = gw_cfg_pkg::NMAX_DEC;
   localparam int unsigned POS_W = $clog2(CODE_MAX);
-  localparam int unsigned BANKS = 16;
+  localparam int unsigned BANKS = 32;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned LANES = MEM_DATA_W / LLR_MEM_W;
   localparam int unsigned TAKE_W = $clog2(LANES + 1);
   localparam int unsigned SIDE_W = 7;
   localparam int unsigned TRI_MAX = 1 << SIDE_W;
+  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE);
+  localparam int unsigned COUNT_W = $clog2(QUEUE + 1);
 
   // --------------------------------------------------------------------------
   // Triangle sizes
@@ -60,9 +63,6 @@ module gw_recovery #(
   // Request and sequencing
   // --------------------------------------------------------------------------
 
-  // A request is taken into the next slot while the current job still loads.
-  // Its triangle is worked out and its reads are issued there, so it can
-  // start in the cycle after the current job's last chunk.
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,
     ST_LOAD  = 2'd1,
@@ -72,69 +72,93 @@ module gw_recovery #(
   typedef enum logic [1:0] {
     PREP_SIDE = 2'd0,
     PREP_GAP  = 2'd1,
-    PREP_TAIL = 2'd2,
-    PREP_DONE = 2'd3
+    PREP_TAIL = 2'd2
   } prep_e;
 
-  // next job
-  logic                                 next_valid_q;
-  logic                                 next_issued_q;
-  prep_e                                prep_q;
-  rec_req_t                             next_q;
-  logic      [   E_W-1:0]               next_offset_q;
-  logic      [   E_W-1:0]               next_mask_q;
-  logic      [  SIDE_W:0]               next_side_q;
-  logic      [SIDE_W-1:0]               next_gap_q;
-  logic      [SIDE_W-1:0]               next_last_row_q;
-  logic      [  SIDE_W:0]               next_last_len_q;
-  logic      [  SIDE_W:0]               next_col_left_q;
+  typedef struct packed {
+    rec_req_t          req;
+    logic [SIDE_W:0]   side;
+    logic [SIDE_W-1:0] last_row;
+    logic [SIDE_W:0]   last_len;
+    logic [SIDE_W:0]   col_left;
+  } job_t;
+
+  // waiting jobs, oldest at the head
+  job_t      [  QUEUE-1:0]               queue_q;
+  logic      [QUEUE_W-1:0]               head_q;
+  logic      [COUNT_W-1:0]               count_q;
+  logic      [COUNT_W-1:0]               prepped_q;
+  logic      [COUNT_W-1:0]               issued_q;
+  logic      [QUEUE_W-1:0]               tail;
+  logic      [QUEUE_W-1:0]               prep_index;
+  logic      [QUEUE_W-1:0]               issue_index;
+  job_t                                  head_job;
+  job_t                                  prep_job;
+  job_t                                  issue_job;
+
+  // triangle of the job being prepared
+  prep_e                                 prep_q;
+  logic                                  prep_busy;
+  logic                                  prep_done;
+  logic      [   SIDE_W:0]               prep_side_q;
+  logic      [ SIDE_W-1:0]               prep_gap_q;
 
   // current job
-  state_e                               state_q;
-  rec_req_t                             req_q;
-  logic                                 ready_q;
-  logic                                 accept;
-  logic                                 issue;
-  logic                                 launch;
-  logic                                 job_end;
-  logic                                 drain_done;
-  logic      [   E_W-1:0]               offset_q;
-  logic      [   E_W-1:0]               mask_q;
+  state_e                                state_q;
+  rec_req_t                              req_q;
+  logic                                  ready_q;
+  logic                                  accept;
+  logic                                  issue;
+  logic                                  launch;
+  logic                                  job_end;
+  logic                                  drain_done;
+  logic      [    E_W-1:0]               mask_q;
 
   // triangle of the channel interleaver
-  logic      [  SIDE_W:0]               side_q;
-  logic      [SIDE_W-1:0]               last_row_q;
-  logic      [  SIDE_W:0]               last_len_q;
+  logic      [   SIDE_W:0]               side_q;
+  logic      [ SIDE_W-1:0]               last_row_q;
+  logic      [   SIDE_W:0]               last_len_q;
 
-  // stream position
-  logic      [   E_W-1:0]               e_left_q;
-  logic      [  SIDE_W:0]               col_q;
-  logic      [  SIDE_W:0]               col_left_q;
-  logic      [  SIDE_W:0]               row_step_q;
-  logic      [   E_W-1:0]               base_q;
+  // stream position, offset included
+  logic      [    E_W-1:0]               e_left_q;
+  logic      [   SIDE_W:0]               col_q;
+  logic      [   SIDE_W:0]               col_left_q;
+  logic      [   SIDE_W:0]               row_step_q;
+  logic      [    E_W-1:0]               base_q;
+  logic      [    E_W-1:0]               next_base_q;
+  logic      [   SIDE_W:0]               next_len_q;
 
   // datapath hand-offs
-  logic      [TAKE_W-1:0]               take;
-  logic      [       5:0]               avail;
-  logic      [ LANES-1:0][LLR_CH_W-1:0] fetch_data;
-  logic                                 fetch_ready;
-  logic                                 fetch_error;
-  logic                                 fetch_drained;
-  logic                                 fold_ready;
-  logic                                 fold_busy;
-  logic                                 fold_idle;
-  logic                                 fold_done;
-  logic                                 fold_done_core;
-  logic                                 fold_done_half;
+  logic      [ TAKE_W-1:0]               take;
+  logic      [        5:0]               avail;
+  logic      [  LANES-1:0][LLR_CH_W-1:0] fetch_data;
+  logic                                  fetch_ready;
+  logic                                  fetch_error;
+  logic                                  fetch_drained;
+  logic                                  fold_ready;
+  logic                                  fold_busy;
+  logic                                  fold_idle;
+  logic                                  fold_done;
+  logic                                  fold_done_core;
+  logic                                  fold_done_half;
 
-  logic                                 done_valid_q;
-  rec_done_t                            done_q;
+  logic                                  done_valid_q;
+  rec_done_t                             done_q;
+
+  assign tail = head_q + QUEUE_W'(count_q);
+  assign prep_index = head_q + QUEUE_W'(prepped_q);
+  assign issue_index = head_q + QUEUE_W'(issued_q);
+  assign head_job = queue_q[head_q];
+  assign prep_job = queue_q[prep_index];
+  assign issue_job = queue_q[issue_index];
 
   assign accept = req_valid_i && req_ready_o;
-  assign req_ready_o = ready_q && !next_valid_q;
-  assign issue = next_valid_q && !next_issued_q && fetch_ready;
+  assign req_ready_o = ready_q && (count_q != COUNT_W'(QUEUE));
+  assign prep_busy = (prepped_q != count_q);
+  assign prep_done = prep_busy && (prep_q == PREP_TAIL);
+  assign issue = (issued_q != count_q) && fetch_ready;
   assign job_end = (state_q == ST_LOAD) && (take != '0) && (E_W'(take) == e_left_q);
-  assign launch      = next_valid_q && next_issued_q && (prep_q == PREP_DONE) && fold_ready &&
+  assign launch      = (prepped_q != '0) && (issued_q != '0) && fold_ready &&
                        ((state_q == ST_IDLE) || job_end);
 
   // a failed job reports once its bursts are back and every older job is out
@@ -146,31 +170,52 @@ module gw_recovery #(
 
   // In stream order the channel interleaver walks down a column, so lane k
   // sits k rows below the head. Row i + k starts k*d - k(k-1)/2 entries after
-  // row i, with d = T - i.
-  logic [   LANES:0][  E_W-1:0] lane_step;
-  logic [ LANES-1:0][  E_W-1:0] lane_e;
+  // row i, with d = T - i. A take may run on into the next column, where lane
+  // k sits k - col_left rows below the top and row m starts m*T - m(m-1)/2
+  // entries after it.
+  logic [   LANES:0][  E_W-1:0] lane_e;
+  logic [   LANES:0][  E_W-1:0] row_start;
+  logic [   LANES:0][  E_W-1:0] next_row;
+  logic [   LANES:0][  E_W-1:0] next_e;
   logic [ LANES-1:0][POS_W-1:0] lane_pos;
   logic [TAKE_W-1:0]            limit;
   logic [TAKE_W-1:0]            distinct;
+  logic [SIDE_W+1:0]            span_left;
 
   always_comb begin
-    for (int k = 0; k <= LANES; k++) begin
-      if (req_q.ibil) begin
-        lane_step[k] = E_W'(k) * E_W'(row_step_q) - E_W'(k * (k - 1) / 2);
-      end else begin
-        lane_step[k] = E_W'(k);
-      end
+    for (int m = 0; m <= LANES; m++) begin
+      row_start[m] = E_W'(m) * E_W'(side_q) - E_W'(m * (m - 1) / 2);
     end
-    for (int k = 0; k < LANES; k++) begin
-      lane_e[k]   = base_q + lane_step[k];
-      lane_pos[k] = POS_W'((lane_e[k] + offset_q) & mask_q);
+    for (int k = 0; k <= LANES; k++) begin
+      next_row[k] = '0;
+      for (int m = 0; m <= k; m++) begin
+        if (col_left_q == (SIDE_W + 1)'(k - m)) next_row[k] = row_start[m];
+      end
+      next_e[k] = next_base_q + next_row[k];
     end
   end
 
   always_comb begin
+    for (int k = 0; k <= LANES; k++) begin
+      if (!req_q.ibil) begin
+        lane_e[k] = base_q + E_W'(k);
+      end else if ((SIDE_W + 1)'(k) < col_left_q) begin
+        lane_e[k] = base_q + E_W'(k) * E_W'(row_step_q) - E_W'(k * (k - 1) / 2);
+      end else begin
+        lane_e[k] = next_e[k];
+      end
+    end
+    for (int k = 0; k < LANES; k++) begin
+      lane_pos[k] = POS_W'(lane_e[k] & mask_q);
+    end
+  end
+
+  assign span_left = (SIDE_W + 2)'(col_left_q) + (SIDE_W + 2)'(next_len_q);
+
+  always_comb begin
     limit = (e_left_q > E_W'(LANES)) ? TAKE_W'(LANES) : TAKE_W'(e_left_q);
-    if (req_q.ibil && (col_left_q < (SIDE_W + 1)'(limit))) begin
-      limit = TAKE_W'(col_left_q);
+    if (req_q.ibil && (span_left < (SIDE_W + 2)'(limit))) begin
+      limit = TAKE_W'(span_left);
     end
     if (6'(limit) > avail) begin
       limit = TAKE_W'(avail);
@@ -200,100 +245,102 @@ module gw_recovery #(
   // Column lengths
   // --------------------------------------------------------------------------
 
-  logic [SIDE_W:0] next_col_len;
+  logic [SIDE_W:0] after_next_len;
+  logic [SIDE_W:0] third_len;
+  logic [SIDE_W:0] head_next_len;
   logic [SIDE_W:0] side_count;
   logic [   E_W:0] side_size;
   logic [     3:0] tail_rows;
 
   // column j holds min(T - j, last_row + (j < last_len)) rows
-  always_comb begin
-    logic [SIDE_W:0] col;
+  function automatic logic [SIDE_W:0] column_length(
+      input logic [SIDE_W:0] col, input logic [SIDE_W:0] side, input logic [SIDE_W-1:0] last_row,
+      input logic [SIDE_W:0] last_len);
     logic [SIDE_W:0] by_side;
     logic [SIDE_W:0] by_fill;
-    col          = col_q + (SIDE_W + 1)'(1);
-    by_side      = side_q - col;
-    by_fill      = (SIDE_W + 1)'(last_row_q) + (SIDE_W + 1)'(col < last_len_q);
-    next_col_len = (by_side < by_fill) ? by_side : by_fill;
-  end
+    by_side = (col < side) ? side - col : '0;
+    by_fill = (SIDE_W + 1)'(last_row) + (SIDE_W + 1)'(col < last_len);
+    return (by_side < by_fill) ? by_side : by_fill;
+  endfunction
+
+  assign after_next_len = column_length(col_q + (SIDE_W + 1)'(2), side_q, last_row_q, last_len_q);
+  assign third_len = column_length(col_q + (SIDE_W + 1)'(3), side_q, last_row_q, last_len_q);
+  assign head_next_len = column_length(
+      (SIDE_W + 1)'(1), head_job.side, head_job.last_row, head_job.last_len
+  );
 
   // T is one more than the number of triangles smaller than E
   always_comb begin
     side_count = (SIDE_W + 1)'(1);
     for (int t = 1; t < TRI_MAX; t++) begin
-      side_count = side_count + (SIDE_W + 1)'(TRIANGLE[t] < (E_W + 1)'(next_q.e_len));
+      side_count = side_count + (SIDE_W + 1)'(TRIANGLE[t] < (E_W + 1)'(prep_job.req.e_len));
     end
   end
 
-  assign side_size = ((E_W + 1)'(next_side_q) * ((E_W + 1)'(next_side_q) + (E_W + 1)'(1))) >> 1;
+  assign side_size = ((E_W + 1)'(prep_side_q) * ((E_W + 1)'(prep_side_q) + (E_W + 1)'(1))) >> 1;
 
   // rows left empty at the end of the triangle
   always_comb begin
     tail_rows = '0;
     for (int t = 1; t < 16; t++) begin
-      tail_rows = tail_rows + 4'(TRIANGLE[t] <= (E_W + 1)'(next_gap_q));
+      tail_rows = tail_rows + 4'(TRIANGLE[t] <= (E_W + 1)'(prep_gap_q));
     end
   end
 
   // --------------------------------------------------------------------------
-  // Next job
+  // Job queue
   // --------------------------------------------------------------------------
 
+  // Up to four jobs wait behind the one that loads, so the read latency is
+  // hidden behind short jobs. Their triangles are worked out one after
+  // another, and their reads are issued in order as soon as the reads ahead
+  // of them are out.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q         <= 1'b0;
-      next_valid_q    <= 1'b0;
-      next_issued_q   <= 1'b0;
-      prep_q          <= PREP_SIDE;
-      next_q          <= '0;
-      next_offset_q   <= '0;
-      next_mask_q     <= '0;
-      next_side_q     <= '0;
-      next_gap_q      <= '0;
-      next_last_row_q <= '0;
-      next_last_len_q <= '0;
-      next_col_left_q <= '0;
+      ready_q     <= 1'b0;
+      queue_q     <= '0;
+      head_q      <= '0;
+      count_q     <= '0;
+      prepped_q   <= '0;
+      issued_q    <= '0;
+      prep_q      <= PREP_SIDE;
+      prep_side_q <= '0;
+      prep_gap_q  <= '0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q   <= 1'b1;
+      count_q   <= count_q + COUNT_W'(accept) - COUNT_W'(launch);
+      prepped_q <= prepped_q + COUNT_W'(prep_done) - COUNT_W'(launch);
+      issued_q  <= issued_q + COUNT_W'(issue) - COUNT_W'(launch);
 
-      if (issue) next_issued_q <= 1'b1;
+      // a failed job's restart clears the reads of every waiting job
+      if (drain_done) issued_q <= '0;
 
-      // a failed job's restart clears the reads of the next job as well
-      if (drain_done) next_issued_q <= 1'b0;
+      if (launch) head_q <= head_q + QUEUE_W'(1);
+
+      if (accept) queue_q[tail].req <= req_i;
 
       // triangle side T, nulls M = T(T+1)/2 - E, then the last row
       case (prep_q)
         PREP_SIDE: begin
-          next_side_q <= side_count;
-          next_offset_q <= (next_q.rm_mode == RM_PUNCT) ?
-              E_W'((E_W + 1)'(1) << next_q.n_log2) - next_q.e_len : '0;
-          next_mask_q <= (next_q.rm_mode == RM_REPEAT) ?
-              E_W'(((E_W + 1)'(1) << next_q.n_log2) - (E_W + 1)'(1)) : '1;
-          prep_q <= PREP_GAP;
+          if (prep_busy) begin
+            prep_side_q <= side_count;
+            prep_q      <= PREP_GAP;
+          end
         end
         PREP_GAP: begin
-          next_gap_q <= SIDE_W'(side_size - (E_W + 1)'(next_q.e_len));
+          prep_gap_q <= SIDE_W'(side_size - (E_W + 1)'(prep_job.req.e_len));
           prep_q     <= PREP_TAIL;
         end
-        PREP_TAIL: begin
-          next_last_row_q <= SIDE_W'(next_side_q - (SIDE_W + 1)'(1) - (SIDE_W + 1)'(tail_rows));
-          next_last_len_q <= (SIDE_W + 1)'(tail_rows) + (SIDE_W + 1)'(1) -
-                             (SIDE_W + 1)'((E_W + 1)'(next_gap_q) - TRIANGLE[tail_rows]);
-          next_col_left_q <= next_side_q - (SIDE_W + 1)'(tail_rows);
-          prep_q <= PREP_DONE;
+        default: begin
+          queue_q[prep_index].side <= prep_side_q;
+          queue_q[prep_index].last_row <= SIDE_W'(prep_side_q - (SIDE_W + 1)'(1) -
+                                                  (SIDE_W + 1)'(tail_rows));
+          queue_q[prep_index].last_len <= (SIDE_W + 1)'(tail_rows) + (SIDE_W + 1)'(1) -
+                                          (SIDE_W + 1)'((E_W + 1)'(prep_gap_q) - TRIANGLE[tail_rows]);
+          queue_q[prep_index].col_left <= prep_side_q - (SIDE_W + 1)'(tail_rows);
+          prep_q <= PREP_SIDE;
         end
-        default: ;
       endcase
-
-      if (launch) begin
-        next_valid_q <= 1'b0;
-      end
-
-      if (accept) begin
-        next_valid_q  <= 1'b1;
-        next_issued_q <= 1'b0;
-        next_q        <= req_i;
-        prep_q        <= PREP_SIDE;
-      end
     end
   end
 
@@ -301,11 +348,18 @@ module gw_recovery #(
   // Current job
   // --------------------------------------------------------------------------
 
+  logic [E_W-1:0] head_offset;
+  logic [E_W-1:0] head_mask;
+
+  assign head_offset = (head_job.req.rm_mode == RM_PUNCT) ?
+      E_W'((E_W + 1)'(1) << head_job.req.n_log2) - head_job.req.e_len : '0;
+  assign head_mask = (head_job.req.rm_mode == RM_REPEAT) ?
+      E_W'(((E_W + 1)'(1) << head_job.req.n_log2) - (E_W + 1)'(1)) : '1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= ST_IDLE;
       req_q        <= '0;
-      offset_q     <= '0;
       mask_q       <= '0;
       side_q       <= '0;
       last_row_q   <= '0;
@@ -315,6 +369,8 @@ module gw_recovery #(
       col_left_q   <= '0;
       row_step_q   <= '0;
       base_q       <= '0;
+      next_base_q  <= '0;
+      next_len_q   <= '0;
       done_valid_q <= 1'b0;
       done_q       <= '0;
     end else begin
@@ -331,17 +387,27 @@ module gw_recovery #(
             state_q <= ST_DRAIN;
           end else if (take != '0) begin
             e_left_q <= e_left_q - E_W'(take);
-            if (!req_q.ibil) begin
-              base_q <= base_q + E_W'(take);
-            end else if ((SIDE_W + 1)'(take) == col_left_q) begin
-              col_q      <= col_q + (SIDE_W + 1)'(1);
-              col_left_q <= next_col_len;
-              row_step_q <= side_q;
-              base_q     <= E_W'(col_q) + E_W'(1);
-            end else begin
-              col_left_q <= col_left_q - (SIDE_W + 1)'(take);
-              row_step_q <= row_step_q - (SIDE_W + 1)'(take);
-              base_q     <= base_q + lane_step[take];
+            base_q   <= lane_e[take];
+            if (req_q.ibil) begin
+              if ((SIDE_W + 1)'(take) < col_left_q) begin
+                col_left_q <= col_left_q - (SIDE_W + 1)'(take);
+                row_step_q <= row_step_q - (SIDE_W + 1)'(take);
+              end else if ((SIDE_W + 2)'(take) < span_left) begin
+                // the take ended in the next column
+                col_q       <= col_q + (SIDE_W + 1)'(1);
+                col_left_q  <= (SIDE_W + 1)'(span_left - (SIDE_W + 2)'(take));
+                row_step_q  <= side_q + col_left_q - (SIDE_W + 1)'(take);
+                next_base_q <= next_base_q + E_W'(1);
+                next_len_q  <= after_next_len;
+              end else begin
+                // the take used up the next column as well
+                col_q       <= col_q + (SIDE_W + 1)'(2);
+                col_left_q  <= after_next_len;
+                row_step_q  <= side_q;
+                base_q      <= next_base_q + E_W'(1);
+                next_base_q <= next_base_q + E_W'(2);
+                next_len_q  <= third_len;
+              end
             end
             if (job_end) begin
               state_q <= ST_IDLE;
@@ -362,18 +428,19 @@ module gw_recovery #(
       endcase
 
       if (launch) begin
-        state_q    <= ST_LOAD;
-        req_q      <= next_q;
-        offset_q   <= next_offset_q;
-        mask_q     <= next_mask_q;
-        side_q     <= next_side_q;
-        last_row_q <= next_last_row_q;
-        last_len_q <= next_last_len_q;
-        e_left_q   <= next_q.e_len;
-        col_q      <= '0;
-        col_left_q <= next_col_left_q;
-        row_step_q <= next_side_q;
-        base_q     <= '0;
+        state_q     <= ST_LOAD;
+        req_q       <= head_job.req;
+        mask_q      <= head_mask;
+        side_q      <= head_job.side;
+        last_row_q  <= head_job.last_row;
+        last_len_q  <= head_job.last_len;
+        e_left_q    <= head_job.req.e_len;
+        col_q       <= '0;
+        col_left_q  <= head_job.col_left;
+        row_step_q  <= head_job.side;
+        base_q      <= head_offset;
+        next_base_q <= head_offset + E_W'(1);
+        next_len_q  <= head_next_len;
       end
     end
   end
@@ -383,14 +450,15 @@ module gw_recovery #(
   // --------------------------------------------------------------------------
 
   gw_recovery_fetch #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .JOBS (QUEUE + 1)
   ) u_fetch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .issue_i       (issue),
       .issue_ready_o (fetch_ready),
-      .addr_i        (next_q.llr_addr),
-      .e_len_i       (next_q.e_len),
+      .addr_i        (issue_job.req.llr_addr),
+      .e_len_i       (issue_job.req.e_len),
       .restart_i     (drain_done),
       .mem_ar_valid_o(mem_ar_valid_o),
       .mem_ar_ready_i(mem_ar_ready_i),
@@ -399,7 +467,7 @@ module gw_recovery #(
       .mem_r_ready_o (mem_r_ready_o),
       .mem_r_i       (mem_r_i),
       .begin_i       (launch),
-      .head_i        (next_q.llr_addr[3:0]),
+      .head_i        (head_job.req.llr_addr[3:0]),
       .shift_i       (req_q.llr_shift),
       .take_i        (take),
       .end_i         (job_end),
@@ -431,11 +499,11 @@ module gw_recovery #(
       .rst_ni       (rst_ni),
       .start_i      (launch),
       .start_ready_o(fold_ready),
-      .n_log2_i     (next_q.n_log2),
-      .rm_mode_i    (next_q.rm_mode),
-      .e_len_i      (next_q.e_len),
-      .half_i       (next_q.half),
-      .core_i       (next_q.core),
+      .n_log2_i     (head_job.req.n_log2),
+      .rm_mode_i    (head_job.req.rm_mode),
+      .e_len_i      (head_job.req.e_len),
+      .half_i       (head_job.req.half),
+      .core_i       (head_job.req.core),
       .abort_i      (drain_done),
       .chunk_valid_i(take != '0),
       .chunk_last_i (job_end),
@@ -476,8 +544,21 @@ module gw_recovery #(
   `GW_ASSERT_ONEHOT0(core_valid, llr_wr_valid_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(launch_while_loading, launch && (state_q == ST_LOAD) && !job_end, clk_i, rst_ni)
   `GW_ASSERT_NEVER(fold_done_in_drain, fold_done && drain_done, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(queue_counts,
+                   (32'(count_q) > QUEUE) || (prepped_q > count_q) || (issued_q > count_q), clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(launch_unready, launch && ((prepped_q == '0) || (issued_q == '0)), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(issue_in_drain, issue && ((state_q == ST_DRAIN) || drain_done), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(take_past_next_column, req_q.ibil && ((SIDE_W + 2)'(take) > span_left), clk_i,
+                   rst_ni)
+  `GW_ASSERT_NEVER(column_past_side, (state_q == ST_LOAD) && req_q.ibil && (col_q >= side_q),
+                   clk_i, rst_ni)
   `GW_COVER(back_to_back, launch && job_end, clk_i, rst_ni)
-  `GW_COVER(next_fails_first, (state_q == ST_LOAD) && fetch_error && next_issued_q, clk_i, rst_ni)
+  `GW_COVER(next_fails_first, (state_q == ST_LOAD) && fetch_error && (issued_q != '0), clk_i,
+            rst_ni)
+  `GW_COVER(take_spans_columns,
+            (state_q == ST_LOAD) && req_q.ibil && ((SIDE_W + 1)'(take) > col_left_q), clk_i, rst_ni)
+  `GW_COVER(queue_full_issued, (32'(count_q) == QUEUE) && (issued_q == count_q), clk_i, rst_ni)
   `GW_COVER(bank_limited_take, (state_q == ST_LOAD) && (take != '0) && (distinct < limit), clk_i,
             rst_ni)
 
