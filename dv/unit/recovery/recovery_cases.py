@@ -126,6 +126,19 @@ def rate_set(build, kind):
     return [config for config in configs for _ in range(4)]
 
 
+def deep_set(build, count, rng):
+    """Short jobs whose write-out takes about twice their load, so the reads
+    of the waiting jobs return while older ones still wait for a staging set,
+    and an error can meet a job two or more places behind the oldest open one."""
+    ilv = [0, 1] if CHANNEL_ILV[build] else [0]
+    specs = []
+    for _ in range(count):
+        n_log2 = rng.choice([6, 7])
+        e_len = rng.randint((1 << n_log2) // 2 + 1, (1 << n_log2) - 1)
+        specs.append((n_log2, e_len, rng.choice([RM_PUNCT, RM_SHORTEN]), rng.choice(ilv)))
+    return specs
+
+
 def random_case(build, rng):
     nmax_log2 = NMAX[build].bit_length() - 1
     n_log2 = rng.randint(5, nmax_log2)
@@ -180,12 +193,15 @@ def main():
     parser.add_argument("--count", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rate", choices=["downlink", "uplink", "uplink256", "short"])
+    parser.add_argument("--deep", action="store_true")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
     rng = random.Random(opts.seed)
     if opts.rate:
         specs = rate_set(opts.build, opts.rate)
+    elif opts.deep:
+        specs = deep_set(opts.build, opts.count, rng)
     else:
         specs = directed(opts.build) + [random_case(opts.build, rng) for _ in range(opts.count)]
     lines = []

@@ -66,6 +66,7 @@ module tb_recovery;
   bit          fast = 0;
   bit          rate_check = 0;
   bit          overlap_check = 0;
+  bit          deep_check = 0;
   int unsigned error_every = 0;
   int          reset_after = -1;
   int unsigned failures = 0;
@@ -163,11 +164,17 @@ module tb_recovery;
   int unsigned beat_index = 0;
   int unsigned next_failed_first = 0;
 
-  // the next job's read fails while the current job still loads
+  // The next job's read fails while the current job still loads, or a read
+  // fails on a job two or more places behind the oldest open one.
+  int unsigned later_failed_first = 0;
+
   always @(posedge clk) begin
-    if (rst_n && (dut.u_fetch.failed_q == 2'b10) && (dut.u_fetch.failed_d == 2'b10) &&
+    if (rst_n && (dut.u_fetch.failed_q == 'b10) && (dut.u_fetch.failed_d == 'b10) &&
         (dut.state_q != 2'd0)) begin
       next_failed_first++;
+    end
+    if (rst_n && !dut.u_fetch.failed_q[0] && ((dut.u_fetch.failed_q >> 2) != 0)) begin
+      later_failed_first++;
     end
   end
 
@@ -404,6 +411,7 @@ module tb_recovery;
     fast = $test$plusargs("fast");
     rate_check = $test$plusargs("rate");
     overlap_check = $test$plusargs("overlap");
+    deep_check = $test$plusargs("deep");
 
     file = $fopen(cases_path, "r");
     if (file == 0) begin
@@ -522,8 +530,12 @@ module tb_recovery;
     $display("%0d errors with a later job's reads out, %0d behind an older job",
              errors_before_next, errors_behind_older);
     $display("%0d cycles with the next job failed under a loading one", next_failed_first);
+    $display("%0d cycles with a job two or more places behind the oldest failed",
+             later_failed_first);
     if (overlap_check && ((errors_before_next == 0) || (next_failed_first == 0)))
       fail("no error met with the reads of two jobs out");
+    if (deep_check && (later_failed_first == 0))
+      fail("no error met on a job two or more places behind the oldest open one");
     if (rate_check) report_rates();
     if ((reset_after < 0) && (cases_done != requests.size())) fail("not every case finished");
     if ((reset_after >= 0) && (cases_done + lost_at_reset != requests.size()))
