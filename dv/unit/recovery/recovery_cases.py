@@ -117,6 +117,9 @@ def rate_set(build, kind):
         configs += [(7, 108, RM_SHORTEN, ibil) for ibil in ilv]
     elif kind == "uplink256":
         configs = [(8, 256, RM_REPEAT, 1)]
+    elif kind == "uplink_repeat":
+        configs = [(5, 34, RM_REPEAT, 1), (5, 67, RM_REPEAT, 1), (6, 67, RM_REPEAT, 1),
+                   (6, 95, RM_REPEAT, 1)]
     else:
         ibil = 1 if kind == "uplink" else 0
         configs = [(8, 256, RM_REPEAT, ibil)] if kind == "downlink" else []
@@ -192,7 +195,7 @@ def main():
     parser.add_argument("--build", required=True, choices=sorted(NMAX))
     parser.add_argument("--count", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--rate", choices=["downlink", "uplink", "uplink256", "short"])
+    parser.add_argument("--rate", choices=["downlink", "uplink", "uplink256", "uplink_repeat", "short"])
     parser.add_argument("--deep", action="store_true")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
