@@ -203,12 +203,18 @@ with several reads outstanding, at a budget of 8 LLRs per cycle, which is its
 guaranteed share of the read channel when the intake also reads. It undoes
 the channel interleaver, the circular buffer and the sub-block interleaver
 and writes 8-LLR groups into the core buffer half. It takes up to one read
-beat (16 LLRs) per cycle, as far as the staging banks allow. The next job is
-accepted while the current one loads, and its reads are issued as soon as
-the current job's reads are out, so a job starts in the cycle after the last
-chunk of the one before. Three sets of staging banks are used in turn, one
-filling and two waiting for or in their write-out, and the write-outs of
-codes with N of 256 or more follow each other without a gap. Construction streams the
+beat (16 LLRs) per cycle, as far as the 32 staging banks allow, and with the
+channel deinterleaver a take can run on from one column of the interleaver
+triangle into the next. Up to four jobs wait behind the one that loads, and
+the reads of each are issued as soon as the reads of the one before it are
+out, so the read latency is hidden behind short jobs and a job starts in the
+cycle after the last chunk of the one before. Three sets of staging banks
+are used in turn, one filling and two waiting for or in their write-out.
+Every code is written out in one pass of N/8 cycles, also below N = 256,
+where the sub-block pattern puts the eight code bits of each output group in
+eight different banks. A set starts its write-out in the cycle of its last
+fill write and takes the next job from the cycle of its last read, so
+write-outs follow each other without a gap. Construction streams the
 stored reliability sequence for the job's N at 8 entries per cycle, applies
 the pre-frozen set, marks information and PC positions, classifies the
 tree bottom-up one stage per cycle while summing the cost table, and writes
@@ -292,37 +298,46 @@ only while the intake leaves the read channel to recovery.
      - 64
      - 8.0
    * - Uplink, N = 1,024 or 256, E = 8,192
-     - 696
-     - 11.8
+     - 606
+     - 13.5
    * - Uplink, N = 1,024, E = 1,024
      - 128
      - 8.0
    * - Uplink, N = 512, E = 864
-     - 88
-     - 9.8
+     - 82
+     - 10.5
    * - Uplink, N = 256, E = 256
-     - 38
-     - 6.7
+     - 32
+     - 8.0
    * - Uplink, N = 512, E = 400 punctured or E = 480 shortened
      - 64
      - 8.0
-   * - N = 32, E = 32
-     - 10 (11 uplink)
-     - 3.2 (2.8 uplink)
-   * - N = 64, E = 54 punctured
-     - 18
-     - 3.6
-   * - N = 128, E = 108 shortened
-     - 34
-     - 3.8
+   * - N = 32, E = 32, both directions
+     - 4
+     - 8.0
+   * - N = 64, E = 54 punctured, both directions
+     - 8
+     - 8.0
+   * - N = 128, E = 108 shortened, both directions
+     - 16
+     - 8.0
+   * - Uplink, N = 32, E = 34
+     - 5
+     - 6.8
+   * - Uplink, N = 32 or 64, E = 67
+     - 11
+     - 6.1
+   * - Uplink, N = 64, E = 95
+     - 12
+     - 7.9
 
-Two cases miss the budget. With the channel deinterleaver and E close to N,
-a take stops at the end of each column of the interleaver triangle and at
-the first lane whose staging bank is already used, so N = E = 256 needs 38
-cycles. Codes with N below 256 are written out in two passes through the
-gather flops, and a job lasts too few cycles to hide the read latency of the
-next one.
-
+One case misses the budget, repetition with the channel deinterleaver at
+N = 32 or 64 and E between about 34 and 95
+(``recovery_rate_uplink_repeat_smallcell``). A column of the interleaver
+triangle there spans more than N circular-buffer positions, so lanes of one
+take often fold onto one position or one staging bank, and a take stops at
+the first such lane. Those LLRs would have to be summed ahead of the banks,
+which the datapath does not do.
 
 7. Unit boundaries
 ==================

@@ -1170,17 +1170,16 @@ The following table gives the effect of every error.
 A full completion ring stalls the result writer, which holds its result
 slots and so stops admission. Nothing is dropped.
 
-Rate recovery reads one job ahead. It issues the reads of the next job as
-soon as the current job's reads are out, on the same read ID, so the beats
-of the two jobs return in read order and a beat belongs to the oldest job
-that is still owed beats. A memory error on a beat of the current job
-stops all reads. Every beat still due, the next job's included, is then
-accepted and discarded until no burst is outstanding, the failed job is
-reported, and the next job is read again from its first beat. None of the
-next job's beats read before the error is used. A memory error on a beat of
-the next job while the current job still loads puts the next job in error.
-The current job finishes normally, and the next job's remaining beats are
-discarded in the same way before it is reported with LLR_FETCH.
+Rate recovery reads up to four jobs ahead. It accepts up to four requests
+behind the job that loads and issues the reads of each as soon as the reads
+of the one before it are out, all on one read ID, so the beats return in
+read order and a beat belongs to the oldest job that is still owed beats.
+A memory error on a beat puts that beat's job in error and stops all reads.
+The jobs ahead of it already have all their beats and finish normally. Once
+the failed job is the oldest, every beat still due, those of later jobs
+included, is accepted and discarded until no burst is outstanding, the
+failed job is reported with LLR_FETCH, and every later job is read again
+from its first beat. None of their beats read before the error is used.
 
 8. Reset
 ========
