@@ -331,7 +331,7 @@ module gw_recovery #(
           prep_gap_q <= SIDE_W'(side_size - (E_W + 1)'(prep_job.req.e_len));
           prep_q     <= PREP_TAIL;
         end
-        default: begin
+        PREP_TAIL: begin
           queue_q[prep_index].side <= prep_side_q;
           queue_q[prep_index].last_row <= SIDE_W'(prep_side_q - (SIDE_W + 1)'(1) -
                                                   (SIDE_W + 1)'(tail_rows));
@@ -340,6 +340,7 @@ module gw_recovery #(
           queue_q[prep_index].col_left <= prep_side_q - (SIDE_W + 1)'(tail_rows);
           prep_q <= PREP_SIDE;
         end
+        default: prep_q <= PREP_SIDE;
       endcase
     end
   end
