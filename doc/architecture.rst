@@ -304,8 +304,8 @@ only while the intake leaves the read channel to recovery.
      - 128
      - 8.0
    * - Uplink, N = 512, E = 864
-     - 82
-     - 10.5
+     - 78
+     - 11.1
    * - Uplink, N = 256, E = 256
      - 32
      - 8.0
