@@ -123,6 +123,10 @@ module gw_recovery #(
   logic      [    E_W-1:0]               e_left_q;
   logic      [   SIDE_W:0]               col_q;
   logic      [   SIDE_W:0]               col_left_q;
+  logic      [   SIDE_W:0]               col_left_d;
+  logic      [    LANES:0]               col_top_q;
+  logic      [    LANES:0]               in_col_q;
+  logic      [    LANES:0][     E_W-1:0] row_start_q;
   logic      [   SIDE_W:0]               row_step_q;
   logic      [    E_W-1:0]               base_q;
   logic      [    E_W-1:0]               next_base_q;
@@ -174,7 +178,6 @@ module gw_recovery #(
   // k sits k - col_left rows below the top and row m starts m*T - m(m-1)/2
   // entries after it.
   logic [   LANES:0][  E_W-1:0] lane_e;
-  logic [   LANES:0][  E_W-1:0] row_start;
   logic [   LANES:0][  E_W-1:0] next_row;
   logic [   LANES:0][  E_W-1:0] next_e;
   logic [ LANES-1:0][POS_W-1:0] lane_pos;
@@ -182,14 +185,12 @@ module gw_recovery #(
   logic [TAKE_W-1:0]            distinct;
   logic [SIDE_W+1:0]            span_left;
 
+  // lane k is the top of the next column where col_top[k] is set
   always_comb begin
-    for (int m = 0; m <= LANES; m++) begin
-      row_start[m] = E_W'(m) * E_W'(side_q) - E_W'(m * (m - 1) / 2);
-    end
     for (int k = 0; k <= LANES; k++) begin
       next_row[k] = '0;
       for (int m = 0; m <= k; m++) begin
-        if (col_left_q == (SIDE_W + 1)'(k - m)) next_row[k] = row_start[m];
+        if (col_top_q[k-m]) next_row[k] = row_start_q[m];
       end
       next_e[k] = next_base_q + next_row[k];
     end
@@ -199,7 +200,7 @@ module gw_recovery #(
     for (int k = 0; k <= LANES; k++) begin
       if (!req_q.ibil) begin
         lane_e[k] = base_q + E_W'(k);
-      end else if ((SIDE_W + 1)'(k) < col_left_q) begin
+      end else if (in_col_q[k]) begin
         lane_e[k] = base_q + E_W'(k) * E_W'(row_step_q) - E_W'(k * (k - 1) / 2);
       end else begin
         lane_e[k] = next_e[k];
@@ -288,6 +289,41 @@ module gw_recovery #(
   end
 
   // --------------------------------------------------------------------------
+  // Rows left in the column
+  // --------------------------------------------------------------------------
+
+  // The count is also kept decoded, so the lane positions of the next take do
+  // not wait for a compare against it.
+  always_comb begin
+    col_left_d = col_left_q;
+    if (launch) begin
+      col_left_d = head_job.col_left;
+    end else if ((state_q == ST_LOAD) && !fetch_error && (take != '0) && req_q.ibil) begin
+      if ((SIDE_W + 1)'(take) < col_left_q) begin
+        col_left_d = col_left_q - (SIDE_W + 1)'(take);
+      end else if ((SIDE_W + 2)'(take) < span_left) begin
+        col_left_d = (SIDE_W + 1)'(span_left - (SIDE_W + 2)'(take));
+      end else begin
+        col_left_d = after_next_len;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_left_q <= '0;
+      col_top_q  <= (LANES + 1)'(1);
+      in_col_q   <= '0;
+    end else begin
+      col_left_q <= col_left_d;
+      for (int k = 0; k <= LANES; k++) begin
+        col_top_q[k] <= (col_left_d == (SIDE_W + 1)'(k));
+        in_col_q[k]  <= ((SIDE_W + 1)'(k) < col_left_d);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Job queue
   // --------------------------------------------------------------------------
 
@@ -367,8 +403,8 @@ module gw_recovery #(
       last_len_q   <= '0;
       e_left_q     <= '0;
       col_q        <= '0;
-      col_left_q   <= '0;
       row_step_q   <= '0;
+      row_start_q  <= '0;
       base_q       <= '0;
       next_base_q  <= '0;
       next_len_q   <= '0;
@@ -391,19 +427,16 @@ module gw_recovery #(
             base_q   <= lane_e[take];
             if (req_q.ibil) begin
               if ((SIDE_W + 1)'(take) < col_left_q) begin
-                col_left_q <= col_left_q - (SIDE_W + 1)'(take);
                 row_step_q <= row_step_q - (SIDE_W + 1)'(take);
               end else if ((SIDE_W + 2)'(take) < span_left) begin
                 // the take ended in the next column
                 col_q       <= col_q + (SIDE_W + 1)'(1);
-                col_left_q  <= (SIDE_W + 1)'(span_left - (SIDE_W + 2)'(take));
                 row_step_q  <= side_q + col_left_q - (SIDE_W + 1)'(take);
                 next_base_q <= next_base_q + E_W'(1);
                 next_len_q  <= after_next_len;
               end else begin
                 // the take used up the next column as well
                 col_q       <= col_q + (SIDE_W + 1)'(2);
-                col_left_q  <= after_next_len;
                 row_step_q  <= side_q;
                 base_q      <= next_base_q + E_W'(1);
                 next_base_q <= next_base_q + E_W'(2);
@@ -429,15 +462,17 @@ module gw_recovery #(
       endcase
 
       if (launch) begin
-        state_q     <= ST_LOAD;
-        req_q       <= head_job.req;
-        mask_q      <= head_mask;
-        side_q      <= head_job.side;
-        last_row_q  <= head_job.last_row;
-        last_len_q  <= head_job.last_len;
-        e_left_q    <= head_job.req.e_len;
-        col_q       <= '0;
-        col_left_q  <= head_job.col_left;
+        state_q    <= ST_LOAD;
+        req_q      <= head_job.req;
+        mask_q     <= head_mask;
+        side_q     <= head_job.side;
+        last_row_q <= head_job.last_row;
+        last_len_q <= head_job.last_len;
+        e_left_q   <= head_job.req.e_len;
+        col_q      <= '0;
+        for (int m = 0; m <= LANES; m++) begin
+          row_start_q[m] <= E_W'(m) * E_W'(head_job.side) - E_W'(m * (m - 1) / 2);
+        end
         row_step_q  <= head_job.side;
         base_q      <= head_offset;
         next_base_q <= head_offset + E_W'(1);
@@ -554,6 +589,15 @@ module gw_recovery #(
                    rst_ni)
   `GW_ASSERT_NEVER(column_past_side, (state_q == ST_LOAD) && req_q.ibil && (col_q >= side_q),
                    clk_i, rst_ni)
+
+  // the decoded row count follows the count
+  for (genvar k = 0; k <= LANES; k++) begin : g_column_checks
+    `GW_ASSERT_NEVER(column_top_decode, col_top_q[k] != (col_left_q == (SIDE_W + 1)'(k)), clk_i,
+                     rst_ni)
+    `GW_ASSERT_NEVER(in_column_decode, in_col_q[k] != ((SIDE_W + 1)'(k) < col_left_q), clk_i,
+                     rst_ni)
+  end
+
   `GW_COVER(back_to_back, launch && job_end, clk_i, rst_ni)
   `GW_COVER(next_fails_first, (state_q == ST_LOAD) && fetch_error && (issued_q != '0), clk_i,
             rst_ni)
