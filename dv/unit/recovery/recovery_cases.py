@@ -117,6 +117,9 @@ def rate_set(build, kind):
         configs += [(7, 108, RM_SHORTEN, ibil) for ibil in ilv]
     elif kind == "uplink256":
         configs = [(8, 256, RM_REPEAT, 1)]
+    elif kind == "uplink_repeat":
+        configs = [(5, 34, RM_REPEAT, 1), (5, 67, RM_REPEAT, 1), (6, 67, RM_REPEAT, 1),
+                   (6, 95, RM_REPEAT, 1)]
     else:
         ibil = 1 if kind == "uplink" else 0
         configs = [(8, 256, RM_REPEAT, ibil)] if kind == "downlink" else []
@@ -124,6 +127,19 @@ def rate_set(build, kind):
                     (nmax_log2, 1 << nmax_log2, RM_REPEAT, ibil), (nmax_log2, EMAX, RM_REPEAT, ibil),
                     (8, EMAX, RM_REPEAT, ibil)]
     return [config for config in configs for _ in range(4)]
+
+
+def deep_set(build, count, rng):
+    """Short jobs whose write-out takes about twice their load, so the reads
+    of the waiting jobs return while older ones still wait for a staging set,
+    and an error can meet a job two or more places behind the oldest open one."""
+    ilv = [0, 1] if CHANNEL_ILV[build] else [0]
+    specs = []
+    for _ in range(count):
+        n_log2 = rng.choice([6, 7])
+        e_len = rng.randint((1 << n_log2) // 2 + 1, (1 << n_log2) - 1)
+        specs.append((n_log2, e_len, rng.choice([RM_PUNCT, RM_SHORTEN]), rng.choice(ilv)))
+    return specs
 
 
 def random_case(build, rng):
@@ -179,13 +195,16 @@ def main():
     parser.add_argument("--build", required=True, choices=sorted(NMAX))
     parser.add_argument("--count", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--rate", choices=["downlink", "uplink", "uplink256", "short"])
+    parser.add_argument("--rate", choices=["downlink", "uplink", "uplink256", "uplink_repeat", "short"])
+    parser.add_argument("--deep", action="store_true")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
     rng = random.Random(opts.seed)
     if opts.rate:
         specs = rate_set(opts.build, opts.rate)
+    elif opts.deep:
+        specs = deep_set(opts.build, opts.count, rng)
     else:
         specs = directed(opts.build) + [random_case(opts.build, rng) for _ in range(opts.count)]
     lines = []
