@@ -48,37 +48,37 @@ module tb_intake;
   logic       [         3:0]      err_tag;
 
   gw_intake dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axis_tdata_i (tdata),
-      .s_axis_tuser_i (tuser),
-      .s_axis_tlast_i (tlast),
-      .s_axis_tvalid_i(tvalid),
-      .s_axis_tready_o(tready),
-      .tag_cfg_we_i   (cfg_we),
-      .tag_cfg_idx_i  (cfg_idx),
-      .tag_cfg_i      (cfg),
-      .tag_arm_wait_i (1'b0),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .s_axis_tdata_i    (tdata),
+      .s_axis_tuser_i    (tuser),
+      .s_axis_tlast_i    (tlast),
+      .s_axis_tvalid_i   (tvalid),
+      .s_axis_tready_o   (tready),
+      .tag_cfg_we_i      (cfg_we),
+      .tag_cfg_idx_i     (cfg_idx),
+      .tag_cfg_i         (cfg),
+      .tag_arm_wait_i    (1'b0),
       .tag_arm_wait_idx_i('0),
-      .tag_state_o    (state),
-      .tag_readers_i  (readers),
-      .mem_ar_valid_o (ar_valid),
-      .mem_ar_ready_i (ar_ready),
-      .mem_ar_o       (ar),
-      .mem_r_valid_i  (r_valid),
-      .mem_r_ready_o  (r_ready),
-      .mem_r_i        (r),
-      .mem_aw_valid_o (aw_valid),
-      .mem_aw_ready_i (aw_ready),
-      .mem_aw_o       (aw),
-      .mem_w_valid_o  (w_valid),
-      .mem_w_ready_i  (w_ready),
-      .mem_w_o        (w),
-      .mem_b_valid_i  (b_valid),
-      .mem_b_ready_o  (b_ready),
-      .mem_b_resp_i   (b_resp),
-      .err_o          (err),
-      .err_tag_o      (err_tag)
+      .tag_state_o       (state),
+      .tag_readers_i     (readers),
+      .mem_ar_valid_o    (ar_valid),
+      .mem_ar_ready_i    (ar_ready),
+      .mem_ar_o          (ar),
+      .mem_r_valid_i     (r_valid),
+      .mem_r_ready_o     (r_ready),
+      .mem_r_i           (r),
+      .mem_aw_valid_o    (aw_valid),
+      .mem_aw_ready_i    (aw_ready),
+      .mem_aw_o          (aw),
+      .mem_w_valid_o     (w_valid),
+      .mem_w_ready_i     (w_ready),
+      .mem_w_o           (w),
+      .mem_b_valid_i     (b_valid),
+      .mem_b_ready_o     (b_ready),
+      .mem_b_resp_i      (b_resp),
+      .err_o             (err),
+      .err_tag_o         (err_tag)
   );
 
   // --------------------------------------------------------------------------
@@ -91,14 +91,35 @@ module tb_intake;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The stimulus samples the DUT and the cycle count in the preponed region
+  // of each edge and drives its inputs at the falling edge.
+  clocking cb @(posedge clk);
+    input tready;
+    input cycle;
+  endclocking
+
   task automatic fail(input string text);
     failures++;
     $display("ERROR t=%0d %s", cycle, text);
   endtask
 
-  function automatic int unsigned draw(input int unsigned range);
-    seed = seed * 1103515245 + 12345;
-    return (seed >> 8) % range;
+  // Each process draws from a generator of its own. Processes that wake on
+  // the same edge run in an order the simulator chooses, so a shared one
+  // would give each build different stimulus for the same seed.
+  typedef enum int unsigned {
+    STREAM_STIMULUS,
+    STREAM_READERS,
+    STREAM_READY,
+    STREAM_READ,
+    STREAM_WRITE,
+    STREAM_COUNT
+  } stream_e;
+
+  int unsigned random_state[STREAM_COUNT];
+
+  function automatic int unsigned draw(input stream_e stream, input int unsigned range);
+    random_state[stream] = random_state[stream] * 1103515245 + 12345;
+    return (random_state[stream] >> 8) % range;
   endfunction
 
   function automatic logic [7:0] sat_add(input logic [7:0] a, input logic [7:0] b);
@@ -153,9 +174,9 @@ module tb_intake;
       aw_ready <= 1'b0;
       w_ready  <= 1'b0;
     end else begin
-      ar_ready <= !slow_memory || (draw(3) != 0);
-      aw_ready <= !slow_memory || (draw(3) != 0);
-      w_ready  <= !slow_memory || (draw(4) != 0);
+      ar_ready <= !slow_memory || (draw(STREAM_READY, 3) != 0);
+      aw_ready <= !slow_memory || (draw(STREAM_READY, 3) != 0);
+      w_ready  <= !slow_memory || (draw(STREAM_READY, 4) != 0);
     end
   end
 
@@ -172,7 +193,7 @@ module tb_intake;
         check_burst("read", ar);
         burst.addr  = longint'(ar.addr);
         burst.beats = int'(ar.len) + 1;
-        burst.due   = cycle + (slow_memory ? 6 + draw(30) : 6);
+        burst.due   = cycle + (slow_memory ? 6 + draw(STREAM_READ, 30) : 6);
         burst.bad   = (int'(reads_seen) == read_error_burst);
         reads_seen++;
         reads.push_back(burst);
@@ -180,7 +201,7 @@ module tb_intake;
       if (r_valid && r_ready) r_valid <= 1'b0;
       if ((!r_valid || r_ready) && (reads.size() != 0) && (reads[0].due <= cycle) &&
           (!slow_memory || (draw(
-              4
+              STREAM_READ, 4
           ) != 0))) begin
         longint addr;
         addr = reads[0].addr + 16 * read_beat;
@@ -229,7 +250,7 @@ module tb_intake;
           if (write_beat == writes[0].beats - 1) begin
             burst_t done;
             done     = writes.pop_front();
-            done.due = cycle + (slow_memory ? 2 + draw(b_latency) : 2);
+            done.due = cycle + (slow_memory ? 2 + draw(STREAM_WRITE, b_latency) : 2);
             responses.push_back(done);
             write_beat <= 0;
           end else begin
@@ -240,6 +261,8 @@ module tb_intake;
     end
   end
 
+  // The burst on B is a register like B itself, so the model reads the
+  // response being taken and never the one queued behind it.
   burst_t b_burst;
   longint r_burst_addr;
 
@@ -250,9 +273,11 @@ module tb_intake;
     end else begin
       if (b_valid && b_ready) b_valid <= 1'b0;
       if ((!b_valid || b_ready) && (responses.size() != 0) && (responses[0].due <= cycle)) begin
-        b_burst = responses.pop_front();
+        burst_t next;
+        next = responses.pop_front();
+        b_burst <= next;
         b_valid <= 1'b1;
-        b_resp  <= b_burst.bad ? 2'b10 : 2'b00;
+        b_resp  <= next.bad ? 2'b10 : 2'b00;
       end
     end
   end
@@ -274,28 +299,28 @@ module tb_intake;
     int unsigned segments;
   } tag_model_t;
 
-  tag_model_t                model                [NUM_TAGS];
-  logic        [        7:0] expect_mem           [longint];
-  bit                        changed_q            [NUM_TAGS];
-  longint                    clear_from           [NUM_TAGS];
-  bit                        skip_content         [NUM_TAGS];
+  tag_model_t                      model                [NUM_TAGS];
+  logic        [         7:0]      expect_mem           [longint];
+  bit                              changed_q            [NUM_TAGS];
+  longint                          clear_from           [NUM_TAGS];
+  bit                              skip_content         [NUM_TAGS];
 
   // stream position of the segment in flight
-  bit                        in_segment = 0;
-  int unsigned               seg_tag;
-  int unsigned               seg_beat;
-  bit                        seg_dropping;
-  bit                        seg_new = 0;
+  bit                              in_segment = 0;
+  int unsigned                     seg_tag;
+  int unsigned                     seg_beat;
+  bit                              seg_dropping;
+  bit                              seg_new = 0;
 
   // first-beat rule of the previous cycle
-  logic       [NUM_TAGS-1:0][4:0] readers_prev;
-  bit                             offer_prev = 0;
-  bit                             allow_prev = 0;
-  bit                             idle_prev = 0;
+  logic        [NUM_TAGS-1:0][4:0] readers_prev;
+  bit                              offer_prev = 0;
+  bit                              allow_prev = 0;
+  bit                              idle_prev = 0;
 
-  logic        [NUM_ERR-1:0] expect_err;
-  logic        [        3:0] expect_err_tag;
-  bit                        expect_err_tag_valid;
+  logic        [ NUM_ERR-1:0]      expect_err;
+  logic        [         3:0]      expect_err_tag;
+  bit                              expect_err_tag_valid;
 
   function automatic int unsigned tag_of(input longint addr);
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -567,7 +592,7 @@ module tb_intake;
     for (int unsigned beat = 0; beat <= last_beat; beat++) begin
       @(negedge clk);
       while (stream_gaps && (draw(
-          4
+          STREAM_STIMULUS, 4
       ) == 0)) begin
         tvalid = 1'b0;
         @(negedge clk);
@@ -577,12 +602,12 @@ module tb_intake;
       tuser = 4'(t);
       tlast = (beat == last_beat);
       for (int lane = 0; lane < 8; lane++)
-      tdata[8*lane+:8] = 8'(int'(draw(2 * scale + 1)) - int'(scale));
-      @(posedge clk);
-      while (!tready && !abort_stream) @(posedge clk);
+      tdata[8*lane+:8] = 8'(int'(draw(STREAM_STIMULUS, 2 * scale + 1)) - int'(scale));
+      @(cb);
+      while (!cb.tready && !abort_stream) @(cb);
       if (abort_stream) break;
       if (beat == 0) first_cycle = offered;
-      last_cycle = cycle;
+      last_cycle = cb.cycle;
     end
     @(negedge clk);
     tvalid = 1'b0;
@@ -591,21 +616,22 @@ module tb_intake;
   task automatic wait_idle(input int unsigned t);
     int unsigned waited;
     waited = 0;
+    @(negedge clk);
     while (model[t].writing || in_segment || b_valid || (responses.size() != 0) || (writes.size() != 0)) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
       if (waited > 20000) begin
         fail($sformatf("tag %0d never finished", t));
         break;
       end
     end
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
   endtask
 
   task automatic expect_held(input int unsigned cycles);
     for (int unsigned i = 0; i < cycles; i++) begin
-      @(posedge clk);
-      if (tvalid && tready) fail("beat taken while it should be held");
+      @(cb);
+      if (tvalid && cb.tready) fail("beat taken while it should be held");
     end
   endtask
 
@@ -617,6 +643,7 @@ module tb_intake;
     longint first;
     longint last;
     int unsigned gen_before;
+    int unsigned reset_delay;
 
     tvalid  = 1'b0;
     tdata   = '0;
@@ -633,10 +660,13 @@ module tb_intake;
     end
     expect_err = '0;
     void'($value$plusargs("seed=%d", seed));
+    for (int stream = 0; stream < STREAM_COUNT; stream++) begin
+      random_state[stream] = seed ^ (32'h9E37_79B9 * (stream + 1));
+    end
 
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
 
     // overwrite at full rate
     arm(0, 32'h0001_0000, 1024, 0);
@@ -743,50 +773,56 @@ module tb_intake;
 
     // random traffic over several tags
     for (int t = 10; t < 16; t++)
-    arm(t, 32'h0010_0000 + 32'h3000 * t + 16 * draw(64), 1 + draw(2000), draw(2));
+    arm(t, 32'h0010_0000 + 32'h3000 * t + 16 * draw(STREAM_STIMULUS, 64), 1 + draw(
+        STREAM_STIMULUS, 2000), draw(STREAM_STIMULUS, 2));
     for (int i = 0; i < 40; i++) begin
       int unsigned t;
       int unsigned beats;
       int unsigned last_beat;
-      t     = 10 + draw(6);
+      t     = 10 + draw(STREAM_STIMULUS, 6);
       beats = (model[t].len + 7) / 8;
       case (draw(
-          10
+          STREAM_STIMULUS, 10
       ))
-        0:       last_beat = draw(beats);
-        1:       last_beat = beats + draw(3);
+        0:       last_beat = draw(STREAM_STIMULUS, beats);
+        1:       last_beat = beats + draw(STREAM_STIMULUS, 3);
         default: last_beat = beats - 1;
       endcase
-      if (draw(4) == 0) begin
+
+      // The holder keeps its own copy of the tag, because the loop moves on
+      // to the next one while it still waits.
+      if (draw(STREAM_STIMULUS, 4) == 0) begin
         fork
           begin
+            automatic int unsigned held = t;
             @(negedge clk);
-            readers[t] = 5'(1 + draw(3));
-            repeat (draw(30)) @(negedge clk);
-            readers[t] = '0;
+            readers[held] = 5'(1 + draw(STREAM_READERS, 3));
+            repeat (draw(STREAM_READERS, 30)) @(negedge clk);
+            readers[held] = '0;
           end
         join_none
       end
-      send(t, last_beat, 1 + draw(127), first, last);
-      if (draw(3) == 0) wait_idle(t);
-      if (model[t].error && (draw(2) == 0)) begin
+      send(t, last_beat, 1 + draw(STREAM_STIMULUS, 127), first, last);
+      if (draw(STREAM_STIMULUS, 3) == 0) wait_idle(t);
+      if (model[t].error && (draw(STREAM_STIMULUS, 2) == 0)) begin
         wait_idle(t);
         arm(t, model[t].addr, model[t].len, model[t].accumulate);
       end
     end
     for (int t = 10; t < 16; t++) wait_idle(t);
     readers = '0;
-    repeat (50) @(posedge clk);
+    repeat (50) @(negedge clk);
 
     // reset in mid-segment with the stream source and memory reset alike,
     // then a beat and an arm offered in the first cycle after reset ends
     stream_gaps = 0;
     slow_memory = 1;
     arm(12, 32'h0012_0000, 4000, 1);
+    reset_delay = 40 + draw(STREAM_STIMULUS, 100);
     fork
       send(12, 499, 100, first, last);
       begin
-        repeat (40 + draw(100)) @(negedge clk);
+        repeat (reset_delay) @(negedge clk);
         rst_n        = 1'b0;
         abort_stream = 1;
         repeat (2) @(negedge clk);
