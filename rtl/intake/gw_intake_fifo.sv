@@ -11,7 +11,6 @@ module gw_intake_fifo #(
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i,
 
     input logic             push_i,
     input logic [WIDTH-1:0] data_i,
@@ -62,12 +61,6 @@ module gw_intake_fifo #(
       pending_q   <= 1'b0;
       out_count_q <= '0;
       out_q       <= '0;
-    end else if (clear_i) begin
-      wr_ptr_q    <= '0;
-      rd_ptr_q    <= '0;
-      stored_q    <= '0;
-      pending_q   <= 1'b0;
-      out_count_q <= '0;
     end else begin
       if (push_i) wr_ptr_q <= wr_ptr_q + PTR_W'(1);
       if (fetch) rd_ptr_q <= rd_ptr_q + PTR_W'(1);

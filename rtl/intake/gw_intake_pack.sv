@@ -218,7 +218,6 @@ module gw_intake_pack #(
   ) u_read_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(1'b0),
       .push_i (mem_r_valid_i && mem_r_ready_o),
       .data_i (mem_r_i.data),
       .valid_o(read_valid),

@@ -69,7 +69,6 @@ module gw_intake_write #(
   ) u_data_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(1'b0),
       .push_i (beat_valid_i),
       .data_i ({beat_strb_i, beat_data_i}),
       .valid_o(data_valid),
