@@ -97,6 +97,9 @@ module gw_top #(
   // Interconnect
   // --------------------------------------------------------------------------
 
+  // reject queue entries of the result writer, sent as credits
+  localparam int unsigned RES_REJ_DEPTH = 4;
+
   // memory-port requesters
   logic       [NUM_REQ-1:0] req_ar_valid;
   logic       [NUM_REQ-1:0] req_ar_ready;
@@ -187,6 +190,7 @@ module gw_top #(
   logic                             res_job_valid;
   logic                             res_job_ready;
   res_job_t                         res_job;
+  logic                             res_rej_free;
   logic [NUM_CORES*JOB_SLOTS-1:0]   res_ctx_free;
   logic                             res_enc_free;
   res_events_t                      res_events;
@@ -333,8 +337,9 @@ module gw_top #(
   // --------------------------------------------------------------------------
 
   gw_sched #(
-    .NUM_CORES (NUM_CORES),
-    .LANES     (LANES)
+    .NUM_CORES  (NUM_CORES),
+    .LANES      (LANES),
+    .REJ_CREDITS(RES_REJ_DEPTH)
   ) u_sched (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
@@ -373,6 +378,7 @@ module gw_top #(
     .res_job_valid_o      (res_job_valid),
     .res_job_ready_i      (res_job_ready),
     .res_job_o            (res_job),
+    .res_rej_free_i       (res_rej_free),
     .res_ctx_free_i       (res_ctx_free),
     .res_enc_free_i       (res_enc_free)
   );
@@ -538,7 +544,8 @@ module gw_top #(
   // --------------------------------------------------------------------------
 
   gw_result #(
-    .NUM_CORES (NUM_CORES)
+    .NUM_CORES (NUM_CORES),
+    .REJ_DEPTH (RES_REJ_DEPTH)
   ) u_result (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -547,6 +554,7 @@ module gw_top #(
     .job_valid_i      (res_job_valid),
     .job_ready_o      (res_job_ready),
     .job_i            (res_job),
+    .rej_free_o       (res_rej_free),
     .ctx_free_o       (res_ctx_free),
     .enc_free_o       (res_enc_free),
     .core_done_i      (core_done),

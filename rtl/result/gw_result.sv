@@ -8,7 +8,8 @@ module gw_result
   import gw_pkg::*;
   import gw_result_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES
+    parameter int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES,
+    parameter int unsigned REJ_DEPTH = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +18,7 @@ module gw_result
     input logic job_valid_i,
     output logic job_ready_o,
     input gw_pkg::res_job_t job_i,
+    output logic rej_free_o,
     output logic [NUM_CORES*gw_pkg::JOB_SLOTS-1:0] ctx_free_o,
     output logic enc_free_o,
 
@@ -75,7 +77,6 @@ module gw_result
   localparam int unsigned SRC_W = $clog2(NUM_SRC);
   localparam int unsigned SRC_ENC = NUM_CTX;
   localparam int unsigned SRC_REJ = NUM_CTX + 1;
-  localparam int unsigned REJ_DEPTH = 4;
 
   typedef logic [CTX_W-1:0] ctx_idx_t;
   typedef logic [SRC_W-1:0] src_idx_t;
@@ -133,6 +134,7 @@ module gw_result
   logic                                   rej_empty;
   res_job_t                               rej_head;
   logic                                   rej_pop;
+  logic                                   rej_free_q;
   logic      [  NUM_CTX-1:0]              release_ctx;
   logic                                   release_enc;
   src_idx_t                               pick;
@@ -150,9 +152,8 @@ module gw_result
     end
   end
 
-  // Job records pass a register slice, so the ready towards the scheduler
-  // does not depend on the kind of the record it offers. An admission still
-  // in the slice already holds its context.
+  // Job records pass a register slice. An admission still in the slice
+  // already holds its context.
   gw_result_slice #(
       .NUM_CTX(NUM_CTX)
   ) u_job_slice (
@@ -168,7 +169,10 @@ module gw_result
       .enc_pending_o(enc_pending)
   );
 
-  assign job_ready = (job.kind != RES_REJECT) || !rej_full;
+  // Records are never held, because the core starts its job without waiting
+  // for the admission record. Rejects are sent only against a credit for a
+  // reject queue entry, which comes back as the entry leaves.
+  assign job_ready = 1'b1;
   assign take      = job_valid && job_ready;
   assign admit_ctx = ctx_idx_t'({job.core, job.slot});
   assign rej_push  = take && (job.kind == RES_REJECT);
@@ -536,6 +540,17 @@ module gw_result
     end
   end
 
+  // reject credit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rej_free_q <= 1'b0;
+    end else begin
+      rej_free_q <= rej_pop;
+    end
+  end
+
+  assign rej_free_o  = rej_free_q;
+
   assign release_ctx = task_done ? offer_ctx_q : '0;
   assign release_enc = task_done && offer_enc_q;
 
@@ -615,6 +630,8 @@ module gw_result
   `GW_ASSERT_NEVER(a_release_idle, task_done && !in_writer_q, clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_kind_known, job_valid_i && (job_i.kind == 2'd3), clk_i, rst_ni)
   `GW_ASSERT_HANDSHAKE(a_job_in, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_job_held, active_q && job_valid_i && !job_ready_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_reject_credit, rej_push && rej_full, clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_input_early,
                    !active_q && ((|core_res_valid_i) || (|core_pay_valid_i) || enc_res_valid_i),
                    clk_i, rst_ni)

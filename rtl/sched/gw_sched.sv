@@ -6,8 +6,9 @@ module gw_sched
   import gw_pkg::*;
   import gw_sched_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES,
-    parameter int unsigned LANES     = gw_cfg_pkg::LANES
+    parameter int unsigned NUM_CORES   = gw_cfg_pkg::NUM_CORES,
+    parameter int unsigned LANES       = gw_cfg_pkg::LANES,
+    parameter int unsigned REJ_CREDITS = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -60,6 +61,7 @@ module gw_sched
     output logic res_job_valid_o,
     input logic res_job_ready_i,
     output gw_pkg::res_job_t res_job_o,
+    input logic res_rej_free_i,
     input logic [NUM_CORES*gw_pkg::JOB_SLOTS-1:0] res_ctx_free_i,
     input logic res_enc_free_i
 );
@@ -157,6 +159,7 @@ module gw_sched
   logic                                                       rej_pop;
   logic         [POOL_IDX_W-1:0]                              rej_idx;
   logic         [ RES_PTR_W-1:0]                              res_room;
+  logic                                                       rej_room;
 
   // core and encoder queues
   logic         [ NUM_CORES-1:0][           1:0]              queue_push;
@@ -442,6 +445,7 @@ module gw_sched
       .res_ctx_free_i   (res_ctx_free_i),
       .res_enc_free_i   (res_enc_free_i),
       .res_room_i       (res_room),
+      .rej_room_i       (rej_room),
       .enc_owner_i      (enc_owner_q),
       .enc_owner_idx_i  (enc_owner_idx_q),
       .enc_sent_i       (enc_sent_q),
@@ -467,7 +471,8 @@ module gw_sched
   // ==========================================================================
 
   gw_sched_retire #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES  (NUM_CORES),
+      .REJ_CREDITS(REJ_CREDITS)
   ) u_retire (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -496,6 +501,8 @@ module gw_sched
       .enc_release_o  (enc_release),
       .pool_release_o (pool_release),
       .res_room_o     (res_room),
+      .rej_room_o     (rej_room),
+      .rej_free_i     (res_rej_free_i),
       .res_job_valid_o(res_job_valid_o),
       .res_job_ready_i(res_job_ready_i),
       .res_job_o      (res_job_o)

@@ -34,6 +34,7 @@ module gw_sched_admit
     input logic        [NUM_CORES*JOB_SLOTS-1:0]               res_ctx_free_i,
     input logic                                                res_enc_free_i,
     input logic        [          RES_PTR_W-1:0]               res_room_i,
+    input logic                                                rej_room_i,
     input logic                                                enc_owner_i,
     input logic        [         POOL_IDX_W-1:0]               enc_owner_idx_i,
     input logic                                                enc_sent_i,
@@ -100,7 +101,9 @@ module gw_sched_admit
     end
   end
 
-  assign cand_adm = (enable_i && !adm_busy && (res_room_i >= RES_PTR_W'(2))) ? adm_ready : '0;
+  // A commit may turn out late, so a pick also holds a reject credit.
+  assign cand_adm = (enable_i && !adm_busy && (res_room_i >= RES_PTR_W'(2)) && rej_room_i) ?
+      adm_ready : '0;
   assign grant_adm = pick_first(cand_adm, precedes_i);
   assign adm_pick = (grant_adm != '0);
   assign adm_pick_idx = onehot_index(grant_adm);

@@ -6,10 +6,11 @@ module gw_sched_retire
   import gw_pkg::*;
   import gw_sched_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES,
-    localparam int unsigned NUM_HALF  = NUM_CORES * HALVES,
-    localparam int unsigned NUM_SLOT  = NUM_CORES * JOB_SLOTS + 1,
-    localparam int unsigned RES_PTR_W = $clog2(RES_DEPTH) + 1
+    parameter  int unsigned NUM_CORES   = gw_cfg_pkg::NUM_CORES,
+    parameter  int unsigned REJ_CREDITS = 4,
+    localparam int unsigned NUM_HALF    = NUM_CORES * HALVES,
+    localparam int unsigned NUM_SLOT    = NUM_CORES * JOB_SLOTS + 1,
+    localparam int unsigned RES_PTR_W   = $clog2(RES_DEPTH) + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,6 +49,8 @@ module gw_sched_retire
 
     // result writer
     output logic     [RES_PTR_W-1:0] res_room_o,
+    output logic                     rej_room_o,
+    input  logic                     rej_free_i,
     output logic                     res_job_valid_o,
     input  logic                     res_job_ready_i,
     output res_job_t                 res_job_o
@@ -57,6 +60,7 @@ module gw_sched_retire
 
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
+  localparam int unsigned CREDIT_W = $clog2(REJ_CREDITS + 1);
 
   typedef logic [POOL_SIZE-1:0] pool_vec_t;
 
@@ -66,20 +70,24 @@ module gw_sched_retire
   logic      [ RES_PTR_W-1:0] res_room;
   logic      [           1:0] res_push;
   res_job_t  [           1:0] res_push_data;
+  logic      [  CREDIT_W-1:0] credit_q;
+  logic                       credit_take;
 
   // ==========================================================================
   // Rejection
   // ==========================================================================
 
-  // Two record slots stay free for the admission in flight, and no rejection
-  // leaves in the cycle of a commit, so at most two records enter per cycle.
+  // Two record slots and one reject credit stay free for the admission in
+  // flight, and no rejection leaves in the cycle of a commit, so at most two
+  // records enter per cycle.
   always_comb begin
     pool_vec_t rejecting;
     for (int i = 0; i < POOL_SIZE; i++) rejecting[i] = (state_i[i] == ENT_REJECT);
     rej_onehot = lowest_set(rejecting);
   end
 
-  assign rej_pop = (rej_onehot != '0) && !commit_valid_i && (res_room >= RES_PTR_W'(3));
+  assign rej_pop = (rej_onehot != '0) && !commit_valid_i && (res_room >= RES_PTR_W'(3)) &&
+                   (credit_q >= CREDIT_W'(2));
   assign rej_idx = onehot_index(rej_onehot);
 
   // resources given back by a rejection or a late admission
@@ -200,7 +208,23 @@ module gw_sched_retire
       .res_job_o      (res_job_o)
   );
 
-  assign res_room_o = res_room;
+  assign res_room_o  = res_room;
+
+  // Reject credits
+  // The result writer holds every reject it is sent in its own queue, which
+  // keeps admission records from waiting behind a reject while the core
+  // already runs their job.
+  assign credit_take = rej_pop || (commit_valid_i && commit_late_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CREDIT_W'(REJ_CREDITS);
+    end else begin
+      credit_q <= credit_q - CREDIT_W'(credit_take) + CREDIT_W'(rej_free_i);
+    end
+  end
+
+  assign rej_room_o = (credit_q != '0);
 
   // ==========================================================================
   // Assertions
@@ -210,5 +234,8 @@ module gw_sched_retire
   `GW_ASSERT(sched_release_once, (rej_pop && commit_valid_i) |-> (rej_idx != adm_idx_i), clk_i,
              rst_ni)
   `GW_ASSERT_KNOWN(sched_res_valid_known, res_job_valid_o, clk_i, rst_ni)
+  `GW_ASSERT(sched_credit_held, credit_take |-> (credit_q != '0), clk_i, rst_ni)
+  `GW_ASSERT(sched_credit_bound, rej_free_i |-> (credit_q < CREDIT_W'(REJ_CREDITS)), clk_i, rst_ni)
+  `GW_ASSERT(sched_records_drain, res_job_valid_o |-> res_job_ready_i, clk_i, rst_ni)
 
 endmodule

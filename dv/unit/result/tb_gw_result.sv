@@ -9,6 +9,7 @@ module tb_gw_result;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned NCORES = gw_cfg_pkg::NUM_CORES;
   localparam int unsigned NCTX = NCORES * JOB_SLOTS;
+  localparam int unsigned REJ_DEPTH = 4;
   localparam int unsigned PAY_BEATS = gw_cfg_pkg::NMAX_DEC / MEM_DATA_W;
   localparam logic [31:0] CPL_BASE = 32'h0080_0000;
   localparam logic [31:0] RES_BASE = 32'h0100_0000;
@@ -50,6 +51,7 @@ module tb_gw_result;
   logic                                         job_valid;
   logic                                         job_ready;
   res_job_t                                     job;
+  logic                                         rej_free;
   logic        [      NCTX-1:0]                 ctx_free;
   logic                                         enc_free;
   logic        [    NCORES-1:0]                 core_done;
@@ -88,7 +90,9 @@ module tb_gw_result;
   logic                                         irq_err_set;
   logic                                         idle;
 
-  gw_result u_dut (
+  gw_result #(
+      .REJ_DEPTH(REJ_DEPTH)
+  ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .cycle_count_i   (cycle),
@@ -96,6 +100,7 @@ module tb_gw_result;
       .job_valid_i     (job_valid),
       .job_ready_o     (job_ready),
       .job_i           (job),
+      .rej_free_o      (rej_free),
       .ctx_free_o      (ctx_free),
       .enc_free_o      (enc_free),
       .core_done_i     (core_done),
@@ -406,7 +411,8 @@ module tb_gw_result;
           core_res[core]       <= header;
           core_res_valid[core] <= 1'b1;
           @(posedge clk);
-          if (!core_res_ready[core]) fail("core result header not taken at once");
+          // a reset asserted in this cycle refuses the header
+          if (!core_res_ready[core] && rst_n) fail("core result header not taken at once");
           core_res_valid[core] <= 1'b0;
           beats = (bits.size() + MEM_DATA_W - 1) / MEM_DATA_W;
           for (int unsigned beat = 0; beat < beats && era == reset_era; beat++) begin
@@ -414,7 +420,7 @@ module tb_gw_result;
             core_pay_data[core]  <= beat_of(bits, beat);
             core_pay_last[core]  <= (beat == beats - 1);
             @(posedge clk);
-            if (!core_pay_ready[core]) fail("payload beat not taken at once");
+            if (!core_pay_ready[core] && rst_n) fail("payload beat not taken at once");
             if (beat == beats - 1 || $urandom_range(3) == 0) begin
               core_pay_valid[core] <= 1'b0;
               if (beat != beats - 1) @(posedge clk);
@@ -465,6 +471,14 @@ module tb_gw_result;
   task automatic port_give();
     port_busy = 0;
   endtask
+
+  // Reject credits, as the scheduler keeps them. A reject waits for its
+  // credit before it takes the port, so records behind it go on.
+  int rej_credits;
+
+  always @(posedge clk) begin
+    if (rst_n && rej_free) rej_credits++;
+  end
 
   task automatic send(input res_job_t value);
     job_valid <= 1'b1;
@@ -628,6 +642,8 @@ module tb_gw_result;
     value           = base_job(id);
     value.kind      = RES_REJECT;
     value.status    = status;
+    while (rej_credits == 0) @(posedge clk);
+    rej_credits--;
     port_take();
     send(value);
     port_give();
@@ -833,6 +849,7 @@ module tb_gw_result;
     errors      = 0;
     next_job_id = 1;
     port_busy   = 0;
+    rej_credits = REJ_DEPTH;
     foreach (core_last_finish[core]) core_last_finish[core] = 0;
     stall_pct = 20;
     void'($value$plusargs("stall=%d", stall_pct));
@@ -885,7 +902,7 @@ module tb_gw_result;
     fork
       for (int index = 0; index < 6; index++)
       run_decode(index % NCORES, (index / NCORES) % 2, JOB_DEC_DCI, 64, 0);
-      repeat (3) run_reject(ST_DEADLINE);
+      repeat (REJ_DEPTH + 2) run_reject(ST_DEADLINE);
     join_none
     repeat (3000) @(posedge clk);
     if (((32'(cpl_prod) + 1) % ring_size) != host_cons) fail("completion ring did not fill");
@@ -968,6 +985,7 @@ module tb_gw_result;
     rst_n <= 1'b0;
     @(posedge clk);
     reset_era++;
+    rej_credits = REJ_DEPTH;
     aw_queue.delete();
     b_queue.delete();
     w_beat = 0;

@@ -116,6 +116,7 @@ module tb_sched;
   logic res_valid;
   logic res_ready;
   res_job_t res;
+  logic rej_free;
   logic [NUM_CORES*JOB_SLOTS-1:0] ctx_free;
   logic enc_free;
 
@@ -157,6 +158,7 @@ module tb_sched;
       .res_job_valid_o     (res_valid),
       .res_job_ready_i     (res_ready),
       .res_job_o           (res),
+      .res_rej_free_i      (rej_free),
       .res_ctx_free_i      (ctx_free),
       .res_enc_free_i      (enc_free)
   );
@@ -526,6 +528,12 @@ module tb_sched;
     entry.slot        = record.slot;
     expected_start[unit].push_back(entry);
   endtask
+
+  // The result writer here empties its reject queue at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rej_free <= 1'b0;
+    else rej_free <= res_valid && res_ready && (res.kind == RES_REJECT);
+  end
 
   always @(negedge clk) begin
     if (rst_n && res_valid && res_ready) begin
