@@ -1179,6 +1179,12 @@ The following table gives the effect of every error.
 A full completion ring stalls the result writer, which holds its result
 slots and so stops admission. Nothing is dropped.
 
+The records of rejected jobs wait for the result writer in a queue of four
+entries. One entry is kept for the DEADLINE record that an admission in
+progress can still produce. While the other three are taken, a rejected job
+keeps its pool entry, and while all four are taken, no job is admitted. The
+record of an admitted job never waits behind a rejected one.
+
 Rate recovery reads one job ahead. It issues the reads of the next job as
 soon as the current job's reads are out, on the same read ID, so the beats
 of the two jobs return in read order and a beat belongs to the oldest job
