@@ -302,8 +302,8 @@ Every unit meets the goal, and all 128 plan cover points were hit at their
 place. The target still fails, because ``intake_seed3`` and
 ``intake_smallcell`` fail in their coverage images while they pass in
 ``make test`` (section 6). The three recovery rate tests and
-``top_cover_result_backpressure`` are known issues of their test lists and
-are listed apart.
+``top_cover_result_backpressure`` were known issues of their test lists
+when coverage was measured, and are listed apart.
 
 The new tests are the following. Their expected values come from the
 model (decodes and encodes) and from the register rules of the interface
@@ -322,9 +322,9 @@ specification (section 4.4).
      - TAG_CFG writes with byte lanes 0 or 3 alone
    * - ``top_cover_ring_off_full_slot`` (both builds)
      - A ring enable cleared while a fetched descriptor waits for the pool
-   * - ``top_cover_result_backpressure``
+   * - ``top_cover_result_backpressure`` (both builds)
      - Rejected descriptors between short decodes at 95 % write
-       backpressure, which fails on a gw_result assertion (section 6)
+       backpressure
    * - ``core_handset_spc_lists``
      - SPC decodes drawn at L = 3, 5, 6 and 7
 
