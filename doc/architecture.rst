@@ -344,7 +344,7 @@ are cut as follows.
      - Two-entry register slice per requester and channel, whose ready is a flop
      - 1 cycle per request
    * - Job records from gw_sched into gw_result
-     - Two-entry register slice that takes a record in every cycle. Rejects
+     - Register stage that takes a record in every cycle. Rejects
        leave gw_sched only against a credit for gw_result's reject queue,
        which is returned from a flop
      - 1 cycle per record

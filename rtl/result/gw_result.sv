@@ -123,7 +123,6 @@ module gw_result
   status_e                                enc_status_q;
 
   logic                                   job_valid;
-  logic                                   job_ready;
   res_job_t                               job;
   logic      [  NUM_CTX-1:0]              ctx_pending;
   logic                                   enc_pending;
@@ -152,7 +151,7 @@ module gw_result
     end
   end
 
-  // Job records pass a register slice. An admission still in the slice
+  // Job records pass a register stage. An admission still in the stage
   // already holds its context.
   gw_result_slice #(
       .NUM_CTX(NUM_CTX)
@@ -163,7 +162,6 @@ module gw_result
       .in_ready_o   (job_ready_o),
       .in_i         (job_i),
       .out_valid_o  (job_valid),
-      .out_ready_i  (job_ready),
       .out_o        (job),
       .ctx_pending_o(ctx_pending),
       .enc_pending_o(enc_pending)
@@ -172,8 +170,7 @@ module gw_result
   // Records are never held, because the core starts its job without waiting
   // for the admission record. Rejects are sent only against a credit for a
   // reject queue entry, which comes back as the entry leaves.
-  assign job_ready = 1'b1;
-  assign take      = job_valid && job_ready;
+  assign take      = job_valid;
   assign admit_ctx = ctx_idx_t'({job.core, job.slot});
   assign rej_push  = take && (job.kind == RES_REJECT);
 
