@@ -1179,6 +1179,12 @@ The following table gives the effect of every error.
 A full completion ring stalls the result writer, which holds its result
 slots and so stops admission. Nothing is dropped.
 
+The records of rejected jobs wait for the result writer in a queue of four
+entries. One entry is kept for the DEADLINE record that an admission in
+progress can still produce. While the other three are taken, a rejected job
+keeps its pool entry, and while all four are taken, no job is admitted. The
+record of an admitted job never waits behind a rejected one.
+
 Rate recovery reads up to four jobs ahead. It accepts up to four requests
 behind the job that loads and issues the reads of each as soon as the reads
 of the one before it are out, all on one read ID, so the beats return in
