@@ -252,7 +252,7 @@ class Scenario:
 
     def decode(self, job_type, a, e, list_size=8, ring=0, llrs=None, rntis=(), shift=0, tag=None, gen=0,
                deadline=FAR_DEADLINE, relative=True, kick=True, status=None, in_addr=None, snr_db=4.0, flags=0,
-               bound=0, rnti_count=None, result_addr=None, post=True, before_post=None):
+               bound=0, rnti_count=None, result_addr=None, post=True, before_post=None, alternatives=()):
         job_id = self.job_id()
         if job_type == DEC_DCI and not rntis:
             rntis = (int(self.rng.integers(1, 0xFFF0)),)
@@ -277,6 +277,8 @@ class Scenario:
             extra = FLAG_FIELDS | (FLAG_SEGMENT if code["segmented"] else 0)
             self.expect(job_id, result["status"], extra | flags, result, result["cycles"], bound,
                         bits=np.asarray(result["payload"], dtype=np.uint8))
+            if alternatives:
+                self.alternatives(job_id, job_type, llrs, a, e, list_size, rntis, shift, result, alternatives)
         else:
             self.expect(job_id, status, flags, bound=bound)
         if before_post:
@@ -284,6 +286,34 @@ class Scenario:
         if post:
             self.post(ring, words, relative, kick)
         return job_id, words
+
+    def alternatives(self, job_id, job_type, llrs, a, e, list_size, rntis, shift, main, settings):
+        # results under other shortcut enables, each segment on its own
+        from gwmodel import decoder
+        code = gwparams.code_params(job_type, a, e)
+        runs = [main] + [decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, list_size, list(rntis),
+                                        llr_shift=shift, shortcuts=setting) for setting in settings]
+        if code["segmented"]:
+            picks = [(first["segments"][0], second["segments"][1])
+                     for i, first in enumerate(runs) for j, second in enumerate(runs) if (i, j) != (0, 0)]
+        else:
+            picks = [(run["segments"][0],) for run in runs[1:]]
+        emitted = set()
+        for pieces in picks:
+            first = pieces[0]
+            status, payload = int(first["status"]), np.asarray(first["payload"], dtype=np.uint8)
+            metric2 = gap2 = cycles2 = 0
+            if code["segmented"]:
+                second = pieces[1]
+                both_ok = all(int(piece["status"]) == ST_OK for piece in pieces)
+                status = ST_OK if both_ok else ST_CRC_FAIL
+                payload = np.concatenate([payload[code["filler"]:], np.asarray(second["payload"], dtype=np.uint8)])
+                metric2, gap2, cycles2 = int(second["metric"]), int(second["gap"]), int(second["cycles"])
+            fields = (status, int(first["rnti_idx"]), int(first["metric"]), int(first["gap"]) & 0xFFFF,
+                      int(first["cycles"]), metric2, gap2 & 0xFFFF, cycles2, len(payload), *pack_bits(payload))
+            if fields not in emitted:
+                emitted.add(fields)
+                self.emit("alt", job_id, *fields)
 
     def encode(self, job_type, a, e, ring=0, rnti=0, deadline=FAR_DEADLINE, relative=True, kick=True, status=None,
                payload=None, out_offset=0, flags=0, before_post=None):
@@ -2124,6 +2154,351 @@ def scenario_stream_reader_race(sc):
     sc.finish()
 
 
+# ----------------------------------------------------------------------------
+# SPC shortcut at the top level
+# ----------------------------------------------------------------------------
+
+SPC_ON = (True, True, True, True)
+NO_SHORTCUTS = (False, False, False, False)
+
+
+def enable_settings():
+    """All 16 settings of CTRL bits 1 to 4, bit 1 (Rate-0) as the lowest."""
+    return [tuple(bool(value >> bit & 1) for bit in range(4)) for value in range(16)]
+
+
+def gray_order():
+    settings = enable_settings()
+    return [settings[value ^ (value >> 1)] for value in range(16)]
+
+
+def spc_sizes(job_type, a, e, shortcuts=SPC_ON):
+    """Leaf counts of the SPC nodes that the decode takes as shortcuts."""
+    from gwmodel import construct
+    code = construct.build(job_type, a, e, shortcuts)
+    sizes = []
+    for v in range(2, 2 * code.n_size):
+        if code.node[v] != construct.NODE_SPC:
+            continue
+        parent = v // 2
+        while parent >= 1 and code.node[parent] == construct.NODE_ORD:
+            parent //= 2
+        if parent == 0:
+            sizes.append(code.n_size >> (v.bit_length() - 1))
+    return sorted(sizes)
+
+
+def spc_code(sc, job_type, n_log2, a_range, e_range, min_size=4, tries=6000):
+    for _ in range(tries):
+        a = int(sc.rng.integers(a_range[0], a_range[1] + 1))
+        e = int(sc.rng.integers(e_range[0], e_range[1] + 1))
+        if not gwparams.fields_ok(job_type, a, e, 1, 1, sc.build):
+            continue
+        if gwparams.code_params(job_type, a, e)["n_log2"] != n_log2:
+            continue
+        sizes = spc_sizes(job_type, a, e)
+        if sizes and sizes[-1] >= min_size:
+            return a, e
+    raise RuntimeError(f"no code of type {job_type} with N = 2^{n_log2} and an SPC shortcut of {min_size} leaves")
+
+
+def spc_decode_code(sc, n_log2):
+    if sc.build == "handset":
+        return DEC_DCI, *spc_code(sc, DEC_DCI, n_log2, (12, 140), (1 << (n_log2 - 1), min(2 << n_log2, 1728)))
+    return DEC_UCI, *spc_code(sc, DEC_UCI, n_log2, (12, 359), (1 << (n_log2 - 1), min(2 << n_log2, 1087)))
+
+
+def spc_decode(sc, job_type, a, e, list_size, ring, snr_db=None, **extra):
+    """Decode with a random SNR, and a random RNTI list for DCI of which one entry is usually sent."""
+    snr_db = float(sc.rng.choice([0.0, 2.0, 4.0, 8.0])) if snr_db is None else snr_db
+    if job_type == DEC_DCI:
+        rntis = [int(x) for x in sc.rng.integers(1, 0xFFFF, int(sc.rng.integers(1, 5)))]
+        sent = rntis[int(sc.rng.integers(0, len(rntis)))] if sc.rng.random() < 0.8 else 0x1234
+        _, llrs = sc.noisy_job(DEC_DCI, a, e, snr_db, rnti=sent)
+        return sc.decode(job_type, a, e, list_size, ring, llrs=llrs, rntis=rntis, **extra)
+    return sc.decode(job_type, a, e, list_size, ring, snr_db=snr_db, **extra)
+
+
+def switch_job(sc, alternatives):
+    """One job of the enable-switch traffic: any decode type, segmented UCI or an encode."""
+    pick = sc.rng.random()
+    ring = int(sc.rng.integers(0, 4))
+    list_size = int(sc.rng.integers(1, 9))
+    if pick < 0.1:
+        return random_encode(sc, ring=ring)
+    if sc.build == "handset":
+        if pick < 0.25:
+            return sc.decode(DEC_PBCH, 32, 864, list_size, ring, snr_db=float(sc.rng.choice([0.0, 3.0])),
+                             alternatives=alternatives)
+        job_type, a, e = spc_decode_code(sc, int(sc.rng.integers(6, 10)))
+    elif pick < 0.25:
+        a, e = [(360, 1088), (401, 1300), (500, 2000), (1013, 2200), (1706, 4000)][int(sc.rng.integers(0, 5))]
+        job_type = DEC_UCI
+    elif pick < 0.35:
+        job_type, a, e = DEC_UCI, *spc_code(sc, DEC_UCI, 7, (12, 19), (70, 160))
+    else:
+        job_type, a, e = spc_decode_code(sc, int(sc.rng.integers(5, 11)))
+    return spc_decode(sc, job_type, a, e, list_size, ring, alternatives=alternatives)
+
+
+def scenario_spc_ctrl_switch(sc):
+    # CTRL bits 1 to 4 apply to jobs constructed after the write. A job
+    # posted before a write may be constructed on either side of it, so
+    # it is checked against the model under both settings, and jobs
+    # posted after the write's response only against the new one.
+    sc.start()
+    sc.emit("bp", 10, 10, 10, 10, 10)
+    order = gray_order()
+    shuffled = enable_settings()
+    sc.rng.shuffle(shuffled)
+    order += shuffled
+    sc.shortcuts = order[0]
+    sc.setup(shortcuts=order[0])
+    for step, setting in enumerate(order):
+        sc.shortcuts = setting
+        sc.comment(f"step {step}: shortcut enables {''.join(str(int(flag)) for flag in setting)} (Rate-0 first)")
+        sc.wr(REG_CTRL, sc.ctrl_value())
+        following = order[step + 1] if step % 2 == 0 and step + 1 < len(order) else None
+        for _ in range(int(sc.rng.integers(4, 8))):
+            switch_job(sc, [following] if following else ())
+        if following:
+            sc.wait(int(sc.rng.integers(0, 400)))
+        else:
+            sc.done()
+    sc.shortcuts = order[-1]
+    sc.done()
+    sc.emit("altsummary")
+    sc.rd(REG_CTRL, sc.ctrl_value())
+    sc.finish()
+
+
+def scenario_spc_features(sc):
+    sc.start()
+    sc.setup(shortcuts=SPC_ON)
+    if sc.build == "handset":
+        sizes, job_type = range(6, 10), DEC_DCI
+    else:
+        sizes, job_type = range(5, 11), DEC_UCI
+    sc.comment("every N with an SPC shortcut, L = 1 to 8")
+    for n_log2 in sizes:
+        for list_size in range(1, 9):
+            jt, a, e = spc_decode_code(sc, n_log2)
+            spc_decode(sc, jt, a, e, list_size, list_size % 4)
+    if sc.build == "handset":
+        a, e = spc_code(sc, DEC_DCI, 8, (100, 140), (200, 260), min_size=32)
+        sc.comment(f"32-leaf SPC shortcut, DCI A={a} E={e}")
+        for list_size in (1, 2, 5, 8):
+            spc_decode(sc, DEC_DCI, a, e, list_size, 1)
+    else:
+        sc.comment("parity-check payloads with SPC shortcuts after the last PC bit")
+        for list_size in range(1, 9):
+            a, e = spc_code(sc, DEC_UCI, int(sc.rng.integers(7, 9)), (12, 19), (70, 250))
+            spc_decode(sc, DEC_UCI, a, e, list_size, 0, snr_db=float(sc.rng.choice([1.0, 3.0, 6.0])))
+        sc.comment("segmented payloads, odd A carries a filler bit")
+        for list_size, (a, e) in zip((1, 2, 3, 4, 5, 6, 7, 8),
+                                     ((360, 1088), (401, 1300), (500, 2000), (1013, 2200), (1706, 4000),
+                                      (361, 1500), (777, 1800), (1500, 3000))):
+            if not spc_sizes(DEC_UCI, a, e):
+                raise RuntimeError(f"segmented A={a} E={e} has no SPC shortcut")
+            sc.decode(DEC_UCI, a, e, list_size, 2, snr_db=float(sc.rng.choice([2.0, 4.0])))
+        sc.comment("64-leaf SPC shortcuts at N = 1024")
+        for list_size in (1, 4, 8):
+            sc.decode(DEC_UCI, 501, 1024, list_size, 3, snr_db=3.0)
+    sc.comment("every path fails CRC")
+    fail_cases = (((DEC_DCI, 60, 400), (DEC_DCI, 40, 200), (DEC_PBCH, 32, 864)) if sc.build == "handset" else
+                  ((DEC_UCI, 100, 400), (DEC_UCI, 40, 1000), (DEC_UCI, 12, 100), (DEC_UCI, 500, 2000)))
+    for jt, a, e in fail_cases:
+        if not spc_sizes(jt, a, e):
+            raise RuntimeError(f"type {jt} A={a} E={e} has no SPC shortcut")
+        rntis = (0x1A01, 0x2B02) if jt == DEC_DCI else ()
+        for list_size in (1, 3, 8):
+            for _ in range(50):
+                llrs = noise_llrs(sc, e) if sc.rng.random() < 0.5 else sc.noisy_job(jt, a, e, 6.0, rnti=0x7777)[1]
+                if expect_model(sc, jt, llrs, a, e, list_size, rntis, ST_CRC_FAIL):
+                    break
+            else:
+                raise RuntimeError("noise keeps passing CRC in the model")
+            sc.decode(jt, a, e, list_size, 1, llrs=llrs, rntis=rntis)
+    sc.done()
+    spc_combining(sc)
+    sc.finish()
+
+
+def spc_combining(sc):
+    # soft combining in accumulate mode: PBCH over SS blocks in the handset
+    # build, a repeated UCI transmission in the small-cell build
+    tag = 2
+    job_type, a, e = (DEC_PBCH, 32, 864) if sc.build == "handset" else (DEC_UCI, 100, 700)
+    if not spc_sizes(job_type, a, e):
+        raise RuntimeError("combining code has no SPC shortcut")
+    buffer = sc.arm(tag, e, accumulate=True)
+    sc.emit("zero", buffer, e)
+    payload = sc.rng.integers(0, 2, a)
+    _, bits = sc.codeword(job_type, a, e, payload=payload)
+    contents = np.zeros(e, dtype=np.int8)
+    for block in range(1, 4):
+        received = sc.channel(bits, -3.0, 12.0)
+        contents = accumulate(contents, received)
+        sc.comment(f"block {block} accumulated into generation {block}")
+        for list_size in (1, 4, 8):
+            sc.decode(job_type, a, e, list_size, block % 4, llrs=contents, tag=tag, gen=block, in_addr=buffer)
+        sc.stream(100 + block, tag, received)
+        sc.emit("swait", 300000)
+    sc.done()
+
+
+def scenario_spc_deadline(sc):
+    # The reference job gives the post-to-finish time of an idle block with
+    # fixed memory latency. The register port's random AW and W order moves
+    # a repeat of the same job by a few cycles, so probes are placed at
+    # least JITTER cycles away from the limit wherever the outcome is fixed.
+    from gwmodel import decoder
+    jitter = 4
+    sc.start()
+    sc.emit("lat", 0xFFFFFFFF, 6, 6)
+    sc.emit("cfg", "irqwait", 0x7FFFFFFF)
+    sc.setup(shortcuts=SPC_ON)
+    spc_off = (True, True, True, False)
+    if sc.build == "handset":
+        cases = [(DEC_DCI, 140, 864, 8), (DEC_PBCH, 32, 864, 4), (DEC_DCI, 40, 200, 1)]
+    else:
+        cases = [(DEC_UCI, 501, 1024, 8), (DEC_UCI, 100, 400, 2), (DEC_UCI, 400, 1200, 8), (DEC_UCI, 20, 64, 1)]
+    for job_type, a, e, list_size in cases:
+        rntis = (0x4321,) if job_type == DEC_DCI else ()
+        _, llrs = sc.noisy_job(job_type, a, e, 6.0, rnti=rntis[0] if rntis else 0)
+        on = decoder.decode_cycles(job_type, a, e, SPC_ON)
+        off = decoder.decode_cycles(job_type, a, e, spc_off)
+        if off - on <= 2 * jitter or not spc_sizes(job_type, a, e):
+            raise RuntimeError(f"type {job_type} A={a} E={e}: SPC saves too few cycles")
+        in_addr = sc.alloc(max(e, 16))
+        sc.mem(in_addr, pack_bytes(llrs))
+        sc.comment(f"type {job_type} A={a} E={e} L={list_size}: D = {on} with SPC, {off} without")
+
+        def settle():
+            # the consumer's register writes after a completion would delay the next kick
+            sc.done()
+            sc.wait(300)
+
+        def probe(setting, ref, delta, status, may_miss=False):
+            sc.shortcuts = setting
+            job_id, words = sc.decode(job_type, a, e, list_size, 0, llrs=llrs, rntis=rntis, in_addr=in_addr,
+                                      post=False, status=status)
+            if may_miss:
+                sc.emit("alt", job_id, ST_DEADLINE, 0, 0, 0, 0, 0, 0, 0, 0)
+            sc.emit("postrel", 0, ref, delta & 0xFFFFFFFF, *words)
+            settle()
+            return job_id
+
+        refs = {}
+        for name, setting in (("on", SPC_ON), ("off", spc_off)):
+            sc.shortcuts = setting
+            sc.wr(REG_CTRL, sc.ctrl_value())
+            sc.wait(300)
+            refs[name], _ = sc.decode(job_type, a, e, list_size, 0, llrs=llrs, rntis=rntis, in_addr=in_addr)
+            settle()
+            sc.comment(f"SPC {name}: admitted {jitter} cycles past the limit, either way at it, rejected below")
+            sc.emit("slack", probe(setting, refs[name], jitter, None), 0, 2 * jitter)
+            for delta in (0, 1, 2):
+                sc.emit("slack", probe(setting, refs[name], delta, None, may_miss=True), 0, delta + jitter)
+            probe(setting, refs[name], -jitter - 1, ST_DEADLINE)
+        sc.comment("the SPC decode's deadline is out of reach without SPC")
+        probe(spc_off, refs["on"], jitter, ST_DEADLINE)
+        probe(spc_off, refs["on"], off - on - 2 * jitter - 1, ST_DEADLINE)
+        sc.shortcuts = SPC_ON
+        sc.wr(REG_CTRL, sc.ctrl_value())
+        sc.wait(300)
+        sc.emit("slack", probe(SPC_ON, refs["on"], jitter, None), 0, 2 * jitter)
+    sc.emit("altsummary")
+    sc.rd(REG_CNT["MISS"], 0)
+    sc.finish()
+
+
+def spc_traffic(sc, tag, count):
+    length = 864 if sc.build == "handset" else 1000
+    buffer = sc.arm(tag, length)
+    job_type, a = (DEC_PBCH, 32) if sc.build == "handset" else (DEC_UCI, 100)
+    _, llrs = sc.noisy_job(job_type, a, length)
+    gen = sc.generation.get(tag, 0) + 1
+    sc.decode(job_type, a, length, 8, 0, llrs=llrs, tag=tag, gen=gen, in_addr=buffer)
+    sc.stream(sc.next_job, tag, llrs, gap=30)
+    for _ in range(count):
+        long_decode(sc, ring=int(sc.rng.integers(0, 4)))
+        jt, a, e = spc_decode_code(sc, int(sc.rng.integers(6, 10)))
+        spc_decode(sc, jt, a, e, int(sc.rng.integers(1, 9)), int(sc.rng.integers(0, 4)))
+    random_encode(sc)
+
+
+def scenario_spc_reset(sc):
+    # Odd rounds write CTRL in the first cycle after reset (the four
+    # shortcut enables, block disabled, so the rings can be programmed) and
+    # read it back. Even rounds read ID first, check that CTRL is zero and
+    # run the next jobs with every shortcut enable clear.
+    sc.start()
+    sc.emit("bp", 10, 10, 10, 10, 10)
+    sc.setup(shortcuts=SPC_ON)
+    events = [(EV_NOW, 0), (EV_R, None), (EV_B, None), (EV_S_INNER, None), (EV_R_INNER, None), (EV_NOW, 0),
+              (EV_AW, None), (EV_W_INNER, None)]
+    for round_index, (event, nth) in enumerate(events):
+        sc.shortcuts = SPC_ON
+        busy = REG_CNT["BUSY0"] if round_index % 2 else REG_CNT["BUSY1"]
+        sc.wr(busy, 0)
+        spc_traffic(sc, 1, 3)
+        if event == EV_NOW:
+            sc.poll(busy, 0, equal=False)
+            sc.wait(int(sc.rng.integers(0, 600)))
+            sc.rd(REG_STATUS, 0, 0x10)
+        nth = int(sc.rng.integers(1, 12)) if nth is None else nth
+        hold = int(sc.rng.integers(1, 8))
+        first_write = round_index % 2 == 1
+        if first_write:
+            sc.emit("resetw", event, nth, hold, REG_CTRL, 0x1E)
+            sc.generation = {}
+            sc.rd(REG_CTRL, 0x1E)
+        else:
+            sc.reset(event, nth, hold)
+            sc.rd(REG_CTRL, 0)
+        sc.rd(REG_STATUS, 0x10, 0x1F1F)
+        sc.rd(tag_reg(1, TAG_STATE), 0)
+        sc.rd(REG_ERR_STATUS, 0)
+        if first_write:
+            sc.shortcuts = SPC_ON
+            sc.setup(shortcuts=SPC_ON)
+            sc.rd(REG_CTRL, sc.ctrl_value())
+        else:
+            sc.shortcuts = NO_SHORTCUTS
+            sc.setup(shortcuts=NO_SHORTCUTS)
+        spc_traffic(sc, 1, 2)
+        sc.done()
+    sc.finish()
+
+
+def scenario_spc_random(sc):
+    # SPC on, the other three enables drawn per seed
+    sc.start(near_wrap=bool(sc.rng.random() < 0.3))
+    gaps = [int(x) for x in sc.rng.integers(0, 35, 5)]
+    sc.emit("bp", *gaps)
+    sc.emit("cfg", "litebp", int(sc.rng.integers(0, 30)))
+    setting = tuple(bool(x) for x in sc.rng.integers(0, 2, 3)) + (True,)
+    sc.comment(f"shortcut enables {''.join(str(int(flag)) for flag in setting)} (Rate-0 first)")
+    sc.setup(shortcuts=setting, coalesce=int(sc.rng.integers(1, 5)))
+    tag = int(sc.rng.integers(0, 16))
+    length = 864 if sc.build == "handset" else 1000
+    buffer = sc.arm(tag, length)
+    for round_index in range(4):
+        for _ in range(int(sc.rng.integers(6, 12))):
+            switch_job(sc, ())
+        job_type, a = (DEC_PBCH, 32) if sc.build == "handset" else (DEC_UCI, int(sc.rng.integers(20, 300)))
+        _, llrs = sc.noisy_job(job_type, a, length, float(sc.rng.choice([1.0, 4.0])))
+        gen = sc.generation.get(tag, 0) + 1
+        sc.decode(job_type, a, length, int(sc.rng.integers(1, 9)), int(sc.rng.integers(0, 4)), llrs=llrs, tag=tag,
+                  gen=gen, in_addr=buffer)
+        sc.stream(sc.next_job, tag, llrs, gap=int(sc.rng.integers(0, 40)))
+        sc.emit("swait", 400000)
+        if round_index % 2:
+            sc.done()
+    sc.finish()
+
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -2173,6 +2548,11 @@ SCENARIOS = {
     "stream_two_tags":       scenario_stream_two_tags,
     "stream_arm_next_cycle": scenario_stream_arm_next_cycle,
     "stream_reader_race":    scenario_stream_reader_race,
+    "spc_ctrl_switch":       scenario_spc_ctrl_switch,
+    "spc_features":          scenario_spc_features,
+    "spc_deadline":          scenario_spc_deadline,
+    "spc_reset":             scenario_spc_reset,
+    "spc_random":            scenario_spc_random,
 }
 
 

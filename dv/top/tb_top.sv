@@ -284,6 +284,23 @@ module tb_top;
 
   job_t               jobs                 [int];
 
+  // results that a job may give in place of its expectation
+  class alt_c;
+    int unsigned status;
+    int unsigned rnti_idx;
+    int unsigned metric;
+    int unsigned gap;
+    int unsigned cycles;
+    int unsigned metric2;
+    int unsigned gap2;
+    int unsigned cycles2;
+    int unsigned nbits;
+    logic [31:0] words[$];
+  endclass
+
+  alt_c               alts                 [int][$];
+  longint             alt_taken            [int];
+
   int                 errors = 0;
   longint             cycles = 0;
   longint             watchdog = 3_000_000;
@@ -381,7 +398,13 @@ module tb_top;
   // --------------------------------------------------------------------------
 
   // quiet while in reset and for two cycles after
+  //
+  // The first clock edge after power-on is not checked. Its outputs depend
+  // on the random initial state: with some seeds they are high there and
+  // low from the second edge on. Resets in mid-traffic are checked from
+  // their first edge.
   int unsigned since_reset = 0;
+  bit          powered = 1'b0;
   always @(posedge clk) begin
     automatic
     logic [11:0]
@@ -400,10 +423,11 @@ module tb_top;
       1'b0
     };
     if (!rst_ni) since_reset = 0;
-    if (!rst_ni || since_reset < 2) begin
+    if (powered && (!rst_ni || since_reset < 2)) begin
       if (active != '0)
         fail($sformatf("port handshake signal high in or just after reset (%03h)", active));
     end
+    powered = 1'b1;
     if (rst_ni && since_reset < 1000) since_reset++;
   end
 
@@ -911,6 +935,48 @@ module tb_top;
     end
   endfunction
 
+  function automatic bit alt_fits(int id, alt_c alt, logic [3:0] status);
+    automatic logic [31:0] base = jobs[id].desc[5];
+    automatic logic [31:0] record[8];
+    for (int i = 0; i < 8; i++) record[i] = u_mem.read_word(base + 32'(4 * i));
+    if (status != 4'(alt.status) || record[0][3:0] != 4'(alt.status)) return 1'b0;
+    if (record[0][10:9] != 2'(alt.rnti_idx) || record[3][19:0] != 20'(alt.metric)) return 1'b0;
+    if (record[4][15:0] != 16'(alt.gap) || record[5][31:16] != 16'(alt.cycles)) return 1'b0;
+    if ((jobs[id].flags & FLAG_SEGMENT) != 0) begin
+      if (record[6][19:0] != 20'(alt.metric2) || record[7][15:0] != 16'(alt.gap2)) return 1'b0;
+      if (record[7][31:16] != 16'(alt.cycles2)) return 1'b0;
+    end
+    foreach (alt.words[i]) begin
+      if (u_mem.read_word(base + 32 + 32'(4 * i)) !== alt.words[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // the first alternative that the record fits replaces the expectation
+  function automatic void pick_alternative(int id, logic [3:0] status);
+    if (!alts.exists(id)) return;
+    foreach (alts[id][k]) begin
+      if (alt_fits(id, alts[id][k], status)) begin
+        jobs[id].status   = alts[id][k].status;
+        jobs[id].rnti_idx = alts[id][k].rnti_idx;
+        jobs[id].metric   = alts[id][k].metric;
+        jobs[id].gap      = alts[id][k].gap;
+        jobs[id].cycles   = alts[id][k].cycles;
+        jobs[id].metric2  = alts[id][k].metric2;
+        jobs[id].gap2     = alts[id][k].gap2;
+        jobs[id].cycles2  = alts[id][k].cycles2;
+        jobs[id].nbits    = alts[id][k].nbits;
+        jobs[id].words    = alts[id][k].words;
+        if (!alt_taken.exists(k)) alt_taken[k] = 0;
+        alt_taken[k]++;
+        $display("job %0d fits alternative %0d of %0d (D %0d)", id, k, alts[id].size(),
+                 alts[id][k].cycles);
+        return;
+      end
+    end
+    $display("job %0d fits none of its %0d alternatives", id, alts[id].size());
+  endfunction
+
   function automatic void check_entry(logic [31:0] entry_addr);
     automatic logic [31:0] word[4];
     automatic int          id;
@@ -952,6 +1018,8 @@ module tb_top;
       jobs[id].nbits    = 0;
       jobs[id].words.delete();
     end
+
+    if ((jobs[id].flags & FLAG_NORECORD) == 0) pick_alternative(id, word[0][19:16]);
 
     if (word[0][19:16] != 4'(jobs[id].status)) begin
       fail($sformatf("job %0d: status %0d, expected %0d", id, word[0][19:16], jobs[id].status));
@@ -1120,7 +1188,8 @@ module tb_top;
     if (kick) reg_write(ring_reg(ring, RING_PROD), 32'(ring_prod[ring]));
   endtask
 
-  task automatic do_reset(int unsigned event_kind, longint nth, int unsigned hold);
+  task automatic do_reset(int unsigned event_kind, longint nth, int unsigned hold, bit first_write = 1'b0,
+                          logic [11:0] write_addr = '0, logic [31:0] write_data = '0);
     longint base;
     longint start = cycles;
     logic [31:0] value;
@@ -1181,10 +1250,18 @@ module tb_top;
     lock_bus();
     @(posedge clk);
     rst_ni <= 1'b1;
-    lite_read(REG_ID, value, resp, ok);
-    unlock_bus();
-    if (!ok || resp != RESP_OKAY || value != GW_ID_VALUE) begin
-      fail($sformatf("first read after reset: ok %0d resp %0d data %08h", ok, resp, value));
+    if (first_write) begin
+      lite_write(write_addr, write_data, 4'hF, resp, ok);
+      unlock_bus();
+      if (!ok || resp != RESP_OKAY) begin
+        fail($sformatf("first write after reset to %03h: ok %0d resp %0d", write_addr, ok, resp));
+      end
+    end else begin
+      lite_read(REG_ID, value, resp, ok);
+      unlock_bus();
+      if (!ok || resp != RESP_OKAY || value != GW_ID_VALUE) begin
+        fail($sformatf("first read after reset: ok %0d resp %0d data %08h", ok, resp, value));
+      end
     end
   endtask
 
@@ -1355,6 +1432,77 @@ module tb_top;
           jobs[id] = job;
         end
 
+        "alt": begin
+          automatic int id = int'(next_value());
+          automatic alt_c alt = new();
+          alt.status   = next_value();
+          alt.rnti_idx = next_value();
+          alt.metric   = next_value();
+          alt.gap      = next_value();
+          alt.cycles   = next_value();
+          alt.metric2  = next_value();
+          alt.gap2     = next_value();
+          alt.cycles2  = next_value();
+          alt.nbits    = next_value();
+          for (int i = 0; i < int'((alt.nbits + 127) / 128) * 4; i++) alt.words.push_back(next_value());
+          if (!jobs.exists(id) || !jobs[id].expected || jobs[id].posted) begin
+            fail($sformatf("alternative for job %0d outside its expectation", id));
+          end else begin
+            if (!alts.exists(id)) begin
+              automatic alt_c main_result = new();
+              main_result.status   = jobs[id].status;
+              main_result.rnti_idx = jobs[id].rnti_idx;
+              main_result.metric   = jobs[id].metric;
+              main_result.gap      = jobs[id].gap;
+              main_result.cycles   = jobs[id].cycles;
+              main_result.metric2  = jobs[id].metric2;
+              main_result.gap2     = jobs[id].gap2;
+              main_result.cycles2  = jobs[id].cycles2;
+              main_result.nbits    = jobs[id].nbits;
+              main_result.words    = jobs[id].words;
+              alts[id].push_back(main_result);
+            end
+            alts[id].push_back(alt);
+          end
+        end
+
+        "altsummary": begin
+          foreach (alt_taken[k]) $display("RESULT alternative %0d taken by %0d jobs", k, alt_taken[k]);
+        end
+
+        "postrel": begin
+          // deadline at the reference job's post-to-finish time plus delta
+          automatic int unsigned ring = next_value();
+          automatic int ref_id = int'(next_value());
+          automatic logic [31:0] delta = next_value();
+          for (int i = 0; i < 16; i++) desc[i] = next_value();
+          if (!jobs.exists(ref_id) || !jobs[ref_id].seen || jobs[ref_id].actual == '0) begin
+            fail($sformatf("reference job %0d has not run", ref_id));
+          end
+          desc[3] = jobs[ref_id].actual - jobs[ref_id].post_cycle + delta;
+          $display("job %0d: deadline %0d cycles after its post (reference job %0d, delta %0d)",
+                   int'(desc[2][15:0]), desc[3], ref_id, int'(signed'(delta)));
+          do_post(ring, 1'b1, 1'b1, desc);
+        end
+
+        "slack": begin
+          automatic int id = int'(next_value());
+          automatic logic [31:0] low = next_value();
+          automatic logic [31:0] high = next_value();
+          if (jobs.exists(id) && jobs[id].seen && jobs[id].status == ST_DEADLINE) begin
+            // a DEADLINE that the job was allowed to give, otherwise already failed
+            $display("job %0d: rejected with DEADLINE", id);
+          end else if (!jobs.exists(id) || !jobs[id].seen || jobs[id].actual == '0) begin
+            fail($sformatf("job %0d has no finish to measure", id));
+          end else begin
+            automatic logic [31:0] slack = jobs[id].deadline - jobs[id].predicted;
+            $display("job %0d: finish %0d cycles before its deadline, post to finish %0d", id, slack,
+                     jobs[id].actual - jobs[id].post_cycle);
+            if (slack < low || slack > high)
+              fail($sformatf("job %0d: slack %0d, expected %0d to %0d", id, slack, low, high));
+          end
+        end
+
         "post", "kick": begin
           automatic int unsigned ring = next_value();
           if (keyword == "kick") begin
@@ -1453,6 +1601,15 @@ module tb_top;
           automatic longint nth = longint'(next_value());
           automatic int unsigned hold = next_value();
           do_reset(event_kind, nth, hold);
+        end
+
+        "resetw": begin
+          automatic int unsigned event_kind = next_value();
+          automatic longint nth = longint'(next_value());
+          automatic int unsigned hold = next_value();
+          automatic logic [11:0] addr = 12'(next_value());
+          automatic logic [31:0] data = next_value();
+          do_reset(event_kind, nth, hold, 1'b1, addr, data);
         end
 
         "jump": u_timer.jump(next_value());
