@@ -2188,17 +2188,26 @@ def spc_sizes(job_type, a, e, shortcuts=SPC_ON):
     return sorted(sizes)
 
 
-def spc_code(sc, job_type, n_log2, a_range, e_range, min_size=4, tries=6000):
+def spc_code(sc, job_type, n_log2, a_range, e_range, min_size=4, tries=2000):
+    def fits(a, e):
+        if not gwparams.fields_ok(job_type, a, e, 1, 1, sc.build):
+            return False
+        if gwparams.code_params(job_type, a, e)["n_log2"] != n_log2:
+            return False
+        sizes = spc_sizes(job_type, a, e)
+        return bool(sizes) and sizes[-1] >= min_size
+
     for _ in range(tries):
         a = int(sc.rng.integers(a_range[0], a_range[1] + 1))
         e = int(sc.rng.integers(e_range[0], e_range[1] + 1))
-        if not gwparams.fields_ok(job_type, a, e, 1, 1, sc.build):
-            continue
-        if gwparams.code_params(job_type, a, e)["n_log2"] != n_log2:
-            continue
-        sizes = spc_sizes(job_type, a, e)
-        if sizes and sizes[-1] >= min_size:
+        if fits(a, e):
             return a, e
+
+    # few codes qualify at N = 32, so scan them all
+    for a in range(a_range[0], a_range[1] + 1):
+        for e in range(e_range[0], min(e_range[1], 4 * a + 64) + 1):
+            if fits(a, e):
+                return a, e
     raise RuntimeError(f"no code of type {job_type} with N = 2^{n_log2} and an SPC shortcut of {min_size} leaves")
 
 
@@ -2209,14 +2218,16 @@ def spc_decode_code(sc, n_log2):
 
 
 def spc_decode(sc, job_type, a, e, list_size, ring, snr_db=None, **extra):
-    """Decode with a random SNR, and a random RNTI list for DCI of which one entry is usually sent."""
+    """Decode with a random SNR and LLR shift, and for DCI a random RNTI list of which one entry is usually sent."""
     snr_db = float(sc.rng.choice([0.0, 2.0, 4.0, 8.0])) if snr_db is None else snr_db
+    # a shift makes equal magnitudes, and so ties of the parity position, more likely
+    shift = int(sc.rng.choice([0, 0, 1, 2, 3]))
     if job_type == DEC_DCI:
         rntis = [int(x) for x in sc.rng.integers(1, 0xFFFF, int(sc.rng.integers(1, 5)))]
         sent = rntis[int(sc.rng.integers(0, len(rntis)))] if sc.rng.random() < 0.8 else 0x1234
         _, llrs = sc.noisy_job(DEC_DCI, a, e, snr_db, rnti=sent)
-        return sc.decode(job_type, a, e, list_size, ring, llrs=llrs, rntis=rntis, **extra)
-    return sc.decode(job_type, a, e, list_size, ring, snr_db=snr_db, **extra)
+        return sc.decode(job_type, a, e, list_size, ring, llrs=llrs, rntis=rntis, shift=shift, **extra)
+    return sc.decode(job_type, a, e, list_size, ring, snr_db=snr_db, shift=shift, **extra)
 
 
 def switch_job(sc, alternatives):
@@ -2257,7 +2268,8 @@ def scenario_spc_ctrl_switch(sc):
     for step, setting in enumerate(order):
         sc.shortcuts = setting
         sc.comment(f"step {step}: shortcut enables {''.join(str(int(flag)) for flag in setting)} (Rate-0 first)")
-        sc.wr(REG_CTRL, sc.ctrl_value())
+        # every third write strobes byte 0 alone, the ring enables must stay
+        sc.wr(REG_CTRL, sc.ctrl_value() if step % 3 else sc.ctrl_value() & 0xFF, strb=0xF if step % 3 else 0x1)
         following = order[step + 1] if step % 2 == 0 and step + 1 < len(order) else None
         for _ in range(int(sc.rng.integers(4, 8))):
             switch_job(sc, [following] if following else ())
@@ -2440,11 +2452,14 @@ def scenario_spc_reset(sc):
               (EV_AW, None), (EV_W_INNER, None)]
     for round_index, (event, nth) in enumerate(events):
         sc.shortcuts = SPC_ON
+        sc.wr(REG_CTRL, sc.ctrl_value())
         busy = REG_CNT["BUSY0"] if round_index % 2 else REG_CNT["BUSY1"]
         sc.wr(busy, 0)
         spc_traffic(sc, 1, 3)
-        if event == EV_NOW:
+        if event != EV_S_INNER:
+            # a decode runs when the reset comes, or the trigger beat follows one
             sc.poll(busy, 0, equal=False)
+        if event == EV_NOW:
             sc.wait(int(sc.rng.integers(0, 600)))
             sc.rd(REG_STATUS, 0, 0x10)
         nth = int(sc.rng.integers(1, 12)) if nth is None else nth
