@@ -2284,6 +2284,36 @@ def scenario_spc_ctrl_switch(sc):
     sc.finish()
 
 
+def scenario_spc_ctrl_storm(sc):
+    # Three CTRL writes a few cycles apart while the jobs of a round are
+    # being constructed. Every job must decode exactly as under one of the
+    # four settings of the round, so a node map or cycle count built from
+    # two settings at once fails.
+    sc.start()
+    settings = enable_settings()
+    sc.shortcuts = settings[int(sc.rng.integers(0, 16))]
+    sc.setup(shortcuts=sc.shortcuts)
+    for round_index in range(24):
+        first = sc.shortcuts
+        storm = [settings[int(x)] for x in sc.rng.integers(0, 16, 3)]
+        sc.comment(f"round {round_index}: " + " ".join("".join(str(int(flag)) for flag in setting)
+                                                       for setting in [first] + storm))
+        for _ in range(6):
+            switch_job(sc, storm)
+        sc.wait(int(sc.rng.integers(0, 600)))
+        for setting in storm:
+            sc.shortcuts = setting
+            if sc.rng.random() < 0.25:
+                # pause fetch and admission under the new setting for a while
+                sc.wr(REG_CTRL, sc.ctrl_value(enable=0))
+                sc.wait(int(sc.rng.integers(0, 200)))
+            sc.wr(REG_CTRL, sc.ctrl_value())
+            sc.wait(int(sc.rng.integers(0, 40)))
+        sc.done()
+    sc.emit("altsummary")
+    sc.finish()
+
+
 def scenario_spc_features(sc):
     sc.start()
     sc.setup(shortcuts=SPC_ON)
@@ -2306,6 +2336,9 @@ def scenario_spc_features(sc):
         for list_size in range(1, 9):
             a, e = spc_code(sc, DEC_UCI, int(sc.rng.integers(7, 9)), (12, 19), (70, 250))
             spc_decode(sc, DEC_UCI, a, e, list_size, 0, snr_db=float(sc.rng.choice([1.0, 3.0, 6.0])))
+        sc.comment("SPC-form nodes before the last PC bit, walked, and after it, taken as shortcuts")
+        for list_size, (a, e) in zip((1, 2, 4, 8, 3, 8), ((16, 145), (16, 170), (17, 52), (18, 53), (19, 54), (17, 52))):
+            spc_decode(sc, DEC_UCI, a, e, list_size, 3, snr_db=float(sc.rng.choice([1.0, 3.0, 6.0])))
         sc.comment("segmented payloads, odd A carries a filler bit")
         for list_size, (a, e) in zip((1, 2, 3, 4, 5, 6, 7, 8),
                                      ((360, 1088), (401, 1300), (500, 2000), (1013, 2200), (1706, 4000),
@@ -2564,6 +2597,7 @@ SCENARIOS = {
     "stream_arm_next_cycle": scenario_stream_arm_next_cycle,
     "stream_reader_race":    scenario_stream_reader_race,
     "spc_ctrl_switch":       scenario_spc_ctrl_switch,
+    "spc_ctrl_storm":        scenario_spc_ctrl_storm,
     "spc_features":          scenario_spc_features,
     "spc_deadline":          scenario_spc_deadline,
     "spc_reset":             scenario_spc_reset,

@@ -198,7 +198,8 @@ following table.
 | `top_tim_stream_reader_race`, `top_tim_stream_reader_race_smallcell` | both | A reader of the current generation enters the pool while the next first beat of its tag is offered, the offer swept in one-cycle steps from 9 cycles before to 39 cycles after the descriptor arrives: LLR_TAG or a decode held past the reader's reads, one threshold between them |
 | `top_tim_cpl_full_mixed`, `top_tim_cpl_full_mixed_smallcell` | both | Completion ring of 4 held full three times with decodes, encodes, INVALID, DEADLINE and LLR_TAG results (and a segmented UCI in the small-cell build) queued behind it, counters at the end |
 | `top_spc_ctrl_switch`, `top_spc_ctrl_switch_smallcell`, and `_s2` of both | both | CTRL bits 1 to 4 rewritten while jobs are in flight, all 16 settings in Gray order and then shuffled, every third write with byte lane 0 alone. Jobs posted before a write are checked against the model under the old and the new setting (for segmented UCI, each segment under either), jobs posted after its response under the new one alone |
-| `top_spc_features`, `top_spc_features_smallcell` | both | SPC on: codes with SPC shortcuts at every N and L = 1 to 8, a 32-leaf (handset) and 64-leaf (small-cell) SPC node, PC payloads with SPC shortcuts after the last PC bit, segmented UCI, every path failing CRC, soft combining over three accumulated blocks (PBCH in the handset build, UCI in the small-cell build) |
+| `top_spc_ctrl_storm`, `top_spc_ctrl_storm_smallcell` | both | 24 rounds of six jobs followed by three CTRL writes 0 to 40 cycles apart with random shortcut settings (a quarter of them preceded by the same setting with CTRL.enable clear for 0 to 200 cycles), the first write 0 to 600 cycles after the last post: every job must match the model under one of the round's four settings (each segment on its own) |
+| `top_spc_features`, `top_spc_features_smallcell` | both | SPC on: codes with SPC shortcuts at every N and L = 1 to 8, a 32-leaf (handset) and 64-leaf (small-cell) SPC node, PC payloads with SPC shortcuts after the last PC bit and SPC-form nodes before it, segmented UCI, every path failing CRC, soft combining over three accumulated blocks (PBCH in the handset build, UCI in the small-cell build) |
 | `top_spc_deadline`, `top_spc_deadline_smallcell` | both | Idle block with fixed memory latency, deadlines set from a reference job's post-to-finish time with SPC on and off: 4 cycles past it admitted with at most 8 cycles of slack, 0 to 2 past it admitted or DEADLINE, 5 before it DEADLINE. With SPC off, a deadline that the SPC decode meets with 4 cycles to spare, and one 9 cycles short of the decode-time difference, give DEADLINE |
 | `top_spc_reset`, `top_spc_reset_smallcell` | both | Reset with SPC decodes in the cores, at once or at a later beat of a memory channel, or at a stream beat. Alternate rounds read ID, or write CTRL (shortcut enables, block disabled) and read it back, in the first cycle after reset. After a read CTRL must be zero and the next jobs run with CTRL bits 1 to 4 clear, after the write with SPC on |
 | `top_spc_random_s11` to `_s13`, `top_spc_random_smallcell_s11` to `_s13` | both | Random traffic with SPC on and the other enables drawn per seed, segmented and PC payloads, encodes, a tag stream, backpressure and register-port gaps |
