@@ -232,3 +232,12 @@ from LLR_TAG to decodes, as the offer moves later. Before each round the
 tag's previous segment must have every response and its generation must
 show in TAG_STATE, so that no round is held by the writes of the one
 before.
+
+CTRL bits 1 to 4 apply to jobs constructed after the write (interface
+specification, section 4.3), and construction is not visible at the
+ports. A job that may be constructed on either side of a write is
+therefore given one `alt` per setting it may see, and for a segmented UCI
+job one per pair of settings, because each segment is constructed on its
+own. A job posted after the write's response has none. Every record still
+has to match one setting exactly, with the predicted finish equal to the
+actual one.
