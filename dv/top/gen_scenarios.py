@@ -2520,6 +2520,30 @@ def scenario_spc_reset(sc):
     sc.finish()
 
 
+def scenario_reset_clock_stopped(sc):
+    # rst_ni falls while the clock is stopped low in mid-traffic, so only
+    # an asynchronous reset can clear the outputs before the next edge
+    sc.start()
+    sc.emit("bp", 10, 10, 10, 10, 10)
+    sc.setup(shortcuts=SPC_ON)
+    for _ in range(6):
+        sc.shortcuts = SPC_ON
+        sc.wr(REG_CTRL, sc.ctrl_value())
+        sc.wr(REG_CNT["BUSY0"], 0)
+        spc_traffic(sc, 1, 3)
+        sc.poll(REG_CNT["BUSY0"], 0, equal=False)
+        sc.wait(int(sc.rng.integers(0, 2000)))
+        sc.emit("areset", int(sc.rng.integers(1, 8)))
+        sc.generation = {}
+        sc.rd(REG_CTRL, 0)
+        sc.rd(REG_STATUS, 0x10, 0x1F1F)
+        sc.rd(REG_ERR_STATUS, 0)
+        sc.setup(shortcuts=SPC_ON)
+        spc_traffic(sc, 1, 2)
+        sc.done()
+    sc.finish()
+
+
 def scenario_spc_random(sc):
     # SPC on, the other three enables drawn per seed
     sc.start(near_wrap=bool(sc.rng.random() < 0.3))
@@ -2602,6 +2626,7 @@ SCENARIOS = {
     "spc_deadline":          scenario_spc_deadline,
     "spc_reset":             scenario_spc_reset,
     "spc_random":            scenario_spc_random,
+    "reset_clock_stopped":   scenario_reset_clock_stopped,
 }
 
 

@@ -44,7 +44,9 @@ module tb_top;
   logic clk = 1'b0;
   logic rst_ni = 1'b1;
 
-  always #2 clk = ~clk;
+  // the clock stops low while clk_run is clear
+  bit clk_run = 1'b1;
+  always #2 clk = clk_run ? ~clk : 1'b0;
 
   logic [REG_ADDR_W-1:0] s_axil_awaddr;
   logic                  s_axil_awvalid;
@@ -405,10 +407,8 @@ module tb_top;
   // their first edge.
   int unsigned since_reset = 0;
   bit          powered = 1'b0;
-  always @(posedge clk) begin
-    automatic
-    logic [11:0]
-    active = {
+  function automatic logic [11:0] port_active();
+    return {
       s_axil_awready,
       s_axil_wready,
       s_axil_arready,
@@ -422,6 +422,10 @@ module tb_top;
       s_axis_tready,
       1'b0
     };
+  endfunction
+
+  always @(posedge clk) begin
+    automatic logic [11:0] active = port_active();
     if (!rst_ni) since_reset = 0;
     if (powered && (!rst_ni || since_reset < 2)) begin
       if (active != '0)
@@ -1189,7 +1193,8 @@ module tb_top;
   endtask
 
   task automatic do_reset(int unsigned event_kind, longint nth, int unsigned hold, bit first_write = 1'b0,
-                          logic [11:0] write_addr = '0, logic [31:0] write_data = '0);
+                          logic [11:0] write_addr = '0, logic [31:0] write_data = '0,
+                          bit stop_clock = 1'b0);
     longint base;
     longint start = cycles;
     logic [31:0] value;
@@ -1234,8 +1239,25 @@ module tb_top;
     // assert reset with the models, which see the same rst_ni
     $display("[%0t] reset asserted on event %0d beat %0d", $time, event_kind, nth);
     resets++;
-    rst_ni <= 1'b0;
-    cpl_on = 1'b0;
+    if (stop_clock) begin
+      // reset with the clock stopped low, the outputs must fall without an edge
+      automatic logic [11:0] outputs_prior;
+      #1 clk_run = 1'b0;
+      #3 outputs_prior = port_active();
+      rst_ni = 1'b0;
+      cpl_on = 1'b0;
+      #2;
+      $display("[%0t] clock stopped, outputs %03h before and %03h after rst_ni fell", $time, outputs_prior,
+               port_active());
+      if (port_active() != '0) begin
+        fail($sformatf("port handshake signal high with rst_ni low and the clock stopped (%03h)",
+                       port_active()));
+      end
+      #1 clk_run = 1'b1;
+    end else begin
+      rst_ni <= 1'b0;
+      cpl_on = 1'b0;
+    end
     @(posedge clk);
     drop_outstanding();
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -1601,6 +1623,11 @@ module tb_top;
           automatic longint nth = longint'(next_value());
           automatic int unsigned hold = next_value();
           do_reset(event_kind, nth, hold);
+        end
+
+        "areset": begin
+          automatic int unsigned hold = next_value();
+          do_reset(EV_NOW, 0, hold, 1'b0, '0, '0, 1'b1);
         end
 
         "resetw": begin

@@ -129,6 +129,7 @@ the following table.
 | `altsummary` | | Report how many jobs took each alternative (0 is the `exp` result) |
 | `postrel` | ring ref delta 16 words | Post like `post`, with the deadline at the reference job's post-to-finish time plus `delta` cycles after the post |
 | `slack` | id low high | Check deadline minus predicted finish of a job that ran against a range |
+| `areset` | hold | Stop the clock low, pull rst_ni low, check that every READY and VALID output of the block is low before the next edge, restart the clock and release reset as `reset` does |
 | `resetw` | event nth hold addr data | As `reset`, with a register write to `addr` (all strobes) as the first access after release |
 | `end` | | Final checks |
 
@@ -202,6 +203,7 @@ following table.
 | `top_spc_features`, `top_spc_features_smallcell` | both | SPC on: codes with SPC shortcuts at every N and L = 1 to 8, a 32-leaf (handset) and 64-leaf (small-cell) SPC node, PC payloads with SPC shortcuts after the last PC bit and SPC-form nodes before it, segmented UCI, every path failing CRC, soft combining over three accumulated blocks (PBCH in the handset build, UCI in the small-cell build) |
 | `top_spc_deadline`, `top_spc_deadline_smallcell` | both | Idle block with fixed memory latency, deadlines set from a reference job's post-to-finish time with SPC on and off: 4 cycles past it admitted with at most 8 cycles of slack, 0 to 2 past it admitted or DEADLINE, 5 before it DEADLINE. With SPC off, a deadline that the SPC decode meets with 4 cycles to spare, and one 9 cycles short of the decode-time difference, give DEADLINE |
 | `top_spc_reset`, `top_spc_reset_smallcell` | both | Reset with SPC decodes in the cores, at once or at a later beat of a memory channel, or at a stream beat. Alternate rounds read ID, or write CTRL (shortcut enables, block disabled) and read it back, in the first cycle after reset. After a read CTRL must be zero and the next jobs run with CTRL bits 1 to 4 clear, after the write with SPC on |
+| `top_reset_clock_stopped`, `top_reset_clock_stopped_smallcell` | both | Six resets in mid-traffic with SPC decodes running, rst_ni pulled low while the clock is stopped: the outputs must fall without a clock edge |
 | `top_spc_random_s11` to `_s13`, `top_spc_random_smallcell_s11` to `_s13` | both | Random traffic with SPC on and the other enables drawn per seed, segmented and PC payloads, encodes, a tag stream, backpressure and register-port gaps |
 
 The handset build has no decode code with N = 32, because a DCI payload of
