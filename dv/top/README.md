@@ -23,7 +23,9 @@ windows given per ID and direction. A second monitor records TREADY in the
 first cycle that each segment's first beat is offered. Assertions in `tb_top`
 check that VALID and payload stay stable until READY on the memory and
 register ports, and that every READY and VALID output of the block is low
-during reset and for two cycles after it.
+during reset and for two cycles after it. The first clock edge after
+power-on is left out, because the outputs there follow the random initial
+state with some seeds.
 
 ## 2. Checks
 
@@ -123,6 +125,12 @@ the following table.
 | `quiet` | timeout | Wait until no burst is open, then check bursts issued against bursts answered per ID |
 | `memchk` | addr count words | Check `count` 32-bit words of memory |
 | `concur` | kind min | Report the cycles with all five requesters in flight and with intake and recovery reads in flight together, check kind 0 (all five) or 1 (the pair) against a minimum |
+| `alt` | id status rnti metric gap cycles metric2 gap2 cycles2 nbits words | Another result that the job may give in place of its `exp` (same fields without flags and bound). The first one that the record fits is checked |
+| `altsummary` | | Report how many jobs took each alternative (0 is the `exp` result) |
+| `postrel` | ring ref delta 16 words | Post like `post`, with the deadline at the reference job's post-to-finish time plus `delta` cycles after the post |
+| `slack` | id low high | Check deadline minus predicted finish of a job that ran against a range |
+| `areset` | hold | Stop the clock low, pull rst_ni low, check that every READY and VALID output of the block is low before the next edge, restart the clock and release reset as `reset` does |
+| `resetw` | event nth hold addr data | As `reset`, with a register write to `addr` (all strobes) as the first access after release |
 | `end` | | Final checks |
 
 The `exp` flags are: 1 check the model fields and payload, 2 no record
@@ -190,6 +198,13 @@ following table.
 | `top_tim_stream_arm_next_cycle`, `top_tim_stream_arm_next_cycle_smallcell` | both | First arm and re-arm to a new buffer and mode with the first beat offered in the cycle after the arm's register handshake (and one cycle later): arm taken, beat held at least two cycles, segment in the new buffer, old buffer unchanged, decode against the model. Then the first beat offered from three cycles before to ten after the arm's handshake: refused up to the handshake cycle, taken after it |
 | `top_tim_stream_reader_race`, `top_tim_stream_reader_race_smallcell` | both | A reader of the current generation enters the pool while the next first beat of its tag is offered, the offer swept in one-cycle steps from 9 cycles before to 39 cycles after the descriptor arrives: LLR_TAG or a decode held past the reader's reads, one threshold between them |
 | `top_tim_cpl_full_mixed`, `top_tim_cpl_full_mixed_smallcell` | both | Completion ring of 4 held full three times with decodes, encodes, INVALID, DEADLINE and LLR_TAG results (and a segmented UCI in the small-cell build) queued behind it, counters at the end |
+| `top_spc_ctrl_switch`, `top_spc_ctrl_switch_smallcell`, and `_s2` of both | both | CTRL bits 1 to 4 rewritten while jobs are in flight, all 16 settings in Gray order and then shuffled, every third write with byte lane 0 alone. Jobs posted before a write are checked against the model under the old and the new setting (for segmented UCI, each segment under either), jobs posted after its response under the new one alone |
+| `top_spc_ctrl_storm`, `top_spc_ctrl_storm_smallcell` | both | 24 rounds of six jobs followed by three CTRL writes 0 to 40 cycles apart with random shortcut settings (a quarter of them preceded by the same setting with CTRL.enable clear for 0 to 200 cycles), the first write 0 to 600 cycles after the last post: every job must match the model under one of the round's four settings (each segment on its own) |
+| `top_spc_features`, `top_spc_features_smallcell` | both | SPC on: codes with SPC shortcuts at every N and L = 1 to 8, a 32-leaf (handset) and 64-leaf (small-cell) SPC node, PC payloads with SPC shortcuts after the last PC bit and SPC-form nodes before it, segmented UCI, every path failing CRC, soft combining over three accumulated blocks (PBCH in the handset build, UCI in the small-cell build) |
+| `top_spc_deadline`, `top_spc_deadline_smallcell` | both | Idle block with fixed memory latency, deadlines set from a reference job's post-to-finish time with SPC on and off: 4 cycles past it admitted with at most 8 cycles of slack, 0 to 2 past it admitted or DEADLINE, 5 before it DEADLINE. With SPC off, a deadline that the SPC decode meets with 4 cycles to spare, and one 9 cycles short of the decode-time difference, give DEADLINE |
+| `top_spc_reset`, `top_spc_reset_smallcell` | both | Reset with SPC decodes in the cores, at once or at a later beat of a memory channel, or at a stream beat. Alternate rounds read ID, or write CTRL (shortcut enables, block disabled) and read it back, in the first cycle after reset. After a read CTRL must be zero and the next jobs run with CTRL bits 1 to 4 clear, after the write with SPC on |
+| `top_reset_clock_stopped`, `top_reset_clock_stopped_smallcell` | both | Six resets in mid-traffic with SPC decodes running, rst_ni pulled low while the clock is stopped: the outputs must fall without a clock edge |
+| `top_spc_random_s11` to `_s13`, `top_spc_random_smallcell_s11` to `_s13` | both | Random traffic with SPC on and the other enables drawn per seed, segmented and PC payloads, encodes, a tag stream, backpressure and register-port gaps |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
@@ -219,3 +234,12 @@ from LLR_TAG to decodes, as the offer moves later. Before each round the
 tag's previous segment must have every response and its generation must
 show in TAG_STATE, so that no round is held by the writes of the one
 before.
+
+CTRL bits 1 to 4 apply to jobs constructed after the write (interface
+specification, section 4.3), and construction is not visible at the
+ports. A job that may be constructed on either side of a write is
+therefore given one `alt` per setting it may see, and for a segmented UCI
+job one per pair of settings, because each segment is constructed on its
+own. A job posted after the write's response has none. Every record still
+has to match one setting exactly, with the predicted finish equal to the
+actual one.
