@@ -702,7 +702,9 @@ The multi-field registers are laid out as follows.
    * - CTRL
      - [1], [2], [3], [4]
      - Rate-0, Rate-1, repetition and SPC shortcut enables, taken by jobs
-       constructed after the write
+       constructed after the write. The two segments of a segmented UCI
+       job are constructed separately, so a write between them gives the
+       segments different settings
    * - CTRL
      - [11:8]
      - Ring enables, bit 8 + r for ring r

@@ -292,7 +292,7 @@ def run_one(row, workdir):
     if workdir.exists():
         shutil.rmtree(workdir)
     workdir.mkdir(parents=True)
-    for part in ["rtl", "dv", "model", "scripts", "lint"]:
+    for part in ["rtl", "dv", "model", "scripts", "lint", "formal"]:
         shutil.copytree(ROOT / part, workdir / part)
     if not mutate(row, workdir):
         return "line gone"
