@@ -384,27 +384,31 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   ``make synth SYN_TOP=gw_scl_spc``). The page crossbar
   and the F/G lanes were not narrowed. The recovery read-ahead grew
   gw_recovery from 94,118 to 146,527 cells (small-cell).
-- Rate recovery with the channel deinterleaver reaches 6.7 LLRs per cycle
-  at N = E = 256 against the budget of 8 (design review DR-9), because takes
-  stop at column ends and bank clashes (``recovery_rate_uplink256_smallcell``).
-  Codes with N below 256 reach 2.8 to 3.8 LLRs per cycle, because of the
-  two-pass write-out and the read latency that one job of read-ahead cannot
-  hide (``recovery_rate_short_handset``, ``recovery_rate_short_smallcell``).
-  These three tests fail and are listed as known issues in their test list.
-  The rate tests use a fixed read latency of 8 cycles without stalls.
-- The encoder's uplink channel interleaver delivers one bit per cycle, so a
-  UCI encode with E = 8,192 takes about 8,300 cycles.
+- Rate recovery with the channel deinterleaver and repetition at N = 32 or
+  64 with E of about 34 to 95 reaches 6.1 to 7.9 LLRs per cycle against the
+  budget of 8 (design review DR-9), because lanes of one take fold onto one
+  position or staging bank and the take stops there
+  (``recovery_rate_uplink_repeat_smallcell``, a known issue in its test
+  list). N = E = 32 on the uplink meets the budget with no margin. The rate
+  tests use a fixed read latency of 8 cycles without stalls.
+- The UCI encoder's channel interleaver reads 16 rows of one column per
+  cycle, so it averages 14.1 bits per cycle at E = 8,192 (632 cycles for the
+  whole encode) and not the 64 of the other encoder stages. It grew gw_enc
+  from 96,777 to 134,353 cells, with +185.7 ps of setup slack on the
+  unchanged CRC path (``make synth SYN_TOP=gw_enc``).
 - Only two jobs can share one recovered-LLR half at a time, because a job
   joins a half only when it gets a job slot on that core. Further jobs on
   the same key recover again.
 - The descriptor fetch hands one descriptor to the pool every two cycles and
   keeps at most two fetches in flight per ring.
-- Proofs not closed without bound: the path manager's metric properties at
-  L = 8 (depth 12), the page reads of gw_scl (depth 24), and the sorter's
-  select part, which is complete only by the argument in its README. The
-  16-entry pool proof assumes two counting facts that are proven at 4
-  entries only. The pool's watched-descriptor properties and the core queue
-  properties have no concurrent SVA form in simulation.
+- With the sorter itself in place, the path manager is proven only by
+  bounded runs for L above 2 (depth 9 for L up to 4 and depth 8 for L = 8,
+  with small penalties), because k-induction of the combination did not
+  finish in 10 minutes. At L = 8 it is proven by induction with the
+  sorter's proven contract in place of the sorter, and the 16-to-8 sorter
+  is proven in three parts, not as one property set.
+- The pool and start-queue checkers run in the scheduler unit tests only,
+  not in the top-level tests, to avoid another tb_top build.
 - Mutants: three rows are waived as equivalent (21, 29 and 34), where the
   requirements allow two. Row 34 narrows the cast of a constant that still
   fits, and its equivalence is proven at the default parameters only. Row
@@ -450,12 +454,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   Flop X behaviour is checked only by the Icarus reset check.
 - Build values are checked over their ranges (interface specification,
   section 10) by elaboration only (``make elab``). Simulation covers the
-  handset, small-cell and layout builds, and a run of the layout unit tests
-  at 8 lanes and NMAX_DEC = 128 (with the model's build table changed to
-  match) passed, but it is not in the test list.
+  handset, small-cell and layout builds. The 16-lane layout values used
+  before (N up to 256) are elaborated only.
 - gw_top needs exactly two cores, because the scheduler and the result unit
   index by a one-bit core number. The layout build decodes UCI only up to
-  N = 256, and gw_core does not reject a larger code.
+  N = 128, and gw_core does not reject a larger code.
 - gw_ram_1p's macro path holds no copy of the read word, unlike the
   fakeram simulation model of the platform. Which users read the word
   later than the cycle after the read was not checked. gw_recovery_fold
@@ -476,5 +479,31 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.
+- With the shortcut enables rewritten while jobs are in flight, a segmented
+  UCI job can decode its first segment with the old and its second with the
+  new enables (interface specification, section 4.3), so
+  ``top_spc_ctrl_switch_smallcell`` accepts either setting for each
+  segment.
+- tb_top does not check the READY and VALID outputs at the first clock edge
+  after power-on. With 5 of 8 Verilator seeds some of them are still high
+  after rst_ni falls at time zero and clear at that edge, because Verilator
+  runs an asynchronous reset branch only on an edge of rst_ni or clk. In
+  mid-traffic they clear without a clock edge (``top_reset_clock_stopped``),
+  but only READY outputs were high when the clock stopped there, so the
+  asynchronous clear of the VALID outputs is not shown.
+- ``top_spc_deadline`` keeps its fixed outcomes at least 4 cycles from the
+  admission limit, because identical isolated jobs differ by 1 to 2 cycles
+  from post to finish (random AW and W order on the register port).
+  Admission with the finish exactly on the deadline was seen, but a
+  rejection one cycle past it was not measured.
+- With the reject-queue credits, admission pauses while all four entries
+  of the reject queue are taken (interface specification, section 7).
+  Nothing checks at elaboration that the credit count is at least 2.
+- The intake unit testbench's memory model is written with blocking
+  assignments in one process and read in others. The buffers of different
+  tags never overlap and no address is read in the cycle it is written, so
+  no race was seen, but the model is not race-free by construction.
+- ``host_arb_4k_assertion`` builds a second copy of the handset tb_gw_host
+  model that the test runner also builds.
 - The SR-4 test jumps the cycle count by more than 2^31 while the block is
   idle instead of simulating that many cycles.
