@@ -529,10 +529,66 @@ module tb_sched;
     expected_start[unit].push_back(entry);
   endtask
 
-  // The result writer here empties its reject queue at once.
+  // The result writer here empties its reject queue at once, unless a
+  // scenario holds it, and then gives one entry back per cycle.
+  localparam int REJ_QUEUE = 4;
+  localparam int REJ_KEPT = 1;
+
+  bit   rej_hold = 0;
+  int   rej_held;
+  logic rej_taken;
+
+  assign rej_taken = res_valid && res_ready && (res.kind == RES_REJECT);
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rej_free <= 1'b0;
-    else rej_free <= res_valid && res_ready && (res.kind == RES_REJECT);
+    if (!rst_n) begin
+      rej_free <= 1'b0;
+      rej_held <= 0;
+    end else if (rej_hold) begin
+      rej_free <= 1'b0;
+      rej_held <= rej_held + int'(rej_taken);
+    end else if (rej_held != 0) begin
+      rej_free <= 1'b1;
+      rej_held <= rej_held + int'(rej_taken) - 1;
+    end else begin
+      rej_free <= rej_taken;
+    end
+  end
+
+  // Reject queue rule
+  // A reject leaving the pool in cycle d is offered in cycle d + 1, and an
+  // entry given back in cycle f counts from cycle f + 1. While rejected jobs
+  // wait, one must leave in every cycle in which fewer than three entries are
+  // taken, and none in a cycle with three or more.
+  bit credit_check = 0;
+  int credit_pending = 0;
+  int rej_sent = 0;
+  int rej_returned = 0;
+  bit rej_free_last = 0;
+  int credit_sent_cycles = 0;
+  int credit_held_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int taken;
+      bit expected;
+      taken    = rej_sent - rej_returned;
+      expected = (credit_pending > 0) && (taken < REJ_QUEUE - REJ_KEPT);
+      if (credit_check && (rej_taken != expected)) begin
+        fail($sformatf(
+             "reject record %s with %0d reject entries taken and %0d rejects waiting",
+             rej_taken ? "sent" : "not sent",
+             taken,
+             credit_pending
+             ));
+      end
+      if (credit_check && expected) credit_sent_cycles++;
+      if (credit_check && !expected && credit_pending > 0) credit_held_cycles++;
+      if (rej_taken && credit_pending > 0) credit_pending--;
+      rej_sent += int'(rej_taken);
+      rej_returned += int'(rej_free_last);
+      rej_free_last = rej_free;
+    end
   end
 
   always @(negedge clk) begin
@@ -864,6 +920,50 @@ module tb_sched;
     wait_quiet(5000);
   endtask
 
+  // rejects held by a full reject queue leave as soon as entries come back
+  task automatic scenario_reject_credit();
+    int stash = 8;
+    int ids[$];
+    $display("scenario: reject queue credits");
+    ctrl.enable = 1'b0;
+    rej_hold = 1;
+    idle(2);
+    if (rej_sent != rej_returned) fail("reject entries still taken before the scenario");
+
+    // three rejects fill the queue up to the kept entry, the rest wait
+    for (int k = 0; k < REJ_QUEUE - REJ_KEPT + stash; k++) begin
+      int id;
+      id = new_id();
+      submit(id, DEC, k % NUM_RINGS, cyc + 32'h4001_0000, addr_of(id), 0, 0, 0, ST_INVALID);
+      ids.push_back(id);
+    end
+    idle(40);
+    if (rej_sent - rej_returned != REJ_QUEUE - REJ_KEPT)
+      fail($sformatf(
+           "%0d rejects sent against a held queue, expected %0d",
+           rej_sent - rej_returned,
+           REJ_QUEUE - REJ_KEPT
+           ));
+    if (pool_count != 5'(stash))
+      fail($sformatf("%0d jobs in the pool, expected %0d waiting rejects", pool_count, stash));
+
+    // the writer gives entries back one per cycle from here
+    credit_pending = stash;
+    credit_check = 1;
+    rej_hold = 0;
+    foreach (ids[k]) wait_resolved(ids[k], 200);
+    idle(4);
+    credit_check = 0;
+    if (credit_pending != 0) fail($sformatf("%0d held rejects never sent", credit_pending));
+    if (pool_count != 0) fail("pool not empty after the held rejects");
+    $display("reject rule checked in %0d cycles that send and %0d that hold", credit_sent_cycles,
+             credit_held_cycles);
+    if (credit_sent_cycles == 0 || credit_held_cycles == 0)
+      fail("reject rule not exercised both ways");
+    ctrl.enable = 1'b1;
+    wait_quiet(5000);
+  endtask
+
   // mixed random traffic with random latencies
   task automatic scenario_random(input int count);
     int ids[$];
@@ -919,15 +1019,20 @@ module tb_sched;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    scenario_priority();
-    scenario_reservation();
-    scenario_tags();
-    scenario_sharing();
-    scenario_exact();
-    scenario_encode();
-    if (SMALLCELL) scenario_segmented();
-    scenario_gap();
-    scenario_random(60);
+    if ($test$plusargs("reject_credit")) begin
+      scenario_reject_credit();
+    end else begin
+      scenario_priority();
+      scenario_reservation();
+      scenario_tags();
+      scenario_sharing();
+      scenario_exact();
+      scenario_encode();
+      if (SMALLCELL) scenario_segmented();
+      scenario_gap();
+      scenario_reject_credit();
+      scenario_random(60);
+    end
 
     foreach (book[id]) begin
       if (book[id].live) fail($sformatf("job %0d never left the pool", id));
