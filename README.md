@@ -8,9 +8,9 @@ includes rate recovery, LLR intake with soft combining, code construction,
 an encoder and rate matcher, and the host, memory and result ports. Two
 builds come from one RTL tree: a handset build (DCI and PBCH decoding up to
 N = 512, UCI encoding) and a small-cell build (UCI decoding up to N = 1,024,
-DCI and PBCH encoding). This tree is release 1.0, which reads as 1 in
-BUILD[31:28], with the single-parity-check (SPC) node shortcut of release
-1.1 added. Release 1.1 is not yet signed off (section 5).
+DCI and PBCH encoding). This tree is release 1.1, which reads as 2 in
+BUILD[31:28]. Its changes from release 1.0 are listed in section 5, and its
+open items in section 6.
 
 ```
  LLR stream --> gw_intake --+               +--> gw_core 0 --+
@@ -45,9 +45,11 @@ The test command, which CI runs after installing the Python packages of
 make lint elab test formal mutants
 ```
 
-`make lint` lints the three builds, `make elab` elaborates the handset and
-small-cell tops with Yosys and the corners of every build-value range with
-slang. `make test TESTS=name` runs the tests whose names contain `name`.
+`make lint` lints the three builds, `make elab` elaborates the three
+builds with Yosys and the corners of every build-value range with slang.
+Both run their jobs in one pool of `CHECK_JOBS` (the core count by
+default). `.ci/run` starts the tests and the proofs first and runs lint and
+elaboration beside them, then the mutants, and fails if any step fails. `make test TESTS=name` runs the tests whose names contain `name`.
 `make formal` runs every proof and fails on any failed, undecided or
 timed-out proof. `make mutants` applies each deliberate test bug of
 `dv/mutants/table.tsv` to a copy of the tree and runs its catching test,
@@ -75,7 +77,7 @@ reference model and py3gpp:
   with TREADY from a flop and the first beat of a segment decided from
   registered tag state;
 - rate recovery in every rate-matching mode, with the uplink channel
-  deinterleaver, shared recoveries and read-ahead of the next job;
+  deinterleaver, shared recoveries and read-ahead of up to four jobs;
 - code construction at run time with Rate-0, Rate-1, repetition and SPC
   shortcuts, PC bits and segmentation;
 - CA-SCL decoding at L = 1 to 8 on two cores, bit-exact against the model in
@@ -83,9 +85,11 @@ reference model and py3gpp:
 - exact-time prediction and deadline admission, with the actual finish equal
   to the predicted finish on every job of every top-level test;
 - encoding of DCI, PBCH and UCI (N up to 1,024, PC bits, segmentation,
-  channel interleaver), bit for bit against py3gpp and the model;
+  channel interleaver at 16 rows per cycle), bit for bit against py3gpp and
+  the model;
 - memory-port requests and result records registered at the unit
-  boundaries;
+  boundaries, with the reject records sent against credits for the result
+  writer's reject queue;
 - memory errors, invalid descriptors, and reset in mid-traffic.
 
 py3gpp 0.6.0 rate-matches by repetition only and has no puncturing,
