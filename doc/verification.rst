@@ -142,7 +142,26 @@ positions 32 and above of a 64-leaf node, so its catching test is
 ``core_smallcell_spc``. The handset SPC test has no 64-leaf node and does
 not kill it, while ``core_handset_spc_wide`` does. Row 34 narrows the cast
 of a constant that still fits, and it is waived as equivalent, which makes
-three waived rows where the requirements allow two (section 6).
+three waived rows where the requirements allow two (section 6). The draw
+no longer produces the forms of rows 21, 29 and 34 (a widened part-select
+and a resized cast of a literal), because the script cannot compare them
+with the width of their target.
+
+Row 2 (the triangle-side search of gw_enc) left the table when the uplink
+channel interleaver moved to gw_enc_tri. Rows 39 to 44 were drawn over later
+changes, one control and one datapath line each: rows 39 and 40 over the
+16-row channel interleaver, rows 41 and 42 over the recovery write-out and
+read-ahead, and rows 43 and 44 over the reject-queue credits of gw_sched and
+gw_result. Row 41 changes the reset value of a read-return register of
+gw_recovery_fold that the core reads only with its valid flag. The
+equivalence passes compare the fold's write port in every cycle, so they do
+not prove it, and no test can see it. It is listed as a survivor (section
+6). Row 43 narrows the room check of the scheduler's record queue and is
+killed by ``sched_unit_reject_credit``, which checks from the ports that a
+held reject leaves as soon as the reject queue allows. Row 32 is killed by
+the scheduler's assertion ``half_join_live``. With that assertion removed,
+``top_sched_orphan_loading_half`` passes, because a job that joins an
+orphan loading half still gets correct LLRs.
 
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
@@ -412,7 +431,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - Mutants: three rows are waived as equivalent (21, 29 and 34), where the
   requirements allow two. Row 34 narrows the cast of a constant that still
   fits, and its equivalence is proven at the default parameters only. Row
-  32 is still marked pending in the table.
+  41 survives with neither a test nor a proof (section 4) and is listed in
+  the table as a survivor. Row 32 is killed only by the scheduler's
+  assertion ``half_join_live``, so no check at the ports sees that fault.
 - Coverage (section 5) was measured on the RTL at the start of this
   release's last changes, before the SPC shortcut, the recovery read-ahead,
   the registered stream and memory-port boundaries and the wrapper
