@@ -232,10 +232,11 @@ reasons are listed in dv/cover/exclusions.txt. The method and the meaning
 of each figure are given in dv/cover/README.md. Toggle and expression
 coverage are not collected.
 
-The figures below were measured on the RTL of commit af534a2 (rtl/ is
-unchanged on this branch), which holds the SPC shortcut, the recovery
-read-ahead, the registered stream and memory-port boundaries and the
-wrapper assertions. ``make coverage COV_JOBS=3`` ran the 152 simulation
+The figures below were measured on the RTL of commit af534a2, which holds
+the SPC shortcut, the registered stream and memory-port boundaries and the
+wrapper assertions. The later changes to gw_recovery (one-pass write-out,
+four-job read-ahead), gw_enc (gw_enc_tri), gw_sched and gw_result (reject
+credits) and gw_intake_fifo (no clear input) are not in them. ``make coverage COV_JOBS=3`` ran the 152 simulation
 tests in 47.6 minutes. Six top-level tests written for the holes it left
 were then run by ``scripts/coverage.py -j 2 --exact`` followed by their
 names, and ``scripts/coverage.py --report`` made the summary from the data files
@@ -324,11 +325,13 @@ records of their own.
      - 89 of 89
 
 Every unit meets the goal, and all 128 plan cover points were hit at their
-place. The target still fails, because ``intake_seed3`` and
-``intake_smallcell`` fail in their coverage images while they pass in
-``make test`` (section 6). The three recovery rate tests and
+place. The target failed in that run, because ``intake_seed3`` and
+``intake_smallcell`` failed in their coverage images. The cause was a race
+in the intake testbench's write-response model, which has since been fixed
+(both pass in the coverage build, ``scripts/coverage.py --exact``), but
+``make coverage`` was not run again. The three recovery rate tests and
 ``top_cover_result_backpressure`` were known issues of their test lists
-when coverage was measured, and are listed apart.
+when coverage was measured. All four pass now.
 
 The new tests are the following. Their expected values come from the
 model (decodes and encodes) and from the register rules of the interface
@@ -434,19 +437,17 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   41 survives with neither a test nor a proof (section 4) and is listed in
   the table as a survivor. Row 32 is killed only by the scheduler's
   assertion ``half_join_live``, so no check at the ports sees that fault.
-- Coverage (section 5) was measured on the RTL at the start of this
-  release's last changes, before the SPC shortcut, the recovery read-ahead,
-  the registered stream and memory-port boundaries and the wrapper
-  assertions were merged, so the new lines are not in the figures. The
-  encoder edge tests were measured by a subset run. 12 lines and 12
-  branches are never hit (listed in section 5), including the clear path of
-  the intake's small FIFO. Toggle and expression coverage are not
+- Coverage (section 5) was measured on commit af534a2: 99.9 % of lines,
+  99.8 % of branches and all 128 plan cover points, with four lines and six
+  branches never hit (listed in section 5). The later changes to
+  gw_recovery, gw_enc, gw_sched, gw_result and gw_intake_fifo, and the two
+  recovery cover points they added (``take_spans_columns``,
+  ``queue_full_issued``), are not in the figures, and ``make coverage`` was
+  not run again after the intake testbench fix, so the target has not been
+  shown to pass on this tree. The recovery exclusions were moved to the new
+  lines by reading the RTL. Toggle and expression coverage are not
   collected. Verilator never counts case items that only return, so the
   arms of ``crc_poly`` (gw_enc) and ``pc_rotate`` (gw_path) are excluded.
-  The exclusions of dv/cover/exclusions.txt were moved to the current lines
-  of gw_recovery and gw_recovery_fold by reading the RTL, but ``make
-  coverage`` was not run on them, and exclusions of other changed files may
-  no longer match, which fails the target.
 - The error-rate bound was measured on two codes (DCI at N = 512 and UCI at
   N = 1,024, both with E = N) over BPSK and AWGN, with and without the SPC
   shortcut. Codes with puncturing, shortening or repetition were not
