@@ -106,36 +106,44 @@ names the command that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,034 cycles, 9,599 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
-| N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles, 2,010 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
+| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | @PDCCH@ | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
+| N = 1,024 rate-1/2 decode at L = 8 (small-cell) | @N1024@ | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
 | Jobs with actual finish different from predicted | 0 | 0 | `make test` (every core and top-level test) |
-| Core utilization, 40 short UCI jobs (small-cell) | 90.8 % | none given | `make test TESTS=top_dr7_uci_utilization` |
+| Core utilization, 40 short UCI jobs (small-cell) | @UTIL@ | none given | `make test TESTS=top_dr7_uci_utilization` |
 | BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
 | SPC shortcut against the full-tree walk (wide, non-saturating model) | 0 mismatches on 265 tie-free random codes and 1,562 tie-free single nodes (m = 4 to 64, L = 1 to 8) | 0 | `make test TESTS=model_spc` |
-| Rate recovery throughput | 8.0 to 16.0 LLRs per cycle for N of 256 and above, except 6.7 with the channel deinterleaver at N = E = 256; 2.8 to 3.8 below N = 256 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs | 29 of 32 rows killed, 3 waived with an equivalence proof | every one killed or proved equivalent, at most two waived | `make mutants` |
-| Proofs | 24 SymbiYosys tasks, see doc/verification.rst, section 4 | pass | `make formal` |
-| Line, branch and cover-point coverage of rtl/ | 99.7 %, 99.6 % and 112 of 112, on the RTL before the SPC shortcut, the recovery read-ahead and the boundary registers were merged | 90 % | `make coverage` |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | small-cell +502.1 ps (TNS 0) on this tree; handset +607.3 ps (TNS 0) on the RTL before the SPC shortcut, the recovery read-ahead and the per-core recovery write registers | 0 ps or more | `make synth-top SYN_BUILD=smallcell`, `make synth-top SYN_BUILD=handset` |
-| Worst setup slack inside the units, small-cell run | gw_core +645.2 (own run), gw_enc +408.3 (own run), gw_sched +576.8 (own run), gw_recovery +502.1, gw_construct +769.7, gw_result +1,089.7, gw_host +1,419.5, gw_intake +1,421.7 ps | about 250 ps of margin | `make synth-top SYN_BUILD=smallcell` |
-| Worst setup slack across unit boundaries, small-cell run | +746.4 ps (gw_host and gw_sched), +1,120.2 ps into gw_core | 0 ps or more | same |
-| Cells, small-cell run | gw_top 2,069,410, of which gw_core 793,584 each (SPC unit included) | none given | same |
-| Layout of `gw_core`, reduced layout build (16 lanes, L up to 2, N up to 256), RTL before the SPC shortcut | Placed, clock-tree synthesized and globally routed with no overflow (39,216 cells, 8 fakeram7_64x256, 2 fakeram7_256x256, 11 fakeregfile_32x46, 35 % utilization): +646.7 ps setup after clock-tree synthesis, +542.7 ps setup and +1.8 ps hold after global routing. Detailed routing was stopped in its second iteration with 8,238 violations, so the routed figures are missing | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
-| Gate-level core test | 4 jobs (N = 32, 64 and 128, L = 2) pass on the synthesized layout netlist (RTL before the SPC shortcut) with results and finish cycles equal to the RTL run, and the reset check from X passes | pass | `make gatesim` |
+| Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, except 6.1 to 7.9 for repetition with the channel deinterleaver at N = 32 or 64 and E of about 34 to 95 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
+| UCI encode, E = 8,192 (handset) | 632 cycles | none given | `make test TESTS=enc_model_uci` |
+| Deliberate test bugs | @MUT@ | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Proofs | 29 SymbiYosys tasks pass, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded) | pass | `make formal` |
+| Line, branch and cover-point coverage of rtl/ | 99.9 %, 99.8 % and 128 of 128 plan points, on commit af534a2 (SPC shortcut included, the later recovery, encoder, reject-credit and intake FIFO changes not) | 90 % | `make coverage` |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | @SYNTOP@ | 0 ps or more | `make synth-top SYN_BUILD=handset`, `make synth-top SYN_BUILD=smallcell` |
+| Worst setup slack inside the units | @UNITS@ | about 250 ps of margin | same |
+| Worst setup slack across unit boundaries | @ACROSS@ | 0 ps or more | same |
+| Cells | @CELLS@ | none given | same |
+| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | @LAYOUT@ | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
+| Gate-level core test | @GATE@ | pass | `make gatesim` |
 
-## 5. Limits of this release
+## 5. Release 1.1
 
-The release checks that are still open are the routed layout, the
-hierarchical timing of the handset build on the final RTL and coverage of
-the final RTL. Detailed routing of the reduced core needs more than 20 GB
-and more than the two hours it was given on the build machine, so
-`make pnr` has no routed figures and the gate-level test ran on the
-synthesized layout netlist of the RTL before the SPC shortcut. The
-small-cell gw_top meets 2.604 ns in the hierarchical run on this tree. The
-handset run meets it on the RTL before the SPC shortcut and the recovery
-changes and was not repeated. Hold across unit boundaries is checked only
-where a layout runs (design review, SR-TIM-2), so the hierarchical run
-reports setup only. The full configuration has no layout, because one full
-core is about 640,000 to 790,000 cells after synthesis. The known-issues
-list in doc/verification.rst, section 6, gives these and every other unmet
-target, skipped check and open item with its reason.
+Release 1.1 adds the single-parity-check (SPC) node shortcut (interface
+specification, sections 3.4 to 3.8). It is enabled by CTRL bit 4, is off
+after reset, and gives the same decisions and path metrics as the full-tree
+walk on tie-free decodes. It also contains the following changes.
+
+- Rate recovery writes codes below N = 256 out in one pass and reads up to
+  four jobs ahead, so it meets 8 LLRs per cycle for short codes.
+- The UCI encoder's channel interleaver reads 16 rows per cycle (the encode
+  time formula is in the interface specification, section 3.8).
+- Reject records go to the result writer against credits for its reject
+  queue, so an admission record is never held behind a reject. Before this
+  change, write backpressure of 95 % could let a core finish a job whose
+  admission record had not yet reached the result writer.
+- A loading recovered-LLR half without sharers is never joined, and the
+  two segments of a UCI job can take different shortcut enables (interface
+  specification, sections 4.3 and 6.4).
+- The layout build is reduced to 8 lanes and N up to 128.
+
+## 6. Limits of this release
+
+@LIMITS@
