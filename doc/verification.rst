@@ -379,16 +379,20 @@ The six branches never taken are the following.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- The handset gw_top was timed hierarchically (``make synth-top
-  SYN_BUILD=handset``, +607.3 ps, TNS 0) on the RTL before the SPC
-  shortcut, the recovery read-ahead, the registered stream boundary, the
-  per-core recovery write registers and the wrapper assertions were merged,
-  and it was not rerun (a run of one build takes one to two hours on the
-  build machine). The small-cell run (+502.1 ps, TNS 0) is on this tree.
-  The first small-cell run missed by 233.5 ps because one write register of
-  gw_recovery drove the LLR write inputs of both cores, which now have one
-  register each. gw_construct's slot write still drives both cores from one
-  net, with +2,060 ps of slack.
+- Hierarchical timing (``make synth-top``) was not run on the final tree.
+  The handset run (+418.7 ps, TNS 0) is on commit 3481d6f, before the
+  reject-credit change to gw_sched and gw_result, and it reused the gw_core
+  netlist of commit af534a2, because the gw_core sources of the two differ
+  only in gw_pkg's encoder constants, encode-time function and release
+  number, none of which gw_core uses. The small-cell run (+502.1 ps, TNS 0)
+  is on the RTL before the recovery, encoder and reject-credit changes of
+  release 1.1. One run of one build takes 40 minutes to two hours on the
+  build machine. gw_construct's slot write still drives both cores from one
+  net, with +2,016 ps of slack.
+- The handset gw_core has +153.2 ps of setup slack in its own run (from the
+  SCL event register to the chip enable of a stage LLR macro), less than
+  the 250 ps margin kept for placement. The small-cell gw_core has +645.2
+  ps.
 - ``make synth-top`` checks setup at the slow corner only. Hold across unit
   boundaries is checked only where a layout runs (design review, SR-TIM-2),
   because the models of write_timing_model keep one corner.
@@ -401,11 +405,14 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The default ``make synth`` does not finish on gw_sched, because yosys' own
   abc pass runs for more than 25 minutes on the pool. Every synthesis
   figure is taken with SYNTH_ARGS=-noabc.
-- Area: a small-cell core is 793,584 cells with the SPC unit, and a
-  handset core 638,459 before it (the SPC unit alone is 79,118 cells,
-  ``make synth SYN_TOP=gw_scl_spc``). The page crossbar
-  and the F/G lanes were not narrowed. The recovery read-ahead grew
-  gw_recovery from 94,118 to 146,527 cells (small-cell).
+- Area: a small-cell core is 793,584 cells and a handset core 707,637, both
+  with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
+  SYN_TOP=gw_scl_spc``). The page crossbar and the F/G lanes were not
+  narrowed. The four-job read-ahead, takes across columns and 32 staging
+  banks took gw_recovery (small-cell, ``make synth SYN_TOP=gw_recovery
+  SYNTH_ARGS=-noabc``) from 146,853 to 161,310 cells, with +424.5 ps of
+  slack. The 16-row channel interleaver grew gw_enc (handset) from 96,777 to
+  134,353 cells.
 - Rate recovery with the channel deinterleaver and repetition at N = 32 or
   64 with E of about 34 to 95 reaches 6.1 to 7.9 LLRs per cycle against the
   budget of 8 (design review DR-9), because lanes of one take fold onto one

@@ -106,21 +106,20 @@ names the command that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | @PDCCH@ | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
-| N = 1,024 rate-1/2 decode at L = 8 (small-cell) | @N1024@ | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
+| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,045 cycles, 9,609 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
+| N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles, 2,010 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
 | Jobs with actual finish different from predicted | 0 | 0 | `make test` (every core and top-level test) |
-| Core utilization, 40 short UCI jobs (small-cell) | @UTIL@ | none given | `make test TESTS=top_dr7_uci_utilization` |
+| Core utilization, 40 short UCI jobs (small-cell) | 90.9 % | none given | `make test TESTS=top_dr7_uci_utilization` |
 | BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
 | SPC shortcut against the full-tree walk (wide, non-saturating model) | 0 mismatches on 265 tie-free random codes and 1,562 tie-free single nodes (m = 4 to 64, L = 1 to 8) | 0 | `make test TESTS=model_spc` |
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, except 6.1 to 7.9 for repetition with the channel deinterleaver at N = 32 or 64 and E of about 34 to 95 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| UCI encode, E = 8,192 (handset) | 632 cycles | none given | `make test TESTS=enc_model_uci` |
-| Deliberate test bugs | @MUT@ | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Deliberate test bugs | 33 of 37 rows killed, 3 waived with an equivalence proof, 1 listed survivor (row 41) | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 29 SymbiYosys tasks pass, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded) | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | 99.9 %, 99.8 % and 128 of 128 plan points, on commit af534a2 (SPC shortcut included, the later recovery, encoder, reject-credit and intake FIFO changes not) | 90 % | `make coverage` |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | @SYNTOP@ | 0 ps or more | `make synth-top SYN_BUILD=handset`, `make synth-top SYN_BUILD=smallcell` |
-| Worst setup slack inside the units | @UNITS@ | about 250 ps of margin | same |
-| Worst setup slack across unit boundaries | @ACROSS@ | 0 ps or more | same |
-| Cells | @CELLS@ | none given | same |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +418.7 ps (TNS 0), on commit 3481d6f (before the reject-credit change to gw_sched and gw_result) with the gw_core netlist of commit af534a2 (the gw_core sources of the two differ only in gw_pkg's encoder constants, encode-time function and release number); small-cell +502.1 ps (TNS 0), on the RTL before the recovery, encoder and reject-credit changes of release 1.1 | 0 ps or more | `make synth-top SYN_BUILD=handset`, `make synth-top SYN_BUILD=smallcell` |
+| Worst setup slack inside the units | handset: gw_core +153.2 (own run), gw_enc +487.9 (own run), gw_sched +592.1 (own run), gw_recovery +418.7, gw_construct +721.2, gw_result +966.0, gw_intake +1,400.0, gw_host +1,453.9 ps. Small-cell: gw_core +645.2, gw_enc +408.3, gw_sched +576.8 (own runs), gw_recovery +502.1 ps | about 250 ps of margin | same |
+| Worst setup slack across unit boundaries | handset +782.2 ps (gw_host to gw_sched), +1,645.1 ps into gw_core; small-cell +746.4 ps and +1,120.2 ps | 0 ps or more | same |
+| Cells | handset gw_top 1,942,757, of which gw_core 707,637 each; small-cell gw_top 2,069,410, of which gw_core 793,584 each (both with the SPC unit) | none given | same |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | @LAYOUT@ | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 | Gate-level core test | @GATE@ | pass | `make gatesim` |
 
@@ -133,8 +132,10 @@ walk on tie-free decodes. It also contains the following changes.
 
 - Rate recovery writes codes below N = 256 out in one pass and reads up to
   four jobs ahead, so it meets 8 LLRs per cycle for short codes.
-- The UCI encoder's channel interleaver reads 16 rows per cycle (the encode
-  time formula is in the interface specification, section 3.8).
+- The UCI encoder's channel interleaver reads 16 rows per cycle, so a UCI
+  encode with E = 8,192 takes 632 cycles instead of 8,244 by the formula of
+  the interface specification, section 3.8, which every encode test checks
+  against the actual finish.
 - Reject records go to the result writer against credits for its reject
   queue, so an admission record is never held behind a reject. Before this
   change, write backpressure of 95 % could let a core finish a job whose
