@@ -502,9 +502,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory ID are found only through the data they carry. The stream tests
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
-- The 10-minute aim for CI is not met. A clean ``.ci/run`` took 23 minutes
-  on 8 cores: about 9 minutes of lint and elaboration (three builds and the
-  range corners), 6.5 of tests, and the rest proofs and mutants.
+- The 10-minute aim for CI is not met. A clean ``.ci/run`` with an empty
+  HOME took 12 minutes 57 seconds on 8 cores, with a synthesis run beside
+  it: lint and elaboration 2.5 minutes beside the tests (7.3 minutes) and
+  the proofs, then the mutants (5.6 minutes). The formal step ended at 12.9
+  minutes, and most of the mutant time is the three equivalence proofs.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.
