@@ -504,9 +504,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   shown to catch a broken registered TREADY.
 - The 10-minute aim for CI is not met. A clean ``.ci/run`` with an empty
   HOME took 12 minutes 57 seconds on 8 cores, with a synthesis run beside
-  it: lint and elaboration 2.5 minutes beside the tests (7.3 minutes) and
-  the proofs, then the mutants (5.6 minutes). The formal step ended at 12.9
-  minutes, and most of the mutant time is the three equivalence proofs.
+  it. The tests (7.3 minutes), the proofs (3.8 minutes) and lint with
+  elaboration (2.5 minutes) run side by side, and the mutants (5.6 minutes,
+  most of it the three equivalence proofs) follow the tests.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.
