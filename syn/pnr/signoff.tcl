@@ -2,7 +2,8 @@
 # signoff.tcl : corner slacks, unrouted nets and core area after routing
 # ============================================================================
 
-set signoff_rpt $::env(REPORTS_DIR)/6_signoff.rpt
+# The flow sources this file inside a procedure, so its names are global
+set ::signoff_rpt $::env(REPORTS_DIR)/6_signoff.rpt
 
 proc signoff_puts { line } {
   set handle [open $::signoff_rpt a]
@@ -10,14 +11,14 @@ proc signoff_puts { line } {
   close $handle
 }
 
-close [open $signoff_rpt w]
+close [open $::signoff_rpt w]
 
 # Worst path of each check and corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     signoff_puts "\n=== corner $corner $check"
     report_checks -scenes $corner -path_delay $delay -group_path_count 1 \
-      -fields {slew cap fanout} -digits 1 >> $signoff_rpt
+      -fields {slew cap fanout} -digits 1 >> $::signoff_rpt
   }
 }
 
