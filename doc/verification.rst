@@ -466,21 +466,19 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   decodes are listed apart.
 - The SPC shortcut is off after reset (CTRL bit 4 is 0), so a host must set
   it to get the shorter decode times.
-- The layout (``make pnr``) has no routed design. It was run on the RTL
-  before the SPC shortcut, with 6 um macro halos and 35 % utilization:
-  global routing finished with no overflow (the earlier run had 26
-  overflowing edges with 2 um halos and 40 %), with +542.7 ps setup and
-  +1.8 ps hold. Detailed routing with four threads was killed by the
-  machine's out-of-memory killer at 24.3 GB, 40 % into its first
-  iteration. A second run with two threads and swap finished the first
-  iteration after 57 minutes with 11,026 violations and was stopped 30 %
-  into the second with 8,238 violations, because the time ran out. The router DRC count, the routed slacks and the
-  unrouted-net count are therefore missing, and the gate-level test runs on
-  the synthesized netlist only. The SPC core has not been laid out.
-- The gate-level core test uses the Verilator flop models of dv/gate
-  instead of the library's flop primitives, which Verilator 5.052 evaluates
-  wrongly (a flop takes the value its source flop gets on the same edge).
-  Flop X behaviour is checked only by the Icarus reset check.
+- The layout (``make pnr``) is of the reduced core (8 lanes, L up to 2, N up
+  to 128) on commit af534a2, and it meets every sign-off criterion
+  (syn/pnr/README.md, section 4). Detailed routing held 20.1 GB with four
+  threads, so it needs a machine with more than 24 GB or swap, and the run
+  takes about two and a half hours. The 16-lane core (N up to 256) was not
+  routed. In the routed core ``busy_o`` follows ``start_i`` through four
+  gates in the same cycle, so that output is not a flop output.
+- The gate-level core test runs on the routed netlist without delays (no
+  SDF) and uses the Verilator flop models of dv/gate instead of the
+  library's flop primitives, which Verilator 5.052 evaluates wrongly (a
+  flop takes the value its source flop gets on the same edge). Flop X
+  behaviour is checked only by the Icarus reset check. The case has four
+  jobs at L = 2 and no SPC node.
 - Build values are checked over their ranges (interface specification,
   section 10) by elaboration only (``make elab``). Simulation covers the
   handset, small-cell and layout builds. The 16-lane layout values used

@@ -120,8 +120,8 @@ names the command that measured it.
 | Worst setup slack inside the units | handset: gw_core +153.2 (own run), gw_enc +487.9 (own run), gw_sched +592.1 (own run), gw_recovery +418.7, gw_construct +721.2, gw_result +966.0, gw_intake +1,400.0, gw_host +1,453.9 ps. Small-cell: gw_core +645.2, gw_enc +408.3, gw_sched +576.8 (own runs), gw_recovery +502.1 ps | about 250 ps of margin | same |
 | Worst setup slack across unit boundaries | handset +782.2 ps (gw_host to gw_sched), +1,645.1 ps into gw_core; small-cell +746.4 ps and +1,120.2 ps | 0 ps or more | same |
 | Cells | handset gw_top 1,942,757, of which gw_core 707,637 each; small-cell gw_top 2,069,410, of which gw_core 793,584 each (both with the SPC unit) | none given | same |
-| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | @LAYOUT@ | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
-| Gate-level core test | @GATE@ | pass | `make gatesim` |
+| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (44,186 cells, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization): setup +657.7 ps and hold +40.6 ps at WC, setup +820.1 ps and hold +14.6 ps at BC, on commit af534a2 (SPC shortcut included) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
+| Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) pass on the routed netlist, with results and finish cycles equal to the RTL run | pass | `make gatesim` |
 
 ## 5. Release 1.1
 
@@ -147,4 +147,27 @@ walk on tie-free decodes. It also contains the following changes.
 
 ## 6. Limits of this release
 
-@LIMITS@
+Release 1.1 is routed and timed with positive setup and hold slack at
+both corners in its reduced layout build, and its gate-level test passes
+on the routed netlist. The full configuration has no layout, because one
+full core is about 710,000 to 790,000 cells after synthesis, so the full
+builds are timed hierarchically before placement and setup only (hold
+across unit boundaries is checked only where a layout runs, design review
+SR-TIM-2). The open items are these.
+
+- Hierarchical timing was not repeated on the final tree. The handset run
+  is on the tree before the reject-credit change, the small-cell run on the
+  RTL before the recovery, encoder and reject-credit changes, and the
+  handset gw_core keeps +153.2 ps in its own run, less than the margin kept
+  for placement.
+- Coverage was last measured before the recovery, encoder, reject-credit
+  and intake FIFO changes.
+- Three mutant rows are waived where two are allowed, and one survives
+  with neither a test nor a proof.
+- Rate recovery reaches 6.1 to 7.9 LLRs per cycle, against 8, for
+  repetition with the channel deinterleaver on uplink codes of N = 32 and
+  64.
+- CI takes about 13 minutes against the 10-minute aim.
+
+The known-issues list in doc/verification.rst, section 6, gives these and
+every other unmet target, skipped check and open item with its reason.

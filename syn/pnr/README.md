@@ -81,33 +81,39 @@ here.
 
 ## 4. Results
 
-No run has reached a routed design, so the routed sign-off figures (slack
-per corner after routing, router DRC count, unrouted nets) are missing.
-Earlier runs stopped in clock-tree synthesis (port delays from the ideal
-clock, hold buffers that could not be placed) and in global routing (26
-overflowing edges on M3 to M7 with 2 um halos at 40 % utilization). The
-last run, on the RTL before the SPC shortcut, used 6 um halos at 35 %
-utilization, and global routing finished with no overflow. Its detailed
-routing with four threads was killed by the out-of-memory killer at 24.3
-GB, 40 % into the first iteration. Restarted from the global route with
-two threads and swap, it finished the first iteration after 57 minutes with
-11,026 violations and was stopped 30 % into the second iteration with 8,238
-violations, because the time available ran out.
-The figures of that run are listed below.
+The reduced core (8 lanes, L up to 2, N up to 128) is placed and routed
+with every sign-off criterion met. The run was made on commit af534a2,
+whose `gw_core` sources differ from this tree only in `gw_pkg`'s encoder
+constants, encode-time function and release number, which `gw_core` does
+not use. Its figures, as `scripts/pnr_report.py` and the flow logs give
+them, are listed below.
 
 | Figure | Value | Stage |
 |---|---|---|
-| Standard cells | 39,216 | synthesis |
-| Flops | 3,989 | synthesis |
-| Macros | 8 fakeram7_64x256, 2 fakeram7_256x256, 11 fakeregfile_32x46 | synthesis |
-| Cell area | 23,461 um2 | synthesis |
-| Core area | 68,662 um2 | floorplan |
-| Utilization | 35 % | floorplan |
-| Worst setup slack | +646.7 ps, after 1,186 hold buffers | clock-tree synthesis |
-| Global routing overflow | none, 9.8 % average use, M3 the fullest at 17.4 % | global routing |
-| Worst setup and hold slack | +542.7 ps and +1.8 ps | global routing |
-| Peak memory | 1.9 GB to global routing, 24.3 GB in detailed routing | global and detailed routing |
-| Run time | 16 min global placement, 3 min clock-tree synthesis, 16 min global routing | last run |
+| Standard cells | 40,009 after synthesis, 44,186 after placement and repair | synthesis, placement |
+| Flops | 5,490 | synthesis |
+| Macros | 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 | synthesis |
+| Cell area | 17,644 um2, of which 12,730 um2 of macros | synthesis |
+| Core area, utilization | 51,499.5 um2, 36 % | floorplan |
+| Global routing overflow | none, M3 the fullest at 17.1 % | global routing |
+| Worst setup slack | +619.7 ps | global routing |
+| Router DRC violations per iteration | 10,097, 1,201, 560, 7, 1, 1, 0 | detailed routing |
+| Unrouted nets | 0 | final |
+| Worst setup and hold slack, WC | +657.7 ps and +40.6 ps | final, extracted parasitics |
+| Worst setup and hold slack, BC | +820.1 ps and +14.6 ps | final, extracted parasitics |
+| Power, worst IR drop | 41.8 mW, 1.28 % (VDD, WC) | final |
+| Peak memory | 1.7 GB to global routing, 20.1 GB in detailed routing | flow logs |
+| Run time | 14 min macro placement, 10 min global placement, 29 min global routing with repair, 65 min detailed routing with four threads | flow logs |
+
+The worst setup path at WC runs from `start_i` through four gates to
+`busy_o`, so `busy_o` is not a flop output. It meets the 30 % port budgets
+of the constraints.
+
+Earlier runs of the 16-lane core (N up to 256) stopped in clock-tree
+synthesis (port delays from the ideal clock, hold buffers that could not be
+placed), in global routing (26 overflowing edges with 2 um halos at 40 %
+utilization) and in detailed routing, which held more than 20 GB and did
+not finish its second iteration in the time available.
 
 ## 5. Gate-level check
 
