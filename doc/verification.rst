@@ -35,8 +35,10 @@ The following table lists the test groups and what each one checks.
        generators
    * - Encoder unit
      - dv/unit/enc
-     - Coded bits bit for bit against py3gpp (DCI and PBCH at N = 512) and
-       the model, compute time equal to the specification's formula
+     - Coded bits bit for bit against py3gpp (DCI and PBCH at N = 512, and
+       UCI at N = 1,024 with the channel interleaver of TS 38.212, section
+       5.4.1.3, applied by the test to py3gpp's rate-matched bits) and the
+       model, compute time equal to the specification's formula
    * - Core unit
      - dv/unit/core
      - Decisions, metrics, chosen path, payload and decode cycle count
@@ -101,6 +103,10 @@ The following cover points must be hit by the test suite.
      - top level
    * - Reset during a read burst, a write burst and a stream segment
      - top level
+   * - SPC nodes taken as a shortcut and walked, with each list size class
+       (1, 2, 3 to 4 and 5 to 8), and x_p flipped at entry, by a fork and
+       before a fork
+     - core, top level
 
 4. Mutants and proofs
 =====================

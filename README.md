@@ -33,7 +33,7 @@ The repository is organized as follows.
 | doc/ | Specification (`interface.rst`), architecture, design review, verification plan and known issues |
 | sw/ | Register header for software |
 | syn/ | ASAP7 synthesis flow (`make synth`) and layout flow (syn/pnr, `make pnr`) |
-| formal/ | SymbiYosys proofs of the pending pool, the core queue, the path manager, the sorter and the LLR page pointers |
+| formal/ | SymbiYosys proofs of the pending pool, the core queue, the path manager, the sorter and the LLR page pointers and reads |
 | scripts/ | Test runner, elaboration check, table generator, mutant, coverage, layout report and gate-level scripts |
 
 ## 2. Use
