@@ -238,29 +238,19 @@ reasons are listed in dv/cover/exclusions.txt. The method and the meaning
 of each figure are given in dv/cover/README.md. Toggle and expression
 coverage are not collected.
 
-The figures below were measured on the RTL of commit af534a2, which holds
-the SPC shortcut, the registered stream and memory-port boundaries and the
-wrapper assertions. The later changes to gw_recovery (one-pass write-out,
-four-job read-ahead), gw_enc (gw_enc_tri), gw_sched and gw_result (reject
-credits) and gw_intake_fifo (no clear input) are not in them. ``make coverage COV_JOBS=3`` ran the 152 simulation
-tests in 47.6 minutes. Six top-level tests written for the holes it left
-were then run by ``scripts/coverage.py -j 2 --exact`` followed by their
-names, and ``scripts/coverage.py --report`` made the summary from the data files
-of all 158 tests with the corrected exclusions. The goal is 90 % of lines
-and of branches.
-
-With the exclusions as they stood before this run, the figures were
-4,361 of 4,381 lines (99.5 %) and 2,931 of 2,945 branches (99.5 %). Two of
-those rules removed the idle-state arms of gw_recovery and
-gw_recovery_fold, which are hit, and three named lines that had moved (the
-elaboration functions of gw_ram_1r1w and gw_enc_ufill and the case items
-of ``pc_rotate`` in gw_path). The first two were removed and the other
-three moved to the current lines. New rules exclude lines that no build
-can reach: the clear path of gw_intake_fifo, whose clear input is tied to
-0 at both instances, the unused subtract arms of the modulo-5 fold in
-gw_path, the saturation arms of the metric offset and the absolute metric
-(a path metric is at most 1024 times 128), the single-core arm of
-gw_host_regs and a fork without a CRC take in gw_select.
+The figures below were measured with ``make coverage COV_JOBS=5`` on the
+RTL of this release (it ran every simulation test in 16.0 minutes). The
+goal is 90 % of lines and of branches. An earlier run on commit af534a2,
+before the recovery, encoder interleaver, reject-credit and intake FIFO
+changes, gave 99.9 % of lines and 99.8 % of branches with all 128 plan
+points hit, after the stale exclusions of the run before it were
+corrected (two removed, three moved to their current lines). The
+exclusions now also cover lines that no build can reach: the unused
+subtract arms of the modulo-5 fold in gw_path, the saturation arms of the
+metric offset and the absolute metric (a path metric is at most 1024 times
+128), the single-core arm of gw_host_regs, a fork without a CRC take in
+gw_select, and the elaboration functions and unused state arm that the
+recovery changes added.
 
 The following table gives the figures per unit. gw_core and gw_top hold
 only instances and continuous assignments, so they have no line or branch
@@ -274,8 +264,8 @@ records of their own.
      - Branches
      - Cover points
    * - common
-     - 25 of 25
-     - 25 of 27
+     - 156 of 159
+     - 62 of 65
      - 1 of 1
    * - construct
      - 623 of 623
@@ -286,32 +276,32 @@ records of their own.
      - none
      - 12 of 12
    * - enc
-     - 324 of 326
-     - 232 of 233
+     - 393 of 395
+     - 252 of 254
      - 9 of 9
    * - host
      - 442 of 442
      - 276 of 276
      - 1 of 1
    * - intake
-     - 279 of 279
-     - 255 of 255
+     - 278 of 278
+     - 267 of 267
      - 3 of 3
    * - path
      - 226 of 226
      - 146 of 146
      - 10 of 10
    * - recovery
-     - 466 of 466
-     - 363 of 363
-     - 8 of 8
+     - 509 of 509
+     - 370 of 370
+     - 10 of 10
    * - result
-     - 431 of 432
-     - 290 of 292
+     - 427 of 427
+     - 288 of 288
      - 2 of 2
    * - sched
-     - 702 of 703
-     - 483 of 484
+     - 708 of 709
+     - 489 of 490
      - 1 of 1
    * - scl
      - 524 of 524
@@ -326,18 +316,15 @@ records of their own.
      - none
      - 10 of 10
    * - All of rtl/
-     - 4,363 of 4,367 (99.9 %)
-     - 2,926 of 2,932 (99.8 %)
-     - 89 of 89
+     - 4,607 of 4,613 (99.9 %)
+     - 3,006 of 3,012 (99.8 %)
+     - 91 of 91
 
-Every unit meets the goal, and all 128 plan cover points were hit at their
-place. The target failed in that run, because ``intake_seed3`` and
-``intake_smallcell`` failed in their coverage images. The cause was a race
-in the intake testbench's write-response model, which has since been fixed
-(both pass in the coverage build, ``scripts/coverage.py --exact``), but
-``make coverage`` was not run again. The three recovery rate tests and
-``top_cover_result_backpressure`` were known issues of their test lists
-when coverage was measured. All four pass now.
+Every unit meets the goal, all 128 plan cover points were hit at their
+place, and ``make coverage`` passed. In the run on commit af534a2 the
+target failed, because ``intake_seed3`` and ``intake_smallcell`` failed
+in their coverage images. The cause was a race in the intake testbench's
+write-response model, which has since been fixed.
 
 The new tests are the following. Their expected values come from the
 model (decodes and encodes) and from the register rules of the interface
@@ -362,23 +349,21 @@ specification (section 4.4).
    * - ``core_handset_spc_lists``
      - SPC decodes drawn at L = 3, 5, 6 and 7
 
-The four lines never hit are the following.
+The six lines never hit are the following.
 
-- gw_enc, the drop of a loaded encode job before its start, and
-  gw_sched_enc, the release of an encode job that cannot be dropped in the
-  same cycle.
-- gw_result_slice, a core admission held in the spare register. Only a
-  reject that waits for a full reject queue stalls the slice, and the one
-  test that does this stops on the assertion first.
+- gw_enc, the drop of a loaded encode job before its start (two lines),
+  and gw_sched_enc, the release of an encode job that cannot be dropped in
+  the same cycle.
+- gw_pkg, three case items of the CRC length function that only return,
+  which Verilator never counts (as for the excluded items of gw_enc and
+  gw_path).
 
-The six branches never taken are the following.
-
-- gw_ram_1r1w, both tile-select arms for arrays deeper than one macro.
-  Whether any macro array of the layout flow is that deep was not checked.
-- gw_enc, the result port held not ready in the report state.
-- gw_result_slice, the core admission in the spare register (two arms).
-- gw_sched_slots, a job that finishes and is released in the same cycle
-  while its slot is still being built.
+Six branches are never taken. They were not broken down for this run.
+The branches missed on commit af534a2 were the tile-select arms of
+gw_ram_1r1w for arrays deeper than one macro, the result port of gw_enc
+held not ready in the report state, and in gw_sched_slots a job that
+finishes and is released in the same cycle while its slot is still being
+built.
 
 6. Known issues
 ===============
@@ -450,17 +435,12 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   41 survives with neither a test nor a proof (section 4) and is listed in
   the table as a survivor. Row 32 is killed only by the scheduler's
   assertion ``half_join_live``, so no check at the ports sees that fault.
-- Coverage (section 5) was measured on commit af534a2: 99.9 % of lines,
-  99.8 % of branches and all 128 plan cover points, with four lines and six
-  branches never hit (listed in section 5). The later changes to
-  gw_recovery, gw_enc, gw_sched, gw_result and gw_intake_fifo, and the two
-  recovery cover points they added (``take_spans_columns``,
-  ``queue_full_issued``), are not in the figures, and ``make coverage`` was
-  not run again after the intake testbench fix, so the target has not been
-  shown to pass on this tree. The recovery exclusions were moved to the new
-  lines by reading the RTL. Toggle and expression coverage are not
-  collected. Verilator never counts case items that only return, so the
-  arms of ``crc_poly`` (gw_enc) and ``pc_rotate`` (gw_path) are excluded.
+- Coverage (section 5) meets its target on this release, with six lines
+  and six branches never hit. The six branches were not broken down. Toggle
+  and expression coverage are not collected. Verilator never counts case
+  items that only return, so the arms of ``crc_poly`` (gw_enc) and
+  ``pc_rotate`` (gw_path) are excluded and those of gw_pkg's CRC length
+  function are counted as missed.
 - The error-rate bound was measured on two codes (DCI at N = 512 and UCI at
   N = 1,024, both with E = N) over BPSK and AWGN, with and without the SPC
   shortcut. Codes with puncturing, shortening or repetition were not

@@ -115,7 +115,7 @@ names the command that measured it.
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, except 6.1 to 7.9 for repetition with the channel deinterleaver at N = 32 or 64 and E of about 34 to 95 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
 | Deliberate test bugs | 33 of 37 rows killed, 3 waived with an equivalence proof, 1 listed survivor (row 41) | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 29 SymbiYosys tasks pass, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded) | pass | `make formal` |
-| Line, branch and cover-point coverage of rtl/ | 99.9 %, 99.8 % and 128 of 128 plan points, on commit af534a2 (SPC shortcut included, the later recovery, encoder, reject-credit and intake FIFO changes not) | 90 % | `make coverage` |
+| Line, branch and cover-point coverage of rtl/ | 99.9 % (4,607 of 4,613), 99.8 % (3,006 of 3,012) and 128 of 128 plan points | 90 % | `make coverage` |
 | Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +418.7 ps (TNS 0), on commit 3481d6f (before the reject-credit change to gw_sched and gw_result) with the gw_core netlist of commit af534a2 (the gw_core sources of the two differ only in gw_pkg's encoder constants, encode-time function and release number); small-cell +502.1 ps (TNS 0), on the RTL before the recovery, encoder and reject-credit changes of release 1.1 | 0 ps or more | `make synth-top SYN_BUILD=handset`, `make synth-top SYN_BUILD=smallcell` |
 | Worst setup slack inside the units | handset: gw_core +153.2 (own run), gw_enc +487.9 (own run), gw_sched +592.1 (own run), gw_recovery +418.7, gw_construct +721.2, gw_result +966.0, gw_intake +1,400.0, gw_host +1,453.9 ps. Small-cell: gw_core +645.2, gw_enc +408.3, gw_sched +576.8 (own runs), gw_recovery +502.1 ps | about 250 ps of margin | same |
 | Worst setup slack across unit boundaries | handset +782.2 ps (gw_host to gw_sched), +1,645.1 ps into gw_core; small-cell +746.4 ps and +1,120.2 ps | 0 ps or more | same |
@@ -160,8 +160,6 @@ SR-TIM-2). The open items are these.
   RTL before the recovery, encoder and reject-credit changes, and the
   handset gw_core keeps +153.2 ps in its own run, less than the margin kept
   for placement.
-- Coverage was last measured before the recovery, encoder, reject-credit
-  and intake FIFO changes.
 - Three mutant rows are waived where two are allowed, and one survives
   with neither a test nor a proof.
 - Rate recovery reaches 6.1 to 7.9 LLRs per cycle, against 8, for
