@@ -501,11 +501,13 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   segment.
 - tb_top does not check the READY and VALID outputs at the first clock edge
   after power-on. With 5 of 8 Verilator seeds some of them are still high
-  after rst_ni falls at time zero and clear at that edge, because Verilator
-  runs an asynchronous reset branch only on an edge of rst_ni or clk. In
-  mid-traffic they clear without a clock edge (``top_reset_clock_stopped``),
-  but only READY outputs were high when the clock stopped there, so the
-  asynchronous clear of the VALID outputs is not shown.
+  after rst_ni falls at the start of the run and clear only at that edge.
+  The cause was not found in the RTL. A likely one is that Verilator does
+  not see the first fall of rst_ni as an edge, so the asynchronous reset
+  branches first run at the clock edge. In mid-traffic the outputs clear
+  without a clock edge (``top_reset_clock_stopped``), but only READY
+  outputs were high when the clock stopped there, so the asynchronous
+  clear of the VALID outputs is not shown.
 - ``top_spc_deadline`` keeps its fixed outcomes at least 4 cycles from the
   admission limit, because identical isolated jobs differ by 1 to 2 cycles
   from post to finish (random AW and W order on the register port).
