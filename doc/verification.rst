@@ -370,16 +370,17 @@ built.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- Hierarchical timing (``make synth-top``) was not run on the final tree.
-  The handset run (+418.7 ps, TNS 0) is on commit 3481d6f, before the
-  reject-credit change to gw_sched and gw_result, and it reused the gw_core
-  netlist of commit af534a2, because the gw_core sources of the two differ
-  only in gw_pkg's encoder constants, encode-time function and release
-  number, none of which gw_core uses. The small-cell run (+502.1 ps, TNS 0)
-  is on the RTL before the recovery, encoder and reject-credit changes of
-  release 1.1. One run of one build takes 40 minutes to two hours on the
-  build machine. gw_construct's slot write still drives both cores from one
-  net, with +2,016 ps of slack.
+- The small-cell hierarchical run (``make synth-top SYN_BUILD=smallcell``,
+  +502.1 ps, TNS 0) is on the RTL before the recovery, encoder and
+  reject-credit changes of release 1.1, and it was not repeated (a run of
+  one build takes 40 minutes to two hours on the build machine). The
+  handset run on this tree (+421.6 ps, TNS 0) reused the gw_core netlist
+  synthesized from commit af534a2, whose gw_core sources differ from this
+  tree only in gw_pkg's encoder constants, encode-time function and
+  release number, none of which gw_core uses, and the gw_enc netlist of
+  commit 3481d6f, whose gw_enc sources are those of this tree.
+  gw_construct's slot write still drives both cores from one net, with
+  +2,016 ps of slack.
 - The handset gw_core has +153.2 ps of setup slack in its own run (from the
   SCL event register to the chip enable of a stage LLR macro), less than
   the 250 ps margin kept for placement. The small-cell gw_core has +645.2
