@@ -120,66 +120,6 @@ names the command that measured it.
 | Worst setup slack inside the units | handset: gw_core +153.2 (own run), gw_enc +487.9 (own run), gw_sched +618.2 (own run), gw_recovery +421.6, gw_construct +697.7, gw_result +1,117.4, gw_intake +1,400.0, gw_host +1,445.5 ps. Small-cell: gw_core +645.2, gw_enc +408.3, gw_sched +576.8 (own runs), gw_recovery +502.1 ps | about 250 ps of margin | same |
 | Worst setup slack across unit boundaries | handset +799.7 ps (gw_host to gw_sched), +1,645.1 ps into gw_core; small-cell +746.4 ps and +1,120.2 ps | 0 ps or more | same |
 | Cells | handset gw_top 1,942,958, of which gw_core 707,637 each; small-cell gw_top 2,069,410, of which gw_core 793,584 each (both with the SPC unit) | none given | same |
-| Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` |
-| `make gatesim` | Reset check from X in Icarus and a core test on the layout netlist against the RTL run |
-| `make coverage` | Line, branch and cover-point coverage over every simulation test, merged by `verilator_coverage` |
-| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_SPC=1` with the SPC shortcut) |
-
-## 3. Features
-
-Every unit is in RTL and connected in `gw_top` for both builds. The
-following features run end to end at the top level, checked against the
-reference model and py3gpp:
-
-- descriptor rings with four priorities, the 16-entry pending pool with
-  per-ring reservation, completion ring, interrupts with coalescing;
-- LLR intake with tag generations, reader hold and saturating combining,
-  with TREADY from a flop and the first beat of a segment decided from
-  registered tag state;
-- rate recovery in every rate-matching mode, with the uplink channel
-  deinterleaver, shared recoveries and read-ahead of up to four jobs;
-- code construction at run time with Rate-0, Rate-1, repetition and SPC
-  shortcuts, PC bits and segmentation;
-- CA-SCL decoding at L = 1 to 8 on two cores, bit-exact against the model in
-  the full-tree walk and with shortcuts, with RNTI lists for DCI;
-- exact-time prediction and deadline admission, with the actual finish equal
-  to the predicted finish on every job of every top-level test;
-- encoding of DCI, PBCH and UCI (N up to 1,024, PC bits, segmentation,
-  channel interleaver at 16 rows per cycle), bit for bit against py3gpp and
-  the model;
-- memory-port requests and result records registered at the unit
-  boundaries, with the reject records sent against credits for the result
-  writer's reject queue;
-- memory errors, invalid descriptors, and reset in mid-traffic.
-
-py3gpp 0.6.0 rate-matches by repetition only and has no puncturing,
-shortening, uplink channel interleaver or PC bits. Codes it covers (N = 512
-downlink, PBCH) are checked against py3gpp directly, and the others against
-the reference model, whose encoder matches py3gpp wherever py3gpp applies
-(`model_py3gpp`). The SPC shortcut is enabled by CTRL bit 4 and is off
-after reset.
-
-## 4. Measured results
-
-The following table gives the measured results of this tree. Each figure
-names the command that measured it.
-
-| Result | Figure | Target | Measured by |
-|---|---|---|---|
-| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,045 cycles, 9,609 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
-| N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles, 2,010 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
-| Jobs with actual finish different from predicted | 0 | 0 | `make test` (every core and top-level test) |
-| Core utilization, 40 short UCI jobs (small-cell) | 90.9 % | none given | `make test TESTS=top_dr7_uci_utilization` |
-| BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
-| SPC shortcut against the full-tree walk (wide, non-saturating model) | 0 mismatches on 265 tie-free random codes and 1,562 tie-free single nodes (m = 4 to 64, L = 1 to 8) | 0 | `make test TESTS=model_spc` |
-| Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, except 6.1 to 7.9 for repetition with the channel deinterleaver at N = 32 or 64 and E of about 34 to 95 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs | 33 of 37 rows killed, 3 waived with an equivalence proof, 1 listed survivor (row 41) | every one killed or proved equivalent, at most two waived | `make mutants` |
-| Proofs | 29 SymbiYosys tasks pass, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded) | pass | `make formal` |
-| Line, branch and cover-point coverage of rtl/ | 99.9 % (4,607 of 4,613), 99.8 % (3,006 of 3,012) and 128 of 128 plan points | 90 % | `make coverage` |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +418.7 ps (TNS 0), on commit 3481d6f (before the reject-credit change to gw_sched and gw_result) with the gw_core netlist of commit af534a2 (the gw_core sources of the two differ only in gw_pkg's encoder constants, encode-time function and release number); small-cell +502.1 ps (TNS 0), on the RTL before the recovery, encoder and reject-credit changes of release 1.1 | 0 ps or more | `make synth-top SYN_BUILD=handset`, `make synth-top SYN_BUILD=smallcell` |
-| Worst setup slack inside the units | handset: gw_core +153.2 (own run), gw_enc +487.9 (own run), gw_sched +592.1 (own run), gw_recovery +418.7, gw_construct +721.2, gw_result +966.0, gw_intake +1,400.0, gw_host +1,453.9 ps. Small-cell: gw_core +645.2, gw_enc +408.3, gw_sched +576.8 (own runs), gw_recovery +502.1 ps | about 250 ps of margin | same |
-| Worst setup slack across unit boundaries | handset +782.2 ps (gw_host to gw_sched), +1,645.1 ps into gw_core; small-cell +746.4 ps and +1,120.2 ps | 0 ps or more | same |
-| Cells | handset gw_top 1,942,757, of which gw_core 707,637 each; small-cell gw_top 2,069,410, of which gw_core 793,584 each (both with the SPC unit) | none given | same |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (44,186 cells, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization): setup +657.7 ps and hold +40.6 ps at WC, setup +820.1 ps and hold +14.6 ps at BC, on commit af534a2 (SPC shortcut included) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 | Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) pass on the routed netlist, with results and finish cycles equal to the RTL run | pass | `make gatesim` |
 
