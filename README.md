@@ -48,19 +48,21 @@ make lint elab test formal mutants
 `make lint` lints the three builds, `make elab` elaborates the three
 builds with Yosys and the corners of every build-value range with slang.
 Both run their jobs in one pool of `CHECK_JOBS` (the core count by
-default). `.ci/run` starts the tests and the proofs first and runs lint and
-elaboration beside them, then the mutants, and fails if any step fails. `make test TESTS=name` runs the tests whose names contain `name`.
+default). `.ci/run` starts the tests and the proofs first, runs lint and
+elaboration beside them, then the mutants, and fails if any step fails.
+`make test TESTS=name` runs the tests whose names contain `name`.
 `make formal` runs every proof and fails on any failed, undecided or
 timed-out proof. `make mutants` applies each deliberate test bug of
 `dv/mutants/table.tsv` to a copy of the tree and runs its catching test,
-and proves the waived rows equivalent. The following targets run outside
+proves the waived rows equivalent, and reports the rows listed as
+survivors without failing on them. The following targets run outside
 CI:
 
 | Target | Action |
 |---|---|
 | `make synth SYN_TOP=module SYN_BUILD=handset` | ASAP7 synthesis of one module at 2.604 ns, its timing and summary |
 | `make synth-top SYN_BUILD=handset` | Hierarchical timing of gw_top: gw_core, gw_enc and gw_sched synthesized alone, replaced by Liberty models of their netlists, setup at the slow corner (syn/README.md) |
-| `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` |
+| `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` (detailed routing holds about 20 GB) |
 | `make gatesim` | Reset check from X in Icarus and a core test on the layout netlist against the RTL run |
 | `make coverage` | Line, branch and cover-point coverage over every simulation test, merged by `verilator_coverage` |
 | `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_SPC=1` with the SPC shortcut) |
