@@ -59,7 +59,7 @@
 #define GW_NUM_RINGS            4u
 #define GW_NUM_TAGS             16u
 #define GW_ID_VALUE             0x47575343u
-#define GW_RELEASE              2u
+#define GW_RELEASE              3u
 
 /* --------------------------------------------------------------------------
  * Register fields
@@ -82,6 +82,11 @@
 #define GW_BUILD_RELEASE_MASK   0xFu
 #define GW_BUILD_HANDSET        1u
 #define GW_BUILD_SMALLCELL      2u
+#define GW_BUILD_LAYOUT         3u
+#define GW_BUILD_L16            4u
+
+/* list field of BUILD and of descriptor word 0, where 0 means 16 */
+#define GW_LIST_SIZE(field)     ((field) == 0u ? 16u : (field))
 
 /* CTRL */
 #define GW_CTRL_ENABLE_BIT      0u

@@ -28,9 +28,8 @@ SHORTCUT_MAX = 6
 
 COST_READ_LAT   = 2
 COST_LEAF       = 1
-COST_INFO       = 3
 COST_RATE0      = 2
-COST_REP        = 5
+COST_REP_SUM    = 2
 COST_FORK       = 3
 COST_RATE1_TAIL = 1
 COST_SPC_ENTRY  = 4
@@ -118,8 +117,9 @@ def leaf_types(params):
 class Code:
     """Everything construction writes for one job slot."""
 
-    def __init__(self, job_type, a, e, shortcuts=SHORTCUTS_ALL, leaf=None, lanes=LANES):
+    def __init__(self, job_type, a, e, shortcuts=SHORTCUTS_ALL, leaf=None, lanes=LANES, fork=COST_FORK):
         self.lanes = lanes
+        self.fork = fork
         self.job_type = job_type
         self.a = a
         self.e = e
@@ -133,10 +133,11 @@ class Code:
         self._finish(leaf_types(p) if leaf is None else np.asarray(leaf, dtype=np.int64), shortcuts)
 
     @classmethod
-    def custom(cls, leaf, shortcuts=SHORTCUTS_ALL, lanes=LANES):
+    def custom(cls, leaf, shortcuts=SHORTCUTS_ALL, lanes=LANES, fork=COST_FORK):
         """Uplink-style code on a given leaf pattern, for directed decoder cases."""
         code = cls.__new__(cls)
         code.lanes = lanes
+        code.fork = fork
         leaf = np.asarray(leaf, dtype=np.int64)
         code.job_type = prm.DEC_UCI
         code.k = int((leaf == LEAF_INFO).sum())
@@ -240,7 +241,7 @@ class Code:
             if v >= self.n_size:
                 if self.leaf[first_leaf] == LEAF_INFO:
                     entries.append(self._entry(first_leaf, self.columns[self.leaf_crc[first_leaf]]))
-                    return COST_INFO
+                    return self.fork
                 return COST_LEAF
             size = 1 << stage
             kind = self.node[v]
@@ -249,16 +250,16 @@ class Code:
             if kind == NODE_REP:
                 last = first_leaf + size - 1
                 entries.append(self._entry(last, self.columns[self.leaf_crc[last]]))
-                return COST_REP
+                return COST_REP_SUM + self.fork
             if kind == NODE_RATE1:
                 for j in range(size):
                     entries.append(self._entry(first_leaf + j, self._code_bit_column(first_leaf, size, j)))
-                return COST_FORK * size + COST_RATE1_TAIL
+                return self.fork * size + COST_RATE1_TAIL
             if kind == NODE_SPC:
                 # x_0 has a zero column, so code bits 1 to m - 1 only
                 for j in range(1, size):
                     entries.append(self._entry(first_leaf + j, self._code_bit_column(first_leaf, size, j)))
-                return COST_FORK * (size - 1) + COST_SPC_ENTRY
+                return self.fork * (size - 1) + COST_SPC_ENTRY
             op = self.op_cost(stage)
             return op + visit(2 * v, stage - 1) + op + visit(2 * v + 1, stage - 1)
 
@@ -346,5 +347,5 @@ def pack_info_entry(entry):
 
 
 @functools.lru_cache(maxsize=256)
-def build(job_type, a, e, shortcuts=SHORTCUTS_ALL, lanes=LANES):
-    return Code(job_type, a, e, shortcut_enables(shortcuts), lanes=lanes)
+def build(job_type, a, e, shortcuts=SHORTCUTS_ALL, lanes=LANES, fork=COST_FORK):
+    return Code(job_type, a, e, shortcut_enables(shortcuts), lanes=lanes, fork=fork)

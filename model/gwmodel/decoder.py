@@ -25,9 +25,10 @@ def recover_segment(params, llr_mem, llr_shift=0, arrival="memory"):
 
 
 def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
-           shortcuts=construct.SHORTCUTS_ALL, widths=scl.FIXED, lanes=construct.LANES):
+           shortcuts=construct.SHORTCUTS_ALL, widths=scl.FIXED, lanes=construct.LANES,
+           fork=construct.COST_FORK):
     params, pieces = segment_llrs(job_type, llr_mem, a, e)
-    code = construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes)
+    code = construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes, fork)
 
     results = []
     for piece in pieces:
@@ -55,5 +56,6 @@ def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
     return out
 
 
-def decode_cycles(job_type, a, e, shortcuts=construct.SHORTCUTS_ALL, lanes=construct.LANES):
-    return construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes).cycles
+def decode_cycles(job_type, a, e, shortcuts=construct.SHORTCUTS_ALL, lanes=construct.LANES,
+                  fork=construct.COST_FORK):
+    return construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes, fork).cycles

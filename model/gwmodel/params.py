@@ -32,15 +32,19 @@ JOB_TYPES   = (DEC_DCI, DEC_PBCH, DEC_UCI, ENC_DCI, ENC_PBCH, ENC_UCI)
 BUILDS = {
     "handset": {
         "id": 1, "decode": (DEC_DCI, DEC_PBCH), "encode": (ENC_UCI,),
-        "n_max_dec": 9, "n_max_enc": 10, "cores": 2, "list_max": 8, "lanes": 64,
+        "n_max_dec": 9, "n_max_enc": 10, "cores": 2, "list_max": 8, "lanes": 64, "fork": 3,
     },
     "smallcell": {
         "id": 2, "decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH),
-        "n_max_dec": 10, "n_max_enc": 9, "cores": 2, "list_max": 8, "lanes": 64,
+        "n_max_dec": 10, "n_max_enc": 9, "cores": 2, "list_max": 8, "lanes": 64, "fork": 3,
+    },
+    "l16": {
+        "id": 4, "decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH),
+        "n_max_dec": 10, "n_max_enc": 9, "cores": 2, "list_max": 16, "lanes": 64, "fork": 4,
     },
     "layout": {
         "id": 3, "decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH),
-        "n_max_dec": 7, "n_max_enc": 7, "cores": 1, "list_max": 2, "lanes": 8,
+        "n_max_dec": 7, "n_max_enc": 7, "cores": 1, "list_max": 2, "lanes": 8, "fork": 3,
     },
 }
 

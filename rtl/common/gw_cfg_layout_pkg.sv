@@ -11,6 +11,10 @@ package gw_cfg_pkg;
   localparam int unsigned LMAX          = 2;
   localparam int unsigned LANES         = 8;
 
+  // cost-table entries that grow with the list size
+  localparam int unsigned FORK_CYCLES   = 3;
+  localparam int unsigned SELECT_CYCLES = 6;
+
   // job type enables, one bit per gw_pkg::job_type_e value
   localparam logic [7:0]  DEC_TYPES     = 8'b0000_0100;
   localparam logic [7:0]  ENC_TYPES     = 8'b0011_0000;

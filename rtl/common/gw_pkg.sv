@@ -44,6 +44,10 @@ package gw_pkg;
   localparam int unsigned TAG_GEN_W     = 8;
   localparam int unsigned CYCLES_W      = 16;
 
+  // list size 1 to 16, slot index of at least 3 bits
+  localparam int unsigned LIST_W        = 5;
+  localparam int unsigned LIST_SLOT_W   = (LMAX > 8) ? $clog2(LMAX) : 3;
+
   localparam int unsigned NUM_RINGS     = 4;
   localparam int unsigned NUM_TAGS      = 16;
   localparam int unsigned POOL_SIZE     = 16;
@@ -65,12 +69,12 @@ package gw_pkg;
 
   localparam int unsigned COST_READ_LAT   = 2;
   localparam int unsigned COST_LEAF       = 1;
-  localparam int unsigned COST_FORK       = 3;
+  localparam int unsigned COST_FORK       = gw_cfg_pkg::FORK_CYCLES;
   localparam int unsigned COST_RATE0      = 2;
   localparam int unsigned COST_REP_SUM    = 2;
   localparam int unsigned COST_RATE1_TAIL = 1;
   localparam int unsigned COST_SPC_ENTRY  = 4;
-  localparam int unsigned COST_SELECT     = 6;
+  localparam int unsigned COST_SELECT     = gw_cfg_pkg::SELECT_CYCLES;
   localparam int unsigned COST_TURNAROUND = 4;
   localparam int unsigned ADMIT_LATENCY   = 8;
   localparam int unsigned ENC_ILV_CYCLES  = 21;
@@ -274,7 +278,7 @@ package gw_pkg;
   localparam logic [REG_ADDR_W-1:0] TAG_STATE        = 12'hC;
 
   localparam logic [31:0]           GW_ID_VALUE      = 32'h4757_5343;
-  localparam logic [3:0]            GW_RELEASE       = 4'd2;
+  localparam logic [3:0]            GW_RELEASE       = 4'd3;
 
   // CTRL bits
   localparam int unsigned CTRL_ENABLE   = 0;
@@ -440,7 +444,7 @@ package gw_pkg;
   typedef struct packed {
     logic                      slot;
     logic                      half;
-    logic [3:0]                list_size;
+    logic [LIST_W-1:0]         list_size;
     logic [2:0]                rnti_count;
     logic [NUM_RNTI-1:0][RNTI_W-1:0] rnti;
   } core_job_t;
@@ -538,7 +542,7 @@ package gw_pkg;
 
   // survivor map entry of one slot
   typedef struct packed {
-    logic [2:0]                parent;
+    logic [LIST_SLOT_W-1:0]    parent;
     logic                      bit_value;
   } surv_t;
 
@@ -651,6 +655,15 @@ package gw_pkg;
     return params;
   endfunction
 
+  // List field of a descriptor and of BUILD. 0 stands for 16 where the
+  // build allows 16 and stays invalid elsewhere.
+  function automatic logic [LIST_W-1:0] list_size_of(input logic [3:0] field);
+    if ((field == 4'd0) && (LMAX >= 16)) begin
+      return LIST_W'(16);
+    end
+    return LIST_W'(field);
+  endfunction
+
   // descriptor field checks, result INVALID when false
   function automatic logic desc_fields_ok(input desc_t desc, input code_params_t params);
     logic       ok;
@@ -688,7 +701,9 @@ package gw_pkg;
     if (!decode && (desc.out_addr[3:0] != 4'd0)) ok = 1'b0;
 
     if (decode) begin
-      if ((desc.list_size == 4'd0) || (desc.list_size > 4'(LMAX))) ok = 1'b0;
+      if ((list_size_of(desc.list_size) == '0) || (list_size_of(desc.list_size) > LIST_W'(LMAX))) begin
+        ok = 1'b0;
+      end
       if ((desc.job_type == JOB_DEC_DCI) &&
           ((desc.rnti_count == 3'd0) || (desc.rnti_count > 3'(NUM_RNTI)))) begin
         ok = 1'b0;

@@ -537,7 +537,7 @@ module gw_host_regs
         rdata[7:4]   = 4'($clog2(gw_cfg_pkg::NMAX_DEC));
         rdata[11:8]  = 4'($clog2(gw_cfg_pkg::NMAX_ENC));
         rdata[15:12] = 4'(NUM_CORES);
-        rdata[19:16] = 4'(gw_cfg_pkg::LMAX);
+        rdata[19:16] = 4'(gw_cfg_pkg::LMAX % 16);
         rdata[27:20] = 8'(gw_cfg_pkg::LANES);
         rdata[31:28] = GW_RELEASE;
       end

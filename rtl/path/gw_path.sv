@@ -123,12 +123,12 @@ module gw_path
   // Job registers
   // --------------------------------------------------------------------------
 
-  logic [3:0] list_q;
+  logic [LIST_W-1:0] list_q;
   logic       bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_q <= 4'd1;
+      list_q <= LIST_W'(1);
     end else if (start_i) begin
       list_q <= job_i.list_size;
     end
@@ -159,7 +159,7 @@ module gw_path
     for (int p = 0; p < LMAX; p++) begin
       cand_inf[2*p]   = inf_q[p];
       cand_inf[2*p+1] = inf_q[p];
-      if (4'(p) < list_q) begin
+      if (LIST_W'(p) < list_q) begin
         cand_pm[2*p]   = pm_add(pm_q[p], pen0_i[p]);
         cand_pm[2*p+1] = pm_add(pm_q[p], pen1_i[p]);
       end else begin
@@ -232,7 +232,7 @@ module gw_path
 
   always_comb begin
     for (int r = 0; r < LMAX; r++) begin
-      surv_o[r].parent    = 3'(sort_sel[r] >> 1);
+      surv_o[r].parent    = SLOT_W'(sort_sel[r] >> 1);
       surv_o[r].bit_value = sort_sel[r][0];
     end
   end
@@ -508,7 +508,7 @@ module gw_path
     `GW_ASSERT(inf_top_a, inf_q[r] |-> inf_q[r+1], clk_i, rst_ni)
   end
   for (genvar r = 0; r < LMAX; r++) begin : g_inf_list
-    `GW_ASSERT(inf_beyond_list_a, (4'(r) >= list_q) |-> inf_q[r], clk_i, rst_ni)
+    `GW_ASSERT(inf_beyond_list_a, (LIST_W'(r) >= list_q) |-> inf_q[r], clk_i, rst_ni)
   end
 
   // path memory fits and rows are written once

@@ -11,7 +11,7 @@ package gw_path_pkg;
   // Sizes
   // --------------------------------------------------------------------------
 
-  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned SLOT_W = LIST_SLOT_W;
   localparam int unsigned PATH_W = (LMAX > 1) ? $clog2(LMAX) : 1;
   localparam int unsigned CAND_N = 2 * LMAX;
   localparam int unsigned CAND_W = $clog2(CAND_N);

@@ -11,7 +11,7 @@ module gw_path_sort
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  valid_i,
-    input  logic [       3:0]                     list_size_i,
+    input  logic [LIST_W-1:0]                     list_size_i,
     input  logic [2*LMAX-1:0]                     cand_inf_i,
     input  logic [2*LMAX-1:0][          PM_W-1:0] cand_pm_i,
     output logic                                  valid_o,
@@ -43,7 +43,7 @@ module gw_path_sort
   // --------------------------------------------------------------------------
 
   logic                         s1_valid_q;
-  logic [        3:0]           s1_list_q;
+  logic [ LIST_W-1:0]           s1_list_q;
   logic [NumCand-1:0]           s1_inf_q;
   logic [NumCand-1:0][PM_W-1:0] s1_pm_q;
 
@@ -106,7 +106,7 @@ module gw_path_sort
       for (int i = 0; i < NumCand; i++) begin
         pick[r][i] = (rank[i] == (CandW + 1)'(r));
       end
-      if (4'(r) < s1_list_q) begin
+      if (LIST_W'(r) < s1_list_q) begin
         for (int i = 0; i < NumCand; i++) begin
           if (pick[r][i]) sel_d[r] = CandW'(i);
         end
@@ -119,7 +119,7 @@ module gw_path_sort
   // --------------------------------------------------------------------------
 
   logic                          s2_valid_q;
-  logic [        3:0]            s2_list_q;
+  logic [ LIST_W-1:0]            s2_list_q;
   logic [   LMAX-1:0][CandW-1:0] s2_sel_q;
   logic [NumCand-1:0]            s2_inf_q;
   logic [NumCand-1:0][ PM_W-1:0] s2_pm_q;
@@ -145,7 +145,7 @@ module gw_path_sort
     for (int r = 0; r < LMAX; r++) begin
       sel_o[r] = s2_sel_q[r];
       sel_pm_o[r] = s2_pm_q[s2_sel_q[r]];
-      if (4'(r) < s2_list_q) begin
+      if (LIST_W'(r) < s2_list_q) begin
         sel_inf_o[r] = s2_inf_q[s2_sel_q[r]];
       end else begin
         sel_inf_o[r] = 1'b1;
@@ -179,7 +179,7 @@ module gw_path_sort
   always_comb begin
     for (int i = 0; i < NumCand; i++) begin
       for (int r = 0; r < LMAX; r++) begin
-        taken[i][r] = (4'(r) < s2_list_q) && (s2_sel_q[r] == CandW'(i));
+        taken[i][r] = (LIST_W'(r) < s2_list_q) && (s2_sel_q[r] == CandW'(i));
       end
     end
   end
@@ -188,7 +188,7 @@ module gw_path_sort
     `GW_ASSERT_ONEHOT0(cand_once_a, taken[i] & {LMAX{s2_valid_q}}, clk_i, rst_ni)
   end
 
-  `GW_ASSERT(list_size_a, valid_i |-> (list_size_i != '0) && (list_size_i <= 4'(LMAX)), clk_i,
+  `GW_ASSERT(list_size_a, valid_i |-> (list_size_i != '0) && (list_size_i <= LIST_W'(LMAX)), clk_i,
              rst_ni)
 `endif
 

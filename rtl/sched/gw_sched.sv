@@ -528,7 +528,7 @@ module gw_sched
           binding                              = bind_q[adm_idx_q][s];
           job.slot                             = binding.slot;
           job.half                             = binding.half;
-          job.list_size                        = job_q[adm_idx_q].list_size;
+          job.list_size                        = list_size_of(job_q[adm_idx_q].list_size);
           job.rnti_count                       = job_q[adm_idx_q].rnti_count;
           job.rnti                             = job_q[adm_idx_q].rnti;
           lane                                 = (s == 1) && queue_push[binding.core][0];

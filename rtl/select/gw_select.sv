@@ -72,7 +72,7 @@ module gw_select
   slot_params_t [JOB_SLOTS-1:0]             params_q;
   slot_params_t                             params;
   logic                                     job_slot_q;
-  logic         [          3:0]             list_q;
+  logic         [   LIST_W-1:0]             list_q;
   logic         [          2:0]             rnti_count_q;
   logic         [ NUM_RNTI-1:0][RNTI_W-1:0] rnti_q;
   logic                                     decoding_q;
@@ -90,7 +90,7 @@ module gw_select
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_slot_q   <= 1'b0;
-      list_q       <= 4'd1;
+      list_q       <= LIST_W'(1);
       rnti_count_q <= '0;
       rnti_q       <= '0;
       decoding_q   <= 1'b0;

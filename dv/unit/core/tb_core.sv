@@ -248,7 +248,7 @@ module tb_core;
       job            = '0;
       job.slot       = item.slot;
       job.half       = item.half;
-      job.list_size  = 4'(item.list);
+      job.list_size  = LIST_W'(item.list);
       job.rnti_count = 3'(item.rnti_count);
       for (int k = 0; k < NUM_RNTI; k++) job.rnti[k] = item.rnti[k];
       start                   = 1'b1;

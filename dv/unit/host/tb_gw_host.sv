@@ -770,7 +770,7 @@ module tb_gw_host;
 
     build = 32'(gw_cfg_pkg::BUILD_ID) | (32'($clog2(gw_cfg_pkg::NMAX_DEC)) << 4) |
         (32'($clog2(gw_cfg_pkg::NMAX_ENC)) << 8) | (32'(gw_cfg_pkg::NUM_CORES) << 12) |
-        (32'(gw_cfg_pkg::LMAX) << 16) | (32'(gw_cfg_pkg::LANES) << 20) | (32'd2 << 28);
+        (32'(gw_cfg_pkg::LMAX % 16) << 16) | (32'(gw_cfg_pkg::LANES) << 20) | (32'd3 << 28);
     check_read(REG_ID, 32'h4757_5343, "ID");
     check_read(REG_BUILD, build, "BUILD");
     check_read(REG_CTRL, 32'h0, "CTRL reset");

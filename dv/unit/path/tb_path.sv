@@ -246,7 +246,7 @@ module tb_path;
     next_job            = '0;
     next_job.slot       = 1'(index);
     next_job.half       = 1'($urandom);
-    next_job.list_size  = 4'($urandom_range(1, LMAX));
+    next_job.list_size  = LIST_W'($urandom_range(1, LMAX));
     next_job.rnti_count = 3'($urandom_range(1, NUM_RNTI));
     for (int k = 0; k < NUM_RNTI; k++) next_job.rnti[k] = RNTI_W'($urandom);
 

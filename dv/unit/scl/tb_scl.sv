@@ -309,7 +309,7 @@ module tb_scl;
     job           = '0;
     job.slot      = 1'(item.slot);
     job.half      = 1'(item.half);
-    job.list_size = 4'(item.list_size);
+    job.list_size = LIST_W'(item.list_size);
 
     for (int unsigned at = 0; at <= item.done_at + 2; at++) begin
       surv_valid = item.survs.exists(at);
