@@ -24,6 +24,7 @@ def case_build(name, list_sizes):
         "n_log2":     tuple(range(prm.N_MIN_LOG2, build["n_max_dec"] + 1)),
         "lanes":      build["lanes"],
         "list_max":   build["list_max"],
+        "fork":       build["fork"],
         "list_sizes": list_sizes,
     }
 
@@ -32,6 +33,7 @@ def case_build(name, list_sizes):
 BUILDS = {
     "handset":   case_build("handset", (1, 2, 4, 8)),
     "smallcell": case_build("smallcell", (1, 2, 4, 8)),
+    "l16":       case_build("l16", tuple(range(1, 17))),
     "layout":    case_build("layout", (1, 2)),
 }
 
@@ -119,7 +121,7 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None):
     flags = shortcut_flags(rng, shortcut_mode)
     list_size = int(rng.choice(list_sizes))
     params = prm.code_params(job_type, a, e)
-    code = con.build(job_type, a, e, flags, BUILDS[build]["lanes"])
+    code = con.build(job_type, a, e, flags, BUILDS[build]["lanes"], BUILDS[build]["fork"])
 
     # RNTI list, the transmitted one sometimes absent
     rntis = ()
@@ -188,7 +190,7 @@ def tie_jobs(build, list_sizes):
         else:
             y[residue <= 1] = 3
         for flags in (con.SHORTCUTS_ALL, con.SHORTCUTS_NONE):
-            code = con.Code(job_type, a, n_size, flags, leaf, BUILDS[build]["lanes"])
+            code = con.Code(job_type, a, n_size, flags, leaf, BUILDS[build]["lanes"], BUILDS[build]["fork"])
             result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
             jobs.append({"code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
                          "directed": "dr1"})
@@ -219,7 +221,7 @@ def spc_jobs(build, list_sizes):
         y = np.abs(np.array(alpha, dtype=np.int64))[np.arange(n_size) % 4]
         y[:4] = alpha
         for flags in (con.SHORTCUTS_SPC, con.SHORTCUTS_NONE):
-            code = con.Code(job_type, a, n_size, flags, leaf, BUILDS[build]["lanes"])
+            code = con.Code(job_type, a, n_size, flags, leaf, BUILDS[build]["lanes"], BUILDS[build]["fork"])
             result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
             jobs.append({"code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
                          "directed": "sr_spc2"})
@@ -304,7 +306,7 @@ def generate_construct(opts, rng, handle):
             continue
         job_type, a, e = choice
         flags = shortcut_flags(rng, opts.shortcuts)
-        code = con.build(job_type, a, e, flags, BUILDS[opts.build]["lanes"])
+        code = con.build(job_type, a, e, flags, BUILDS[opts.build]["lanes"], BUILDS[opts.build]["fork"])
         lines = ["case {}".format(count),
                  "req {} {} {} {} {} {} {} {} {}".format(
                      int(rng.integers(0, 2)), int(rng.integers(0, 2)), job_type, a, e,
