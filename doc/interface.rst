@@ -13,8 +13,12 @@ job. Every decode runs on one of two decoder cores and finishes on a cycle
 that the block computes before it commits the job. A job that cannot meet
 its deadline is rejected and never runs.
 
-Two builds come from one RTL tree. They have the same ports and register
-map and differ in the package values of the following table.
+Three shipping builds come from one RTL tree. They have the same ports
+and register map and differ in the package values of the following table.
+The L=16 build (BUILD[3:0] = 4) is the small-cell build with a list size
+limit of 16, so every L from 1 to 16 is legal in it. Its longer fork
+period makes every decode slower than in the small-cell build, whatever
+the job's L (section 3.8).
 
 .. list-table::
    :header-rows: 1
@@ -22,29 +26,40 @@ map and differ in the package values of the following table.
    * - Parameter
      - Handset build
      - Small-cell build
+     - L=16 build
    * - Decode job types
      - DCI (PDCCH), PBCH
+     - UCI
      - UCI
    * - Encode job types
      - UCI
      - DCI, PBCH
+     - DCI, PBCH
    * - Largest decode mother code
      - 512
+     - 1024
      - 1024
    * - Largest encode mother code
      - 1024
      - 512
+     - 512
    * - Decoder cores, list size limit, lanes per path
      - 2, 8, 64
      - 2, 8, 64
+     - 2, 16, 64
    * - Decoder CRC width
      - 24
      - 11
+     - 11
+   * - Fork period C_fork (section 3.8)
+     - 3
+     - 3
+     - 4
 
-A third build (layout, BUILD[3:0] = 3) holds only ``gw_core`` with 16
-lanes, a list size limit of 2 and a largest decode mother code of 256, for
+A fourth build (layout, BUILD[3:0] = 3) holds only ``gw_core`` with 8
+lanes, a list size limit of 2 and a largest decode mother code of 128, for
 the reduced layout. It decodes UCI as the small-cell build does, for codes
-up to N = 256. Section 10 gives the legal range of every build value.
+up to N = 128. Section 10 gives the legal range of every build value.
 
 The block runs on one clock (``clk_i``, 384 MHz in the reference flow) and
 one asynchronous active-low reset (``rst_ni``).
@@ -332,17 +347,19 @@ Any other node is walked as an ordinary node. Clearing all four shortcut
 enables gives the full-tree walk.
 
 The SPC type starts at four leaves because the shortcut is cheaper than the
-walk from that size on. At m = 4 it costs 13 cycles, while the walk of its
-repetition and Rate-1 children costs at least 14, and the margin grows with
-m under every setting of the other enables.
+walk from that size on. At m = 4 it costs 3 C_fork + 4 cycles (section
+3.8), while the walk of its repetition and Rate-1 children costs at least
+3 C_fork + 5, and the margin grows with m under every setting of the other
+enables.
 
 3.5 Path metrics and forks
 --------------------------
 
-Each path has a 12-bit metric PM and the decoder holds LMAX = 8 path slots.
-At the start of a job, slot 0 has PM = 0 and the other slots are marked
-infinite. A job with list size L uses slots 0 to L - 1. Slots L and above stay
-infinite and never take part.
+Each path has a 12-bit metric PM and the decoder holds LMAX path slots,
+8 in the handset and small-cell builds, 16 in the L=16 build and 2 in the
+layout build. At the start of a job, slot 0 has PM = 0 and the other slots
+are marked infinite. A job with list size L uses slots 0 to L - 1. Slots L
+and above stay infinite and never take part.
 
 A leaf or node operation charges PM with the hardware-friendly penalty, the
 sum of abs(alpha_i) over the positions i where the chosen code bit differs
@@ -396,8 +413,12 @@ A fork forms two candidates per live slot p: candidate 2p takes bit 0 and
 candidate 2p + 1 takes bit 1, each with PM plus its penalty, saturated at
 4095. The candidates of infinite slots are infinite. The L best candidates
 survive. Candidates are ordered by (infinite flag, metric, candidate index),
-so ties go to the lower parent slot and then to bit 0. The candidate of rank r
-becomes slot r, so slot 0 holds the best path after every fork. The survivor
+so ties go to the lower parent slot and then to bit 0. The decoder ranks
+the 2 LMAX candidates of a fork down to LMAX slots, and the ranking is
+exact in every build. The survivors and their order are the first L
+entries of a full sort of the candidates, also where frozen, PC, Rate-0 or
+SPC entry charges have left the slots out of metric order. The candidate
+of rank r becomes slot r, so slot 0 holds the best path after every fork. The survivor
 map gives, for every slot, its parent slot and its decided bit. It is applied
 by every per-path state holder in the same cycle. After every fork the
 metric of slot 0 is subtracted from every finite metric and added to the
@@ -470,10 +491,11 @@ transmit order, which undoes the input interleaver.
 ----------------------
 
 A decode takes exactly D cycles from its start to the end of selection.
-D is the cost of the root node plus the selection cost. The cost of a node is
-given in the following table, where P is the number of lanes of the build
-(64 in the handset and small-cell builds) and an F or G operation whose
-source stage is s costs
+D is the cost of the root node plus the selection cost. The cost of a node
+is given in the following table, where C_fork is the fork period of the
+build (the cycles from one fork to the next operation), P is the number of
+lanes of the build (64 in the handset, small-cell and L=16 builds, 8 in the
+layout build) and an F or G operation whose source stage is s costs
 
   op(s) = max(1, 2^(s-1) / P) + 2 when s = n or s > log2 P,
 
@@ -484,25 +506,52 @@ source stage is s costs
 
    * - Node
      - Cost in cycles
+     - Handset, small-cell and layout builds (C_fork = 3)
+     - L=16 build (C_fork = 4)
    * - Ordinary node at stage s
      - op(s) + cost(left child) + op(s) + cost(right child)
+     - as in column 2
+     - as in column 2
    * - Frozen leaf or PC leaf
      - 1
+     - 1
+     - 1
    * - Information leaf
+     - C_fork
      - 3
+     - 4
    * - Rate-0 shortcut
      - 2
+     - 2
+     - 2
    * - Repetition shortcut
+     - 2 + C_fork
      - 5
+     - 6
    * - Rate-1 shortcut of m leaves
+     - C_fork m + 1
      - 3 m + 1
+     - 4 m + 1
    * - SPC shortcut of m leaves
-     - 3 (m - 1) + 4 = 3 m + 1
+     - C_fork (m - 1) + 4
+     - 3 m + 1
+     - 4 m
    * - Selection after the last node
      - 6
+     - 6
+     - 6
 
-The cost depends on the code and the shortcut enables but not on L or the
-data. The operands of the channel stage always pay the read latency, so N =
+The cost depends on the code, the shortcut enables and the build (read in
+BUILD[3:0]), but not on L or the data. Every information bit is decided by
+one fork, so a decode in the L=16 build takes K cycles more than the same
+decode in the small-cell build (K per segment), also when its L is 8 or
+less. The rate-1/2
+UCI code of N = 1,024 (A = 501, E = 1,024, K = 512) takes 2,617 cycles in
+the L=16 build against 2,105 in the small-cell build, and 2,522 against
+2,010 with the SPC shortcut enabled. A host that plans deadlines must use
+the table of the build it runs on.
+
+The operands of the channel stage always pay the read latency, so N =
 32 and N = 64 pay it at the root. Consecutive jobs on a core start at least
 4 cycles apart (the turnaround).
 
@@ -693,9 +742,10 @@ The multi-field registers are laid out as follows.
      - Field
    * - BUILD
      - [3:0], [7:4], [11:8], [15:12], [19:16], [27:20], [31:28]
-     - Build (1 handset, 2 small-cell, 3 layout), log2 of the largest
-       decode N, log2 of the largest encode N, cores, list size limit,
-       lanes, release (1 for version 1.0, 2 for version 1.1)
+     - Build (1 handset, 2 small-cell, 3 layout, 4 L=16), log2 of the
+       largest decode N, log2 of the largest encode N, cores, list size
+       limit (0 meaning 16), lanes, release (1 for version 1.0, 2 for
+       version 1.1, 3 for version 1.2)
    * - CTRL
      - [0]
      - Enable. Descriptor fetch and admission run only while it is set.
@@ -767,7 +817,7 @@ A descriptor is 64 bytes. The fields are given in the following table.
    * - 0
      - [7:4]
      - list
-     - List size L, 1 to 8 (decode jobs)
+     - List size L of a decode job (below)
    * - 0
      - [8]
      - tag_en
@@ -826,6 +876,28 @@ A descriptor is 64 bytes. The fields are given in the following table.
      - rnti2, rnti3
      - RNTI list
 
+The list field of a decode job gives L as in the following table. The
+value 0, which release 1.1 builds reject, stands for 16, and every other
+value keeps its release 1.1 meaning, so a descriptor that a release 1.1
+build accepts means the same job in every build. A value of L above the
+build's list size limit gives status INVALID. Encode jobs ignore the field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field value
+     - Handset and small-cell builds
+     - L=16 build
+   * - 0
+     - INVALID
+     - L = 16
+   * - 1 to 8
+     - L = 1 to 8
+     - L = 1 to 8
+   * - 9 to 15
+     - INVALID
+     - L = 9 to 15
+
 Payloads and coded bits are packed bit i at byte i / 8, bit i mod 8. A
 decode job's E LLRs are stored at in_addr, one byte each, in the order of
 the received coded bits e_0 to e_(E-1). For a segmented UCI job the
@@ -851,13 +923,13 @@ not carry is rejected with INVALID.
      - handset
    * - 2
      - Decode UCI (PUCCH, PUSCH)
-     - small-cell
+     - small-cell, L=16
    * - 4
      - Encode DCI
-     - small-cell
+     - small-cell, L=16
    * - 5
      - Encode PBCH
-     - small-cell
+     - small-cell, L=16
    * - 6
      - Encode UCI
      - handset
@@ -992,8 +1064,9 @@ The pool holds 16 jobs. Each ring is guaranteed two entries and the other
 eight are shared, so waiting jobs on one ring cannot lock out another.
 
 On entry the code parameters are derived (section 3.1). A descriptor with a
-field out of range, or with a deadline 2^30 cycles or more after the current
-cycle, is rejected with INVALID. Every job in the pool, in every cycle,
+field out of range, a list size above the build's limit included (section
+5.1), or with a deadline 2^30 cycles or more after the current cycle, is
+rejected with INVALID. Every job in the pool, in every cycle,
 is compared with the current cycle plus 8 (the admission latency) plus the
 shortest decode time of its N, 2 op(n) + 10 cycles (or the encoder's compute
 time for an encode job). A job that can no longer finish by its deadline is
@@ -1111,7 +1184,9 @@ not finished. The predicted finish is F = S + D. A job with F later than
 its deadline is rejected with DEADLINE and never runs. Otherwise the core
 starts the job in the cycle in which cycle_count_i equals S, and selection
 completes in the cycle in which cycle_count_i equals F. That cycle is the
-job's actual finish. The traceback of the chosen path and the result writes
+job's actual finish. D follows the cost table of the build (section 3.8),
+so a job that meets its deadline in the small-cell build can be rejected
+with DEADLINE in the L=16 build, whatever its L. The traceback of the chosen path and the result writes
 come after it and are not part of the timed decode.
 
 The two segments of a segmented UCI job are admitted in one decision, when
@@ -1142,7 +1217,8 @@ The following table gives the effect of every error.
    * - Error
      - Effect
      - ERR_STATUS bit
-   * - Invalid descriptor field or job type
+   * - Invalid descriptor field or job type, including a list size above
+       the build's limit
      - Record with INVALID
      - none
    * - Deadline unreachable at pool entry, while waiting or at admission
@@ -1273,7 +1349,7 @@ register, tag or resource in the same cycle.
 
 A build is set by its package ``gw_cfg_pkg`` and by a few values of the
 shared packages and units. The following table gives each value in the
-three builds and the range in which the RTL may be built. Values marked
+four builds and the range in which the RTL may be built. Values marked
 unused do not reach ``gw_core``, the only unit of the layout build.
 
 .. list-table::
@@ -1282,12 +1358,14 @@ unused do not reach ``gw_core``, the only unit of the layout build.
    * - Value
      - Handset
      - Small cell
+     - L=16
      - Layout
      - Legal range
    * - Lanes per path (LANES)
      - 64
      - 64
-     - 16
+     - 64
+     - 8
      - Power of two from 8 to 64, and at least NMAX_DEC / 16. A channel
        buffer row holds at least one group of 8 LLRs in each half, and a
        stage memory has a 4-bit row index, so a stage spans at most 16
@@ -1295,14 +1373,29 @@ unused do not reach ``gw_core``, the only unit of the layout build.
    * - List size limit (LMAX)
      - 8
      - 8
+     - 16
      - 2
-     - 1, 2, 4 or 8. The candidate sorter and the selection reduce in
-       halving trees, so the limit is a power of two, and a slot index is
-       3 bits wide.
+     - 1, 2, 4, 8 or 16. The candidate sorter and the selection reduce
+       in halving trees, so the limit is a power of two. A slot index is
+       3 bits wide up to LMAX = 8 and 4 bits wide at 16.
+   * - Fork period (FORK_CYCLES)
+     - 3
+     - 3
+     - 4
+     - 3
+     - 3 for LMAX up to 8 and 4 at LMAX = 16. It is C_fork of the cost
+       table (section 3.8) and the length of the fork pipeline.
+   * - Selection cost (SELECT_CYCLES)
+     - 6
+     - 6
+     - 6
+     - 6
+     - 6
    * - Largest decode N (NMAX_DEC)
      - 512
      - 1,024
-     - 256
+     - 1,024
+     - 128
      - Power of two. In ``gw_top`` it is 512 or 1,024, and 1,024 when UCI
        decoding is enabled, because the descriptor check does not compare
        N with NMAX_DEC and so the limit must cover the largest code of
@@ -1310,10 +1403,12 @@ unused do not reach ``gw_core``, the only unit of the layout build.
    * - Largest encode N (NMAX_ENC)
      - 1,024
      - 512
+     - 512
      - 128, unused
      - 512 or 1,024, and 1,024 when UCI encoding is enabled, for the same
        reason.
    * - Decoder cores (NUM_CORES)
+     - 2
      - 2
      - 2
      - 1, unused
@@ -1324,6 +1419,7 @@ unused do not reach ``gw_core``, the only unit of the layout build.
    * - Job types (DEC_TYPES, ENC_TYPES)
      - Decode DCI and PBCH, encode UCI
      - Decode UCI, encode DCI and PBCH
+     - Decode UCI, encode DCI and PBCH
      - Decode UCI
      - Any set of the types of section 5.2. A job of a disabled type is
        rejected with INVALID.
@@ -1331,20 +1427,24 @@ unused do not reach ``gw_core``, the only unit of the layout build.
      - 24
      - 11
      - 11
+     - 11
      - 24 when DCI or PBCH decoding is enabled, otherwise 11 or 24. It is
        the width of the CRC column of the information table.
    * - Build number (BUILD_ID)
      - 1
      - 2
+     - 4
      - 3
      - 1 to 15, read in BUILD[3:0]
    * - Macro threshold in bits (MACRO_MIN_BITS)
+     - 4,096
      - 4,096
      - 4,096
      - 512
      - Any. It only chooses which ``gw_ram_1p`` arrays are built from
        macros in the layout flow.
    * - Pending pool entries (POOL_SIZE)
+     - 16
      - 16
      - 16
      - unused
@@ -1354,10 +1454,12 @@ unused do not reach ``gw_core``, the only unit of the layout build.
    * - Reserved pool entries per ring (POOL_RSVD)
      - 2
      - 2
+     - 2
      - unused
      - 1 to POOL_SIZE / 4. Without a reserved entry a ring can be locked
        out (section 6.2).
    * - Recovery read FIFO (``gw_recovery_fetch`` FIFO_DEPTH)
+     - 32
      - 32
      - 32
      - unused
@@ -1365,9 +1467,11 @@ unused do not reach ``gw_core``, the only unit of the layout build.
    * - Intake accumulate-read FIFO (``gw_intake_pack`` READ_DEPTH)
      - 32
      - 32
+     - 32
      - unused
      - Power of two from 16 (one read burst, reserved before it is issued)
    * - Intake write FIFO (``gw_intake_write`` DATA_DEPTH)
+     - 32
      - 32
      - 32
      - unused
@@ -1377,10 +1481,12 @@ unused do not reach ``gw_core``, the only unit of the layout build.
    * - Result slots (RES_DEPTH) and live records (RES_LIVE)
      - 4, 4
      - 4, 4
+     - 4, 4
      - unused
      - 4 only. The two are sized together and other values were not
        examined.
    * - Rings, tags, job slots per core, halves per core
+     - 4, 16, 2, 2
      - 4, 16, 2, 2
      - 4, 16, 2, 2
      - 2 job slots and halves
@@ -1390,11 +1496,13 @@ unused do not reach ``gw_core``, the only unit of the layout build.
 The FIFO depths are powers of two because their pointers wrap. The other
 FIFOs of the block are sized inside their units from the values above.
 
-Lanes, list size limit, the two largest N and the pool sizes outside
-their ranges stop elaboration with an error, and a one-core ``gw_top`` does
-not elaborate. ``make elab`` elaborates ``gw_top``, or ``gw_core`` for the
-decoder values, with slang at the ends of every range above and just
-outside them (``scripts/corners.py``), and lints the ``gw_core`` corners
-with Verilator. The FIFO depths are elaborated in their own units. Only
-the three builds are simulated, so the other values of each range are
-checked by elaboration alone.
+Lanes, list size limit, fork period, the two largest N and the pool sizes
+outside their ranges stop elaboration with an error, and a one-core
+``gw_top`` does not elaborate. ``make elab`` elaborates ``gw_top``, or
+``gw_core`` for the decoder values, with slang at the ends of every range
+above and just outside them (``scripts/corners.py``), and lints the
+``gw_core`` corners with Verilator. Just outside the list size range it
+elaborates LMAX = 3, LMAX = 32 and LMAX = 16 with a fork period of 3. The
+FIFO depths are elaborated in their own units. Only the four builds are
+simulated, so the other values of each range are checked by elaboration
+alone.
