@@ -243,3 +243,96 @@ following table.
        the README says so.
      - ``make synth-top`` (reports setup only and states that hold is not
        checked across boundaries)
+
+The cases of the review of the L=16 build plan are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-L16-1
+     - high
+     - The list field (descriptor word 0, bits 7:4) has four bits, and bit 8
+       is tag_en, so L = 16 cannot be written. Taking bit 8 into the field
+       turns a release 1.1 descriptor with L = 8 and tag_en set into
+       L = 24, which every build rejects. BUILD[19:16] would read 0 in the
+       L=16 build, and the legal LMAX range (1 to 8 with a 3-bit slot index,
+       LMAX = 16 refused by ``make elab``) no longer holds.
+     - The value 0, which every release 1.1 build rejects, stands for 16 in
+       the list field and in BUILD[19:16], and 1 to 15 keep their meaning.
+       LMAX may be 1, 2, 4, 8 or 16, with a 4-bit slot index at 16, and the
+       refused corner moves to LMAX = 32 (interface specification,
+       sections 4.3, 5.1 and 10).
+     - host_regs_rings_arb_l16 and the host unit tests of the other
+       builds (list field decode); top_l16_list_field (list 0 decoded at
+       L = 16, 9 to 15 accepted), top_list_field and
+       top_list_field_smallcell (0 and 9 to 15 rejected with INVALID, a
+       release 1.1 descriptor with tag_en set decoded unchanged);
+       top_registers, top_registers_smallcell and top_registers_l16
+       (BUILD); ``make elab`` corners lmax_16_core, lmax_32 and
+       lmax_16_fork_3
+   * - SR-L16-2
+     - high
+     - A cheaper sorter that merges on the assumption that the survivors,
+       and so the bit-0 children, are already in metric order is not exact.
+       At L = 2 with metrics 0 and 1 and alpha of -6 on slot 0 and +4 on
+       slot 1, the bit-0 children have metrics 6 and 1. A merge keeps
+       candidates 1 and 3 (metrics 0 and 5) where the sort keeps 1 and 2
+       (0 and 1). Frozen, PC, Rate-0 and SPC entry charges reorder the
+       slots without a sort, and a repetition fork has no penalty-free
+       child.
+     - The fork ranks all 2 LMAX candidates by (infinite flag, metric,
+       index) with the tie rule of the interface specification, section
+       3.5, and the result equals a full sort.
+     - path_sort_l16, path_sort_l16_list9, path_sort_l16_list15,
+       path_sort_l16_list16 and path_sort_l16_model (random keys, equal
+       metrics and infinite slots against the model's sort at L = 9, 15
+       and 16); path_list_l16; the core and top-level decodes of the L=16
+       build, bit for bit against the model
+   * - SR-L16-3
+     - high
+     - The plan set no bound on the fork period at L = 16. Every added
+       fork cycle costs one cycle per information bit. Against about 2,400
+       cycles at a period of 3 for N = 1,024 and K = 512, a period of 4
+       gives about 2,910, 5 about 3,420 and 6 about 3,940, beyond the
+       3,500-cycle budget for L = 16 jobs and for L = 8 jobs of the build.
+     - The fork period is a build constant, 3 in the builds with LMAX up to
+       8 and 4 in the L=16 build, and elaboration refuses LMAX = 16 with
+       any other period. The model gives 2,617 cycles for the N = 1,024
+       rate-1/2 UCI decode at a period of 4 (2,522 with SPC).
+     - top_l16_latency and top_l16_latency_l8 (N = 1,024 rate-1/2 at
+       L = 16 and at L = 8 in the L=16 build, at most 3,500 cycles,
+       predicted equal to actual); model_l16; ``make elab`` corner
+       lmax_16_fork_3
+   * - SR-L16-4
+     - medium
+     - Jobs with L of 8 or less take one cycle more per information bit
+       in the L=16 build (512 cycles at N = 1,024 and rate 1/2), while the
+       specification gave one cost table, so software that plans
+       deadlines from it meets DEADLINE rejections it cannot explain.
+     - The specification gives the cost table of every build (interface
+       specification, section 3.8), and BUILD[3:0] identifies the build.
+     - construct_l16_all, construct_l16_none, construct_l16_random,
+       construct_l16_spc and construct_l16_directed (decode cycle count
+       against the model at a fork period of 4); sched_unit_l16; the
+       top-level tests of the L=16 build at L = 1 to 16 (predicted equal
+       to actual); top_l16_deadline (deadlines next to the limit)
+   * - SR-L16-5
+     - medium
+     - Synthesizing gw_scl, gw_path and gw_select apart does not shrink
+       the large run, because the crossbars and copies that grow with the
+       square of L sit in gw_scl. A registered boundary between gw_scl and
+       gw_path would also fall inside the fork loop and add fork cycles
+       after the cost table is fixed.
+     - The peak memory of synthesizing the L=8 gw_core is measured and
+       scaled to L = 16 before the fork period is frozen. If a split is
+       needed, it follows boundaries that the fork loop does not cross,
+       such as the lane datapath of gw_scl in lane groups.
+     - ``make synth-top SYN_BUILD=l16`` with no negative setup slack, its
+       peak memory recorded
