@@ -60,12 +60,12 @@ unit is a directory under rtl/ with its own tests.
        information table with CRC columns, decode cycle count
    * - SCL datapath
      - gw_scl
-     - 64 F/G lanes for each of 8 paths, LLR memories and pointers,
+     - 64 F/G lanes for each of LMAX paths, LLR memories and pointers,
        partial sums, node units, tree walker
    * - Path manager
      - gw_path
-     - Candidate metrics, 16-to-8 sorter, normalization, survivor map,
-       PC registers, path memory
+     - Candidate metrics, sorter of 2 LMAX candidates to LMAX,
+       normalization, survivor map, PC registers, path memory
    * - CRC and selection
      - gw_select
      - Per-path CRC syndromes, RNTI check, best-path choice, reliability
@@ -128,8 +128,9 @@ storage it reads. Rate-0, Rate-1, repetition and single-parity-check (SPC)
 nodes of at most 64 leaves are handled as single node operations. Larger
 special nodes are walked, which gives the same list because their halves
 are special nodes again. Node operations use the hardware-friendly metric,
-and each fork ranks 2L candidates in a sorter that compares all pairs and
-then selects by rank, so forks repeat every 3 cycles.
+and each fork ranks 2 LMAX candidates in a sorter that compares all pairs
+and then selects by rank, so forks repeat every 3 cycles (every 4 in the
+L=16 build, section 8).
 
 An SPC node of m leaves (m = 4 to 64) is decided in the code-bit domain on
 the node LLRs of each path's ancestor at node entry, which a fork shares
@@ -146,7 +147,7 @@ map, and the path memory stores x and writes u = x G_m on its way out.
 3.2 Slots and pointers
 ----------------------
 
-The core always holds 8 path slots, each index exactly once. The survivor
+The core always holds LMAX path slots, each index exactly once. The survivor
 map of a fork names the parent and the decided bit of every slot, and every
 per-path state holder applies it in the same cycle. LLR pages follow
 copy-on-write: a fork copies pointers, not vectors, and a slot writes only
@@ -154,8 +155,8 @@ its own pages. Because all slots write a stage in the same cycles, no page
 that a live slot still needs is overwritten. In simulation every page is
 tagged with the node it holds and every read is checked against it.
 
-One stage-memory word holds the same row of all eight slot pages (64 LLRs
-each, 4,096 bits), so every F or G output row is one whole-word write and
+One stage-memory word holds the same row of all LMAX slot pages (64 LLRs
+each, 4,096 bits at LMAX = 8), so every F or G output row is one whole-word write and
 no write mask is needed, and a crossbar per slot after the read picks the
 slot's page. An F or G reads one lower and one upper row per cycle, so
 lower rows sit in one memory and upper rows in the other, with stage k at
@@ -371,3 +372,102 @@ are cut as follows.
 Neither added latency is part of a timed decode or encode. Memory requests come
 before admission or after the finish, and gw_result takes the finish cycle
 from the core's done pulse, not from the job record.
+
+8. The L=16 build
+=================
+
+The L=16 build is the small-cell build with LMAX = 16. It uses the same
+units as the other builds, and every unit takes its slot count from
+LMAX, so no unit is copied for it. The handset and small-cell builds keep
+LMAX = 8 and their cost tables.
+
+The following table gives what grows with the list size limit in one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - LMAX = 8
+     - LMAX = 16
+     - Growth
+   * - Path slots and F/G lanes
+     - 8 x 64 = 512
+     - 16 x 64 = 1,024
+     - L
+   * - Slot index, survivor-map parent, Rate-1 and SPC ancestor pointer
+     - 3 bits
+     - 4 bits
+     - log2 L
+   * - Candidates per fork, compared pairs
+     - 16, 120
+     - 32, 496
+     - L squared
+   * - Stage SRAM word
+     - 4,096 bits
+     - 8,192 bits
+     - L
+   * - Per-slot page crossbars, small-stage registers, partial-sum copies
+     - 8 slots
+     - 16 slots
+     - L to L squared
+   * - Path-memory row, CRC syndromes, PC registers
+     - 8 slots
+     - 16 slots
+     - L
+
+Most of the added area is in gw_scl, whose page crossbars and partial-sum
+copies grow faster than L. Selection checks 16 syndromes and takes its
+reliability gap over the 15 other slots. Traceback changes only in its row
+width.
+
+A fork is a recurrence, so its period is charged once per information bit.
+At L = 16 the sorter takes 32 candidates, and the all-pairs comparison no
+longer fits in one cycle with the rank count. The path manager registers
+the comparison matrix (its upper triangle) before the rank count, which
+makes the fork pipeline 4 cycles long. A fork event issued in cycle t gives
+its survivor map in cycle t + C_fork - 1. Every per-path state holder
+applies the map at the end of that cycle, and the next event of any kind
+may be issued in cycle t + C_fork. At C_fork = 3 this is the timing of the
+L=8 builds. The period is a build constant of the cost table (interface
+specification, section 3.8), and the sorter refuses to elaborate LMAX = 16
+with any other period. A longer period would cost one more cycle per
+information bit again, which at N = 1,024 and K = 512 leaves little room
+under the 3,500-cycle budget at a period of 5 and none at 6.
+
+The following table gives the fork-dependent entries of the cost table per
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Handset, small-cell, layout
+     - L=16
+   * - Information leaf
+     - 3
+     - 4
+   * - Repetition shortcut
+     - 5
+     - 6
+   * - Rate-1 shortcut of m leaves
+     - 3 m + 1
+     - 4 m + 1
+   * - SPC shortcut of m leaves
+     - 3 m + 1
+     - 4 m
+   * - N = 1,024 rate-1/2 UCI decode (A = 501, E = 1,024), model
+     - 2,105 (2,010 with SPC)
+     - 2,617 (2,522 with SPC)
+
+The cost does not depend on L, so jobs with L of 8 or less also take the
+longer time in the L=16 build, and both must stay within the 3,500 cycles of
+the small-cell latency target.
+
+The architecture plan estimated the L=16 gw_core at twice the area of the
+L=8 core or more, with a synthesis run that grows with it. When one run cannot hold it, the core is
+split for synthesis along boundaries that the fork loop does not cross,
+such as the lane datapath of gw_scl in lane groups. gw_scl and gw_path are
+not split apart, because the registered unit outputs of section 7 would
+then sit inside the fork loop and add fork cycles. The routed layout stays
+the reduced layout build, so the 32-to-16 sorter is timed before placement
+only.
