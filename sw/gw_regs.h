@@ -85,8 +85,10 @@
 #define GW_BUILD_LAYOUT         3u
 #define GW_BUILD_L16            4u
 
-/* list field of BUILD and of descriptor word 0, where 0 means 16 */
+/* List field of BUILD and of descriptor word 0, where 0 means 16. A
+ * descriptor whose list size is above the BUILD limit completes INVALID. */
 #define GW_LIST_SIZE(field)     ((field) == 0u ? 16u : (field))
+#define GW_LIST_FIELD(size)     ((size) & 0xFu)
 
 /* CTRL */
 #define GW_CTRL_ENABLE_BIT      0u

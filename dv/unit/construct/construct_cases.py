@@ -32,6 +32,7 @@ CORE_JOBS = {
         (prm.DEC_UCI, 500, 600),
     ],
 }
+CORE_JOBS["l16"] = CORE_JOBS["smallcell"] + [(prm.DEC_UCI, 501, 1024)]
 
 ENC_JOBS = {
     "handset": [
@@ -43,6 +44,7 @@ ENC_JOBS = {
         (prm.ENC_PBCH, 32, 864),
     ],
 }
+ENC_JOBS["l16"] = ENC_JOBS["smallcell"]
 
 # shortcut enables (Rate-0, Rate-1, repetition, SPC) for every core job
 FLAG_SETS = list(itertools.product((0, 1), repeat=4))
@@ -115,13 +117,14 @@ def main():
     folder = pathlib.Path(opts.out)
     folder.mkdir(parents=True, exist_ok=True)
     path = folder / "construct.txt"
+    fork = prm.BUILDS[opts.build]["fork"]
     index = 0
     with open(path, "w") as handle:
         for job in CORE_JOBS[opts.build]:
             if not prm.fields_ok(*job, build=opts.build):
                 sys.exit("directed job {} is not valid for the {} build".format(job, opts.build))
             for flags in FLAG_SETS:
-                code = con.build(*job, tuple(bool(flag) for flag in flags))
+                code = con.build(*job, tuple(bool(flag) for flag in flags), fork=fork)
                 if len(code.info_table) != code.k:
                     sys.exit("job {}: {} table entries for K = {}".format(job, len(code.info_table), code.k))
                 write_case(handle, index, index % 2, (index >> 1) % 2, job, flags, code.slot_writes(), code.cycles)
@@ -129,7 +132,7 @@ def main():
         for job in ENC_JOBS[opts.build]:
             if not prm.fields_ok(*job, build=opts.build):
                 sys.exit("directed job {} is not valid for the {} build".format(job, opts.build))
-            code = con.build(*job, con.SHORTCUTS_ALL)
+            code = con.build(*job, con.SHORTCUTS_ALL, fork=fork)
             write_case(handle, index, TGT_ENC, index % 2, job, (1, 1, 1, 1), encoder_writes(code),
                        encoder_cycles(code.params))
             index += 1

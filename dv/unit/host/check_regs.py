@@ -5,7 +5,9 @@
 
 import pathlib
 import re
+import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 PKG = ROOT / "rtl" / "common" / "gw_pkg.sv"
@@ -82,6 +84,35 @@ def header_values(text):
     return defines
 
 
+def build_ids():
+    ids = {}
+    for path in sorted((ROOT / "rtl" / "common").glob("gw_cfg_*_pkg.sv")):
+        name = re.fullmatch(r"gw_cfg_(\w+)_pkg\.sv", path.name).group(1)
+        ids[name] = package_values(path.read_text())["BUILD_ID"]
+    return ids
+
+
+def list_macros():
+    """GW_LIST_SIZE of every field and GW_LIST_FIELD of every size, from the compiled header."""
+    program = "\n".join([
+        '#include <stdio.h>',
+        '#include "gw_regs.h"',
+        'int main(void) {',
+        '  for (unsigned v = 0; v < 16; v++) printf("size %u %u\\n", v, GW_LIST_SIZE(v));',
+        '  for (unsigned v = 1; v <= 16; v++) printf("field %u %u\\n", v, GW_LIST_FIELD(v));',
+        '  return 0;',
+        '}',
+    ])
+    with tempfile.TemporaryDirectory() as folder:
+        source = pathlib.Path(folder) / "list.c"
+        binary = pathlib.Path(folder) / "list"
+        source.write_text(program + "\n")
+        subprocess.run(["cc", "-std=c99", "-Wall", "-Werror", "-I", str(HEADER.parent), "-o", str(binary),
+                        str(source)], check=True)
+        output = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
+    return [tuple(int(word) if word.isdigit() else word for word in line.split()) for line in output.splitlines()]
+
+
 def main():
     source = PKG.read_text()
     defines = header_values(HEADER.read_text())
@@ -114,6 +145,18 @@ def main():
     expect("GW_DESC_BYTES", values["DESC_BYTES"])
     expect("GW_RECORD_BYTES", values["RECORD_BYTES"])
     expect("GW_CPL_BYTES", values["CPL_BYTES"])
+
+    # build numbers of the configuration packages
+    for name, value in build_ids().items():
+        expect("GW_BUILD_" + name.upper(), value)
+
+    # list field, 0 standing for 16
+    for kind, value, result in list_macros():
+        checked += 1
+        wanted = (16 if value == 0 else value) if kind == "size" else value % 16
+        if result != wanted:
+            macro = "GW_LIST_SIZE" if kind == "size" else "GW_LIST_FIELD"
+            problems.append(f"{macro}({value}) is {result}, expected {wanted}")
 
     # job types and status codes
     for key, value in enum_values(source, "job_type_e").items():

@@ -768,9 +768,14 @@ module tb_gw_host;
     logic [ 1:0] resp;
     logic [31:0] build;
 
-    build = 32'(gw_cfg_pkg::BUILD_ID) | (32'($clog2(gw_cfg_pkg::NMAX_DEC)) << 4) |
-        (32'($clog2(gw_cfg_pkg::NMAX_ENC)) << 8) | (32'(gw_cfg_pkg::NUM_CORES) << 12) |
-        (32'(gw_cfg_pkg::LMAX % 16) << 16) | (32'(gw_cfg_pkg::LANES) << 20) | (32'd3 << 28);
+    // BUILD of each build, with a list limit of 16 reading as 0 in [19:16]
+    case (gw_cfg_pkg::BUILD_ID)
+      1:       build = 32'h3408_2A91;
+      2:       build = 32'h3408_29A2;
+      3:       build = 32'h3082_1773;
+      4:       build = 32'h3400_29A4;
+      default: fail($sformatf("no BUILD value known for build %0d", gw_cfg_pkg::BUILD_ID));
+    endcase
     check_read(REG_ID, 32'h4757_5343, "ID");
     check_read(REG_BUILD, build, "BUILD");
     check_read(REG_CTRL, 32'h0, "CTRL reset");

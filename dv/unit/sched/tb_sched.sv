@@ -11,7 +11,8 @@ module tb_sched;
   // ==========================================================================
 
   localparam int NUM_CORES = gw_cfg_pkg::NUM_CORES;
-  localparam bit SMALLCELL = (gw_cfg_pkg::BUILD_ID == 2);
+  localparam bit UPLINK = gw_cfg_pkg::DEC_TYPES[JOB_DEC_UCI];
+  localparam int LIST_LIMIT = gw_cfg_pkg::LMAX;
   localparam int WATCHDOG = 200000;
   localparam int ANY = -1;
   localparam int ADMIT = 100;
@@ -27,6 +28,15 @@ module tb_sched;
   // decode cycle count returned by the construction stand-in
   function automatic int ref_con_cycles(input int k, input int n);
     return 8 * n + (k % 23) + 30;
+  endfunction
+
+  // list size of a descriptor list field, where 0 stands for 16
+  function automatic int ref_list(input int field);
+    return (field == 0) ? 16 : field;
+  endfunction
+
+  function automatic bit ref_list_ok(input int field);
+    return ref_list(field) <= LIST_LIMIT;
   endfunction
 
   function automatic bit later(input logic [31:0] a, input logic [31:0] b);
@@ -57,8 +67,8 @@ module tb_sched;
   localparam shape_t ENCUCI = '{JOB_ENC_UCI, 20, 100, 31, 7, 20, 100, 0};
   localparam shape_t ENCDCI = '{JOB_ENC_DCI, 40, 432, 64, 9, 40, 432, 0};
 
-  localparam shape_t DEC = SMALLCELL ? UCI : DCI;
-  localparam shape_t ENC = SMALLCELL ? ENCDCI : ENCUCI;
+  localparam shape_t DEC = UPLINK ? UCI : DCI;
+  localparam shape_t ENC = UPLINK ? ENCDCI : ENCUCI;
 
   // The encoder cost is the shared package rule, which the encoder owns.
   function automatic int ref_enc_cycles(input shape_t shape);
@@ -186,6 +196,7 @@ module tb_sched;
     logic [31:0] finish;
     logic [31:0] resolved;
     int          order;
+    int          list;
   } book_t;
 
   book_t        book           [int];
@@ -217,6 +228,12 @@ module tb_sched;
   // Descriptor driver
   // ==========================================================================
 
+  // List field of the next descriptors. With word0_raw set, word 0 is taken
+  // whole from word0 in place of the fields given to submit.
+  logic [ 3:0] list_field = 4'd8;
+  bit          word0_raw = 0;
+  logic [31:0] word0 = '0;
+
   task automatic submit(input int id, input shape_t shape, input int ring,
                         input logic [31:0] deadline, input logic [31:0] in_addr, input bit tag_en,
                         input int tag, input int gen, input int wanted);
@@ -225,7 +242,7 @@ module tb_sched;
     entry.ring = 2'(ring);
     entry.index = 16'(id);
     entry.desc.job_type = shape.jt;
-    entry.desc.list_size = 4'd8;
+    entry.desc.list_size = list_field;
     entry.desc.tag_en = tag_en;
     entry.desc.tag = 4'(tag);
     entry.desc.tag_gen = 8'(gen);
@@ -238,6 +255,7 @@ module tb_sched;
     entry.desc.in_addr = in_addr;
     entry.desc.result_addr = 32'h8000_0000 + 32'(id) * 64;
     entry.desc.out_addr = 32'h9000_0000 + 32'(id) * 256;
+    if (word0_raw) entry.desc[31:0] = word0;
 
     book[id] = '{
         live: 1,
@@ -252,7 +270,8 @@ module tb_sched;
         admit_cycle: 0,
         finish: 0,
         resolved: 0,
-        order: 0
+        order: 0,
+        list: ref_list(int'(entry.desc[7:4]))
     };
 
     desc = entry;
@@ -407,6 +426,14 @@ module tb_sched;
                    ));
             if (core_job[c].slot != head.slot)
               fail($sformatf("core %0d job %0d started on slot %0d", c, head.id, core_job[c].slot));
+            if (int'(core_job[c].list_size) != book[head.id].list)
+              fail($sformatf(
+                   "core %0d job %0d started with L = %0d, expected %0d",
+                   c,
+                   head.id,
+                   core_job[c].list_size,
+                   book[head.id].list
+                   ));
             if (core_run[c]) fail($sformatf("core %0d started while busy", c));
             core_run[c]     = 1;
             core_done_at[c] = head.finish;
@@ -920,6 +947,61 @@ module tb_sched;
     wait_quiet(5000);
   endtask
 
+  // every list field value, legal up to the build's limit, 0 meaning 16
+  task automatic scenario_list();
+    int ids[16];
+    $display("scenario: descriptor list field, limit %0d", LIST_LIMIT);
+    for (int field = 0; field < 16; field++) begin
+      ids[field] = new_id();
+      list_field = 4'(field);
+      submit(ids[field], DEC, field % NUM_RINGS, cyc + 8000, addr_of(ids[field]), 0, 0, 0,
+             ref_list_ok(field) ? ADMIT : ST_INVALID);
+    end
+    list_field = 4'd8;
+    foreach (ids[k]) wait_resolved(ids[k], 8000);
+    wait_quiet(5000);
+  endtask
+
+  // Word 0 as a release 1.1 driver writes it: the tag enable stays in bit 8
+  // next to the list field in bits 7:4, whatever the build's list limit.
+  function automatic logic [31:0] word0_of(input job_type_e jt, input int field, input bit tag_en,
+                                           input int tag, input int gen);
+    return 32'(jt) | (32'(field) << 4) | (32'(tag_en) << 8) | (32'(tag) << 9) | (32'(gen) << 16);
+  endfunction
+
+  typedef struct {
+    int field;
+    bit tag_en;
+    int gen;
+    int wanted;
+  } tag_case_t;
+
+  task automatic scenario_list_tag();
+    tag_case_t cases[$];
+    int        ids[$];
+    $display("scenario: release 1.1 word 0 with the tag enable");
+    tags[6] = '{gen: 8'd3, armed: 1'b1, writing: 1'b0, error: 1'b0};
+    cases.push_back('{8, 1, 3, ADMIT});
+    cases.push_back('{8, 1, 2, ST_LLR_TAG});
+    cases.push_back('{8, 0, 2, ADMIT});
+    cases.push_back('{1, 1, 2, ST_LLR_TAG});
+    cases.push_back('{0, 1, 3, ref_list_ok(0) ? ADMIT : ST_INVALID});
+    cases.push_back('{0, 1, 2, ref_list_ok(0) ? ST_LLR_TAG : ST_INVALID});
+    cases.push_back('{9, 1, 3, ref_list_ok(9) ? ADMIT : ST_INVALID});
+    cases.push_back('{15, 1, 2, ref_list_ok(15) ? ST_LLR_TAG : ST_INVALID});
+    word0_raw = 1;
+    foreach (cases[k]) begin
+      int id;
+      id = new_id();
+      word0 = word0_of(DEC.jt, cases[k].field, cases[k].tag_en, 6, cases[k].gen);
+      submit(id, DEC, 1, cyc + 8000, addr_of(id), 0, 0, 0, cases[k].wanted);
+      ids.push_back(id);
+    end
+    word0_raw = 0;
+    foreach (ids[k]) wait_resolved(ids[k], 8000);
+    wait_quiet(5000);
+  endtask
+
   // rejects held by a full reject queue leave as soon as entries come back
   task automatic scenario_reject_credit();
     int stash = 8;
@@ -973,7 +1055,7 @@ module tb_sched;
       shape_t shape;
       id = new_id();
       shape = ($urandom_range(0, 5) == 0) ? ENC : DEC;
-      if (SMALLCELL && $urandom_range(0, 4) == 0) shape = UCI2;
+      if (UPLINK && $urandom_range(0, 4) == 0) shape = UCI2;
       submit(id, shape, $urandom_range(0, 3), cyc + 32'($urandom_range(300, 3000)), ($urandom_range(
              0, 3) == 0) ? 32'h3000_0000 : addr_of(id), 0, 0, 0, ANY);
       ids.push_back(id);
@@ -1025,10 +1107,12 @@ module tb_sched;
       scenario_priority();
       scenario_reservation();
       scenario_tags();
+      scenario_list();
+      scenario_list_tag();
       scenario_sharing();
       scenario_exact();
       scenario_encode();
-      if (SMALLCELL) scenario_segmented();
+      if (UPLINK) scenario_segmented();
       scenario_gap();
       scenario_reject_credit();
       scenario_random(60);
