@@ -50,6 +50,7 @@ module gw_path
 
   localparam int unsigned NumCand = 2 * LMAX;
   localparam int unsigned CandW = $clog2(NumCand);
+  localparam int unsigned ForkStages = COST_FORK - 1;
 
   if ((LMAX != gw_cfg_pkg::LMAX) || (NMAX_DEC != gw_cfg_pkg::NMAX_DEC)) begin : g_param_check
     $error("gw_path: parameters must match gw_cfg_pkg");
@@ -124,7 +125,7 @@ module gw_path
   // --------------------------------------------------------------------------
 
   logic [LIST_W-1:0] list_q;
-  logic       bank_q;
+  logic              bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,26 +190,28 @@ module gw_path
       .sel_pm_o   (sort_pm)
   );
 
-  // fork event fields follow the sorter
-  logic                      fork1_q;
-  logic                      fork2_q;
-  dec_evt_t                  evt1_q;
-  dec_evt_t                  evt2_q;
-  logic     [NODE_IDX_W-1:0] xidx_q;
-  logic     [NODE_IDX_W-1:0] xidx1_q;
-  logic     [NODE_IDX_W-1:0] xidx2_q;
-  logic     [NODE_IDX_W-1:0] xidx;
+  // fork event fields follow the sorter, one stage per cycle of its latency
+  logic     [ForkStages-1:0]                 fork_q;
+  dec_evt_t [ForkStages-1:0]                 evt_q;
+  logic     [ForkStages-1:0][NODE_IDX_W-1:0] xidx_pipe_q;
+  dec_evt_t                                  evt_last;
+  logic     [NODE_IDX_W-1:0]                 xidx_last;
+  logic     [NODE_IDX_W-1:0]                 xidx_q;
+  logic     [NODE_IDX_W-1:0]                 xidx;
 
-  assign xidx = evt_i.node_first ? '0 : xidx_q;
+  assign xidx      = evt_i.node_first ? '0 : xidx_q;
+  assign evt_last  = evt_q[ForkStages-1];
+  assign xidx_last = xidx_pipe_q[ForkStages-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fork1_q <= 1'b0;
-      fork2_q <= 1'b0;
-      xidx_q  <= '0;
+      fork_q <= '0;
+      xidx_q <= '0;
     end else begin
-      fork1_q <= fork_valid;
-      fork2_q <= fork1_q;
+      fork_q[0] <= fork_valid;
+      for (int s = 1; s < ForkStages; s++) begin
+        fork_q[s] <= fork_q[s-1];
+      end
       if (fork_valid) begin
         xidx_q <= xidx + NODE_IDX_W'(1);
       end
@@ -217,12 +220,14 @@ module gw_path
 
   always_ff @(posedge clk_i) begin
     if (fork_valid) begin
-      evt1_q  <= evt_i;
-      xidx1_q <= xidx;
+      evt_q[0]       <= evt_i;
+      xidx_pipe_q[0] <= xidx;
     end
-    if (fork1_q) begin
-      evt2_q  <= evt1_q;
-      xidx2_q <= xidx1_q;
+    for (int s = 1; s < ForkStages; s++) begin
+      if (fork_q[s-1]) begin
+        evt_q[s]       <= evt_q[s-1];
+        xidx_pipe_q[s] <= xidx_pipe_q[s-1];
+      end
     end
   end
 
@@ -249,10 +254,12 @@ module gw_path
   logic [    LMAX-1:0][PC_W-1:0] pc_d;
   logic [         2:0]           step_rotate;
   logic [         2:0]           fork_rotate;
+  logic                          fork_leaf;
   logic [  PM_ABS_W:0]           offset_sum;
 
   assign step_rotate = mod5(evt_i.rotate);
-  assign fork_rotate = ((evt2_q.stage == '0) || evt2_q.node_first) ? mod5(evt2_q.rotate) : 3'd0;
+  assign fork_leaf   = (evt_last.stage == '0) || evt_last.node_first;
+  assign fork_rotate = fork_leaf ? mod5(evt_last.rotate) : 3'd0;
   assign offset_sum  = {1'b0, offset_q} + (PM_ABS_W + 1)'(sort_pm[0]);
 
   always_comb begin
@@ -272,7 +279,7 @@ module gw_path
         inf_d[r] = sort_inf[r];
         pm_d[r]  = sort_inf[r] ? sort_pm[r] : sort_pm[r] - sort_pm[0];
         pc_d[r]  = pc_rotate(pc_q[surv_o[r].parent], fork_rotate);
-        if (evt2_q.stage == '0) begin
+        if (evt_last.stage == '0) begin
           pc_d[r][0] = pc_d[r][0] ^ surv_o[r].bit_value;
         end
       end
@@ -327,15 +334,15 @@ module gw_path
   logic [       LMAX-1:0]                  ubit_q;
   logic [NODE_LEAVES-1:0]                  xmask;
 
-  assign xmask = g_row(xidx2_q);
+  assign xmask = g_row(xidx_last);
 
   always_comb begin
     for (int r = 0; r < LMAX; r++) begin
-      u_d[r] = evt2_q.node_first ? '0 : u_q[surv_o[r].parent];
+      u_d[r] = evt_last.node_first ? '0 : u_q[surv_o[r].parent];
       if (surv_o[r].bit_value) begin
         u_d[r] = u_d[r] ^ xmask;
       end
-      entry_d[r] = evt2_q.node_first ? surv_o[r].parent : entry_q[surv_o[r].parent];
+      entry_d[r] = evt_last.node_first ? surv_o[r].parent : entry_q[surv_o[r].parent];
     end
   end
 
@@ -368,8 +375,8 @@ module gw_path
   path_row_t                                 row_wdata;
   path_uword_t                               uword_wdata;
 
-  assign node_end   = sort_valid && evt2_q.node_last;
-  assign node_rate1 = (evt2_q.stage != '0) && !(evt2_q.node_first && evt2_q.node_last);
+  assign node_end   = sort_valid && evt_last.node_last;
+  assign node_rate1 = (evt_last.stage != '0) && !(evt_last.node_first && evt_last.node_last);
   assign uword_wr   = (ud_left_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -392,7 +399,7 @@ module gw_path
         uaddr_q <= uaddr_q + 1'b1;
       end
       if (node_end && node_rate1) begin
-        ud_left_q <= uwords_of(evt2_q.stage);
+        ud_left_q <= uwords_of(evt_last.stage);
         ud_word_q <= '0;
       end else if (uword_wr) begin
         ud_left_q <= ud_left_q - 4'd1;
@@ -405,9 +412,9 @@ module gw_path
   always_ff @(posedge clk_i) begin
     if (node_end) begin
       row_rate1_q <= node_rate1;
-      row_spc_q   <= evt2_q.spc;
-      row_stage_q <= evt2_q.stage;
-      ustage_q    <= evt2_q.spc ? spc_x_i : u_d;
+      row_spc_q   <= evt_last.spc;
+      row_stage_q <= evt_last.stage;
+      ustage_q    <= evt_last.spc ? spc_x_i : u_d;
     end
   end
 
@@ -495,10 +502,11 @@ module gw_path
   // Assertions
   // --------------------------------------------------------------------------
 
-  // the walker leaves two idle cycles after every fork
-  `GW_ASSERT_NEVER(evt_in_fork_a, evt_valid_i && (fork1_q || fork2_q), clk_i, rst_ni)
-  `GW_ASSERT_NEVER(start_in_job_a, start_i && (fork1_q || fork2_q || row_wr_q || uword_wr), clk_i,
+  // the walker leaves COST_FORK - 1 idle cycles after every fork
+  `GW_ASSERT_NEVER(evt_in_fork_a, evt_valid_i && (fork_q != '0), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(start_in_job_a, start_i && ((fork_q != '0) || row_wr_q || uword_wr), clk_i,
                    rst_ni)
+  `GW_ASSERT(surv_latency_a, fork_valid |-> ##ForkStages sort_valid, clk_i, rst_ni)
   `GW_ASSERT_NEVER(evt_at_start_a, start_i && evt_valid_i, clk_i, rst_ni)
 
   // slot invariants
@@ -521,7 +529,8 @@ module gw_path
 
   // every SPC code word has even weight, so u_0 of the node is zero
   for (genvar r = 0; r < LMAX; r++) begin : g_spc_even
-    `GW_ASSERT_NEVER(spc_even_a, node_end && evt2_q.spc && !inf_d[r] && ^spc_x_i[r], clk_i, rst_ni)
+    `GW_ASSERT_NEVER(spc_even_a, node_end && evt_last.spc && !inf_d[r] && ^spc_x_i[r], clk_i,
+                     rst_ni)
   end
 
   `GW_ASSERT_KNOWN(surv_valid_known_a, surv_valid_o, clk_i, rst_ni)

@@ -1,5 +1,5 @@
 // ============================================================================
-// gw_path_sort.sv : pipelined 16-to-8 candidate sorter
+// gw_path_sort.sv : pipelined candidate sorter, 2 LMAX to LMAX
 // ============================================================================
 
 module gw_path_sort
@@ -24,6 +24,7 @@ module gw_path_sort
 
   localparam int unsigned NumCand = 2 * LMAX;
   localparam int unsigned CandW = $clog2(NumCand);
+  localparam int unsigned NumPairs = NumCand * (NumCand - 1) / 2;
 
   function automatic logic [CandW:0] popcount(input logic [NumCand-1:0] value);
     logic [NumCand-1:0][CandW:0] level;
@@ -36,6 +37,11 @@ module gw_path_sort
       end
     end
     return level[0];
+  endfunction
+
+  // position of pair (i, j), i < j, in the upper triangle
+  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
+    return i * NumCand - (i * (i + 1)) / 2 + (j - i - 1);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -64,15 +70,12 @@ module gw_path_sort
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: all-pairs comparison and rank select
+  // All-pairs comparison
   // --------------------------------------------------------------------------
 
   // ahead[i][j] is set when candidate i sorts before candidate j by the key
   // (infinite flag, metric, index). Only pairs i < j are compared.
   logic [NumCand-1:0][NumCand-1:0] ahead;
-  logic [NumCand-1:0][    CandW:0] rank;
-  logic [   LMAX-1:0][NumCand-1:0] pick;
-  logic [   LMAX-1:0][  CandW-1:0] sel_d;
 
   always_comb begin
     ahead = '0;
@@ -88,12 +91,82 @@ module gw_path_sort
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Comparison registers
+  // --------------------------------------------------------------------------
+
+  // With a fork cost of 4 the comparison matrix is registered before the rank
+  // count. Only the upper triangle is held, the lower one is its complement.
+  logic                            rank_valid;
+  logic [ LIST_W-1:0]              rank_list;
+  logic [NumCand-1:0]              rank_inf;
+  logic [NumCand-1:0][   PM_W-1:0] rank_pm;
+  logic [NumCand-1:0][NumCand-1:0] rank_ahead;
+
+  if (COST_FORK == 4) begin : g_cmp_stage
+    logic                          cmp_valid_q;
+    logic [  LIST_W-1:0]           cmp_list_q;
+    logic [ NumCand-1:0]           cmp_inf_q;
+    logic [ NumCand-1:0][PM_W-1:0] cmp_pm_q;
+    logic [NumPairs-1:0]           cmp_ahead_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cmp_valid_q <= 1'b0;
+      end else begin
+        cmp_valid_q <= s1_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (s1_valid_q) begin
+        cmp_list_q <= s1_list_q;
+        cmp_inf_q  <= s1_inf_q;
+        cmp_pm_q   <= s1_pm_q;
+        for (int i = 0; i < NumCand; i++) begin
+          for (int j = i + 1; j < NumCand; j++) begin
+            cmp_ahead_q[pair_index(i, j)] <= ahead[i][j];
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      rank_ahead = '0;
+      for (int i = 0; i < NumCand; i++) begin
+        for (int j = i + 1; j < NumCand; j++) begin
+          rank_ahead[i][j] = cmp_ahead_q[pair_index(i, j)];
+          rank_ahead[j][i] = !cmp_ahead_q[pair_index(i, j)];
+        end
+      end
+    end
+
+    assign rank_valid = cmp_valid_q;
+    assign rank_list  = cmp_list_q;
+    assign rank_inf   = cmp_inf_q;
+    assign rank_pm    = cmp_pm_q;
+  end else begin : g_cmp_comb
+    assign rank_valid = s1_valid_q;
+    assign rank_list  = s1_list_q;
+    assign rank_inf   = s1_inf_q;
+    assign rank_pm    = s1_pm_q;
+    assign rank_ahead = ahead;
+  end
+
+  // --------------------------------------------------------------------------
+  // Rank count and rank select
+  // --------------------------------------------------------------------------
+
+  logic [NumCand-1:0][    CandW:0] rank;
+  logic [   LMAX-1:0][NumCand-1:0] pick;
+  logic [   LMAX-1:0][  CandW-1:0] sel_d;
+
   // rank is the number of candidates ahead, counted by an adder tree
   always_comb begin
     for (int i = 0; i < NumCand; i++) begin
       logic [NumCand-1:0] beaten_by;
       for (int j = 0; j < NumCand; j++) begin
-        beaten_by[j] = (j != i) && ahead[j][i];
+        beaten_by[j] = (j != i) && rank_ahead[j][i];
       end
       rank[i] = popcount(beaten_by);
     end
@@ -106,7 +179,7 @@ module gw_path_sort
       for (int i = 0; i < NumCand; i++) begin
         pick[r][i] = (rank[i] == (CandW + 1)'(r));
       end
-      if (LIST_W'(r) < s1_list_q) begin
+      if (LIST_W'(r) < rank_list) begin
         for (int i = 0; i < NumCand; i++) begin
           if (pick[r][i]) sel_d[r] = CandW'(i);
         end
@@ -115,7 +188,7 @@ module gw_path_sort
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: survivor registers and metric select
+  // Survivor registers and metric select
   // --------------------------------------------------------------------------
 
   logic                          s2_valid_q;
@@ -128,16 +201,16 @@ module gw_path_sort
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= rank_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_list_q <= s1_list_q;
+    if (rank_valid) begin
+      s2_list_q <= rank_list;
       s2_sel_q  <= sel_d;
-      s2_inf_q  <= s1_inf_q;
-      s2_pm_q   <= s1_pm_q;
+      s2_inf_q  <= rank_inf;
+      s2_pm_q   <= rank_pm;
     end
   end
 
@@ -171,7 +244,7 @@ module gw_path_sort
   end
 
   for (genvar r = 0; r < NumCand; r++) begin : g_rank_check
-    `GW_ASSERT(rank_unique_a, s1_valid_q |-> $onehot(rank_hit[r]), clk_i, rst_ni)
+    `GW_ASSERT(rank_unique_a, rank_valid |-> $onehot(rank_hit[r]), clk_i, rst_ni)
   end
 
   // a candidate survives in at most one slot
@@ -190,11 +263,19 @@ module gw_path_sort
 
   `GW_ASSERT(list_size_a, valid_i |-> (list_size_i != '0) && (list_size_i <= LIST_W'(LMAX)), clk_i,
              rst_ni)
+  `GW_ASSERT(latency_a, valid_i |-> ##(COST_FORK-1) valid_o, clk_i, rst_ni)
 `endif
 
-  // The rank and selection trees halve, and a slot index is 3 bits wide.
-  if ((LMAX > 8) || (LMAX != (1 << $clog2(LMAX)))) begin : g_param_check
-    $error("gw_path_sort: LMAX must be 1, 2, 4 or 8");
+  // The rank and selection trees halve. The comparison stage exists only at a
+  // fork cost of 4, and the 32-candidate rank select needs it.
+  if ((LMAX > 16) || (LMAX != (1 << $clog2(LMAX)))) begin : g_size_check
+    $error("gw_path_sort: LMAX must be 1, 2, 4, 8 or 16");
+  end
+  if ((COST_FORK != 3) && (COST_FORK != 4)) begin : g_cost_check
+    $error("gw_path_sort: COST_FORK must be 3 or 4");
+  end
+  if ((LMAX == 16) && (COST_FORK != 4)) begin : g_pipe_check
+    $error("gw_path_sort: LMAX 16 needs COST_FORK 4");
   end
 
 endmodule

@@ -433,7 +433,7 @@ module tb_path;
       cand             = (r < ref_list) ? order[r] : 2 * r;
       parent           = cand / 2;
       value            = cand % 2;
-      map[r].parent    = 3'(parent);
+      map[r].parent    = SLOT_W'(parent);
       map[r].bit_value = value;
       next[r]          = ref_path[parent];
       next[r].infinite = (r < ref_list) ? inf_c[cand] : 1'b1;
@@ -675,7 +675,7 @@ module tb_path;
         OP_INFO, OP_REP: begin
           issue(DEC_FORK, 1'b1, 1'b1, 1'b1, ops[i].stage, leaves, ops[i].leaf);
           ref_fork(ops[i].kind, 0, 1, pen0, pen1);
-          idle(2 + $urandom_range(0, 1) + (ops[i].kind == OP_REP ? 2 : 0));
+          idle(COST_FORK - 1 + $urandom_range(0, 1) + (ops[i].kind == OP_REP ? 2 : 0));
         end
         OP_SPC: begin
           issue(DEC_RATE0, 1'b0, 1'b1, 1'b1, ops[i].stage, 0, ops[i].leaf);
@@ -685,7 +685,7 @@ module tb_path;
             evt.spc = 1'b1;
             draw_spc(leaves);
             ref_fork_spc(j, leaves, pen0, pen1);
-            idle(2);
+            idle(COST_FORK - 1);
           end
           idle(1 + (leaves > 8 ? leaves / 8 : 1) + $urandom_range(0, 1));
         end
@@ -693,7 +693,7 @@ module tb_path;
           for (int j = 0; j < leaves; j++) begin
             issue(DEC_FORK, 1'b1, j == 0, j == leaves - 1, ops[i].stage, leaves, ops[i].leaf);
             ref_fork(OP_RATE1, j, leaves, pen0, pen1);
-            idle(2);
+            idle(COST_FORK - 1);
           end
           // tail cycle, then room for the u words before the next node
           idle(1 + (leaves > 8 ? leaves / 8 : 1) + $urandom_range(0, 1));

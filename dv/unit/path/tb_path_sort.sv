@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_path_sort.sv : sorter testbench against a tie-rule reference
+// tb_path_sort.sv : sorter testbench against the model's candidate order
 // ============================================================================
 
 module tb_path_sort;
@@ -15,7 +15,7 @@ module tb_path_sort;
   logic                           clk;
   logic                           rst_n;
   logic                           valid;
-  logic [        3:0]             list_size;
+  logic [ LIST_W-1:0]             list_size;
   logic [NumCand-1:0]             cand_inf;
   logic [NumCand-1:0][  PM_W-1:0] cand_pm;
   logic                           out_valid;
@@ -59,7 +59,8 @@ module tb_path_sort;
     return a < b;
   endfunction
 
-  function automatic expect_t reference(input logic [3:0] list, input logic [NumCand-1:0] infinite,
+  function automatic expect_t reference(input logic [LIST_W-1:0] list,
+                                        input logic [NumCand-1:0] infinite,
                                         input logic [NumCand-1:0][PM_W-1:0] pm);
     expect_t result;
     int      order  [NumCand];
@@ -90,26 +91,33 @@ module tb_path_sort;
   // Stimulus
   // --------------------------------------------------------------------------
 
-  expect_t queue   [$];
+  expect_t queue      [$];
   int      sent;
   int      checked;
   int      errors;
   int      cycles;
   int      seed;
 
-  function automatic logic [PM_W-1:0] draw_metric(input int mode);
+  int      list_fixed;
+  int      cases_fd;
+  int      cases_left;
+
+  function automatic logic [PM_W-1:0] draw_metric(input int mode, input logic [PM_W-1:0] common);
     case (mode)
       0:       return PM_W'($urandom_range(0, 3));
       1:       return PM_W'($urandom_range(PM_MAX - 2, PM_MAX));
+      2:       return common;
       default: return PM_W'($urandom);
     endcase
   endfunction
 
   task automatic drive();
-    int mode;
-    int live;
-    mode      = $urandom_range(0, 2);
-    list_size = 4'($urandom_range(1, LMAX));
+    int              mode;
+    int              live;
+    logic [PM_W-1:0] common;
+    mode      = $urandom_range(0, 3);
+    common    = PM_W'($urandom);
+    list_size = LIST_W'((list_fixed != 0) ? list_fixed : $urandom_range(1, LMAX));
     live      = $urandom_range(1, int'(list_size));
     for (int p = 0; p < LMAX; p++) begin
       logic slot_inf;
@@ -117,27 +125,97 @@ module tb_path_sort;
       if ($urandom_range(0, 9) == 0) slot_inf = (p != 0);
       for (int b = 0; b < 2; b++) begin
         cand_inf[2*p+b] = slot_inf;
-        cand_pm[2*p+b]  = draw_metric(mode);
+        cand_pm[2*p+b]  = draw_metric(mode, common);
       end
     end
     queue.push_back(reference(list_size, cand_inf, cand_pm));
   endtask
 
+  // One model case: list size, slot flags, candidate metrics and the
+  // candidate order of the model. Slots past the list are driven as the path
+  // manager drives them.
+  task automatic drive_case();
+    int      list;
+    int      value;
+    int      order [2*LMAX];
+    expect_t want;
+    expect_t own;
+    if ($fscanf(cases_fd, "%d", list) != 1 || list < 1 || list > int'(LMAX)) begin
+      $display("TEST FAILED: bad case file entry");
+      $finish;
+    end
+    list_size = LIST_W'(list);
+    cand_inf  = '1;
+    cand_pm   = '1;
+    for (int p = 0; p < list; p++) begin
+      void'($fscanf(cases_fd, "%d", value));
+      cand_inf[2*p]   = 1'(value);
+      cand_inf[2*p+1] = 1'(value);
+    end
+    for (int c = 0; c < 2 * list; c++) begin
+      void'($fscanf(cases_fd, "%d", value));
+      cand_pm[c] = PM_W'(value);
+    end
+    for (int r = 0; r < list; r++) begin
+      if ($fscanf(cases_fd, "%d", order[r]) != 1) begin
+        $display("TEST FAILED: short case file entry");
+        $finish;
+      end
+    end
+    for (int r = 0; r < LMAX; r++) begin
+      if (r < list) begin
+        want.sel[r]      = CAND_W'(order[r]);
+        want.infinite[r] = cand_inf[order[r]];
+        want.pm[r]       = cand_pm[order[r]];
+      end else begin
+        want.sel[r]      = CAND_W'(2 * r);
+        want.infinite[r] = 1'b1;
+        want.pm[r]       = PM_W'(PM_MAX);
+      end
+    end
+    // the testbench reference must agree with the model
+    own = reference(list_size, cand_inf, cand_pm);
+    for (int r = 0; r < list; r++) begin
+      if (own.sel[r] != want.sel[r]) begin
+        $display("%%Error: case %0d slot %0d, testbench reference %0d, model %0d", sent, r,
+                 own.sel[r], want.sel[r]);
+        errors++;
+      end
+    end
+    queue.push_back(want);
+  endtask
+
   initial begin
+    string cases_name;
+    int    vectors;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("list=%d", list_fixed)) list_fixed = 0;
     void'($urandom(seed));
+    vectors = Vectors;
+    if ($value$plusargs("cases=%s", cases_name)) begin
+      cases_fd = $fopen(cases_name, "r");
+      if (cases_fd == 0 || $fscanf(cases_fd, "%d", vectors) != 1) begin
+        $display("TEST FAILED: cannot read %s", cases_name);
+        $finish;
+      end
+    end
+    if (list_fixed < 0 || list_fixed > int'(LMAX)) begin
+      $display("TEST FAILED: list size %0d is not legal at LMAX %0d", list_fixed, LMAX);
+      $finish;
+    end
     rst_n     = 1'b0;
     valid     = 1'b0;
-    list_size = 4'd1;
+    list_size = LIST_W'(1);
     cand_inf  = '0;
     cand_pm   = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    while (sent < Vectors) begin
+    while (sent < vectors) begin
       @(negedge clk);
       valid = ($urandom_range(0, 3) != 0);
       if (valid) begin
-        drive();
+        if (cases_fd != 0) drive_case();
+        else drive();
         sent++;
       end
     end
@@ -146,8 +224,8 @@ module tb_path_sort;
     repeat (4) @(negedge clk);
     if (queue.size() != 0) begin
       $display("TEST FAILED: %0d results missing", queue.size());
-    end else if (errors != 0 || checked != Vectors) begin
-      $display("TEST FAILED: %0d errors, %0d of %0d checked", errors, checked, Vectors);
+    end else if (errors != 0 || checked != vectors || checked == 0) begin
+      $display("TEST FAILED: %0d errors, %0d of %0d checked", errors, checked, vectors);
     end else begin
       $display("TEST PASSED: %0d sorts checked", checked);
     end
