@@ -425,11 +425,14 @@ module gw_path
     row_wdata.ubase  = uaddr_q[UWORD_AW-1:0];
     row_wdata.parent = entry_q;
     row_wdata.ubit   = ubit_q;
-    for (int r = 0; r < LMAX; r++) begin
-      logic [NODE_LEAVES-1:0] ubits;
-      ubits          = row_spc_q ? polar(ustage_q[r]) : ustage_q[r];
-      uword_wdata[r] = ubits[ud_word_q*UWORD_BITS+:UWORD_BITS];
-    end
+  end
+
+  // One transform per slot, outside a loop, keeps elaboration unrolling small.
+  for (genvar r = 0; r < LMAX; r++) begin : g_uword
+    logic [NODE_LEAVES-1:0] ubits;
+
+    assign ubits          = row_spc_q ? polar(ustage_q[r]) : ustage_q[r];
+    assign uword_wdata[r] = ubits[ud_word_q*UWORD_BITS+:UWORD_BITS];
   end
 
   assign rows_o = row_cnt_q;
