@@ -192,12 +192,18 @@ gatesim:
 BLER_PROCESSES ?= 3
 BLER_MINUTES   ?= 90
 BLER_SPC       ?= 0
-BLER_DIR       := build/bler$(if $(filter 1,$(BLER_SPC)),/spc)
+BLER_L         ?= 8
+BLER_DIR       := build/bler$(if $(filter-out 8,$(BLER_L)),/l$(BLER_L))$(if $(filter 1,$(BLER_SPC)),/spc)
+
+# points around 1 % BLER, lower at L = 16
+BLER_POINTS_8  := 512:1.6,1.8,2.0,2.2 1024:1.4,1.55,1.7,1.85
+BLER_POINTS_16 := 512:1.5,1.7,1.9,2.1 1024:1.35,1.5,1.65,1.8
+BLER_POINTS    := $(or $(BLER_POINTS_$(BLER_L)),$(BLER_POINTS_8))
 
 bler:
 	mkdir -p $(BLER_DIR)
-	PYTHONPATH=model $(PYTHON) -m gwmodel.bler --n 512 1024 \
-	  --points 512:1.6,1.8,2.0,2.2 1024:1.4,1.55,1.7,1.85 --min-errors 100 --max-frames 60000 \
+	PYTHONPATH=model $(PYTHON) -m gwmodel.bler --n 512 1024 --list $(BLER_L) \
+	  --points $(BLER_POINTS) --min-errors 100 --max-frames 60000 \
 	  --processes $(BLER_PROCESSES) --minutes $(BLER_MINUTES) $(if $(filter 1,$(BLER_SPC)),--spc) \
 	  --out $(BLER_DIR)/summary.json | tee $(BLER_DIR)/table.txt
 

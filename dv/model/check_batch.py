@@ -28,16 +28,19 @@ CODES = [
 ]
 FLAGS = [con.SHORTCUTS_ALL, con.SHORTCUTS_NONE, (True, False, True)]
 SPC_FLAGS = [con.SHORTCUTS_SPC, (False, True, False, True)]
-KEYS = ("status", "rnti_idx", "slot", "metric", "gap", "cycles")
+KEYS = ("status", "rnti_idx", "slot", "metric", "gap", "cycles", "saturations", "peak_metric")
 
 rng = np.random.default_rng(21)
 frames = 0
+lists = set()
+saturations = 0
 for round_index in range(18):
     job_type, a, e = CODES[round_index % len(CODES)]
     flags = FLAGS[round_index % len(FLAGS)] if round_index < 12 else SPC_FLAGS[round_index % len(SPC_FLAGS)]
     code = con.build(job_type, a, e, flags)
     params = prm.code_params(job_type, a, e)
-    list_size = int(rng.choice([1, 2, 3, 4, 8]))
+    list_size = int(rng.choice([1, 2, 3, 4, 8, 11, 16]))
+    lists.add(list_size)
     rntis = (bler.RNTI, 0x1234) if job_type == prm.DEC_DCI else ()
 
     # frames from well below to well above 1 % BLER
@@ -63,8 +66,10 @@ for round_index in range(18):
             check(same, "N={} A={} E={} L={} shortcuts {} {} frame {}".format(
                 code.n_size, a, e, list_size, flags, "float" if widths.floating else "fixed", index))
             frames += 1
+            saturations += got["saturations"]
 
-print("{} frames compared".format(frames))
+print("{} frames compared, list sizes {}, {} metric saturations".format(frames, sorted(lists), saturations))
+check(max(lists) == 16, "no batch at L = 16")
 for text in failures[:20]:
     print("failure:", text)
 print("TEST FAILED" if failures else "TEST PASSED")

@@ -62,6 +62,8 @@ for name, build in sorted(prm.BUILDS.items()):
         "LANES":     build["lanes"],
         "DEC_TYPES": type_mask(build["decode"]),
         "ENC_TYPES": type_mask(build["encode"]),
+        "FORK_CYCLES": build["fork"],
+        "SELECT_CYCLES": con.COST_SELECT,
     }
     for key, value in wanted.items():
         check(values.get(key) == value, "{} {}: package {} model {}".format(name, key, values.get(key), value))

@@ -71,7 +71,7 @@ def op_cost(stage, n_log2, lanes):
     return 1
 
 
-def walk_order(node, n_size, n_log2, lanes):
+def walk_order(node, n_size, n_log2, lanes, fork):
     """Decided leaves in decode order and the decode cycle count from the map alone."""
     leaves = []
 
@@ -85,25 +85,25 @@ def walk_order(node, n_size, n_log2, lanes):
         if v >= n_size:
             if kind == con.LEAF_INFO:
                 leaves.append(first)
-                return 3
+                return fork
             return 1
         if kind == con.NODE_RATE0:
             return 2
         if kind == con.NODE_REP:
             leaves.append(first + size - 1)
-            return 5
+            return 2 + fork
         if kind == con.NODE_RATE1:
             leaves.extend(range(first, first + size))
-            return 3 * size + 1
+            return fork * size + 1
         if kind == con.NODE_SPC:
             leaves.extend(range(first + 1, first + size))
-            return 3 * (size - 1) + 4
+            return fork * (size - 1) + 4
         return 2 * op(stage) + visit(2 * v, stage - 1) + visit(2 * v + 1, stage - 1)
 
     return leaves, visit(1, n_log2) + 6
 
 
-def code_from_writes(writes, lanes):
+def code_from_writes(writes, lanes, fork):
     nodemap = [data for mem, address, data in sorted(writes) if mem == 0]
     infos = [data for mem, address, data in sorted(writes) if mem == 1]
     params_words = [data for mem, address, data in writes if mem == 2]
@@ -122,7 +122,7 @@ def code_from_writes(writes, lanes):
         check(word >> 39 == 0 and field(word, 37, 2) == 0, "info entry reserved bits")
         entries.append({"column": field(word, 0, 24), "payload_idx": field(word, 24, 12),
                         "payload": field(word, 36, 1)})
-    leaves, cycles = walk_order(node, n_size, n_log2, lanes)
+    leaves, cycles = walk_order(node, n_size, n_log2, lanes, fork)
     check(len(leaves) == len(entries) == p["k"], "decided bits {} entries {} K {}".format(
         len(leaves), len(entries), p["k"]))
     code = types.SimpleNamespace(
@@ -222,10 +222,13 @@ runs = [
     ("construct", "handset", "spc_random", 40), ("construct", "smallcell", "spc", 30),
     ("construct", "layout", "spc_random", 30),
     ("recovery", "handset", "all", 30), ("recovery", "smallcell", "all", 30), ("recovery", "layout", "all", 20),
+    ("core", "l16", "random", 40), ("core", "l16", "spc", 30), ("construct", "l16", "spc_random", 40),
+    ("recovery", "l16", "all", 20),
 ]
 rng = np.random.default_rng(3)
 for kind, build, shortcuts, count in runs:
     lanes = prm.BUILDS[build]["lanes"]
+    fork = prm.BUILDS[build]["fork"]
     n_max = 1 << prm.BUILDS[build]["n_max_dec"]
     list_max = prm.BUILDS[build]["list_max"]
     list_seen = set()
@@ -242,7 +245,7 @@ for kind, build, shortcuts, count in runs:
             seen += 1
             label = "{} job {}".format(path.name, block[0][1])
             writes = [(int(w[1]), int(w[2]), int(w[3], 16)) for w in block if w[0] == "wr"]
-            code, p = code_from_writes(writes, lanes)
+            code, p = code_from_writes(writes, lanes, fork)
             head = block[1]
             list_size = int(head[5])
             list_seen.add(list_size)
@@ -277,7 +280,7 @@ for kind, build, shortcuts, count in runs:
             flags = tuple(bool(flag) for flag in req[5:9])
             check(len(flags) == 4, label + " four shortcut enables")
             writes = [(int(w[1]), int(w[2]), int(w[3], 16)) for w in block if w[0] == "wr"]
-            code, p = code_from_writes(writes, lanes)
+            code, p = code_from_writes(writes, lanes, fork)
             check(code.n_size <= n_max, label + " N within NMAX")
             expected_params = prm.code_params(job_type, a, e)
             check(all(p[name] == expected_params[name] for name, _ in prm.CODE_PARAMS_FIELDS),
@@ -328,8 +331,13 @@ for kind, build, shortcuts, count in runs:
 
     check(seen == count, "{} holds {} of {} cases".format(path, seen, count))
     if kind == "core" and count >= 20:
-        check(list_seen == set(range(1, list_max + 1)) if list_max < 8 else list_seen <= {1, 2, 4, 8},
-              "{} list sizes {}".format(path, sorted(list_seen)))
+        if list_max < 8:
+            wanted = list_seen == set(range(1, list_max + 1))
+        elif list_max == 8:
+            wanted = list_seen <= {1, 2, 4, 8}
+        else:
+            wanted = list_seen <= set(range(1, list_max + 1)) and len(list_seen & set(range(9, list_max + 1))) >= 4
+        check(wanted, "{} list sizes {}".format(path, sorted(list_seen)))
     print("{} {} {}: {} cases read back".format(kind, build, shortcuts, seen))
 
 for text in failures[:40]:

@@ -21,6 +21,7 @@ WIDE          = scl.Widths(32, 52, 60, absolute=62)
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--codes", type=int, default=160)
+parser.add_argument("--per-list", type=int, default=6, help="tie-free decodes wanted per list size")
 parser.add_argument("--seed", type=int, default=5)
 opts = parser.parse_args()
 
@@ -39,20 +40,25 @@ def state(decoder):
 
 
 # ----------------------------------------------------------------------------
-# Random codes of both builds at wide widths
+# Random codes of every build at wide widths, L from 1 to 16
 # ----------------------------------------------------------------------------
 
 rng = np.random.default_rng(opts.seed)
 builds = [("handset", prm.DEC_DCI, (6, 7, 8, 9)), ("handset", prm.DEC_PBCH, (9,)),
           ("smallcell", prm.DEC_UCI, (5, 6, 7, 8, 9, 10))]
+L16_CODES = ("l16", prm.DEC_UCI, (5, 6, 7, 8, 9, 10))
+LISTS = tuple(range(1, prm.LIST_FIELD + 1))
 tie_free = 0
 tie_affected = []
 mismatches = 0
 sizes = {}
 shortcut_nodes = 0
+per_list = {size: 0 for size in LISTS}
 
-for index in range(opts.codes):
-    build, job_type, n_choices = builds[index % len(builds)]
+
+def draw(index, list_size):
+    """Code of a build that carries the list size, UCI of the L=16 build above 8."""
+    build, job_type, n_choices = builds[index % len(builds)] if list_size <= 8 else L16_CODES
     n_log2 = int(rng.choice(n_choices))
     for _ in range(2000):
         if job_type == prm.DEC_PBCH:
@@ -64,15 +70,18 @@ for index in range(opts.codes):
             a = int(np.exp(rng.uniform(np.log(12), np.log(min(1706, (1 << n_log2) - 3)))))
             e = int(rng.integers(a + 14, (3 << n_log2) + 1))
         if prm.fields_ok(job_type, a, e) and prm.code_params(job_type, a, e)["n_log2"] == n_log2:
-            break
-    else:
-        check(False, "no code drawn for {} N={}".format(build, 1 << n_log2))
-        continue
+            return build, job_type, a, e
+    check(False, "no code drawn for {} N={}".format(build, 1 << n_log2))
+    return None
 
+
+def compare(index, build, job_type, a, e, list_size):
+    global tie_free, mismatches, shortcut_nodes
     params = prm.code_params(job_type, a, e)
+    fork = prm.BUILDS[build]["fork"]
     flags = con.SHORTCUTS_ALL if index % 2 == 0 else tuple(bool(flag) for flag in rng.integers(0, 2, 3))
-    fast = con.build(job_type, a, e, flags)
-    full = con.build(job_type, a, e, con.SHORTCUTS_NONE)
+    fast = con.build(job_type, a, e, flags, fork=fork)
+    full = con.build(job_type, a, e, con.SHORTCUTS_NONE, fork=fork)
     shortcut_nodes += int(np.count_nonzero(fast.node[1:fast.n_size]))
 
     # continuous LLRs of a noisy codeword, rounded to wide integers
@@ -84,7 +93,6 @@ for index in range(opts.codes):
     y = ratematch.recover_float(llr, params["n_log2"], params["rm_mode"], params["uplink"])
     y = np.where(y >= ratematch.SHORTENED_FLOAT, SHORTENED_LLR, np.round(y * LLR_SCALE)).astype(np.int64)
 
-    list_size = int(rng.choice([1, 2, 4, 8]))
     fast_result, fast_decoder = scl.decode_segment(fast, y, list_size, (), WIDE)
     full_result, full_decoder = scl.decode_segment(full, y, list_size, (), WIDE)
     same = state(fast_decoder) == state(full_decoder)
@@ -98,13 +106,32 @@ for index in range(opts.codes):
         tie_affected.append((label, fast_decoder.ties, full_decoder.ties, same))
     else:
         tie_free += 1
+        per_list[list_size] += 1
         if not same:
             mismatches += 1
             check(False, "mismatch on tie-free decode " + label)
 
+
+# L in turn, then more codes for list sizes short of tie-free decodes
+for index in range(opts.codes):
+    list_size = LISTS[index % len(LISTS)]
+    drawn = draw(index, list_size)
+    if drawn is not None:
+        compare(index, *drawn, list_size)
+index = opts.codes
+for list_size in LISTS:
+    while per_list[list_size] < opts.per_list and index < 4 * opts.codes:
+        drawn = draw(index, list_size)
+        if drawn is not None:
+            compare(index, *drawn, list_size)
+        index += 1
+
 print("codes by N: {}".format(dict(sorted(sizes.items()))))
 print("nodes marked as shortcuts: {}".format(shortcut_nodes))
 print("tie-free decodes: {}, mismatches: {}".format(tie_free, mismatches))
+print("tie-free decodes by L: {}".format(" ".join("{}:{}".format(size, count) for size, count in per_list.items())))
+for list_size, count in per_list.items():
+    check(count >= opts.per_list, "only {} tie-free decodes at L = {}".format(count, list_size))
 print("tie-affected decodes: {}, of which differing: {}".format(
     len(tie_affected), sum(1 for entry in tie_affected if not entry[3])))
 for label, ties_fast, ties_full, same in tie_affected:

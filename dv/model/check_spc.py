@@ -22,7 +22,8 @@ SHORTENED_LLR = 1 << 24
 WIDE          = scl.Widths(32, 52, 60, absolute=62)
 
 SIZES = (4, 8, 16, 32, 64)
-LISTS = tuple(range(1, 9))
+LISTS = tuple(range(1, prm.LIST_FIELD + 1))
+HANDSET_LISTS = tuple(size for size in LISTS if size <= prm.BUILDS["handset"]["list_max"])
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--codes", type=int, default=240, help="random codes decoded in both walks")
@@ -50,6 +51,12 @@ def word(bits):
 
 BUILDS = [("handset", prm.DEC_DCI, (6, 7, 8, 9)), ("handset", prm.DEC_PBCH, (9,)),
           ("smallcell", prm.DEC_UCI, (5, 6, 7, 8, 9, 10))]
+L16_CODES = ("l16", prm.DEC_UCI, (5, 6, 7, 8, 9, 10))
+
+
+def code_source(index, list_size):
+    """Build and code kind for a list size, UCI of the L=16 build above 8."""
+    return BUILDS[index % len(BUILDS)] if list_size <= 8 else L16_CODES
 
 
 def draw_code(rng, job_type, n_log2):
@@ -102,7 +109,7 @@ def state(decoder):
 
 
 coverage = {(m, size): 0 for m in SIZES for size in LISTS}
-node_counts = {build: {m: 0 for m in SIZES} for build in ("handset", "smallcell")}
+node_counts = {build: {m: 0 for m in SIZES} for build in ("handset", "smallcell", "l16")}
 tie_free = 0
 tie_affected = []
 mismatches = 0
@@ -112,8 +119,9 @@ decodes = 0
 def compare(job_type, a, e, flags, list_size, rng, build):
     """Decodes one code in both walks, returns True when it was tie-free."""
     global tie_free, mismatches, decodes
-    fast = con.build(job_type, a, e, flags)
-    full = con.build(job_type, a, e, con.SHORTCUTS_NONE)
+    fork = prm.BUILDS[build]["fork"]
+    fast = con.build(job_type, a, e, flags, fork=fork)
+    full = con.build(job_type, a, e, con.SHORTCUTS_NONE, fork=fork)
     check(len(fast.info_table) == fast.k == len(full.info_table),
           "A={} E={} info entries {} for K = {}".format(a, e, len(fast.info_table), fast.k))
     y = noisy_llrs(rng, job_type, a, e)
@@ -143,14 +151,15 @@ def compare(job_type, a, e, flags, list_size, rng, build):
 
 rng = np.random.default_rng(opts.seed)
 for index in range(opts.codes):
-    build, job_type, n_choices = BUILDS[index % len(BUILDS)]
+    list_size = int(rng.choice(LISTS))
+    build, job_type, n_choices = code_source(index, list_size)
     n_log2 = int(rng.choice(n_choices))
     drawn = draw_code(rng, job_type, n_log2)
     if drawn is None:
         check(False, "no code drawn for {} N={}".format(build, 1 << n_log2))
         continue
     others = tuple(bool(flag) for flag in rng.integers(0, 2, 3))
-    compare(job_type, *drawn, others + (True,), int(rng.choice(LISTS)), rng, build)
+    compare(job_type, *drawn, others + (True,), list_size, rng, build)
 random_decodes = decodes
 
 # node sizes and list sizes that the random draw left short
@@ -158,7 +167,7 @@ for (m, list_size), seen in sorted(coverage.items()):
     attempts = 0
     while coverage[(m, list_size)] < opts.per_pair and attempts < 600:
         attempts += 1
-        build, job_type, n_choices = BUILDS[2] if m == 64 else BUILDS[attempts % len(BUILDS)]
+        build, job_type, n_choices = code_source(2 if m == 64 else attempts, list_size)
         n_log2 = int(rng.choice([n for n in n_choices if 1 << n > m]))
         drawn = draw_code(rng, job_type, n_log2)
         if drawn is None:
@@ -170,7 +179,7 @@ for (m, list_size), seen in sorted(coverage.items()):
 
 # handset codes reach 64-leaf SPC nodes only near the highest rates, so
 # one such DCI code per L is drawn on purpose
-for list_size in LISTS:
+for list_size in HANDSET_LISTS:
     for _ in range(400):
         a = int(rng.integers(67, 141))
         e = a + 24 + int(rng.integers(1, 4))
@@ -185,7 +194,7 @@ for list_size in LISTS:
 
 print("random codes: {} decodes in both walks ({} drawn at random, {} drawn for node sizes)".format(
     decodes, random_decodes, decodes - random_decodes))
-check(node_counts["handset"][64] >= len(LISTS), "handset decodes with a 64-leaf SPC node")
+check(node_counts["handset"][64] >= len(HANDSET_LISTS), "handset decodes with a 64-leaf SPC node")
 print("tie-free decodes: {}, mismatches: {}".format(tie_free, mismatches))
 print("tie-affected decodes: {}, of which differing: {}".format(
     len(tie_affected), sum(1 for entry in tie_affected if not entry[4])))
@@ -291,7 +300,11 @@ node_mismatches = 0
 node_seen = {(m, size): 0 for m in SIZES for size in LISTS}
 for m in SIZES:
     for list_size in LISTS:
-        for _ in range(opts.node_cases):
+        # ties grow with L, so a short pair draws up to twice the cases
+        drawn = 0
+        while drawn < opts.node_cases or (node_seen[(m, list_size)] < opts.node_cases // 2
+                                          and drawn < 2 * opts.node_cases):
+            drawn += 1
             alpha, pm, inf = entering_list(rng, m, list_size)
             want = tree_walk(alpha, pm, inf)
             got = model_node(alpha, pm, inf)
@@ -448,8 +461,8 @@ while rule_tie_free < RULE_CASES:
     tree = tree_list(alpha, list_size)
     for rule in rule_miss:
         rule_miss[rule] += rule_list(alpha, list_size, rule) != tree
-print("rules against the tree on {} random tie-free single-path nodes (m 4 to 16, L 1 to 8): {}".format(
-    rule_tie_free, ", ".join("{} {} differ".format(rule, count) for rule, count in rule_miss.items())))
+print("rules against the tree on {} random tie-free single-path nodes (m 4 to 16, L 1 to {}): {}".format(
+    rule_tie_free, max(LISTS), ", ".join("{} {} differ".format(rule, count) for rule, count in rule_miss.items())))
 check(rule_miss["fixed"] == 0, "fixed rule differs from the tree")
 check(all(rule_miss[rule] > 0 for rule in ("natural", "no_skip", "plain")), "a rejected rule never differs")
 

@@ -36,12 +36,15 @@ DECODERS = ("fixed", "float", "exact")
 REFERENCE = {
     "fixed": "fixed point as specified (6-bit channel, 8-bit internal, 12-bit metric), "
              "node shortcuts on",
-    "float": "CA-SCL, L = 8, min-sum F, exact G, hardware-friendly path metric, float64 LLRs, "
+    "float": "CA-SCL, L = {list}, min-sum F, exact G, hardware-friendly path metric, float64 LLRs, "
              "node shortcuts on, same CRC, selection, list and tie rule",
-    "exact": "CA-SCL, L = 8, exact F = 2 atanh(tanh(a/2) tanh(b/2)), exact G, "
+    "exact": "CA-SCL, L = {list}, exact F = 2 atanh(tanh(a/2) tanh(b/2)), exact G, "
              "path metric ln(1 + exp(-(1 - 2u) alpha)), float64 LLRs, full-tree walk, "
              "same CRC, selection, list and tie rule",
 }
+
+# per fixed-point key: frames with a saturated live path metric, events, largest metric
+SATURATION = ("sat_frames", "sat_events", "peak")
 
 
 def demodulate(received, sigma, scale):
@@ -89,15 +92,21 @@ def run_chunk(task):
         payloads.append(payload)
         samples.append(1.0 - 2.0 * coded + sigma * rng.standard_normal(e))
 
-    def failures(code, ys, widths):
+    def failures(code, ys, widths, key=None):
         results = scl.decode_batch(code, np.array(ys), list_size, rntis, widths)
+        if key is not None:
+            saturations = [result["saturations"] for result in results]
+            counts[key + ":sat_frames"] = sum(1 for value in saturations if value)
+            counts[key + ":sat_events"] = int(sum(saturations))
+            counts[key + ":peak"] = int(max(result["peak_metric"] for result in results))
         return sum(frame_failed(result, payload) for result, payload in zip(results, payloads))
 
     if "fixed" in decoders:
         for scale in scales:
             ys = [ratematch.recover(demodulate(received, sigma, scale), params["n_log2"], params["rm_mode"],
                                     params["uplink"], llr_shift) for received in samples]
-            counts["fixed@{:g}".format(scale)] += failures(shortcut_code, ys, scl.FIXED)
+            key = "fixed@{:g}".format(scale)
+            counts[key] += failures(shortcut_code, ys, scl.FIXED, key)
 
     ys = [ratematch.recover_float(2.0 * received / (sigma * sigma), params["n_log2"], params["rm_mode"],
                                   params["uplink"]) for received in samples]
@@ -215,7 +224,10 @@ def sweep(opts):
                 if "exact" in counts:
                     counts["exact_frames"] = counts["frames"]
                 for key, value in counts.items():
-                    table[n_size][ebn0][key] += value
+                    if key.endswith(":peak"):
+                        table[n_size][ebn0][key] = max(table[n_size][ebn0].get(key, 0), value)
+                    else:
+                        table[n_size][ebn0][key] = table[n_size][ebn0].get(key, 0) + value
             if opts.out:
                 write_summary(opts, table, keys, partial=True)
     return table, keys
@@ -227,7 +239,7 @@ def summarize(opts, table, keys):
         "list_size": opts.list,
         "llr_rule": "memory LLR = round(s * 2y / sigma^2) saturated to -128..127, s = {}, LLR shift {}".format(
             ",".join("{:g}".format(s) for s in opts.scale), opts.llr_shift),
-        "decoders": {name: REFERENCE[name] for name in opts.decoders},
+        "decoders": {name: REFERENCE[name].format(list=opts.list) for name in opts.decoders},
         "spc_shortcut": bool(opts.spc),
         "target_db": 0.25,
         "min_errors": opts.min_errors,
@@ -302,6 +314,13 @@ def report(summary, keys):
             print("  1% BLER {:10} {:>14}   between {}{}".format(
                 key, "not bracketed" if value is None else "{:.3f} dB".format(value), bracket or "-",
                 "" if entry["min_errors_met"][key] else ", fewer than {} errors".format(summary["min_errors"])))
+        for key in keys:
+            if not key.startswith("fixed@"):
+                continue
+            for ebn0, c in entry["points"].items():
+                if key + ":sat_frames" in c:
+                    print("  metric saturation {:10} {:>6} dB: {} frames, {} events, largest metric {}".format(
+                        key, ebn0, c[key + ":sat_frames"], c[key + ":sat_events"], c[key + ":peak"]))
         for name, gap in entry["gap_db"].items():
             target = " (target {:.2f} dB)".format(summary["target_db"]) if name.endswith("- float") else ""
             print("  gap {:18} {:+.3f} dB{}".format(name, gap, target))
@@ -340,7 +359,7 @@ def main(argv=None):
         table = {int(n_size): {float(ebn0): counts for ebn0, counts in entry["points"].items()}
                  for n_size, entry in earlier["codes"].items()}
         first = next(iter(next(iter(table.values())).values()))
-        keys = [key for key in first if key not in ("frames", "seconds", "exact_frames")]
+        keys = [key for key in first if key not in ("frames", "seconds", "exact_frames") and ":" not in key]
         summary = summarize(opts, table, keys)
         summary["partial"] = earlier.get("partial", False)
         report(summary, keys)

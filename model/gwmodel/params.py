@@ -51,6 +51,7 @@ BUILDS = {
 E_MAX       = 8192
 N_MIN_LOG2  = 5
 LIST_MAX    = 8
+LIST_FIELD  = 16
 RNTI_MAX    = 4
 
 
@@ -125,6 +126,30 @@ def code_params(job_type, a, e):
 
 
 # ----------------------------------------------------------------------------
+# List field of a descriptor and of BUILD
+# ----------------------------------------------------------------------------
+
+def list_field(list_size):
+    """4-bit field value of a list size, 16 written as 0."""
+    return list_size % LIST_FIELD
+
+
+def list_size_of(field, list_max=LIST_MAX):
+    """List size of a field value, 0 when the field is INVALID in this build.
+
+    The value 16 is accepted as the size it stands for, so callers may pass
+    either the field or the list size.
+    """
+    if field == LIST_FIELD:
+        field = 0
+    if not 0 <= field < LIST_FIELD:
+        return 0
+    if field == 0:
+        return LIST_FIELD if list_max >= LIST_FIELD else 0
+    return field
+
+
+# ----------------------------------------------------------------------------
 # Descriptor field checks, False gives INVALID
 # ----------------------------------------------------------------------------
 
@@ -163,7 +188,7 @@ def fields_ok(job_type, a, e, list_size=1, rnti_count=1, build=None,
 
     if not is_encode(job_type):
         list_max = LIST_MAX if build is None else BUILDS[build]["list_max"]
-        if not 1 <= list_size <= list_max:
+        if not 1 <= list_size_of(list_size, list_max) <= list_max:
             return False
         if job_type == DEC_DCI and not 1 <= rnti_count <= RNTI_MAX:
             return False

@@ -34,6 +34,7 @@ class Widths:
 
 
 FIXED = Widths(6, 8, 12)
+FIXED_METRIC16 = Widths(6, 8, 16)
 WIDE = Widths(24, 40, 56, absolute=62)
 FLOAT = Widths(None, None, None)
 FLOAT_EXACT = Widths(None, None, None, f_rule="exact")
@@ -47,6 +48,8 @@ FLOAT_LLR = Widths(None, None, None, f_rule="exact", metric_rule="exact")
 class ListDecoder:
 
     def __init__(self, code, list_size, widths=FIXED):
+        if not 1 <= list_size <= prm.LIST_FIELD:
+            raise ValueError("list size {} outside 1 to {}".format(list_size, prm.LIST_FIELD))
         self.code = code
         self.size = list_size
         self.widths = widths
@@ -63,6 +66,8 @@ class ListDecoder:
         self.forks = 0
         self.ties = 0
         self.min_ties = 0
+        self.saturations = 0
+        self.peak = 0
 
     # ------------------------------------------------------------------------
     # Arithmetic
@@ -107,7 +112,15 @@ class ListDecoder:
     # Path bookkeeping
     # ------------------------------------------------------------------------
 
+    def clipped(self, raw, live):
+        """Live path metrics that saturate, per frame in a batch, and the largest one."""
+        if self.widths.pm_max is None:
+            return 0
+        self.peak = np.maximum(self.peak, np.where(live, raw, 0).max(axis=-1))
+        return ((raw > self.widths.pm_max) & live).sum(axis=-1)
+
     def charge(self, penalty):
+        self.saturations = self.saturations + self.clipped(self.pm + penalty, ~self.inf)
         penalty = self.sat_penalty(penalty)
         self.pm = np.where(self.inf, self.pm, self.sat_metric(self.pm + penalty))
 
@@ -130,6 +143,8 @@ class ListDecoder:
         parent = order >> 1
         bit = order & 1
 
+        raw = np.where(bit.astype(bool), pen1[parent], pen0[parent]) + self.pm[parent]
+        self.saturations += int(self.clipped(raw, ~infinite[order]))
         self.pm = candidates[order]
         self.inf = infinite[order]
         self.pc = self.pc[parent]
@@ -339,6 +354,8 @@ class ListDecoder:
             "gap":      gap,
             "payload":  self.payload(chosen),
             "cycles":   code.cycles,
+            "saturations": int(self.saturations),
+            "peak_metric": self.peak,
         }
 
     def payload(self, slot):
@@ -385,6 +402,8 @@ class BatchDecoder(ListDecoder):
         self.pc = np.zeros((frames, list_size), dtype=np.int64)
         self.syndrome = np.zeros((frames, list_size), dtype=np.int64)
         self.u = np.zeros((frames, list_size, code.n_size), dtype=np.int8)
+        self.saturations = np.zeros(frames, dtype=np.int64)
+        self.peak = np.zeros(frames, dtype=self.dtype)
 
     def pick(self, values, slots):
         return values[self.rows, slots]
@@ -400,6 +419,11 @@ class BatchDecoder(ListDecoder):
         self.forks += 1
         parent = order >> 1
         bit = order & 1
+
+        pen0 = np.broadcast_to(pen0, candidates[:, 0::2].shape)
+        pen1 = np.broadcast_to(pen1, candidates[:, 0::2].shape)
+        raw = np.where(bit.astype(bool), self.pick(pen1, parent), self.pick(pen0, parent)) + self.pick(self.pm, parent)
+        self.saturations += self.clipped(raw, ~self.pick(infinite, order))
 
         self.pm = self.pick(candidates, order)
         self.inf = self.pick(infinite, order)
@@ -553,6 +577,8 @@ class BatchDecoder(ListDecoder):
         single.forks = self.forks
         single.ties = 0
         single.min_ties = 0
+        single.saturations = self.saturations[index]
+        single.peak = self.peak[index]
         return single
 
 
