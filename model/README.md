@@ -24,14 +24,17 @@ The modules are listed in the following table.
 | `cases`        | Case files of the core, construction and recovery testbenches             |
 | `bler`         | AWGN error-rate sweep, fixed point against floating point                  |
 
-The fixed-point decoder follows the specification bit for bit: 6-bit
-channel LLRs, 8-bit internal LLRs, 12-bit path metrics and 20-bit absolute
-metrics, all saturating, ordering of candidates by (infinite flag,
+The fixed-point decoder follows the specification bit for bit at every
+list size from 1 to 16: 6-bit channel LLRs, 8-bit internal LLRs, 12-bit
+path metrics and 20-bit absolute metrics, all saturating, ordering of candidates by (infinite flag,
 metric, candidate index), normalization to slot 0 after every fork, and
 selection of the lowest-numbered passing slot. The same code runs without
 saturation on wide integers (equivalence test) and on floating point. The
 floating-point CA-SCL (`scl.FLOAT`) uses min-sum F and the same path
-metric, so the error-rate gap measures quantization alone. `scl.FLOAT_LLR`
+metric, so the error-rate gap measures quantization alone. Every decode
+result also carries `saturations`, the number of times a live path metric
+was clipped at 2^12 - 1, and `peak_metric`, the largest unclipped live
+metric of the decode. `scl.FLOAT_LLR`
 uses the exact F and the exact path metric, and `scl.FLOAT_EXACT` the exact
 F with the hardware-friendly metric.
 
@@ -54,6 +57,11 @@ result = decoder.decode(0, llr_bytes, 40, 432, 8, rntis=(0x4A3B,))
 cycles = decoder.decode_cycles(0, 40, 432, (True, True, True))
 ```
 
+The decode cycle count depends on the fork cost of the build, which
+`construct.build`, `decoder.decode` and `decoder.decode_cycles` take as
+`fork=` (default 3, `params.BUILDS[name]["fork"]` for a build). It does not
+depend on L.
+
 Shortcut enables are four flags in the order of CTRL bits 1 to 4 (Rate-0,
 Rate-1, repetition, SPC), and three flags leave SPC off.
 `construct.SHORTCUTS_ALL` sets bits 1 to 3, `construct.SHORTCUTS_SPC` all
@@ -68,6 +76,7 @@ python3 -m gwmodel.cases core      --build handset   --count 40 --seed 1 --short
 python3 -m gwmodel.cases construct --build smallcell --count 40 --seed 1 --shortcuts random --out DIR
 python3 -m gwmodel.cases recovery  --build smallcell --count 40 --seed 1 --out DIR
 python3 -m gwmodel.cases core      --build layout    --count 40 --seed 1 --shortcuts random --out DIR
+python3 -m gwmodel.cases core      --build l16       --count 40 --seed 1 --shortcuts spc    --out DIR
 ```
 
 The shortcut modes are `none`, `all` (CTRL bits 1 to 3), `random` (bits 1
@@ -79,15 +88,23 @@ the requested number of cases (a DCI code never has N = 32, for example).
 The builds are held in `params.BUILDS` with the values of their build
 packages, listed in the following table. Cases of a build use only its
 decode types, N up to its largest decode N, L up to its list size limit and
-the decode cycle count and shortcut limit of its lane count P. Without
-`--list-sizes`, the full builds draw L from 1, 2, 4 and 8 and the layout
-build from 1 to 2.
+the decode cycle count of its fork cost and the shortcut limit of its lane
+count P. Without `--list-sizes`, the handset and small-cell builds draw L
+from 1, 2, 4 and 8, the L=16 build from 1 to 16 and the layout build from
+1 to 2.
 
-| Build       | Decode types | Encode types | Largest N (decode, encode) | Cores | LMAX | P (lanes) |
-|-------------|--------------|--------------|----------------------------|-------|------|-----------|
-| `handset`   | DCI, PBCH    | UCI          | 512, 1024                  | 2     | 8    | 64        |
-| `smallcell` | UCI          | DCI, PBCH    | 1024, 512                  | 2     | 8    | 64        |
-| `layout`    | UCI          | DCI, PBCH    | 256, 128                   | 1     | 2    | 16        |
+| Build       | Decode types | Encode types | Largest N (decode, encode) | Cores | LMAX | P (lanes) | Fork cost |
+|-------------|--------------|--------------|----------------------------|-------|------|-----------|-----------|
+| `handset`   | DCI, PBCH    | UCI          | 512, 1024                  | 2     | 8    | 64        | 3         |
+| `smallcell` | UCI          | DCI, PBCH    | 1024, 512                  | 2     | 8    | 64        | 3         |
+| `l16`       | UCI          | DCI, PBCH    | 1024, 512                  | 2     | 16   | 64        | 4         |
+| `layout`    | UCI          | DCI, PBCH    | 256, 128                   | 1     | 2    | 8         | 3         |
+
+`fields_ok` takes the descriptor's 4-bit list field as `list_size`. The
+values 1 to 15 are the list size, and 0 stands for 16 in a build whose list
+size limit is 16 and is INVALID in every other build and without a build.
+The size 16 itself is also accepted and read as field 0.
+`params.list_field` and `params.list_size_of` convert between the two.
 
 ## 3. Case files
 
@@ -198,11 +215,12 @@ well under a minute.
 |---------------------|------------------------------------------------------------------------------------------|
 | `model_py3gpp`      | CRC of all three polynomials, information sets, 28 DCI and PBCH codewords at N = 512 and E >= 512, UCI at N = 512 before the channel interleaver |
 | `model_roundtrip`   | Hand-derived 38.212 cases, clean-channel encode and decode in every rate-matching mode, with PC bits and segmentation, wrong RNTI |
-| `model_equivalence` | Shortcut walk against full-tree walk on 160 random codes of both builds (N = 32 to 1024), and the two directed tie cases |
-| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping), in all three builds, with N, L and the cycle count checked against each build's limits and P |
-| `model_batch`       | `decode_batch` against `decode_segment` on 208 frames of six codes from -1 to 4 dB, fixed point at every L and shortcut setting (SPC included), and both floating-point decoders |
-| `model_spc`         | SPC shortcut against the full-tree walk on random codes and on single nodes, the SR-SPC-2 vectors and rejected rules, the SR-SPC-1 entry count, the node rules and the cost against the walk (section 7) |
-| `model_builds`      | `params.BUILDS` against the values of every build package, the build limits in `fields_ok`, and op(s) for each P |
+| `model_equivalence` | Shortcut walk against full-tree walk on 320 random codes (N = 32 to 1024) at every L from 1 to 16, at least 12 tie-free decodes per L, and the two directed tie cases |
+| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping), in all four builds, with N, L and the cycle count checked against each build's limits, fork cost and P |
+| `model_batch`       | `decode_batch` against `decode_segment` on 208 frames of six codes from -1 to 4 dB, fixed point at L up to 16 and every shortcut setting (SPC included) with the saturation counts, and both floating-point decoders |
+| `model_spc`         | SPC shortcut against the full-tree walk on random codes and on single nodes at every L from 1 to 16, the SR-SPC-2 vectors and rejected rules, the SR-SPC-1 entry count, the node rules and the cost against the walk (section 7) |
+| `model_builds`      | `params.BUILDS` against the values of every build package (fork and selection cost included), the build limits in `fields_ok`, and op(s) for each P |
+| `model_l16`         | List field encoding in `fields_ok` for every build (SR-L16-1), the cost table at fork 4, the decode time of section 8 against 3,500 cycles (SR-L16-3), selection and gap over 16 slots, batch against single frames at every L from 1 to 16, frames passing on slots 8 to 15, and the saturation count |
 
 py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
 repetition, without the channel interleaver and without PC bits. It
@@ -220,7 +238,12 @@ At wide integer widths (32-bit channel, 52-bit internal and 60-bit metric,
 LLRs rounded from continuous values at 2^12 per unit), the shortcut walk
 and the full-tree walk give the same decisions, metrics, syndromes and
 results on every decode in which no fork met two equal candidate metrics.
-Decodes with such a tie are counted and listed apart. With the
+Decodes with such a tie are counted and listed apart. L runs through 1
+to 16 in turn, codes above L = 8 are UCI codes of the L=16 build, and
+further codes are drawn for any L with fewer than 12 tie-free decodes. The
+test command (`python3 dv/model/check_equivalence.py --codes 320
+--per-list 12 --seed 5`) gave 301 tie-free decodes (17 to 20 per L) without
+a mismatch, and 19 tie-affected decodes, none of which differed. With the
 specification's tie rule at production widths the two directed cases give
 the results in the following table.
 
@@ -231,30 +254,33 @@ the results in the following table.
 
 The SPC shortcut is checked by `model_spc` in the same way. Every code is
 decoded with SPC on (the other enables drawn at random) and with the full
-tree, at L drawn from 1 to 8, and the codes are drawn until every node size
-m of 4 to 64 and every L of 1 to 8 occurs in at least three tie-free
-decodes. High-rate DCI codes are added so that the handset build also
-decodes a 64-leaf SPC node at every L. A decode counts as tie-affected when
+tree, at L drawn from 1 to 16 (UCI codes of the L=16 build above L = 8),
+and the codes are drawn until every node size m of 4 to 64 and every L of
+1 to 16 occurs in at least three tie-free decodes. High-rate DCI codes are
+added so that the handset build also decodes a 64-leaf SPC node at each of
+its list sizes. A decode counts as tie-affected when
 a fork met two equal candidate metrics in either walk or when two positions
 shared the smallest magnitude at an SPC entry. A second part enters single
 SPC nodes of 4 to 64 leaves with random lists of one to L live paths and
 compares the shortcut with a full-tree walk of the node's leaves written in
-the test from the decoding rules. The test command (`python3
+the test from the decoding rules. Ties become more frequent as L grows, so
+a node size and L with fewer than 20 tie-free cases after 40 draws gets up
+to 40 more. The test command (`python3
 dv/model/check_spc.py --codes 240 --per-pair 3 --node-cases 40 --seed 7`)
 gave the figures in the following table.
 
 | Part                       | Tie-free cases | Mismatches | Tie-affected (differing) |
 |----------------------------|----------------|------------|--------------------------|
-| Random codes, both builds  | 265            | 0          | 10 (0)                   |
-| Single nodes, m 4 to 64    | 1,562          | 0          | 38 (1)                   |
+| Random codes, every build  | 283            | 0          | 59 (1)                   |
+| Single nodes, m 4 to 64    | 2,875          | 0          | 334 (25)                 |
 
 The three node vectors of design review SR-SPC-2 give the lists below
 (word x_0 to x_3, absolute metric), in the full tree, with the rule of the
 specification and with the rejected rule named in the last column. On
-2,000 random tie-free single-path nodes (m 4 to 16, L 1 to 8) the rule of
+2,000 random tie-free single-path nodes (m 4 to 16, L 1 to 16) the rule of
 the specification never differed from the tree, while the rejected rules
-differed in 1,337 (code-bit order, last bit by parity), 699 (forks on
-positions 0 to m - 2) and 1,737 cases (penalty abs(alpha_j) only).
+differed in 1,262 (code-bit order, last bit by parity), 1,018 (forks on
+positions 0 to m - 2) and 1,863 cases (penalty abs(alpha_j) only).
 
 | L | Node alpha     | Full tree and specified rule              | Rejected rule                              |
 |---|----------------|-------------------------------------------|--------------------------------------------|
@@ -272,9 +298,35 @@ eight settings of the other enables, an SPC node of m leaves costs the walk
 14 to 16 cycles at m = 4 and 206 to 316 at m = 64, against 3 m + 1 (13 and
 193) for the shortcut, so the shortcut is cheaper from m = 4 on.
 
-## 8. Error-rate sweep
+## 8. Decode time in the L=16 build
 
-### 8.1 Method
+The decode time D is the same at every L, because the cost table holds no
+term in L. In the L=16 build every fork costs 4 cycles instead of 3, so the
+rate-1/2 UCI code with N = 1,024 (A = 501, K = 512, E = 1,024) pays 512
+cycles more than in the small-cell build, one per information bit. The
+figures are given in the following table. They were computed with the
+command below and are checked against the 3,500-cycle limit of design
+review SR-L16-3 by `model_l16`, which also decodes a noisy codeword of this
+code at L = 8 and L = 16 with fork 4 and compares the D of both results.
+
+```
+PYTHONPATH=model python3 -c "from gwmodel import construct as con, decoder; \
+  print([decoder.decode_cycles(2, 501, 1024, flags, fork=fork) \
+         for fork in (3, 4) for flags in (con.SHORTCUTS_ALL, con.SHORTCUTS_SPC)])"
+```
+
+| Build       | Fork cost | L         | D, Rate-0, Rate-1 and repetition | D, SPC as well | Limit |
+|-------------|-----------|-----------|----------------------------------|----------------|-------|
+| `smallcell` | 3         | 1 to 8    | 2,105                            | 2,010          | 3,500 |
+| `l16`       | 4         | 8 and 16  | 2,617                            | 2,522          | 3,500 |
+
+Without shortcuts the same code takes 4,706 cycles in the L=16 build
+(4,194 in the small-cell build), so the limit is met only with the node
+shortcuts on.
+
+## 9. Error-rate sweep
+
+### 9.1 Method
 
 `make bler` runs `python3 -m gwmodel.bler` on two codes, a DCI with A = 100
 (K = 124, E = N = 512) and a UCI with A = 501 (K = 512, E = N = 1024). Every
@@ -304,7 +356,7 @@ gives the same results as the frame-by-frame decoder (test `model_batch`,
 and once on 416 further frames of the same six codes). `--report` prints
 the table of an earlier summary again. The sweep is run outside CI.
 
-### 8.2 Results
+### 9.2 Results
 
 The figures below were measured by `make bler` (3 processes, s = 4). The
 run decoded 89,200 frames in 906 s of CPU and wrote its summary to
@@ -338,7 +390,7 @@ same frames and mostly fail on the same ones, so the gap is known better
 than either crossing, but figures of a few hundredths of a dB should be
 read as "small" rather than as exact values.
 
-### 8.3 Demodulator scale
+### 9.3 Demodulator scale
 
 The scale s of the demodulator rule was chosen from a sweep of the fixed
 point over s, with every s and the reference on the same frames, at a point
