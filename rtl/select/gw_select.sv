@@ -169,8 +169,9 @@ module gw_select
   // Column read-ahead
   // --------------------------------------------------------------------------
 
-  // Two words are kept ahead of the decided-bit pointer. Forks come at most
-  // every third cycle, so one refill per four entries is always in time.
+  // Two words are kept ahead of the decided-bit pointer. Forks are at least
+  // COST_FORK (three or more) cycles apart, so one refill per four entries is
+  // always in time.
   info_word_t [           1:0] ahead_q;
   logic       [           1:0] ahead_cnt_q;
   logic                        fetch_pend_q;
@@ -493,5 +494,24 @@ module gw_select
   `GW_ASSERT_KNOWN(pay_valid_known_a, pay_valid_o, clk_i, rst_ni)
   `GW_COVER(crc_fail_c, sel_pipe_q[2] && !s2_found_q, clk_i, rst_ni)
   `GW_COVER(two_pending_c, done_o && res_valid_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // The column registers of a fork hold until the next event, so its
+  // survivor map must come COST_FORK - 1 cycles after it, with no event and
+  // no end of walk in between.
+  logic [COST_FORK-2:0] fork_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fork_age_q <= '0;
+    end else begin
+      fork_age_q <= (COST_FORK - 1)'({fork_age_q, evt_valid_i && (evt_i.kind == DEC_FORK)});
+    end
+  end
+
+  `GW_ASSERT(surv_after_fork_a, surv_valid_i == fork_age_q[COST_FORK-2], clk_i, rst_ni)
+  `GW_ASSERT_NEVER(evt_in_fork_a, evt_valid_i && (fork_age_q != '0), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(walk_done_in_fork_a, walk_done_i && (fork_age_q != '0), clk_i, rst_ni)
+`endif
 
 endmodule
