@@ -28,22 +28,6 @@ module gw_construct
 
   localparam logic [(gw_tables_pkg::IL_MAX+1)*CRC_MAX_W-1:0] DCI_SYNDROME = dci_syndromes();
 
-  // Cost bounds
-  // The largest chunk has an information bit in every leaf and no shortcut,
-  // with its root reading the channel buffer. A Rate-1 or SPC chunk costs less.
-  // The decode bound counts every operation at the cost of a root read.
-  localparam int unsigned CHUNK_COST_MAX = CHUNK * COST_FORK + 2 * (CHUNK - 1) + 2 * COST_READ_LAT;
-  localparam int unsigned DECODE_COST_MAX = gw_cfg_pkg::NMAX_DEC * COST_FORK +
-      2 * (gw_cfg_pkg::NMAX_DEC - 1) * (gw_cfg_pkg::NMAX_DEC / (2 * LANES) + 1 + COST_READ_LAT) +
-      COST_SELECT;
-
-  if (CHUNK_COST_MAX >= (1 << NODE_COST_W)) begin : g_chunk_cost_check
-    $error("gw_construct: NODE_COST_W too narrow for the chunk cost bound");
-  end
-  if (DECODE_COST_MAX >= (1 << CYCLES_W)) begin : g_decode_cost_check
-    $error("gw_construct: CYCLES_W too narrow for the decode cost bound");
-  end
-
   // the stream of one job runs while the previous job writes its slot
   typedef enum logic [1:0] {
     FRONT_IDLE,
@@ -524,5 +508,21 @@ module gw_construct
   `GW_ASSERT_NEVER(a_info_early, info_wr_valid && state_q != ST_INFO, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
   `GW_COVER(c_pending_line, line_write && chunk_valid, clk_i, rst_ni)
+
+  // cost widths against the build's fork cost
+  // The largest chunk has an information bit in every leaf and no shortcut,
+  // with its root reading the channel buffer. A Rate-1 or SPC chunk costs less.
+  // The decode bound counts every operation at the cost of a root read.
+  localparam int unsigned CHUNK_COST_MAX = CHUNK * COST_FORK + 2 * (CHUNK - 1) + 2 * COST_READ_LAT;
+  localparam int unsigned DECODE_COST_MAX = gw_cfg_pkg::NMAX_DEC * COST_FORK +
+      2 * (gw_cfg_pkg::NMAX_DEC - 1) * (gw_cfg_pkg::NMAX_DEC / (2 * LANES) + 1 + COST_READ_LAT) +
+      COST_SELECT;
+
+  if (CHUNK_COST_MAX >= (1 << NODE_COST_W)) begin : g_chunk_cost_check
+    $error("gw_construct: NODE_COST_W too narrow for the chunk cost bound");
+  end
+  if (DECODE_COST_MAX >= (1 << CYCLES_W)) begin : g_decode_cost_check
+    $error("gw_construct: CYCLES_W too narrow for the decode cost bound");
+  end
 
 endmodule

@@ -170,8 +170,7 @@ module gw_select
   // --------------------------------------------------------------------------
 
   // Two words are kept ahead of the decided-bit pointer. Forks are at least
-  // COST_FORK (three or more) cycles apart, so one refill per four entries is
-  // always in time.
+  // three cycles apart, so one refill per four entries is always in time.
   info_word_t [           1:0] ahead_q;
   logic       [           1:0] ahead_cnt_q;
   logic                        fetch_pend_q;
