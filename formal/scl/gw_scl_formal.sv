@@ -275,6 +275,10 @@ module gw_scl_formal
           assert (u_scl.pipe_c_q.stage == u_scl.cur_op.stage);
           assert (u_scl.cur_cnt == 8'(u_scl.pipe_c_q.row) + 8'd2);
         end
+        assert ((u_scl.issue_sram_q || u_scl.issue_chan_q) ==
+                (u_scl.cur_valid && u_scl.cur_fg && u_scl.cur_ram && (u_scl.cur_cnt < 8'(u_scl.cur_rows))));
+        assert (!u_scl.issue_chan_q || u_scl.cur_chan);
+        assert (!u_scl.issue_sram_q || !u_scl.cur_chan);
         for (int unsigned t = 0; t < NLOG_MAX; t++) begin
           if (u_check.pending_q[t]) begin
             assert (u_scl.cur_valid && u_scl.cur_fg && u_scl.cur_ram && (own == NLOG_W'(t)));
@@ -366,6 +370,10 @@ module gw_scl_formal
           assert (u_scl.pipe_c_q.stage == u_scl.cur_op.stage);
           assert (u_scl.cur_cnt == 8'(u_scl.pipe_c_q.row) + 8'd2);
         end
+        assert ((u_scl.issue_sram_q || u_scl.issue_chan_q) ==
+                (u_scl.cur_valid && u_scl.cur_fg && u_scl.cur_ram && (u_scl.cur_cnt < 8'(u_scl.cur_rows))));
+        assert (!u_scl.issue_chan_q || u_scl.cur_chan);
+        assert (!u_scl.issue_sram_q || !u_scl.cur_chan);
       end
     end
   end

@@ -46,7 +46,16 @@ module gw_scl
   localparam int unsigned PAGE_W = (LMAX > 1) ? $clog2(LMAX) : 1;
   localparam int unsigned REG_TOP = (LANES_LOG2 < NLOG_MAX - 1) ? LANES_LOG2 : NLOG_MAX - 1;
   localparam int unsigned NUM_REG = REG_TOP + 1;
-  localparam int unsigned CNT_W = 8;
+
+  // a Rate-1 node of a whole lane vector is the longest operation
+  localparam int unsigned CNT_MAX = COST_FORK * LANES + COST_RATE1_TAIL;
+  localparam int unsigned CNT_W = (CNT_MAX < 256) ? 8 : $clog2(CNT_MAX + 1);
+
+  // fork phases: event, staging of the next fork, survivor map
+  localparam int unsigned PHASE_W = $clog2(COST_FORK);
+  localparam logic [PHASE_W-1:0] PHASE_EVENT = '0;
+  localparam logic [PHASE_W-1:0] PHASE_PREP = PHASE_W'(COST_FORK - 2);
+  localparam logic [PHASE_W-1:0] PHASE_SURV = PHASE_W'(COST_FORK - 1);
 
   typedef logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] bank_t;
 
@@ -81,26 +90,26 @@ module gw_scl
 
   // The root F issues its first read from the job inputs in the start cycle
   // and runs from the executor registers after that, at count 1.
-  logic              active_q;
-  op_t               op_q;
-  logic [ CNT_W-1:0] cnt_q;
-  logic [       1:0] phase_q;
-  logic [NLOG_W-1:0] n_log2_q;
-  logic              half_q;
+  logic               active_q;
+  op_t                op_q;
+  logic [  CNT_W-1:0] cnt_q;
+  logic [PHASE_W-1:0] phase_q;
+  logic [ NLOG_W-1:0] n_log2_q;
+  logic               half_q;
 
-  logic              cur_valid;
-  op_t               cur_op;
-  logic [ CNT_W-1:0] cur_cnt;
-  logic [NLOG_W-1:0] cur_n_log2;
-  logic              cur_half;
-  logic              cur_last;
-  logic [ CNT_W-1:0] cur_cost;
-  logic [NLOG_W-1:0] cur_rows;
-  logic              cur_fg;
-  logic              cur_chan;
-  logic              cur_ram;
-  logic              cur_node_op;
-  op_t               root_op;
+  logic               cur_valid;
+  op_t                cur_op;
+  logic [  CNT_W-1:0] cur_cnt;
+  logic [ NLOG_W-1:0] cur_n_log2;
+  logic               cur_half;
+  logic               cur_last;
+  logic [  CNT_W-1:0] cur_cost;
+  logic [ NLOG_W-1:0] cur_rows;
+  logic               cur_fg;
+  logic               cur_chan;
+  logic               cur_ram;
+  logic               cur_node_op;
+  op_t                root_op;
 
   always_comb begin
     root_op       = '0;
@@ -142,6 +151,12 @@ module gw_scl
   assign cur_last = cur_valid && (cur_cnt == cur_cost - CNT_W'(1));
   assign next_pop = cur_last && (cur_op.kind != OP_END);
 
+  // SPC forks start after the four entry cycles, whatever the fork length
+  logic phase_restart;
+
+  assign phase_restart = (cur_cnt == '0) || (phase_q == PHASE_SURV) ||
+                         ((cur_op.kind == OP_SPC) && (cur_cnt == CNT_W'(COST_SPC_ENTRY - 1)));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
@@ -170,7 +185,7 @@ module gw_scl
         end else begin
           op_q    <= cur_op;
           cnt_q   <= cur_cnt + CNT_W'(1);
-          phase_q <= (cur_cnt == '0) || (phase_q == 2'd2) ? 2'd0 : phase_q + 2'd1;
+          phase_q <= phase_restart ? PHASE_EVENT : phase_q + PHASE_W'(1);
         end
       end
     end
@@ -228,11 +243,51 @@ module gw_scl
   pipe_t pipe_b_q;
   pipe_t pipe_c_q;
 
+  // The read of the next cycle is decided from the executor's next state,
+  // so the memory enables come from flops rather than from the cost table
+  // and the operation decode.
+  logic  issue_d;
+  logic  issue_chan_d;
+  logic  issue_sram_q;
+  logic  issue_chan_q;
+  logic  next_fg;
+  logic  next_chan;
+  logic  next_ram;
+
+  assign next_fg   = (next_op.kind == OP_F) || (next_op.kind == OP_G);
+  assign next_chan = (next_op.stage == cur_n_log2);
+  assign next_ram  = next_chan || (32'(next_op.stage) > LANES_LOG2);
+
+  always_comb begin
+    issue_d      = 1'b0;
+    issue_chan_d = 1'b0;
+    if (start_i) begin
+      issue_d      = (32'(start_n_log2) > LANES_LOG2 + 1);
+      issue_chan_d = 1'b1;
+    end else if (next_pop) begin
+      issue_d      = next_fg && next_ram;
+      issue_chan_d = next_chan;
+    end else if (cur_valid && !cur_last) begin
+      issue_d      = cur_fg && cur_ram && (cur_cnt + CNT_W'(1) < CNT_W'(cur_rows));
+      issue_chan_d = cur_chan;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_sram_q <= 1'b0;
+      issue_chan_q <= 1'b0;
+    end else begin
+      issue_sram_q <= issue_d && !issue_chan_d;
+      issue_chan_q <= issue_d && issue_chan_d;
+    end
+  end
+
   always_comb begin
     issue       = '0;
-    issue.valid = start_i || (cur_valid && cur_fg && cur_ram && (cur_cnt < CNT_W'(cur_rows)));
+    issue.valid = start_i || issue_sram_q || issue_chan_q;
     issue.g_op  = !start_i && (cur_op.kind == OP_G);
-    issue.chan  = start_i || cur_chan;
+    issue.chan  = start_i || issue_chan_q;
     issue.stage = start_i ? start_n_log2 : cur_op.stage;
     issue.row   = start_i ? '0 : NLOG_W'(cur_cnt);
     issue.node  = start_i ? NODE_W'(1) : cur_op.node;
@@ -260,7 +315,7 @@ module gw_scl
       .rst_ni        (rst_ni),
       .llr_wr_valid_i(llr_wr_valid_i),
       .llr_wr_i      (llr_wr_i),
-      .rd_valid_i    (issue.valid && issue.chan),
+      .rd_valid_i    (start_i || issue_chan_q),
       .rd_half_i     (start_i ? job_i.half : cur_half),
       .rd_n_log2_i   (start_i ? start_n_log2 : cur_n_log2),
       .rd_row_i      (issue.row),
@@ -276,6 +331,12 @@ module gw_scl
   logic  [NLOG_W-1:0] wr_row;
   logic               wr_sram;
   bank_t              lane_out;
+  logic               sram_wr_valid;
+  logic  [NLOG_W-1:0] sram_wr_stage;
+
+  // memory writes come only from the read pipeline
+  assign sram_wr_valid = pipe_c_q.valid && (32'(pipe_c_q.stage) > LANES_LOG2 + 1);
+  assign sram_wr_stage = pipe_c_q.stage - NLOG_W'(1);
 
   gw_scl_sram #(
       .LANES   (LANES),
@@ -284,14 +345,14 @@ module gw_scl
   ) u_sram (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .rd_valid_i(issue.valid && !issue.chan),
-      .rd_stage_i(issue.stage),
-      .rd_row_i  (issue.row),
+      .rd_valid_i(issue_sram_q),
+      .rd_stage_i(cur_op.stage),
+      .rd_row_i  (NLOG_W'(cur_cnt)),
       .lower_o   (sram_lower),
       .upper_o   (sram_upper),
-      .wr_valid_i(wr_valid && wr_sram),
-      .wr_stage_i(wr_stage),
-      .wr_row_i  (wr_row),
+      .wr_valid_i(sram_wr_valid),
+      .wr_stage_i(sram_wr_stage),
+      .wr_row_i  (pipe_c_q.row),
       .wr_data_i (lane_out)
   );
 
@@ -400,6 +461,7 @@ module gw_scl
   logic                       is_rate1;
   logic                       is_spc;
   logic                       spc_fork;
+  logic                       spc_charge_cycle;
 
   assign is_leaf  = cur_valid && (cur_op.kind == OP_LEAF);
   assign is_rate0 = cur_valid && (cur_op.kind == OP_RATE0);
@@ -420,7 +482,7 @@ module gw_scl
       .sum_load_i  ((is_rate0 || is_rep) && (cur_cnt == '0)),
       .sum_hold_i  (is_rep && (cur_cnt == CNT_W'(1))),
       .r1_first_i  (is_rate1 && (cur_cnt == '0)),
-      .r1_elem_i   (is_rate1 && (cur_cnt != '0) && (phase_q == 2'd1)),
+      .r1_elem_i   (is_rate1 && (cur_cnt != '0) && (phase_q == PHASE_PREP)),
       .pen_sum_i   (is_rate0),
       .pen_fork_i  (is_rep || is_rate1),
       .pc_bit_i    (pc_bit_i),
@@ -443,8 +505,8 @@ module gw_scl
       .tree_a_i  (is_spc && (cur_cnt == CNT_W'(0))),
       .tree_b_i  (is_spc && (cur_cnt == CNT_W'(1))),
       .tree_c_i  (is_spc && (cur_cnt == CNT_W'(2))),
-      .entry_i   (is_spc && (cur_cnt == CNT_W'(3))),
-      .prep_i    (spc_fork && (phase_q == 2'd1)),
+      .entry_i   (spc_charge_cycle),
+      .prep_i    (spc_fork && (phase_q == PHASE_PREP)),
       .step_i    (surv_valid_i && is_spc),
       .surv_i    (surv_i),
       .charge_o  (spc_charge),
@@ -453,11 +515,12 @@ module gw_scl
       .fork_o    (spc_fork_o)
   );
 
-  assign pen0_o    = !is_spc ? unit_pen0 : (cur_cnt == CNT_W'(3)) ? spc_charge : '0;
-  assign pen1_o    = !is_spc ? unit_pen1 : (cur_cnt == CNT_W'(3)) ? '0 : spc_pen1;
-  assign node_beta = is_spc ? spc_x_o : unit_beta;
+  assign spc_charge_cycle = is_spc && (cur_cnt == CNT_W'(COST_SPC_ENTRY - 1));
+  assign pen0_o           = !is_spc ? unit_pen0 : spc_charge_cycle ? spc_charge : '0;
+  assign pen1_o           = !is_spc ? unit_pen1 : spc_charge_cycle ? '0 : spc_pen1;
+  assign node_beta        = is_spc ? spc_x_o : unit_beta;
 
-  assign node_done = cur_last && cur_node_op;
+  assign node_done        = cur_last && cur_node_op;
 
   gw_scl_psum #(
       .LANES   (LANES),
@@ -504,42 +567,43 @@ module gw_scl
           LEAF_PC: evt_o.kind = DEC_PC;
           default: evt_o.kind = DEC_FROZEN;
         endcase
-        surv_expected = is_leaf && (cur_op.leaf_type == LEAF_INFO) && (cur_cnt == CNT_W'(2));
+        surv_expected = is_leaf && (cur_op.leaf_type == LEAF_INFO) &&
+                        (cur_cnt == CNT_W'(COST_FORK - 1));
       end
       OP_RATE0: begin
         evt_valid_o = is_rate0 && (cur_cnt == CNT_W'(1));
         evt_o.kind  = DEC_RATE0;
       end
       OP_REP: begin
-        evt_valid_o   = is_rep && (cur_cnt == CNT_W'(2));
+        evt_valid_o   = is_rep && (cur_cnt == CNT_W'(COST_REP_SUM));
         evt_o.kind    = DEC_FORK;
         evt_o.crc     = 1'b1;
-        surv_expected = is_rep && (cur_cnt == CNT_W'(4));
+        surv_expected = is_rep && (cur_cnt == CNT_W'(COST_REP_SUM + COST_FORK - 1));
       end
       OP_RATE1: begin
-        evt_valid_o      = is_rate1 && (cur_cnt != '0) && (phase_q == 2'd0);
+        evt_valid_o      = is_rate1 && (cur_cnt != '0) && (phase_q == PHASE_EVENT);
         evt_o.kind       = DEC_FORK;
         evt_o.crc        = 1'b1;
         evt_o.node_first = (cur_cnt == CNT_W'(1));
-        evt_o.node_last  = (cur_cnt == cur_cost - CNT_W'(3));
-        surv_expected    = is_rate1 && (cur_cnt != '0) && (phase_q == 2'd2);
+        evt_o.node_last  = (cur_cnt == cur_cost - CNT_W'(COST_FORK));
+        surv_expected    = is_rate1 && (cur_cnt != '0) && (phase_q == PHASE_SURV);
       end
 
       // the parity charge, then m - 1 forks
       OP_SPC: begin
-        if (cur_cnt == CNT_W'(3)) begin
+        if (spc_charge_cycle) begin
           evt_valid_o  = is_spc;
           evt_o.kind   = DEC_RATE0;
           evt_o.rotate = '0;
         end else begin
-          evt_valid_o      = spc_fork && (phase_q == 2'd0);
+          evt_valid_o      = spc_fork && (phase_q == PHASE_EVENT);
           evt_o.kind       = DEC_FORK;
           evt_o.crc        = 1'b1;
           evt_o.spc        = 1'b1;
           evt_o.node_first = (cur_cnt == CNT_W'(COST_SPC_ENTRY));
-          evt_o.node_last  = (cur_cnt == cur_cost - CNT_W'(3));
+          evt_o.node_last  = (cur_cnt == cur_cost - CNT_W'(COST_FORK));
         end
-        surv_expected = spc_fork && (phase_q == 2'd2);
+        surv_expected = spc_fork && (phase_q == PHASE_SURV);
       end
       default: ;
     endcase
@@ -579,11 +643,22 @@ module gw_scl
   `GW_ASSERT_NEVER(start_busy_a, start_i && active_q, clk_i, rst_ni)
   `GW_ASSERT(surv_when_expected_a, surv_valid_i == surv_expected, clk_i, rst_ni)
   `GW_ASSERT_NEVER(write_clash_a, pipe_c_q.valid && reg_op, clk_i, rst_ni)
+  `GW_ASSERT(
+      issue_early_a,
+      (issue_sram_q || issue_chan_q) == (cur_valid && cur_fg && cur_ram && (cur_cnt < CNT_W'(cur_rows))),
+      clk_i, rst_ni)
+  `GW_ASSERT(issue_chan_a, (issue_sram_q || issue_chan_q) |-> (issue_chan_q == cur_chan), clk_i,
+             rst_ni)
   `GW_ASSERT(start_n_log2_a,
              start_i |-> ((start_n_log2 >= NLOG_W'(5)) && (32'(start_n_log2) <= NLOG_MAX)), clk_i,
              rst_ni)
   `GW_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o, clk_i, rst_ni)
   `GW_ASSERT(pen_known_a, evt_valid_o |-> !$isunknown({pen0_o, pen1_o}), clk_i, rst_ni)
+
+  // an event, a staging and a survivor cycle per fork
+  if (COST_FORK < 3) begin : g_fork_check
+    $error("gw_scl: COST_FORK must be at least 3");
+  end
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

@@ -27,6 +27,8 @@ REVIEW_VECTORS = [
     ((1, 3, 4, -2), 1),
     ((1, 5, 6, 2), 2),
     ((1, 2, 3, 5), 4),
+    ((1, 3, 4, -2), 11),
+    ((1, 2, 3, 5), 16),
 ]
 
 
@@ -47,6 +49,7 @@ def review_jobs(build):
     leaf[1:4] = con.LEAF_INFO
     rntis = (0x0001,) if job_type == prm.DEC_DCI else ()
     lanes = cases.BUILDS[build]["lanes"]
+    fork = cases.BUILDS[build]["fork"]
     list_max = cases.BUILDS[build]["list_max"]
 
     jobs = []
@@ -57,7 +60,7 @@ def review_jobs(build):
         y[:4] = alpha
         results = []
         for flags in (ALL_ON, SPC_ONLY, FULL_TREE):
-            code = con.Code(job_type, a, n_size, flags, leaf, lanes)
+            code = con.Code(job_type, a, n_size, flags, leaf, lanes, fork)
             if flags != FULL_TREE and code.node[n_size // 4] != con.NODE_SPC:
                 sys.exit("node {} is not an SPC shortcut".format(n_size // 4))
             result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)

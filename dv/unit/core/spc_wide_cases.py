@@ -45,7 +45,7 @@ def node_code(build, flags):
     leaf = np.full(n_size, con.LEAF_FROZEN, dtype=np.int64)
     leaf[usable[len(usable) - (params["k"] - (NODE_LEAVES - 1)):]] = con.LEAF_INFO
     leaf[1:NODE_LEAVES] = con.LEAF_INFO
-    code = con.Code(job_type, a, n_size, flags, leaf, cases.BUILDS[build]["lanes"])
+    code = con.Code(job_type, a, n_size, flags, leaf, cases.BUILDS[build]["lanes"], cases.BUILDS[build]["fork"])
     if flags[3] and code.node[2] != con.NODE_SPC:
         sys.exit("node 2 is not an SPC shortcut")
     return code
@@ -64,13 +64,12 @@ def node_alpha(rng, positions, odd):
     return alpha
 
 
-def wide_jobs(build, rng):
+def wide_jobs(build, rng, list_sizes):
     """Each alpha enters node 2 unchanged.
 
     The root F of y_i and y_(i + 64) is alpha_i when y_i = alpha_i and
     y_(i + 64) = abs(alpha_i).
     """
-    list_sizes = cases.BUILDS[build]["list_sizes"]
     vectors = [((p,), odd) for p in POSITIONS for odd in (True, False)]
     vectors += [(pair, True) for pair in TIES]
     rntis = (0x0001,) if build == "handset" else ()
@@ -88,13 +87,18 @@ def wide_jobs(build, rng):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", choices=("handset", "smallcell"), required=True)
+    parser.add_argument("--build", choices=("handset", "smallcell", "l16"), required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--list-sizes", default="", help="list sizes in turn, the build's own by default")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
-    jobs = wide_jobs(opts.build, rng)
+    if opts.list_sizes:
+        list_sizes = [int(value) for value in opts.list_sizes.split(",")]
+    else:
+        list_sizes = cases.BUILDS[opts.build]["list_sizes"]
+    jobs = wide_jobs(opts.build, rng, list_sizes)
 
     folder = pathlib.Path(opts.out)
     folder.mkdir(parents=True, exist_ok=True)

@@ -14,6 +14,7 @@ import numpy as np
 LANES = 64
 LANES_LOG2 = 6
 LMAX = 8
+FORK = 3
 FILE_SLOTS = 8
 PM_MAX = 4095
 LLR_MAX = 127
@@ -29,15 +30,15 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 
 
 def build_sizes(build):
-    """NMAX_DEC, LANES and LMAX from the build's configuration package."""
+    """NMAX_DEC, LANES, LMAX and FORK_CYCLES from the build's configuration package."""
     text = (ROOT / "rtl" / "common" / f"gw_cfg_{build}_pkg.sv").read_text()
     sizes = {}
-    for name in ("NMAX_DEC", "LANES", "LMAX"):
+    for name in ("NMAX_DEC", "LANES", "LMAX", "FORK_CYCLES"):
         match = re.search(rf"localparam\s+int\s+unsigned\s+{name}\s*=\s*(\d+)\s*;", text)
         if match is None:
             raise SystemExit(f"{name} not found in the {build} configuration")
         sizes[name] = int(match.group(1))
-    return sizes["NMAX_DEC"], sizes["LANES"], sizes["LMAX"]
+    return sizes["NMAX_DEC"], sizes["LANES"], sizes["LMAX"], sizes["FORK_CYCLES"]
 
 
 # ----------------------------------------------------------------------------
@@ -181,7 +182,7 @@ class Walk:
         self.metric = new_metric
         self.infinite = new_infinite
         self.slots = [copy.deepcopy(self.slots[parent]) for parent in parents]
-        self.survs.append((at + 2, parents, bits))
+        self.survs.append((at + FORK - 1, parents, bits))
         return bits
 
     def leaf(self, v):
@@ -204,7 +205,7 @@ class Walk:
         else:
             self.event(self.cycle, DEC_FORK, 1, 1, 1, 0, 1, first, pen0, pen1)
             bits = self.fork(self.cycle, pen0, pen1)
-            self.cycle += 3
+            self.cycle += FORK
         for slot in range(LMAX):
             self.slots[slot]["beta"][v] = np.array([bits[slot]], dtype=np.int64)
 
@@ -225,14 +226,14 @@ class Walk:
             bits = self.fork(self.cycle + 2, sum0, sum1)
             for slot in range(LMAX):
                 self.slots[slot]["beta"][v] = np.full(size, bits[slot], dtype=np.int64)
-            self.cycle += 5
+            self.cycle += 2 + FORK
         elif kind == NODE_SPC:
             self.spc(v, stage, first)
         else:
             for slot in range(LMAX):
                 self.slots[slot]["code"] = np.zeros(size, dtype=np.int64)
             for j in range(size):
-                at = self.cycle + 1 + 3 * j
+                at = self.cycle + 1 + FORK * j
                 alpha = [int(self.slots[slot]["llr"][stage][j]) for slot in range(LMAX)]
                 pen0 = [abs(a) if a < 0 else 0 for a in alpha]
                 pen1 = [0 if a < 0 else abs(a) for a in alpha]
@@ -242,7 +243,7 @@ class Walk:
                     self.slots[slot]["code"][j] = bits[slot]
             for slot in range(LMAX):
                 self.slots[slot]["beta"][v] = self.slots[slot].pop("code")
-            self.cycle += 3 * size + 1
+            self.cycle += FORK * size + 1
 
     def spc(self, v, stage, first):
         """Parity charge at entry cycle 3, then m - 1 forks that skip p."""
@@ -260,7 +261,7 @@ class Walk:
         self.event(self.cycle + 3, DEC_RATE0, 0, 1, 1, stage, 0, first, charge, [0] * LMAX)
         self.add_metric(charge)
         for k in range(size - 1):
-            at = self.cycle + 4 + 3 * k
+            at = self.cycle + 4 + FORK * k
             pen1 = []
             for slot in range(LMAX):
                 state = self.slots[slot]["spc"]
@@ -279,7 +280,7 @@ class Walk:
                     state["flip"] ^= 1
         for slot in range(LMAX):
             self.slots[slot]["beta"][v] = self.slots[slot].pop("spc")["x"]
-        self.cycle += 3 * size + 1
+        self.cycle += FORK * (size - 1) + 4
 
     def node(self, v, stage):
         if stage == 0:
@@ -350,17 +351,18 @@ def write_case(out, index, rng, n, list_size, shortcuts):
         for j in range(8):
             value |= (int(channel[8 * group + j]) & 0x3F) << (6 * j)
         out.append(f"llr {group:x} {value:012x}")
-    # slot fields are always written for eight slots, zero past the list size
+    # slot fields are written for at least eight slots, zero past LMAX
     pad = [0] * (FILE_SLOTS - LMAX)
+    mask_digits = FILE_SLOTS // 4
     for at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1, spc in walk.events:
         pens = " ".join(f"{p:03x}" for p in list(pen0) + pad + list(pen1) + pad)
         out.append(f"evt {at} {kind} {crc} {first} {last} {stage} {rotate} {leaf} {pens} {spc}")
     for at, bits in walk.pcs:
         mask = sum(bit << s for s, bit in enumerate(bits))
-        out.append(f"pc {at} {mask:02x}")
+        out.append(f"pc {at} {mask:0{mask_digits}x}")
     for at, parents, bits in walk.survs:
         mask = sum(bit << s for s, bit in enumerate(bits))
-        out.append(f"surv {at} {' '.join(str(p) for p in list(parents) + pad)} {mask:02x}")
+        out.append(f"surv {at} {' '.join(str(p) for p in list(parents) + pad)} {mask:0{mask_digits}x}")
     out.append(f"done {walk.cycle}")
     out.append("end")
     return walk.cycle
@@ -377,9 +379,10 @@ def main():
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
-    global LANES, LANES_LOG2, LMAX
-    nmax_dec, LANES, LMAX = build_sizes(opts.build)
+    global LANES, LANES_LOG2, LMAX, FORK, FILE_SLOTS
+    nmax_dec, LANES, LMAX, FORK = build_sizes(opts.build)
     LANES_LOG2 = LANES.bit_length() - 1
+    FILE_SLOTS = max(8, LMAX)
 
     rng = random.Random(opts.seed)
     n_max = nmax_dec.bit_length() - 1

@@ -12,7 +12,7 @@ module tb_scl;
   localparam int unsigned LMAX = gw_cfg_pkg::LMAX;
   localparam int unsigned NMAX_DEC = gw_cfg_pkg::NMAX_DEC;
   localparam int unsigned WATCHDOG = 2_000_000;
-  localparam int unsigned FILE_SLOTS = 8;
+  localparam int unsigned FILE_SLOTS = (LMAX > 8) ? LMAX : 8;
 
   // ---------------------------------------------------------------------------
   // Case storage
@@ -33,8 +33,8 @@ module tb_scl;
   } expect_evt_t;
 
   typedef struct packed {
-    logic [LMAX-1:0][2:0] parent;
-    logic [LMAX-1:0]      bits;
+    logic [LMAX-1:0][LIST_SLOT_W-1:0] parent;
+    logic [LMAX-1:0]                  bits;
   } expect_surv_t;
 
   class scl_case;
@@ -126,6 +126,22 @@ module tb_scl;
   // Case file
   // ---------------------------------------------------------------------------
 
+  // whitespace-separated words of one line
+  function automatic void split_words(input string line, ref string words[$]);
+    string word;
+    words.delete();
+    word = "";
+    for (int i = 0; i < line.len(); i++) begin
+      if ((line[i] == " ") || (line[i] == "\t") || (line[i] == "\n") || (line[i] == "\r")) begin
+        if (word.len() != 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, line.substr(i, i)};
+      end
+    end
+    if (word.len() != 0) words.push_back(word);
+  endfunction
+
   task automatic read_cases(input string path);
     int      fd;
     string   line;
@@ -169,52 +185,26 @@ module tb_scl;
         end
         "evt": begin
           expect_evt_t item;
-          int unsigned at, kind, crc, first, last, stage, rotate, leaf, spc;
-          int unsigned p[2*FILE_SLOTS];
-          spc = 0;
-          void'($sscanf(
-              line,
-              "evt %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %d",
-              at,
-              kind,
-              crc,
-              first,
-              last,
-              stage,
-              rotate,
-              leaf,
-              p[0],
-              p[1],
-              p[2],
-              p[3],
-              p[4],
-              p[5],
-              p[6],
-              p[7],
-              p[8],
-              p[9],
-              p[10],
-              p[11],
-              p[12],
-              p[13],
-              p[14],
-              p[15],
-              spc
-          ));
-          item        = '0;
-          item.at     = at;
-          item.kind   = 2'(kind);
-          item.crc    = 1'(crc);
-          item.spc    = 1'(spc);
-          item.first  = 1'(first);
-          item.last   = 1'(last);
-          item.stage  = 3'(stage);
-          item.rotate = 7'(rotate);
-          item.leaf   = LEAF_W'(leaf);
-          for (int slot = 0; slot < LMAX; slot++) begin
-            item.pen0[slot] = PM_W'(p[slot]);
-            item.pen1[slot] = PM_W'(p[FILE_SLOTS+slot]);
+          string       words[$];
+          split_words(line, words);
+          if (words.size() < 9 + 2 * FILE_SLOTS) begin
+            $display("TEST FAILED: short event line %s", line);
+            $finish;
           end
+          item        = '0;
+          item.at     = words[1].atoi();
+          item.kind   = 2'(words[2].atoi());
+          item.crc    = 1'(words[3].atoi());
+          item.first  = 1'(words[4].atoi());
+          item.last   = 1'(words[5].atoi());
+          item.stage  = 3'(words[6].atoi());
+          item.rotate = 7'(words[7].atoi());
+          item.leaf   = LEAF_W'(words[8].atoi());
+          for (int slot = 0; slot < LMAX; slot++) begin
+            item.pen0[slot] = PM_W'(words[9+slot].atohex());
+            item.pen1[slot] = PM_W'(words[9+FILE_SLOTS+slot].atohex());
+          end
+          if (words.size() > 9 + 2 * FILE_SLOTS) item.spc = 1'(words[9+2*FILE_SLOTS].atoi());
           current.events.push_back(item);
         end
         "pc": begin
@@ -225,25 +215,18 @@ module tb_scl;
         end
         "surv": begin
           expect_surv_t item;
-          int unsigned at;
-          int unsigned q[FILE_SLOTS];
-          int unsigned mask;
-          void'($sscanf(
-              line,
-              "surv %d %d %d %d %d %d %d %d %d %h",
-              at,
-              q[0],
-              q[1],
-              q[2],
-              q[3],
-              q[4],
-              q[5],
-              q[6],
-              q[7],
-              mask
-          ));
-          for (int slot = 0; slot < LMAX; slot++) item.parent[slot] = 3'(q[slot]);
-          item.bits = LMAX'(mask);
+          string        words[$];
+          int unsigned  at;
+          split_words(line, words);
+          if (words.size() < 3 + FILE_SLOTS) begin
+            $display("TEST FAILED: short survivor line %s", line);
+            $finish;
+          end
+          at = words[1].atoi();
+          for (int slot = 0; slot < LMAX; slot++) begin
+            item.parent[slot] = LIST_SLOT_W'(words[2+slot].atoi());
+          end
+          item.bits = LMAX'(words[2+FILE_SLOTS].atohex());
           current.survs[at] = item;
         end
         "done": begin

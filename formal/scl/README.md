@@ -41,7 +41,8 @@ The sby script cuts the walker outputs (`next_valid`, `next_op` and
 `start_n_log2`). In the `prove` tasks any legal operation may follow any
 other (F and G up to stage n, node operations up to stage 6, a leaf at
 stage 0), and the harness asserts lemmas that tie the read pipeline, the
-operation count and the pending stage to the operation in flight. The root
+read issue decided a cycle ahead, the operation count and the pending stage
+to the operation in flight. The root
 F issues its first read in the start cycle and resets its pointers from
 count 1 on, so at count 1 of an operation at node 1 the lemma on the
 pointers of the stage being written holds only while that stage is complete
