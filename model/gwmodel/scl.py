@@ -34,7 +34,6 @@ class Widths:
 
 
 FIXED = Widths(6, 8, 12)
-FIXED_METRIC16 = Widths(6, 8, 16)
 WIDE = Widths(24, 40, 56, absolute=62)
 FLOAT = Widths(None, None, None)
 FLOAT_EXACT = Widths(None, None, None, f_rule="exact")

@@ -332,13 +332,14 @@ shortcuts on.
 (K = 124, E = N = 512) and a UCI with A = 501 (K = 512, E = N = 1024). Every
 frame carries a random payload, is encoded by the model, sent as BPSK over
 AWGN at the given Eb/N0 (Es/N0 = Eb/N0 A / E) and decoded by the three
-decoders of the following table, all at L = 8 and on the same frames.
+decoders of the following table, all at the same list size L and on the
+same frames. L is 8 unless `BLER_L` is set.
 
 | Name    | Decoder                                                                                                       |
 |---------|---------------------------------------------------------------------------------------------------------------|
 | `fixed` | The model at the specified widths (6-bit channel, 8-bit internal, 12-bit metric), node shortcuts on, memory LLRs from the demodulator rule of the interface specification (section 3.2, s = 4, LLR shift 0) and fixed-point rate recovery |
-| `float` | Reference: CA-SCL, L = 8, min-sum F, exact G, hardware-friendly path metric, float64 LLRs 2y / sigma^2, floating-point rate recovery, node shortcuts on, same CRC, selection, list and tie rule |
-| `exact` | CA-SCL, L = 8, exact F = 2 atanh(tanh(a/2) tanh(b/2)), exact G, path metric ln(1 + exp(-(1 - 2u) alpha)), float64 LLRs, full-tree walk, same CRC, selection, list and tie rule |
+| `float` | Reference: CA-SCL, min-sum F, exact G, hardware-friendly path metric, float64 LLRs 2y / sigma^2, floating-point rate recovery, node shortcuts on, same CRC, selection, list and tie rule |
+| `exact` | CA-SCL, exact F = 2 atanh(tanh(a/2) tanh(b/2)), exact G, path metric ln(1 + exp(-(1 - 2u) alpha)), float64 LLRs, full-tree walk, same CRC, selection, list and tie rule |
 
 A frame is in error when the status is not OK or the payload differs. Each
 point runs until every decoder has at least 100 frame errors, or 60,000
@@ -347,16 +348,26 @@ the two points that bracket it. The requirement is a gap of at most 0.25 dB
 between `fixed` and `float`. Because the reference uses min-sum F, the gap
 to `exact` is reported beside it.
 
+`make bler BLER_L=16` runs the sweep at L = 16 (`--list 16`) on points
+about 0.1 to 0.2 dB lower, because the longer list reaches 1 % BLER
+earlier, and writes `build/bler/l16/`. The points were chosen from a short
+pilot run at 1.3 to 2.1 dB (N = 512) and 1.2 to 1.8 dB (N = 1024).
+
 `make bler BLER_SPC=1` runs the same sweep with the SPC shortcut on in the
-`fixed` and `float` decoders (`--spc`) and writes `build/bler/spc/`. It has
-not been run, so the results below are for SPC off.
+`fixed` and `float` decoders (`--spc`) and writes `spc/` below the folder
+of its list size. At L = 8 it has not been run.
+
+For every `fixed` point the sweep also counts the frames in which a live
+path metric was clipped at 2^12 - 1, the clip events and the largest
+unclipped live metric (`metric saturation` lines of the report, keys
+`fixed@4:sat_frames`, `:sat_events` and `:peak` in the summary).
 
 The sweep decodes batches of 200 frames with `scl.decode_batch`, which
 gives the same results as the frame-by-frame decoder (test `model_batch`,
 and once on 416 further frames of the same six codes). `--report` prints
 the table of an earlier summary again. The sweep is run outside CI.
 
-### 9.2 Results
+### 9.2 Results at L = 8
 
 The figures below were measured by `make bler` (3 processes, s = 4). The
 run decoded 89,200 frames in 906 s of CPU and wrote its summary to
@@ -390,7 +401,44 @@ same frames and mostly fail on the same ones, so the gap is known better
 than either crossing, but figures of a few hundredths of a dB should be
 read as "small" rather than as exact values.
 
-### 9.3 Demodulator scale
+### 9.3 Results at L = 16
+
+The figures below were measured by `make bler BLER_L=16 BLER_PROCESSES=2`
+(s = 4, SPC off). The run decoded 137,800 frames in 844 s of CPU and wrote
+its summary to `build/bler/l16/summary.json`.
+
+| N    | Eb/N0 (dB) | Frames | `fixed` errors | `float` errors | `exact` errors |
+|------|------------|--------|----------------|----------------|----------------|
+| 512  | 1.50       | 3,800  | 115            | 111            | 103            |
+| 512  | 1.70       | 7,600  | 115            | 113            | 103            |
+| 512  | 1.90       | 15,400 | 117            | 113            | 103            |
+| 512  | 2.10       | 36,000 | 115            | 108            | 101            |
+| 1024 | 1.35       | 2,600  | 120            | 118            | 104            |
+| 1024 | 1.50       | 8,000  | 129            | 122            | 100            |
+| 1024 | 1.65       | 18,000 | 127            | 125            | 102            |
+| 1024 | 1.80       | 46,400 | 127            | 126            | 102            |
+
+The Eb/N0 at 1 % BLER and the gaps are given in the following table. Every
+crossing lies between two points with at least 100 errors.
+
+| N    | `fixed` (dB) | `float` (dB) | `exact` (dB) | Gap to `float` (target 0.25 dB) | Gap to `exact` |
+|------|--------------|--------------|--------------|---------------------------------|----------------|
+| 512  | 1.820        | 1.812        | 1.786        | 0.008 dB                        | 0.034 dB       |
+| 1024 | 1.587        | 1.580        | 1.542        | 0.006 dB                        | 0.044 dB       |
+
+The fixed-point model meets the 0.25 dB bound at L = 16 as well, and L = 16
+gains about 0.19 dB (N = 512) and 0.14 dB (N = 1024) over L = 8 at 1 %
+BLER. The remarks on the accuracy of section 9.2 apply here too.
+
+No path metric was clipped in any of the 137,800 frames. The largest live
+metric rose from 260 at the lowest point to 391 at the highest, against
+the limit of 4,095, so the 12-bit path metric is wide enough at L = 16.
+On high-SNR frames (20 dB, 40 frames per code and L) the largest live
+metric reached 3,968 at L = 8 and L = 16 alike, still without a clip. The
+margin is small there, but a clipped path is then at least 4,095 behind
+slot 0 and is chosen only when no better path passes the CRC.
+
+### 9.4 Demodulator scale
 
 The scale s of the demodulator rule was chosen from a sweep of the fixed
 point over s, with every s and the reference on the same frames, at a point
