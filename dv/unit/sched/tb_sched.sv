@@ -957,6 +957,18 @@ module tb_sched;
       submit(ids[field], DEC, field % NUM_RINGS, cyc + 8000, addr_of(ids[field]), 0, 0, 0,
              ref_list_ok(field) ? ADMIT : ST_INVALID);
     end
+
+    // both segments of a segmented job take the list size of its descriptor
+    if (UPLINK) begin
+      foreach (ids[k]) wait_resolved(ids[k], 8000);
+      wait_quiet(5000);
+      for (int field = 0; field < 16; field += 12) begin
+        ids[field] = new_id();
+        list_field = 4'(field);
+        submit(ids[field], UCI2, 1, cyc + 8000, addr_of(ids[field]), 0, 0, 0,
+               ref_list_ok(field) ? ADMIT : ST_INVALID);
+      end
+    end
     list_field = 4'd8;
     foreach (ids[k]) wait_resolved(ids[k], 8000);
     wait_quiet(5000);
