@@ -141,7 +141,7 @@ def scenario_ring_off_full_slot(sc):
     sc.comment("fifteen jobs wait on the tag, one shared pool entry is left")
     for ring, count in ((0, 9), (1, 2), (2, 2), (3, 2)):
         for _ in range(count):
-            waiting_job(ring, int(sc.rng.integers(1, 9)))
+            waiting_job(ring, sc.random_list())
     sc.poll(gs.REG_POOL, 15, 0x1F)
 
     # Both fetches start while the entry is free. Ring 2 is handed over
@@ -182,8 +182,8 @@ def scenario_result_backpressure(sc):
     for index in range(12):
         sc.decode(dec, 40, 200, 0, 0, status=gs.ST_INVALID)
         sc.decode(dec, 40, 200, 0, 2, status=gs.ST_INVALID)
-        gs.short_decode(sc, ring=1, list_size=int(sc.rng.integers(1, 9)))
-        gs.short_decode(sc, ring=3, list_size=int(sc.rng.integers(1, 9)))
+        gs.short_decode(sc, ring=1, list_size=sc.random_list())
+        gs.short_decode(sc, ring=3, list_size=sc.random_list())
     sc.done()
     sc.emit("bp", 0, 0, 0, 0, 0)
     sc.finish()

@@ -52,6 +52,7 @@ CCE_LLRS = 108
 BUILDS = {
     "handset":   {"id": 1, "n_dec": 9, "n_enc": 10, "dec": (DEC_DCI, DEC_PBCH), "enc": (ENC_UCI,)},
     "smallcell": {"id": 2, "n_dec": 10, "n_enc": 9, "dec": (DEC_UCI,), "enc": (ENC_DCI, ENC_PBCH)},
+    "l16":       {"id": 4, "n_dec": 10, "n_enc": 9, "dec": (DEC_UCI,), "enc": (ENC_DCI, ENC_PBCH)},
 }
 
 
@@ -69,6 +70,14 @@ def op_cost(n_log2):
 
 def min_decode_cycles(n_log2):
     return 2 * op_cost(n_log2) + 10
+
+
+def list_of_field(field, list_max):
+    """List size that a descriptor list field stands for, 0 when it is out of range."""
+    field &= 0xF
+    if field == 0:
+        return 16 if list_max >= 16 else 0
+    return field if field <= list_max else 0
 
 
 def pack_bits(bits):
@@ -95,10 +104,13 @@ def accumulate(first, second):
 
 class Scenario:
 
-    def __init__(self, build, seed, spc=False):
+    def __init__(self, build, seed, spc=False, list_size=None):
         self.build = build
         self.spc = spc
         self.cfg = BUILDS[build]
+        self.list_max = gwparams.BUILDS[build]["list_max"]
+        self.fork = gwparams.BUILDS[build]["fork"]
+        self.list_size = list_size
         self.rng = np.random.default_rng(seed)
         self.lines = []
         self.next_job = 1
@@ -202,6 +214,9 @@ class Scenario:
 
     # jobs
 
+    def random_list(self):
+        return int(self.rng.integers(1, self.list_max + 1))
+
     def job_id(self):
         value = self.next_job
         self.next_job += 1
@@ -271,7 +286,7 @@ class Scenario:
         if status is None:
             from gwmodel import decoder
             result = decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, list_size, list(rntis),
-                                    llr_shift=shift, shortcuts=self.shortcuts)
+                                    llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork)
             result = {key: (int(value) if np.isscalar(value) else value) for key, value in result.items()}
             code = gwparams.code_params(job_type, a, e)
             extra = FLAG_FIELDS | (FLAG_SEGMENT if code["segmented"] else 0)
@@ -292,7 +307,8 @@ class Scenario:
         from gwmodel import decoder
         code = gwparams.code_params(job_type, a, e)
         runs = [main] + [decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, list_size, list(rntis),
-                                        llr_shift=shift, shortcuts=setting) for setting in settings]
+                                        llr_shift=shift, shortcuts=setting, fork=self.fork)
+                         for setting in settings]
         if code["segmented"]:
             picks = [(first["segments"][0], second["segments"][1])
                      for i, first in enumerate(runs) for j, second in enumerate(runs) if (i, j) != (0, 0)]
@@ -375,7 +391,7 @@ def uci_code(sc, n_log2, a_range=(12, 359)):
 
 def random_decode(sc, ring=None, n_log2=None, list_size=None, snr_db=None, **extra):
     ring = int(sc.rng.integers(0, 4)) if ring is None else ring
-    list_size = int(sc.rng.integers(1, 9)) if list_size is None else list_size
+    list_size = sc.random_list() if list_size is None else list_size
     snr_db = float(sc.rng.choice([0.0, 2.0, 4.0, 8.0])) if snr_db is None else snr_db
     shift = int(sc.rng.choice([0, 0, 1, 2]))
     if sc.build == "handset":
@@ -410,7 +426,7 @@ def random_encode(sc, ring=None, **extra):
 def long_decode(sc, ring=1, **kwargs):
     if sc.build == "handset":
         return sc.decode(DEC_DCI, 140, 864, 8, ring, **kwargs)
-    return sc.decode(DEC_UCI, 501, 1024, 8, ring, **kwargs)
+    return sc.decode(DEC_UCI, 501, 1024, sc.list_max, ring, **kwargs)
 
 
 def short_decode(sc, ring=1, list_size=8, **kwargs):
@@ -423,10 +439,15 @@ def short_decode(sc, ring=1, list_size=8, **kwargs):
 # Registers
 # ----------------------------------------------------------------------------
 
-def scenario_registers(sc):
+def build_value(sc):
     cfg = sc.cfg
+    return (cfg["id"] | cfg["n_dec"] << 4 | cfg["n_enc"] << 8 | 2 << 12 | (sc.list_max & 0xF) << 16 | LANES << 20
+            | RELEASE << 28)
+
+
+def scenario_registers(sc):
     sc.start(slot=1 << 24)
-    build = cfg["id"] | cfg["n_dec"] << 4 | cfg["n_enc"] << 8 | 2 << 12 | 8 << 16 | LANES << 20 | RELEASE << 28
+    build = build_value(sc)
 
     sc.comment("identity and reset values")
     sc.rd(REG_ID, ID_VALUE)
@@ -564,7 +585,7 @@ def scenario_decode(sc, shortcuts):
     else:
         sizes = range(5, 11)
     for n_log2 in sizes:
-        for list_size in range(1, 9):
+        for list_size in range(1, sc.list_max + 1):
             random_decode(sc, n_log2=n_log2, list_size=list_size)
     job_type = DEC_DCI if sc.build == "handset" else DEC_UCI
     sc.comment("E on both sides of the puncture and shorten boundary")
@@ -652,7 +673,7 @@ def scenario_py3gpp(sc):
 
 def check_clean_decode(sc, job_type, llrs, a, e, rntis, payload):
     from gwmodel import decoder
-    result = decoder.decode(job_type, llrs, a, e, 8, rntis, shortcuts=sc.shortcuts)
+    result = decoder.decode(job_type, llrs, a, e, 8, rntis, shortcuts=sc.shortcuts, fork=sc.fork)
     if int(result["status"]) != ST_OK or not np.array_equal(np.asarray(result["payload"]) & 1, payload & 1):
         raise RuntimeError(f"model does not decode a clean codeword of type {job_type} A={a} E={e}")
 
@@ -684,19 +705,23 @@ def scenario_sr1(sc):
 
 
 def scenario_uci(sc):
+    # --list puts every job at one list size
+    def pick():
+        return sc.list_size or sc.random_list()
+
     sc.start()
     sc.setup()
     sc.comment("parity-check payloads, with and without the row-weight bit")
     for a, e in ((12, 40), (15, 100), (19, 180), (12, 250), (17, 400), (19, 1000)):
-        sc.decode(DEC_UCI, a, e, int(sc.rng.integers(1, 9)), 0, snr_db=3.0)
+        sc.decode(DEC_UCI, a, e, pick(), 0, snr_db=3.0)
     sc.comment("CRC-11 payloads")
     for _ in range(8):
         n_log2 = int(sc.rng.integers(6, 11))
         a, e = uci_code(sc, n_log2, (20, 359))
-        sc.decode(DEC_UCI, a, e, int(sc.rng.integers(1, 9)), 1, snr_db=float(sc.rng.choice([1.0, 3.0, 6.0])))
+        sc.decode(DEC_UCI, a, e, pick(), 1, snr_db=float(sc.rng.choice([1.0, 3.0, 6.0])))
     sc.comment("segmented payloads, odd A carries a filler bit")
     for a, e in ((360, 1088), (401, 1300), (500, 2000), (1013, 2200), (1706, 4000)):
-        sc.decode(DEC_UCI, a, e, 8, 2, snr_db=4.0)
+        sc.decode(DEC_UCI, a, e, sc.list_size or 8, 2, snr_db=4.0)
     sc.finish()
 
 
@@ -706,9 +731,13 @@ def scenario_n1024(sc):
     code = gwparams.code_params(DEC_UCI, 501, 1024)
     if code["n_log2"] != 10 or code["k"] != 512:
         raise RuntimeError("A=501, E=1024 is not a rate-1/2 N=1024 code")
-    job_id, _ = sc.decode(DEC_UCI, 501, 1024, 8, 0, snr_db=4.0)
-    sc.done()
-    sc.emit("cycmax", job_id, 3500)
+    # in the L=16 build the same code runs at L = 16 and again at L = 8
+    list_sizes = (sc.list_size,) if sc.list_size else (16, 8) if sc.list_max >= 16 else (8,)
+    for list_size in list_sizes:
+        sc.comment(f"L = {list_size}")
+        job_id, _ = sc.decode(DEC_UCI, 501, 1024, list_size, 0, snr_db=4.0)
+        sc.done()
+        sc.emit("cycmax", job_id, 3500)
     sc.finish()
 
 
@@ -828,12 +857,16 @@ def invalid_cases(sc):
         ("A below 12", dict(job_type=dec, a=11, e=200)),
         ("E above 8192", dict(job_type=dec, a=40, e=8193)),
         ("E below K", dict(job_type=dec, a=100, e=60)),
-        ("list size 0", dict(job_type=dec, a=40, e=200, list_size=0)),
-        ("list size 9", dict(job_type=dec, a=40, e=200, list_size=9)),
         ("LLR address not aligned", dict(job_type=dec, a=40, e=200, in_offset=4)),
         ("encode A below 12", dict(job_type=enc, a=11, e=200)),
         ("encode output not aligned", dict(job_type=enc, a=40, e=200, out_offset=8)),
     ]
+    if sc.list_max < 16:
+        # every list field is legal in the L=16 build
+        cases[8:8] = [
+            ("list size 0", dict(job_type=dec, a=40, e=200, list_size=0)),
+            ("list size 9", dict(job_type=dec, a=40, e=200, list_size=9)),
+        ]
     if handset:
         cases += [
             ("DCI A above 140", dict(job_type=DEC_DCI, a=141, e=400)),
@@ -935,7 +968,7 @@ def scenario_deadline_admit(sc):
     sc.setup()
     from gwmodel import decoder
     job_type, a, e = (DEC_DCI, 140, 864) if sc.build == "handset" else (DEC_UCI, 501, 1024)
-    cycles = decoder.decode_cycles(job_type, a, e, sc.shortcuts)
+    cycles = decoder.decode_cycles(job_type, a, e, sc.shortcuts, fork=sc.fork)
     n_log2 = gwparams.code_params(job_type, a, e)["n_log2"]
     slack = min(cycles - 50, 500)
     if slack < min_decode_cycles(n_log2) + ADMIT_LATENCY + 150:
@@ -954,7 +987,7 @@ def scenario_deadline_unreachable(sc):
     sc.setup()
     job_type, a, e = (DEC_DCI, 40, 200) if sc.build == "handset" else (DEC_UCI, 40, 200)
     for offset in (-100, -1, 0, 5, 20):
-        sc.decode(job_type, a, e, 4, 0, deadline=offset & 0xFFFFFFFF, status=ST_DEADLINE)
+        sc.decode(job_type, a, e, sc.list_size or 4, 0, deadline=offset & 0xFFFFFFFF, status=ST_DEADLINE)
     enc_type, enc_a, enc_e = (ENC_UCI, 40, 200) if sc.build == "handset" else (ENC_PBCH, 32, 864)
     sc.encode(enc_type, enc_a, enc_e, 1, deadline=5, status=ST_DEADLINE)
     random_decode(sc)
@@ -974,7 +1007,7 @@ def traffic(sc, tag, count):
     job_type, a = (DEC_PBCH, 32) if sc.build == "handset" else (DEC_UCI, 100)
     _, llrs = sc.noisy_job(job_type, a, length)
     gen = sc.generation.get(tag, 0) + 1
-    sc.decode(job_type, a, length, 8, 0, llrs=llrs, tag=tag, gen=gen, in_addr=buffer)
+    sc.decode(job_type, a, length, sc.list_max, 0, llrs=llrs, tag=tag, gen=gen, in_addr=buffer)
     sc.stream(sc.next_job, tag, llrs, gap=30)
     for _ in range(count):
         random_decode(sc)
@@ -1007,7 +1040,7 @@ def scenario_dr2(sc):
     sc.setup()
     for _ in range(6):
         long_decode(sc, ring=1, kick=False)
-        short_decode(sc, ring=1, list_size=int(sc.rng.integers(1, 9)), kick=False)
+        short_decode(sc, ring=1, list_size=sc.random_list(), kick=False)
     sc.emit("kick", 1)
     sc.finish()
 
@@ -1122,14 +1155,15 @@ def scenario_dr4(sc):
     sc.comment("the third job is not bound to the half, so it recovers again and decodes")
     sc.emit("inject", 0, ID_REC, 2, llr_addr, llr_addr + e, SLVERR)
     sc.emit("lat", ID_REC, 3000, 3200)
-    for list_size, status in ((8, ST_LLR_FETCH), (4, ST_LLR_FETCH), (2, ST_OK)):
+    first_sizes, later_sizes = ((8, 4, 2), (8, 1)) if sc.list_max < 16 else ((16, 9, 2), (16, 1))
+    for list_size, status in zip(first_sizes, (ST_LLR_FETCH, ST_LLR_FETCH, ST_OK)):
         sc.decode(job_type, a, e, list_size, 0, llrs=llrs, in_addr=llr_addr, rntis=rntis if job_type == DEC_DCI else (),
                   status=status)
     sc.done()
     sc.emit("lat", ID_REC, 2, 24)
     sc.rd(REG_ERR_STATUS, ERR_LLR_FETCH, ERR_LLR_FETCH)
     sc.comment("later jobs on the same key recover again")
-    for list_size in (8, 1):
+    for list_size in later_sizes:
         sc.decode(job_type, a, e, list_size, 0, llrs=llrs, in_addr=llr_addr,
                   rntis=rntis if job_type == DEC_DCI else ())
     sc.finish(err_allow=ERR_LLR_FETCH)
@@ -1197,7 +1231,7 @@ def scenario_dr8(sc):
     sc.setup()
     sizes = (6,) if sc.build == "handset" else (5, 6)
     for n_log2 in sizes:
-        for list_size in range(1, 9):
+        for list_size in range(1, sc.list_max + 1):
             if sc.build == "handset":
                 a, e = pick_code(sc, DEC_DCI, n_log2, (12, 28), (48, 128))
                 sc.decode(DEC_DCI, a, e, list_size, int(sc.rng.integers(0, 4)), snr_db=4.0)
@@ -1332,7 +1366,7 @@ def scenario_sr5(sc):
     code = gwparams.code_params(DEC_UCI, a, e)
     if not code["segmented"]:
         raise RuntimeError("A=400, E=1200 is not segmented")
-    cycles = decoder.decode_cycles(DEC_UCI, a, e, sc.shortcuts)
+    cycles = decoder.decode_cycles(DEC_UCI, a, e, sc.shortcuts, fork=sc.fork)
     slack = ADMIT_LATENCY + min_decode_cycles(code["n_log2"]) + 400
     if slack >= cycles:
         raise RuntimeError("segment decode too short for the joint rejection case")
@@ -1633,7 +1667,7 @@ def noise_llrs(sc, e, amplitude=20.0):
 
 def expect_model(sc, job_type, llrs, a, e, list_size, rntis, status, rnti_idx=None):
     from gwmodel import decoder
-    result = decoder.decode(job_type, llrs, a, e, list_size, list(rntis), shortcuts=sc.shortcuts)
+    result = decoder.decode(job_type, llrs, a, e, list_size, list(rntis), shortcuts=sc.shortcuts, fork=sc.fork)
     if int(result["status"]) != status:
         return False
     if rnti_idx is not None and int(result["rnti_idx"]) != rnti_idx:
@@ -1672,7 +1706,7 @@ def scenario_cover_crc_rnti(sc):
     else:
         sc.comment("every path fails CRC: pure noise on CRC-11, CRC-6 and a segmented code")
         for a, e in ((100, 400), (40, 1000), (15, 120), (500, 2000)):
-            for list_size in (1, 8):
+            for list_size in (1, 8) if sc.list_max < 16 else (1, 8, 13, 16):
                 for _ in range(50):
                     llrs = noise_llrs(sc, e)
                     if expect_model(sc, DEC_UCI, llrs, a, e, list_size, (), ST_CRC_FAIL):
@@ -1798,7 +1832,7 @@ def scenario_cover_pool(sc):
     sc.comment("ring 0 takes its two entries and the eight shared ones, rings 1 to 3 their two each")
     for ring, count in ((0, 10), (1, 2), (2, 2), (3, 2)):
         for _ in range(count):
-            sc.decode(job_type, a, e, int(sc.rng.integers(1, 9)), ring, llrs=llrs, tag=tag, gen=1, in_addr=buffer,
+            sc.decode(job_type, a, e, sc.random_list(), ring, llrs=llrs, tag=tag, gen=1, in_addr=buffer,
                       rntis=rntis)
     sc.poll(REG_POOL, 16, 0x1F)
     sc.rd(REG_STATUS, 16 << 8, 0x1F00)
@@ -2234,7 +2268,7 @@ def switch_job(sc, alternatives):
     """One job of the enable-switch traffic: any decode type, segmented UCI or an encode."""
     pick = sc.rng.random()
     ring = int(sc.rng.integers(0, 4))
-    list_size = int(sc.rng.integers(1, 9))
+    list_size = sc.random_list()
     if pick < 0.1:
         return random_encode(sc, ring=ring)
     if sc.build == "handset":
@@ -2323,7 +2357,7 @@ def scenario_spc_features(sc):
         sizes, job_type = range(5, 11), DEC_UCI
     sc.comment("every N with an SPC shortcut, L = 1 to 8")
     for n_log2 in sizes:
-        for list_size in range(1, 9):
+        for list_size in range(1, sc.list_max + 1):
             jt, a, e = spc_decode_code(sc, n_log2)
             spc_decode(sc, jt, a, e, list_size, list_size % 4)
     if sc.build == "handset":
@@ -2333,7 +2367,7 @@ def scenario_spc_features(sc):
             spc_decode(sc, DEC_DCI, a, e, list_size, 1)
     else:
         sc.comment("parity-check payloads with SPC shortcuts after the last PC bit")
-        for list_size in range(1, 9):
+        for list_size in range(1, sc.list_max + 1):
             a, e = spc_code(sc, DEC_UCI, int(sc.rng.integers(7, 9)), (12, 19), (70, 250))
             spc_decode(sc, DEC_UCI, a, e, list_size, 0, snr_db=float(sc.rng.choice([1.0, 3.0, 6.0])))
         sc.comment("SPC-form nodes before the last PC bit, walked, and after it, taken as shortcuts")
@@ -2411,8 +2445,8 @@ def scenario_spc_deadline(sc):
     for job_type, a, e, list_size in cases:
         rntis = (0x4321,) if job_type == DEC_DCI else ()
         _, llrs = sc.noisy_job(job_type, a, e, 6.0, rnti=rntis[0] if rntis else 0)
-        on = decoder.decode_cycles(job_type, a, e, SPC_ON)
-        off = decoder.decode_cycles(job_type, a, e, spc_off)
+        on = decoder.decode_cycles(job_type, a, e, SPC_ON, fork=sc.fork)
+        off = decoder.decode_cycles(job_type, a, e, spc_off, fork=sc.fork)
         if off - on <= 2 * jitter or not spc_sizes(job_type, a, e):
             raise RuntimeError(f"type {job_type} A={a} E={e}: SPC saves too few cycles")
         in_addr = sc.alloc(max(e, 16))
@@ -2464,12 +2498,12 @@ def spc_traffic(sc, tag, count):
     job_type, a = (DEC_PBCH, 32) if sc.build == "handset" else (DEC_UCI, 100)
     _, llrs = sc.noisy_job(job_type, a, length)
     gen = sc.generation.get(tag, 0) + 1
-    sc.decode(job_type, a, length, 8, 0, llrs=llrs, tag=tag, gen=gen, in_addr=buffer)
+    sc.decode(job_type, a, length, sc.list_max, 0, llrs=llrs, tag=tag, gen=gen, in_addr=buffer)
     sc.stream(sc.next_job, tag, llrs, gap=30)
     for _ in range(count):
         long_decode(sc, ring=int(sc.rng.integers(0, 4)))
         jt, a, e = spc_decode_code(sc, int(sc.rng.integers(6, 10)))
-        spc_decode(sc, jt, a, e, int(sc.rng.integers(1, 9)), int(sc.rng.integers(0, 4)))
+        spc_decode(sc, jt, a, e, sc.random_list(), int(sc.rng.integers(0, 4)))
     random_encode(sc)
 
 
@@ -2562,12 +2596,85 @@ def scenario_spc_random(sc):
         job_type, a = (DEC_PBCH, 32) if sc.build == "handset" else (DEC_UCI, int(sc.rng.integers(20, 300)))
         _, llrs = sc.noisy_job(job_type, a, length, float(sc.rng.choice([1.0, 4.0])))
         gen = sc.generation.get(tag, 0) + 1
-        sc.decode(job_type, a, length, int(sc.rng.integers(1, 9)), int(sc.rng.integers(0, 4)), llrs=llrs, tag=tag,
+        sc.decode(job_type, a, length, sc.random_list(), int(sc.rng.integers(0, 4)), llrs=llrs, tag=tag,
                   gen=gen, in_addr=buffer)
         sc.stream(sc.next_job, tag, llrs, gap=int(sc.rng.integers(0, 40)))
         sc.emit("swait", 400000)
         if round_index % 2:
             sc.done()
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# List sizes and the list field
+# ----------------------------------------------------------------------------
+
+def scenario_list_sweep(sc):
+    sc.start()
+    sc.setup()
+    sizes = list(range(6, 10)) if sc.build == "handset" else list(range(5, 11))
+    for list_size in range(1, sc.list_max + 1):
+        sc.comment(f"L = {list_size}")
+        for step in range(2):
+            random_decode(sc, n_log2=sizes[(2 * list_size + step) % len(sizes)], list_size=list_size)
+    sc.finish()
+
+
+def list_field_decode(sc, field, ring, **extra):
+    """Decode with a given list field, checked against the model or expected INVALID."""
+    handset = sc.build == "handset"
+    job_type = DEC_DCI if handset else DEC_UCI
+    list_size = list_of_field(field, sc.list_max)
+    if gwparams.fields_ok(job_type, 40, 200, list_size or field, 1, sc.build) != bool(list_size):
+        raise RuntimeError(f"model and list field rule disagree on field {field} in the {sc.build} build")
+    if not list_size:
+        rntis = (0x5A5A,) if handset else ()
+        return sc.decode(job_type, 40, 200, field, ring, rntis=rntis, status=ST_INVALID, **extra)
+    n_log2 = int(sc.rng.integers(6, 10)) if handset else int(sc.rng.integers(5, 11))
+    a, e = dci_code(sc, n_log2) if handset else uci_code(sc, n_log2)
+    rntis = (int(sc.rng.integers(1, 0xFFF0)),) if handset else ()
+    _, llrs = sc.noisy_job(job_type, a, e, float(sc.rng.choice([2.0, 4.0, 8.0])), rnti=rntis[0] if rntis else 0)
+    return sc.decode(job_type, a, e, list_size, ring, llrs=llrs, rntis=rntis, **extra)
+
+
+def scenario_list_field(sc):
+    handset = sc.build == "handset"
+    sc.start()
+    sc.setup()
+    sc.comment("BUILD: build number, list size limit (0 stands for 16), release")
+    sc.rd(REG_BUILD, sc.cfg["id"], 0xF)
+    sc.rd(REG_BUILD, (sc.list_max & 0xF) << 16, 0xF << 16)
+    sc.rd(REG_BUILD, RELEASE << 28, 0xF << 28)
+    sc.rd(REG_BUILD, build_value(sc))
+
+    sc.comment("list field 0, then 9 to 15")
+    for field in (0, *range(9, 16)):
+        list_field_decode(sc, field, int(sc.rng.integers(0, 4)))
+    sc.done()
+    sc.comment("list fields 1 to 8 after them")
+    for field in range(1, 9):
+        list_field_decode(sc, field, int(sc.rng.integers(0, 4)))
+    sc.done()
+
+    sc.comment("release 1.1 descriptors with tag_en set (word 0 bit 8)")
+    job_type, a, e = (DEC_DCI, 60, 432) if handset else (DEC_UCI, 60, 432)
+    rntis = (0x3C3C,) if handset else ()
+    tag = 6
+    buffer = sc.arm(tag, e)
+    fields = [1, 2, 5, 8] + ([0, 9, 15] if sc.list_max >= 16 else [0, 9])
+    for segment, field in enumerate(fields, start=1):
+        list_size = list_of_field(field, sc.list_max)
+        _, llrs = sc.noisy_job(job_type, a, e, 4.0, rnti=rntis[0] if rntis else 0)
+        gen = sc.stream(segment, tag, llrs)
+        sc.emit("swait", 50000)
+        sc.poll(tag_reg(tag, TAG_STATE), 0x100 | (gen & 0xFF), 0x3FF)
+        if list_size:
+            sc.decode(job_type, a, e, list_size, segment % 4, llrs=llrs, tag=tag, gen=gen, in_addr=buffer,
+                      rntis=rntis)
+        else:
+            sc.decode(job_type, a, e, field, segment % 4, tag=tag, gen=gen, in_addr=buffer, rntis=rntis,
+                      status=ST_INVALID)
+        sc.done()
     sc.finish()
 
 
@@ -2627,6 +2734,8 @@ SCENARIOS = {
     "spc_reset":             scenario_spc_reset,
     "spc_random":            scenario_spc_random,
     "reset_clock_stopped":   scenario_reset_clock_stopped,
+    "list_sweep":            scenario_list_sweep,
+    "list_field":            scenario_list_field,
 }
 
 
@@ -2636,10 +2745,13 @@ def main():
     parser.add_argument("--build", choices=sorted(BUILDS), default="handset")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--spc", action="store_true")
+    parser.add_argument("--list", type=int, default=None, help="list size of the jobs that take one")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
-    sc = Scenario(opts.build, opts.seed, opts.spc)
+    if opts.list is not None and not 1 <= opts.list <= gwparams.BUILDS[opts.build]["list_max"]:
+        parser.error(f"list size {opts.list} is outside the {opts.build} build")
+    sc = Scenario(opts.build, opts.seed, opts.spc, opts.list)
     SCENARIOS[opts.scenario](sc)
     out = pathlib.Path(opts.out)
     out.mkdir(parents=True, exist_ok=True)

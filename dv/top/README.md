@@ -66,6 +66,15 @@ model's DCI and PBCH encoder against py3gpp wherever py3gpp applies (N =
 512 with repetition). py3gpp has no UCI channel interleaver, PC bits,
 puncturing or shortening, so UCI codewords come from the model alone.
 
+The build is given with `--build` (`handset`, `smallcell` or `l16`). The
+generator takes the build's list size limit and fork cost from the model's
+build table, and it passes the fork cost to every model decode, so the
+expected decode cycles and finish predictions are those of the build. Random
+list sizes are drawn from 1 to the limit. A descriptor carries L in its
+4-bit list field as L mod 16, so L = 16 is written as 0. `--list` gives one
+list size to the jobs of `uci`, `n1024` and `deadline_unreachable` that would
+otherwise draw or fix theirs.
+
 A scenario file is a sequence of whitespace-separated tokens, read with
 `$fscanf`. Every command is a keyword followed by hexadecimal numbers. A
 `#` token makes the rest of its line a comment. The commands are listed in
@@ -152,7 +161,7 @@ following table.
 
 | Test | Build | Scenario |
 |---|---|---|
-| `top_registers`, `top_registers_smallcell` | both | ID, BUILD, reset values, SLVERR on unmapped offsets, read-only writes, WSTRB, ERR_REG and the interrupt mask, counters cleared by writes |
+| `top_registers`, `top_registers_smallcell`, `top_registers_l16` | all | ID, BUILD, reset values, SLVERR on unmapped offsets, read-only writes, WSTRB, ERR_REG and the interrupt mask, counters cleared by writes |
 | `top_decode_full`, `top_decode_shortcuts` | handset | DCI at N = 64 to 512 and L = 1 to 8, PBCH, shortcuts off and on, random RNTI lists and SNR |
 | `top_py3gpp_handset`, `top_py3gpp_smallcell` | both | py3gpp codewords decoded by the block, block encoder output against the model |
 | `top_backpressure`, `top_backpressure_smallcell` | both | 40 % gaps on every channel and the register port, stream gaps |
@@ -205,6 +214,15 @@ following table.
 | `top_spc_reset`, `top_spc_reset_smallcell` | both | Reset with SPC decodes in the cores, at once or at a later beat of a memory channel, or at a stream beat. Alternate rounds read ID, or write CTRL (shortcut enables, block disabled) and read it back, in the first cycle after reset. After a read CTRL must be zero and the next jobs run with CTRL bits 1 to 4 clear, after the write with SPC on |
 | `top_reset_clock_stopped`, `top_reset_clock_stopped_smallcell` | both | Six resets in mid-traffic with SPC decodes running, rst_ni pulled low while the clock is stopped: the outputs must fall without a clock edge |
 | `top_spc_random_s11` to `_s13`, `top_spc_random_smallcell_s11` to `_s13` | both | Random traffic with SPC on and the other enables drawn per seed, segmented and PC payloads, encodes, a tag stream, backpressure and register-port gaps |
+| `top_sr_l16_list_field`, `_smallcell`, `_l16` | all | BUILD build number, list size limit (0 for 16) and release. Descriptor list field 0 and 9 to 15 decoded against the model in the L=16 build and rejected with INVALID in the others, fields 1 to 8 decoded in every build. Release 1.1 descriptors with tag_en set (word 0 bit 8) and L = 1, 2, 5 and 8 decoding a streamed tag generation, and fields 0 and 9 (and 15 in the L=16 build) with tag_en. DCI in the handset build, UCI in the others (design review SR-L16-1) |
+| `top_n1024_latency_l16`, `top_n1024_latency_l16_spc` | L=16 | The N = 1,024 rate-1/2 decode at L = 16 and then at L = 8, each within 3,500 cycles, SPC off and on |
+| `top_list_sweep_l16` | L=16 | Every L from 1 to 16 at two code lengths each, N = 32 to 1,024, random SNR and LLR shift |
+| `top_uci_l16` | L=16 | The `top_uci_smallcell` scenario with every job at L = 16 |
+| `top_cover_crc_rnti_l16` | L=16 | Every path failing CRC at L = 1, 8, 13 and 16 |
+| `top_deadline_unreachable_l16` | L=16 | The DEADLINE-at-once scenario at L = 16 |
+| `top_dr4_shared_slverr_l16` | L=16 | The DR-4 scenario with L = 16 core loads and jobs at L = 16, 9 and 2, then 16 and 1 |
+| `top_dr5_reset_midtraffic_l16` | L=16 | The DR-5 scenario with random L from 1 to 16 |
+| `top_invalid_l16` | L=16 | The invalid-field scenario without the list cases, since every list field is legal in the build |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
