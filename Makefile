@@ -2,7 +2,7 @@
 # Makefile : lint, elaboration, tests and sign-off runs
 # ============================================================================
 
-BUILDS      := handset smallcell
+BUILDS      := handset smallcell l16
 PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
