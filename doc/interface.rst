@@ -1383,8 +1383,9 @@ unused do not reach ``gw_core``, the only unit of the layout build.
      - 3
      - 4
      - 3
-     - 3 for LMAX up to 8 and 4 at LMAX = 16. It is C_fork of the cost
-       table (section 3.8) and the length of the fork pipeline.
+     - 3 or 4 for LMAX up to 8, and 4 at LMAX = 16, where the sort of 32
+       candidates needs a fourth pipeline stage. It is C_fork of the cost
+       table (section 3.8).
    * - Selection cost (SELECT_CYCLES)
      - 6
      - 6
@@ -1501,8 +1502,9 @@ outside their ranges stop elaboration with an error, and a one-core
 ``gw_top`` does not elaborate. ``make elab`` elaborates ``gw_top``, or
 ``gw_core`` for the decoder values, with slang at the ends of every range
 above and just outside them (``scripts/corners.py``), and lints the
-``gw_core`` corners with Verilator. Just outside the list size range it
-elaborates LMAX = 3, LMAX = 32 and LMAX = 16 with a fork period of 3. The
+``gw_core`` corners with Verilator. Just outside the list size and fork
+period ranges it elaborates LMAX = 3, LMAX = 32, LMAX = 16 with a fork
+period of 3, and fork periods of 2 and 5. The
 FIFO depths are elaborated in their own units. Only the four builds are
 simulated, so the other values of each range are checked by elaboration
 alone.
