@@ -269,14 +269,13 @@ table.
        LMAX may be 1, 2, 4, 8 or 16, with a 4-bit slot index at 16, and the
        refused corner moves to LMAX = 32 (interface specification,
        sections 4.3, 5.1 and 10).
-     - host_regs_rings_arb_l16 and the host unit tests of the other
-       builds (list field decode); top_l16_list_field (list 0 decoded at
-       L = 16, 9 to 15 accepted), top_list_field and
-       top_list_field_smallcell (0 and 9 to 15 rejected with INVALID, a
-       release 1.1 descriptor with tag_en set decoded unchanged);
-       top_registers, top_registers_smallcell and top_registers_l16
-       (BUILD); ``make elab`` corners lmax_16_core, lmax_32 and
-       lmax_16_fork_3
+     - top_sr_l16_list_field, top_sr_l16_list_field_smallcell and
+       top_sr_l16_list_field_l16 (BUILD read in each build, list field 0
+       decoded at L = 16 in the L=16 build and rejected with INVALID in
+       the others, 9 to 15 likewise, 1 to 8 decoded in every build,
+       descriptors with tag_en set decoded against the model);
+       top_registers_l16; host_regs_rings_arb_l16; ``make elab`` corners
+       lmax_16_core, lmax_32 and lmax_16_fork_3
    * - SR-L16-2
      - high
      - A cheaper sorter that merges on the assumption that the survivors,
@@ -293,8 +292,9 @@ table.
      - path_sort_l16, path_sort_l16_list9, path_sort_l16_list15,
        path_sort_l16_list16 and path_sort_l16_model (random keys, equal
        metrics and infinite slots against the model's sort at L = 9, 15
-       and 16); path_list_l16; the core and top-level decodes of the L=16
-       build, bit for bit against the model
+       and 16); formal_path_sort_random_l16; path_list_l16; the core_l16
+       and scl unit tests of the L=16 build and top_uci_l16, bit for bit
+       against the model
    * - SR-L16-3
      - high
      - The plan set no bound on the fork period at L = 16. Every added
@@ -306,9 +306,9 @@ table.
        8 and 4 in the L=16 build, and elaboration refuses LMAX = 16 with
        any other period. The model gives 2,617 cycles for the N = 1,024
        rate-1/2 UCI decode at a period of 4 (2,522 with SPC).
-     - top_l16_latency and top_l16_latency_l8 (N = 1,024 rate-1/2 at
-       L = 16 and at L = 8 in the L=16 build, at most 3,500 cycles,
-       predicted equal to actual); model_l16; ``make elab`` corner
+     - top_n1024_latency_l16 and top_n1024_latency_l16_spc (N = 1,024
+       rate-1/2 at L = 16 and at L = 8 in the L=16 build, at most 3,500
+       cycles, predicted equal to actual); model_l16; ``make elab`` corner
        lmax_16_fork_3
    * - SR-L16-4
      - medium
@@ -320,9 +320,9 @@ table.
        specification, section 3.8), and BUILD[3:0] identifies the build.
      - construct_l16_all, construct_l16_none, construct_l16_random,
        construct_l16_spc and construct_l16_directed (decode cycle count
-       against the model at a fork period of 4); sched_unit_l16; the
-       top-level tests of the L=16 build at L = 1 to 16 (predicted equal
-       to actual); top_l16_deadline (deadlines next to the limit)
+       against the model at a fork period of 4); sched_unit_l16;
+       top_list_sweep_l16 (decodes at every L from 1 to 16, predicted
+       equal to actual); top_deadline_unreachable_l16
    * - SR-L16-5
      - medium
      - Synthesizing gw_scl, gw_path and gw_select apart does not shrink
