@@ -46,9 +46,10 @@ to the operation in flight. The root
 F issues its first read in the start cycle and resets its pointers from
 count 1 on, so at count 1 of an operation at node 1 the lemma on the
 pointers of the stage being written holds only while that stage is complete
-or pending. `prove` reads the handset build (N up to 512) and `prove_small`
-the small-cell build (N up to 1,024). Only `page_ptr_live` is asserted
-there, because the read properties also depend on the walk order.
+or pending. `prove` reads the handset build (N up to 512), `prove_small`
+the small-cell build (N up to 1,024) and `prove_l16` the L=16 build (16
+slots, N up to 1,024, a fork of four cycles). Only `page_ptr_live` is
+asserted there, because the read properties also depend on the walk order.
 
 In the `reads` and `cover` tasks the harness walks a code tree depth first
 instead. At every node it chooses freely between a split (F, the left child,
@@ -89,6 +90,8 @@ against 14 s and 42 s with bitwuzla.
 | `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | 13 s |
 | `gw_scl reads`       | L = 8, handset, depth-first walk             | smtbmc bitwuzla | k-induction, depth 4 | 15 s |
 | `gw_scl reads_small` | L = 8, small-cell, depth-first walk          | smtbmc bitwuzla | k-induction, depth 4 | 19 s |
+| `gw_scl prove_l16`   | L = 16, any legal operation order            | smtbmc bitwuzla | k-induction, depth 4 | 32 s |
+| `gw_scl reads_l16`   | L = 16, depth-first walk                     | smtbmc bitwuzla | k-induction, depth 4 | 41 s |
 | `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices    | cover, depth 16      | 30 s |
 
 Both the pointer and the read properties hold without bound. The read
