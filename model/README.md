@@ -355,7 +355,7 @@ pilot run at 1.3 to 2.1 dB (N = 512) and 1.2 to 1.8 dB (N = 1024).
 
 `make bler BLER_SPC=1` runs the same sweep with the SPC shortcut on in the
 `fixed` and `float` decoders (`--spc`) and writes `spc/` below the folder
-of its list size. At L = 8 it has not been run.
+of its list size. It has been run at L = 16 only.
 
 For every `fixed` point the sweep also counts the frames in which a live
 path metric was clipped at 2^12 - 1, the clip events and the largest
@@ -425,6 +425,14 @@ crossing lies between two points with at least 100 errors.
 |------|--------------|--------------|--------------|---------------------------------|----------------|
 | 512  | 1.820        | 1.812        | 1.786        | 0.008 dB                        | 0.034 dB       |
 | 1024 | 1.587        | 1.580        | 1.542        | 0.006 dB                        | 0.044 dB       |
+
+With the SPC shortcut on in `fixed` and `float` (`make bler BLER_L=16
+BLER_SPC=1 BLER_PROCESSES=2`, 137,800 frames in 891 s of CPU,
+`build/bler/l16/spc/summary.json`) the same points gave at most two frame
+errors more or fewer per decoder and point. The crossings were 1.820 dB
+(`fixed`) and 1.813 dB (`float`) at N = 512 and 1.587 dB and 1.580 dB at
+N = 1024, gaps of 0.007 dB at both lengths, again without a clipped path
+metric.
 
 The fixed-point model meets the 0.25 dB bound at L = 16 as well, and L = 16
 gains about 0.19 dB (N = 512) and 0.14 dB (N = 1024) over L = 8 at 1 %
