@@ -428,8 +428,9 @@ crossing lies between two points with at least 100 errors.
 
 With the SPC shortcut on in `fixed` and `float` (`make bler BLER_L=16
 BLER_SPC=1 BLER_PROCESSES=2`, 137,800 frames in 891 s of CPU,
-`build/bler/l16/spc/summary.json`) the same points gave at most two frame
-errors more or fewer per decoder and point. The crossings were 1.820 dB
+`build/bler/l16/spc/summary.json`) every point ended within 200 frames of
+its count with SPC off and with at most two frame errors more or fewer per
+decoder. The crossings were 1.820 dB
 (`fixed`) and 1.813 dB (`float`) at N = 512 and 1.587 dB and 1.580 dB at
 N = 1024, gaps of 0.007 dB at both lengths, again without a clipped path
 metric.
