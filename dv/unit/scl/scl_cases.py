@@ -140,6 +140,8 @@ class Walk:
         self.events = []
         self.pcs = []
         self.survs = []
+        self.spc_forks = []
+        self.spc_bits = []
         self.metric = [0] + [0] * (LMAX - 1)
         self.infinite = [False] + [True] * (LMAX - 1)
         self.slots = [{"llr": {}, "beta": {}} for _ in range(LMAX)]
@@ -256,7 +258,8 @@ class Walk:
             odd = int(hard.sum()) & 1
             x = hard.copy()
             x[p] ^= odd
-            self.slots[slot]["spc"] = {"mag": mag, "p": p, "flip": odd, "x": x, "charge": odd * int(mag[p])}
+            self.slots[slot]["spc"] = {"mag": mag, "hard": hard, "p": p, "flip": odd, "x": x,
+                                       "charge": odd * int(mag[p])}
         charge = [self.slots[slot]["spc"]["charge"] for slot in range(LMAX)]
         self.event(self.cycle + 3, DEC_RATE0, 0, 1, 1, stage, 0, first, charge, [0] * LMAX)
         self.add_metric(charge)
@@ -270,6 +273,15 @@ class Walk:
                 magp = int(state["mag"][state["p"]])
                 pen1.append(magj - magp if state["flip"] else magj + magp)
             self.event(at, DEC_FORK, 1, int(k == 0), int(k == size - 2), stage, size, first, [0] * LMAX, pen1, 1)
+            # fork view of every slot as a parent: hard_j, j_high, p_low, p_high, x_p
+            views = []
+            for slot in range(LMAX):
+                state = self.slots[slot]["spc"]
+                p = state["p"]
+                j = k if k < p else k + 1
+                views.append((int(state["hard"][j]) << 4) | (int(p <= k) << 3) | (int(p == k) << 2)
+                             | (int(p == k + 1) << 1) | int(state["x"][p]))
+            self.spc_forks.append((at + FORK - 1, views))
             bits = self.fork(at, [0] * LMAX, pen1)
             for slot in range(LMAX):
                 state = self.slots[slot]["spc"]
@@ -278,6 +290,8 @@ class Walk:
                     state["x"][j] ^= 1
                     state["x"][state["p"]] ^= 1
                     state["flip"] ^= 1
+            self.spc_bits.append((at + FORK - 1, [sum(int(bit) << i for i, bit in enumerate(self.slots[slot]["spc"]["x"]))
+                                                  for slot in range(LMAX)]))
         for slot in range(LMAX):
             self.slots[slot]["beta"][v] = self.slots[slot].pop("spc")["x"]
         self.cycle += FORK * (size - 1) + 4
@@ -363,6 +377,10 @@ def write_case(out, index, rng, n, list_size, shortcuts):
     for at, parents, bits in walk.survs:
         mask = sum(bit << s for s, bit in enumerate(bits))
         out.append(f"surv {at} {' '.join(str(p) for p in list(parents) + pad)} {mask:0{mask_digits}x}")
+    for at, views in walk.spc_forks:
+        out.append(f"spcf {at} {' '.join(f'{v:02x}' for v in list(views) + pad)}")
+    for at, codes in walk.spc_bits:
+        out.append(f"spcx {at} {' '.join(f'{v:0{LANES // 4}x}' for v in list(codes) + pad)}")
     out.append(f"done {walk.cycle}")
     out.append("end")
     return walk.cycle

@@ -38,18 +38,20 @@ module tb_scl;
   } expect_surv_t;
 
   class scl_case;
-    int unsigned                  n_log2;
-    int unsigned                  list_size;
-    int unsigned                  slot;
-    int unsigned                  half;
-    int unsigned                  done_at;
-    int unsigned                  map_addr              [$];
-    logic         [SLOT_WR_W-1:0] map_data              [$];
-    int unsigned                  llr_group             [$];
-    logic         [         47:0] llr_data              [$];
-    expect_evt_t                  events                [$];
-    logic         [     LMAX-1:0] pc_bits[int unsigned];
-    expect_surv_t                 survs[int unsigned];
+    int unsigned                             n_log2;
+    int unsigned                             list_size;
+    int unsigned                             slot;
+    int unsigned                             half;
+    int unsigned                             done_at;
+    int unsigned                             map_addr                [$];
+    logic         [SLOT_WR_W-1:0]            map_data                [$];
+    int unsigned                             llr_group               [$];
+    logic         [         47:0]            llr_data                [$];
+    expect_evt_t                             events                  [$];
+    logic         [     LMAX-1:0]            pc_bits[int unsigned];
+    expect_surv_t                            survs[int unsigned];
+    spc_fork_t    [     LMAX-1:0]            spc_forks[int unsigned];
+    logic         [     LMAX-1:0][LANES-1:0] spc_bits[int unsigned];
   endclass
 
   scl_case                         cases         [$];
@@ -229,6 +231,34 @@ module tb_scl;
           item.bits = LMAX'(words[2+FILE_SLOTS].atohex());
           current.survs[at] = item;
         end
+        "spcf": begin
+          spc_fork_t [LMAX-1:0] views;
+          string                words [$];
+          split_words(line, words);
+          if (words.size() < 2 + FILE_SLOTS) begin
+            $display("TEST FAILED: short SPC fork line %s", line);
+            $finish;
+          end
+          for (int slot = 0; slot < LMAX; slot++) begin
+            views[slot] = spc_fork_t'(words[2+slot].atohex());
+          end
+          current.spc_forks[words[1].atoi()] = views;
+        end
+        "spcx": begin
+          logic  [LMAX-1:0][LANES-1:0] codes;
+          string                       words [$];
+          split_words(line, words);
+          if (words.size() < 2 + FILE_SLOTS) begin
+            $display("TEST FAILED: short SPC code line %s", line);
+            $finish;
+          end
+          for (int slot = 0; slot < LMAX; slot++) begin
+            logic [63:0] value;
+            void'($sscanf(words[2+slot], "%h", value));
+            codes[slot] = LANES'(value);
+          end
+          current.spc_bits[words[1].atoi()] = codes;
+        end
         "done": begin
           void'($sscanf(line, "done %d", current.done_at));
         end
@@ -331,6 +361,18 @@ module tb_scl;
         checked++;
       end else if (evt_valid) begin
         $display("ERROR case %0d cycle %0d: unexpected event %p", index, at, evt);
+        errors++;
+      end
+
+      // fork view of every parent slot and the code bits after the map
+      if (item.spc_forks.exists(at) && (spc_fork != item.spc_forks[at])) begin
+        $display("ERROR case %0d cycle %0d: SPC fork view %h, expected %h", index, at, spc_fork,
+                 item.spc_forks[at]);
+        errors++;
+      end
+      if (item.spc_bits.exists(at) && (spc_x != item.spc_bits[at])) begin
+        $display("ERROR case %0d cycle %0d: SPC code bits %h, expected %h", index, at, spc_x,
+                 item.spc_bits[at]);
         errors++;
       end
 
