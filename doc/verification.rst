@@ -31,8 +31,8 @@ The following table lists the test groups and what each one checks.
      - dv/model
      - py3gpp cross-check of the model encoder, encode and decode round
        trips, shortcut equivalence (design review DR-1), the SPC shortcut
-       against the full tree (design review SR-SPC-1 and SR-SPC-2), case
-       generators
+       against the full tree (design review SR-SPC-1 and SR-SPC-2), both
+       at every L from 1 to 16, case generators
    * - Encoder unit
      - dv/unit/enc
      - Coded bits bit for bit against py3gpp (DCI and PBCH at N = 512, and
@@ -42,17 +42,20 @@ The following table lists the test groups and what each one checks.
    * - Core unit
      - dv/unit/core
      - Decisions, metrics, chosen path, payload and decode cycle count
-       against the model, N 32 to NMAX, L 1 to 8, shortcuts off and on,
+       against the model, N 32 to NMAX, L 1 to LMAX, shortcuts off and on,
        the SPC vectors of design review SR-SPC-2 and the DCI code of
        SR-SPC-1 in both walks, a 64-leaf SPC node with its least reliable
        position in either half and on equal magnitudes
    * - Sorter unit
      - dv/unit/path
-     - 16-to-8 selection and the tie rule against a testbench reference
+     - Selection of LMAX survivors from 2 LMAX candidates (16 to 8, and
+       32 to 16 in the L=16 build) and the tie rule against a testbench
+       reference and the model's sort
    * - Construction unit
      - dv/unit/construct
      - Node map, information table, parameters and cycle count against the
-       model for every job type and rate-matching mode
+       model for every job type and rate-matching mode, at the fork period
+       of each build
    * - Recovery unit
      - dv/unit/recovery
      - Recovered groups against the model in every mode, memory errors
@@ -69,6 +72,63 @@ The following table lists the test groups and what each one checks.
      - Every build value elaborates in slang at both ends of its range in
        the interface specification (section 10) and is refused just outside
        it. The ``gw_core`` corners also pass Verilator lint.
+
+Every unit and top-level group that the L=16 build contains also runs in
+that build. The following table lists the tests that were added for it.
+All of them pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``model_l16``
+     - List field rule of every build (design review SR-L16-1), cost
+       table at a fork period of 4, decode time of the rate-1/2 UCI code
+       of N = 1,024 at L = 8 and 16 against 3,500 cycles, selection and
+       gap over 16 slots, batch against single decodes at every L from 1
+       to 16, frames that pass on slots 8 to 15, metric saturation count
+   * - ``path_sort_l16``, ``path_sort_l16_list9``,
+       ``path_sort_l16_list15``, ``path_sort_l16_list16``,
+       ``path_sort_l16_model``
+     - The 32-to-16 sort against a testbench reference and against the
+       model's sort, with random keys, equal metrics and infinite slots at
+       L = 9, 15 and 16 (design review SR-L16-2)
+   * - ``path_list_l16``
+     - Path manager at 16 slots
+   * - ``scl_mixed_l16``, ``scl_full_tree_l16``, ``scl_big_nodes_l16``
+     - gw_scl events, penalties, walk end and busy cycle by cycle against
+       the case generator, L 1 to 16, with 64-leaf Rate-1 and SPC nodes of
+       257 and 256 cycles at L = 9 and 16
+   * - ``core_l16_full_tree``, ``core_l16_shortcuts``,
+       ``core_l16_mixed``, ``core_l16_spc``
+     - 64 random UCI jobs each at every L from 1 to 16, without
+       shortcuts, with the Rate-0, Rate-1 and repetition shortcuts, with
+       random enables and with SPC, bit for bit and finish cycle against
+       the model. Case preparation fails when a set misses a list size.
+   * - ``core_l16_spc_review``, ``core_l16_spc_wide``,
+       ``core_l16_spc_lists``
+     - The SPC vectors of design review SR-SPC-2 at L = 1, 2, 4, 11 and
+       16 in each walk, a 64-leaf SPC node with its least reliable
+       position at either end and in either half and with ties, and SPC
+       decodes at L = 9 to 16
+   * - ``construct_l16_all``, ``construct_l16_none``,
+       ``construct_l16_random``, ``construct_l16_spc``,
+       ``construct_l16_directed``
+     - Node map, tables and decode cycle count against the model at a
+       fork period of 4 (150 cases each, 324 directed cases with the
+       rate-1/2 code of N = 1,024)
+   * - ``sched_unit_l16``
+     - The scheduler scenarios, list fields 0 to 15 with the L on the core
+       job, a release 1.1 word 0 with tag_en, and a segmented job with list
+       field 0 or 12. ``sched_unit_handset`` and ``sched_unit_smallcell``
+       check that fields 0 and 9 to 15 complete with INVALID there.
+   * - ``host_regs_rings_arb_l16``, ``host_regs_header``
+     - Registers, rings and arbiter in the L=16 build with BUILD against a
+       literal per build, and sw/gw_regs.h against gw_pkg and the build
+       packages, its list field macros compiled
+   * - ``result_writer_l16``
+     - Result writer in the L=16 configuration
 
 3. Cover points
 ===============
@@ -214,6 +274,13 @@ formal/. The following table summarizes them.
    * - LLR page reads (gw_scl), L = 8
      - Every read in a depth-first walk finds the page it expects
      - k-induction, both builds, with the pointer property assumed
+   * - LLR page pointers (gw_scl), L = 16
+     - As at L = 8, N up to 1,024, any legal order of operations
+     - k-induction at depth 4 (32 s)
+   * - LLR page reads (gw_scl), L = 16
+     - As at L = 8, with the page memory, page register and node
+       ownership properties
+     - k-induction at depth 4 (41 s)
 
 The pool and start queue properties, the watched descriptor included, also
 run as concurrent assertions bound into the scheduler unit testbench
@@ -445,12 +512,20 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The error-rate bound was measured on two codes (DCI at N = 512 and UCI at
   N = 1,024, both with E = N) over BPSK and AWGN, with and without the SPC
   shortcut. Codes with puncturing, shortening or repetition were not
-  measured. Each crossing is known to about 0.03 to 0.05 dB.
+  measured. Each crossing is known to about 0.03 to 0.05 dB. At L = 16
+  (``make bler BLER_L=16``, 137,800 frames, UCI at N = 512 and 1,024) the
+  fixed-point model is 0.008 dB (N = 512) and 0.006 dB (N = 1,024) above
+  floating point at 1 % BLER with SPC off, and 0.007 dB at both with SPC
+  on, which is within the accuracy of the run. No path metric was clipped,
+  and the largest live metric was 391.
 - SPC equivalence with ties: on equal magnitudes the SPC shortcut and the
   full tree can keep different words at the same metric (alpha = (-6, 4, 4,
   8) at L = 1 gives 1100 and 1010, both at metric 4). As for design review
   DR-1, equivalence is claimed for tie-free decodes only, and tie-affected
-  decodes are listed apart.
+  decodes are listed apart. Ties become more frequent with L. With L up to
+  16, ``model_spc`` finds 59 tie-affected random-code decodes (1 differing)
+  and 334 single nodes with ties (25 differing), against 0 mismatches on
+  283 tie-free codes and 2,875 tie-free nodes.
 - The SPC shortcut is off after reset (CTRL bit 4 is 0), so a host must set
   it to get the shorter decode times.
 - The layout (``make pnr``) is of the reduced core (8 lanes, L up to 2, N up
@@ -468,8 +543,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   jobs at L = 2 and no SPC node.
 - Build values are checked over their ranges (interface specification,
   section 10) by elaboration only (``make elab``). Simulation covers the
-  handset, small-cell and layout builds. The 16-lane layout values used
-  before (N up to 256) are elaborated only.
+  handset, small-cell, L=16 and layout builds. The 16-lane layout values
+  used before (N up to 256) are elaborated only, and so is a fork period
+  of 4 with LMAX of 8 or less (corner ``fork_4_core``).
 - gw_top needs exactly two cores, because the scheduler and the result unit
   index by a one-bit core number. The layout build decodes UCI only up to
   N = 128, and gw_core does not reject a larger code.
@@ -525,3 +601,21 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   model that the test runner also builds.
 - The SR-4 test jumps the cycle count by more than 2^31 while the block is
   idle instead of simulating that many cycles.
+- In the L=16 build every information bit costs one cycle more than in
+  the small-cell build, whatever the job's L (interface specification,
+  section 3.8). The rate-1/2 UCI decode of N = 1,024 takes 2,617 cycles
+  (2,522 with SPC) against the 3,500-cycle target. With every shortcut
+  off it takes 4,706 cycles (4,194 in the small-cell build), so in both
+  builds the target holds only with shortcuts enabled (model figures).
+- At 20 dB the largest live path metric reaches 3,968 at L = 8 and at
+  L = 16 alike, without clipping, so the 12-bit metric keeps only a small
+  margin at high SNR.
+- The routed layout is of the reduced layout build, so the 32-to-16 sorter
+  and the 16-slot core are timed before placement only. gw_select alone in
+  the L=16 build (``make synth SYN_TOP=gw_select SYN_BUILD=l16
+  SYNTH_ARGS=-noabc``) has +851.1 ps of register-to-register setup slack
+  (the 16-slot passing-minimum tree), +769.4 ps over all paths, and 30,987
+  cells. It has no unit test of its own and is checked through the core
+  tests, and its fork timing assertions run in simulation only.
+- The SCL unit testbench does not compare the SPC code bits and fork
+  outputs of gw_scl directly. They are checked through the core tests.
