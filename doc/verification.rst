@@ -617,5 +617,3 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   (the 16-slot passing-minimum tree), +769.4 ps over all paths, and 30,987
   cells. It has no unit test of its own and is checked through the core
   tests, and its fork timing assertions run in simulation only.
-- The SCL unit testbench does not compare the SPC code bits and fork
-  outputs of gw_scl directly. They are checked through the core tests.
