@@ -138,10 +138,10 @@ through a per-slot page pointer as in a Rate-1 node. Its four entry cycles
 reduce the m magnitudes of every path in a four-to-one minimum tree per
 cycle, so the parity position p and abs(alpha_p) are registered after the
 third cycle, and the fourth charges the parity flip. Each of the m - 1 forks
-then decides one code bit j other than p. Its middle cycle forms, for every
-slot as a parent, the penalties of the next fork for both bits a child can
-take, so the survivor cycle only selects them and the 3-cycle fork loop is
-not lengthened. The code bits go to the partial sums at the last survivor
+then decides one code bit j other than p. The cycle before its survivor
+map forms, for every slot as a parent, the penalties of the next fork for
+both bits a child can take, so the survivor cycle only selects them and
+the fork loop is not lengthened at either fork period. The code bits go to the partial sums at the last survivor
 map, and the path memory stores x and writes u = x G_m on its way out.
 
 3.2 Slots and pointers
