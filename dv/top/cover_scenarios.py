@@ -179,9 +179,11 @@ def scenario_result_backpressure(sc):
     dec = gs.DEC_DCI if sc.build == "handset" else gs.DEC_UCI
     sc.comment("slow record writes, rejected descriptors queue up between admissions")
     sc.emit("bp", 95, 95, 0, 0, 95)
+    # list field 0 stands for L = 16 in the L=16 build, so A below 12 is rejected there
+    a, list_size = (40, 0) if sc.list_max < 16 else (11, 4)
     for index in range(12):
-        sc.decode(dec, 40, 200, 0, 0, status=gs.ST_INVALID)
-        sc.decode(dec, 40, 200, 0, 2, status=gs.ST_INVALID)
+        sc.decode(dec, a, 200, list_size, 0, status=gs.ST_INVALID)
+        sc.decode(dec, a, 200, list_size, 2, status=gs.ST_INVALID)
         gs.short_decode(sc, ring=1, list_size=sc.random_list())
         gs.short_decode(sc, ring=3, list_size=sc.random_list())
     sc.done()

@@ -223,6 +223,10 @@ following table.
 | `top_dr4_shared_slverr_l16` | L=16 | The DR-4 scenario with L = 16 core loads and jobs at L = 16, 9 and 2, then 16 and 1 |
 | `top_dr5_reset_midtraffic_l16` | L=16 | The DR-5 scenario with random L from 1 to 16 |
 | `top_invalid_l16` | L=16 | The invalid-field scenario without the list cases, since every list field is legal in the build |
+| `top_decode_spc_l16` | L=16 | The `top_decode_spc` decodes at every N from 32 to 1,024 and every L from 1 to 16 |
+| `top_spc_features_l16` | L=16 | The `top_spc_features_smallcell` scenario with L from 1 to 16 |
+| `top_spc_deadline_l16` | L=16 | The `top_spc_deadline` scenario, whose deadlines come from reference jobs timed at fork cost 4 |
+| `top_cover_result_backpressure_l16` | L=16 | The result backpressure scenario, with A = 11 in place of list field 0 for the rejected jobs |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
