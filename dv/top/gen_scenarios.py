@@ -2620,6 +2620,24 @@ def scenario_list_sweep(sc):
     sc.finish()
 
 
+def scenario_list_ties(sc):
+    # a large LLR shift leaves many equal magnitudes, so path metrics tie often
+    sc.start()
+    sc.setup()
+    sizes = list(range(6, 10)) if sc.build == "handset" else list(range(5, 11))
+    for list_size in range(max(1, sc.list_max - 7), sc.list_max + 1):
+        sc.comment(f"L = {list_size}")
+        for n_log2 in sizes:
+            job_type = DEC_DCI if sc.build == "handset" else DEC_UCI
+            a, e = dci_code(sc, n_log2) if sc.build == "handset" else uci_code(sc, n_log2)
+            rntis = (int(sc.rng.integers(1, 0xFFF0)),) if sc.build == "handset" else ()
+            _, llrs = sc.noisy_job(job_type, a, e, float(sc.rng.choice([-1.0, 1.0, 3.0])),
+                                   rnti=rntis[0] if rntis else 0)
+            sc.decode(job_type, a, e, list_size, int(sc.rng.integers(0, 4)), llrs=llrs, rntis=rntis,
+                      shift=int(sc.rng.integers(3, 8)))
+    sc.finish()
+
+
 def list_field_decode(sc, field, ring, **extra):
     """Decode with a given list field, checked against the model or expected INVALID."""
     handset = sc.build == "handset"
@@ -2735,6 +2753,7 @@ SCENARIOS = {
     "spc_random":            scenario_spc_random,
     "reset_clock_stopped":   scenario_reset_clock_stopped,
     "list_sweep":            scenario_list_sweep,
+    "list_ties":             scenario_list_ties,
     "list_field":            scenario_list_field,
 }
 
