@@ -2674,6 +2674,16 @@ def scenario_list_field(sc):
         list_field_decode(sc, field, int(sc.rng.integers(0, 4)))
     sc.done()
 
+    sc.comment("encode jobs ignore the list field")
+    for field in (0, 3, 9, 15):
+        def set_field(words, field=field):
+            words[0] |= field << 4
+        if handset:
+            sc.encode(ENC_UCI, 100, 600, field % 4, before_post=set_field)
+        else:
+            sc.encode(ENC_DCI, 60, 432, field % 4, rnti=int(sc.rng.integers(1, 0xFFFF)), before_post=set_field)
+    sc.done()
+
     sc.comment("release 1.1 descriptors with tag_en set (word 0 bit 8)")
     job_type, a, e = (DEC_DCI, 60, 432) if handset else (DEC_UCI, 60, 432)
     rntis = (0x3C3C,) if handset else ()

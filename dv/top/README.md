@@ -214,7 +214,7 @@ following table.
 | `top_spc_reset`, `top_spc_reset_smallcell` | both | Reset with SPC decodes in the cores, at once or at a later beat of a memory channel, or at a stream beat. Alternate rounds read ID, or write CTRL (shortcut enables, block disabled) and read it back, in the first cycle after reset. After a read CTRL must be zero and the next jobs run with CTRL bits 1 to 4 clear, after the write with SPC on |
 | `top_reset_clock_stopped`, `top_reset_clock_stopped_smallcell` | both | Six resets in mid-traffic with SPC decodes running, rst_ni pulled low while the clock is stopped: the outputs must fall without a clock edge |
 | `top_spc_random_s11` to `_s13`, `top_spc_random_smallcell_s11` to `_s13` | both | Random traffic with SPC on and the other enables drawn per seed, segmented and PC payloads, encodes, a tag stream, backpressure and register-port gaps |
-| `top_sr_l16_list_field`, `_smallcell`, `_l16` | all | BUILD build number, list size limit (0 for 16) and release. Descriptor list field 0 and 9 to 15 decoded against the model in the L=16 build and rejected with INVALID in the others, fields 1 to 8 decoded in every build. Release 1.1 descriptors with tag_en set (word 0 bit 8) and L = 1, 2, 5 and 8 decoding a streamed tag generation, and fields 0 and 9 (and 15 in the L=16 build) with tag_en. DCI in the handset build, UCI in the others (design review SR-L16-1) |
+| `top_sr_l16_list_field`, `_smallcell`, `_l16` | all | BUILD build number, list size limit (0 for 16) and release. Descriptor list field 0 and 9 to 15 decoded against the model in the L=16 build and rejected with INVALID in the others, fields 1 to 8 decoded in every build. Encode jobs with list fields 0, 3, 9 and 15, accepted in every build. Release 1.1 descriptors with tag_en set (word 0 bit 8) and L = 1, 2, 5 and 8 decoding a streamed tag generation, and fields 0 and 9 (and 15 in the L=16 build) with tag_en. DCI in the handset build, UCI in the others (design review SR-L16-1) |
 | `top_n1024_latency_l16`, `top_n1024_latency_l16_spc` | L=16 | The N = 1,024 rate-1/2 decode at L = 16 and then at L = 8, each within 3,500 cycles, SPC off and on |
 | `top_list_sweep_l16` | L=16 | Every L from 1 to 16 at two code lengths each, N = 32 to 1,024, random SNR and LLR shift |
 | `top_list_ties`, `_smallcell`, `_l16` | all | The top eight list sizes of the build (L = 1 to 8, or 9 to 16) at every decode N, SNR -1 to 3 dB and an LLR shift of 3 to 7, which leaves many equal magnitudes and so many tied path metrics |
