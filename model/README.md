@@ -355,7 +355,7 @@ pilot run at 1.3 to 2.1 dB (N = 512) and 1.2 to 1.8 dB (N = 1024).
 
 `make bler BLER_SPC=1` runs the same sweep with the SPC shortcut on in the
 `fixed` and `float` decoders (`--spc`) and writes `spc/` below the folder
-of its list size. It has been run at L = 16 only.
+of its list size.
 
 For every `fixed` point the sweep also counts the frames in which a live
 path metric was clipped at 2^12 - 1, the clip events and the largest
@@ -393,6 +393,11 @@ crossing lies between two points with at least 100 errors.
 | 1024 | 1.724        | 1.723        | 1.701        | 0.002 dB                        | 0.023 dB       |
 
 The fixed-point model therefore meets the 0.25 dB bound at both lengths.
+With the SPC shortcut on in `fixed` and `float` (`make bler BLER_SPC=1
+BLER_PROCESSES=2`, 88,200 frames in 300 s of CPU,
+`build/bler/spc/summary.json`) the crossings were 2.009 dB (`fixed`) and
+2.026 dB (`float`) at N = 512, a gap of -0.017 dB, and 1.723 dB and
+1.722 dB at N = 1024, a gap of 0.001 dB, without a clipped path metric.
 A negative gap means that the fixed point reached 1 % at a lower Eb/N0 than
 the reference on these frames. With about 100 errors per point, the BLER of each point is known to about
 plus or minus 20 % (two standard deviations), which moves a single crossing
