@@ -297,7 +297,8 @@ table.
        and 16); formal_path_sort_random_l16; path_list_l16;
        core_l16_full_tree, core_l16_shortcuts, core_l16_mixed,
        core_l16_spc and the other core_l16 tests (every L from 1 to 16),
-       scl_mixed_l16 and top_uci_l16, bit for bit against the model
+       scl_mixed_l16, top_uci_l16 and top_list_ties_l16 (many tied
+       metrics at L = 9 to 16), bit for bit against the model
    * - SR-L16-3
      - high
      - The plan set no bound on the fork period at L = 16. Every added
@@ -324,8 +325,10 @@ table.
      - construct_l16_all, construct_l16_none, construct_l16_random,
        construct_l16_spc and construct_l16_directed (decode cycle count
        against the model at a fork period of 4); sched_unit_l16;
-       top_list_sweep_l16 (decodes at every L from 1 to 16, predicted
-       equal to actual); top_deadline_unreachable_l16
+       top_list_sweep_l16 and top_decode_spc_l16 (decodes at every L
+       from 1 to 16, predicted equal to actual); top_spc_deadline_l16
+       (deadlines from reference jobs timed at a fork period of 4, next to
+       the admission limit); top_deadline_unreachable_l16
    * - SR-L16-5
      - medium
      - Synthesizing gw_scl, gw_path and gw_select apart does not shrink
