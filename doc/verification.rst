@@ -75,7 +75,6 @@ The following table lists the test groups and what each one checks.
 
 Every unit and top-level group that the L=16 build contains also runs in
 that build. The following table lists the tests that were added for it.
-All of them pass.
 
 .. list-table::
    :header-rows: 1
@@ -129,6 +128,26 @@ All of them pass.
        packages, its list field macros compiled
    * - ``result_writer_l16``
      - Result writer in the L=16 configuration
+   * - ``top_sr_l16_list_field`` (all three builds),
+       ``top_registers_l16``
+     - BUILD in each build, list fields 0 to 15 decoded against the model
+       or rejected with INVALID, encode jobs with any list field, release
+       1.1 descriptors with tag_en set
+   * - ``top_n1024_latency_l16``, ``top_n1024_latency_l16_spc``
+     - The rate-1/2 decode of N = 1,024 at L = 16 and then at L = 8,
+       each within 3,500 cycles, SPC off and on
+   * - ``top_list_sweep_l16``, ``top_decode_spc_l16``, ``top_uci_l16``,
+       ``top_list_ties_l16``
+     - Decodes at every L from 1 to 16 and N from 32 to 1,024, and at
+       L = 9 to 16 with many tied metrics (``top_list_ties`` and
+       ``top_list_ties_smallcell`` do the same at L = 1 to 8)
+   * - ``top_spc_deadline_l16``, ``top_deadline_unreachable_l16``
+     - Deadlines taken from reference jobs timed at a fork period of 4,
+       and jobs rejected with DEADLINE at once
+   * - ``top_cover_crc_rnti_l16``, ``top_dr4_shared_slverr_l16``,
+       ``top_dr5_reset_midtraffic_l16``, ``top_invalid_l16``,
+       ``top_spc_features_l16``, ``top_cover_result_backpressure_l16``
+     - Scenarios of the small-cell build with L up to 16
 
 3. Cover points
 ===============
