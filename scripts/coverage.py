@@ -49,14 +49,24 @@ N_ALL = ["n_32", "n_64", "n_128", "n_256", "n_512", "n_1024"]
 PC_ALL = ["uci_segmented", "pc_with_row_weight", "pc_without_row_weight"]
 SPC_ALL = ["spc_list_1", "spc_list_2", "spc_list_3_4", "spc_list_5_8", "spc_entry_flip", "spc_fork_flip",
            "spc_fork_minus"]
+LIST_16 = [f"list_{size}" for size in range(9, 17)]
+TIE_16 = ["tie_on_metric_l16", "tie_decided_by_parent_l16", "tie_decided_by_bit_l16"]
+INF_16 = ["inf_kept_l16", "inf_dropped_l16", "inf_none_l16", "inf_metric_not_above_l16", "list_9_15_l16"]
+
+# A place is the test name prefixes that count for it, and the build they
+# must run in when the place names one.
 PLACES = {
-    "recovery": ("recovery_",),
-    "construction": ("construct_",),
-    "encoder": ("enc_",),
-    "core": ("core_", "scl_"),
-    "core (small-cell)": ("core_smallcell", "scl_"),
-    "sorter": ("path_", "formal_path_sort"),
-    "top level": ("top_",),
+    "recovery": (("recovery_",), None),
+    "construction": (("construct_",), None),
+    "encoder": (("enc_",), None),
+    "core": (("core_", "scl_"), None),
+    "core (small-cell)": (("core_smallcell", "scl_"), None),
+    "sorter": (("path_", "formal_path_sort"), None),
+    "top level": (("top_",), None),
+    "core (L=16)": (("core_", "scl_"), ("l16",)),
+    "sorter (L=16)": (("path_", "formal_path_sort"), ("l16",)),
+    "top level (L=16)": (("top_",), ("l16",)),
+    "top level (LMAX 8)": (("top_",), ("handset", "smallcell")),
 }
 PLAN = [
     ("Every rate-matching mode, E next to the puncture/shorten boundary, E above N", [
@@ -117,6 +127,27 @@ PLAN = [
         ("top level", "gw_cover_top", ["reset_in_read_burst", "reset_in_write_burst",
                                        "reset_in_stream_segment"]),
     ]),
+    ("L = 9 to 16 in the L=16 build", [
+        ("core (L=16)", "gw_cover_core", LIST_16),
+        ("top level (L=16)", "gw_cover_core", LIST_16),
+    ]),
+    ("List field 0 in the builds of LMAX 8, and read as L = 16 in the L=16 build", [
+        ("top level (LMAX 8)", "gw_cover_sched", ["list_field_0"]),
+        ("top level (L=16)", "gw_cover_sched", ["list_field_0", "list_field_0_as_16"]),
+    ]),
+    ("SPC shortcut with list sizes 9 to 16", [
+        ("core (L=16)", "gw_cover_path", ["spc_list_9_16"]),
+        ("top level (L=16)", "gw_cover_path", ["spc_list_9_16"]),
+    ]),
+    ("L = 16 sorter ties on metric, on parent slot and on bit among 32 candidates", [
+        ("sorter (L=16)", "gw_cover_sort", TIE_16),
+        ("core (L=16)", "gw_cover_sort", TIE_16),
+    ]),
+    ("32-to-16 sort with infinite candidates kept, dropped and absent, an infinite candidate not above a "
+     "finite one, and list sizes 9 to 15", [
+        ("sorter (L=16)", "gw_cover_sort", INF_16),
+        ("core (L=16)", "gw_cover_sort", INF_16),
+    ]),
 ]
 
 
@@ -156,11 +187,25 @@ def local_paths(text):
     return text.replace("build/cases/", "build/coverage/cases/")
 
 
-def newest_source():
-    # an image is built again when any source or file list changed
-    paths = [*ROOT.glob("rtl/**/*"), *ROOT.glob("dv/**/*")]
-    return max(path.stat().st_mtime for path in paths if path.is_file() and path.suffix in
-               (".sv", ".svh", ".v", ".f", ".vlt"))
+def image_current(mdir, top):
+    """True when the image is newer than every input Verilator read for it.
+
+    The dependency file lists the sources, include files and file lists of the
+    image, and the Verilator binary, so an image of another build or testbench
+    is not built again for a change that it does not read."""
+    binary = mdir / f"V{top}"
+    depends = mdir / f"V{top}__ver.d"
+    if not binary.is_file() or not depends.is_file():
+        return False
+    built = binary.stat().st_mtime
+    _, _, inputs = depends.read_text().partition(":")
+    for name in inputs.split():
+        if name == "\\":
+            continue
+        path = pathlib.Path(name) if os.path.isabs(name) else ROOT / name
+        if not path.is_file() or path.stat().st_mtime > built:
+            return False
+    return True
 
 
 def compile_image(key, jobs):
@@ -174,7 +219,7 @@ def compile_image(key, jobs):
     cmd += COVER_FILES
     mdir.mkdir(parents=True, exist_ok=True)
     binary = mdir / f"V{top}"
-    if binary.is_file() and binary.stat().st_mtime > newest_source():
+    if image_current(mdir, top):
         return binary, "", 0.0
     start = time.time()
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
@@ -371,11 +416,12 @@ def load_exclusions():
     return rules
 
 
-def excluded_by(rules, path, kind, line):
+def excluded_by(rules, path, kind, line, tally=True):
     for rule in rules:
         if rule["file"] == path and kind in rule["kinds"]:
             if any(low <= line <= high for low, high in rule["ranges"]):
-                rule[kind] += 1
+                if tally:
+                    rule[kind] += 1
                 return True
     return False
 
@@ -385,11 +431,11 @@ def excluded_by(rules, path, kind, line):
 # ----------------------------------------------------------------------------
 
 
-def code_figures(merged, rules):
+def code_figures(merged, rules, tag="", tally=True):
     """Lines and branches of rtl/ per unit from the lcov data of the merged file."""
     infos = {}
     for kind in ("line", "branch"):
-        infos[kind] = BUILD / f"{kind}.info"
+        infos[kind] = BUILD / f"{kind}{tag}.info"
         tool("--filter-type", kind, "--write-info", infos[kind], merged)
     block_lines, _ = read_info(infos["line"])
     arm_lines, arms = read_info(infos["branch"])
@@ -407,7 +453,7 @@ def code_figures(merged, rules):
         if unit is None:
             continue
         for line, count in counts.items():
-            if excluded_by(rules, path, "line", line):
+            if excluded_by(rules, path, "line", line, tally):
                 continue
             totals[unit]["line"][0] += count > 0
             totals[unit]["line"][1] += 1
@@ -416,7 +462,7 @@ def code_figures(merged, rules):
         if unit is None:
             continue
         for (line, _, _), count in counts.items():
-            if excluded_by(rules, path, "branch", line):
+            if excluded_by(rules, path, "branch", line, tally):
                 continue
             totals[unit]["branch"][0] += count > 0
             totals[unit]["branch"][1] += 1
@@ -500,7 +546,13 @@ def hit_by(tests):
     return shown + (f" and {len(ranked) - 4} more tests" if len(ranked) > 4 else "")
 
 
-def plan_rows(points):
+def counts_at(place, tests, builds):
+    prefixes, wanted = PLACES[place]
+    return {test: count for test, count in tests.items()
+            if test.startswith(prefixes) and (wanted is None or builds.get(test) in wanted)}
+
+
+def plan_rows(points, builds):
     out, hit, total = [], 0, 0
     for title, places in PLAN:
         out.append(title)
@@ -511,7 +563,7 @@ def plan_rows(points):
                 if entry is None:
                     out.append(f"  {'ABSENT':<7} {place:<18} {module + '.' + name:<46} {0:>8}  (in no image that ran)")
                     continue
-                tests = {test: count for test, count in entry["tests"].items() if test.startswith(PLACES[place])}
+                tests = counts_at(place, entry["tests"], builds)
                 if tests:
                     hit += 1
                     out.append(f"  {'hit':<7} {place:<18} {module + '.' + name:<46} {sum(tests.values()):>8}  "
@@ -522,7 +574,27 @@ def plan_rows(points):
     return out, hit, total
 
 
-def write_summary(totals, rules, points, runs, scripts, known_issue, took):
+def build_rows(by_build):
+    """Lines and branches per build and unit, for information only."""
+    out = ["Lines and branches per build", "----------------------------", ""]
+    out.append("A build's figures count only the tests of that build. The goal applies to the")
+    out.append("figures of all builds together.")
+    out.append("")
+    header = f"{'build':<10} {'unit':<10} {'lines':>13} {'':>7}   {'branches':>13} {'':>7}"
+    out.append(header)
+    out.append("-" * len(header))
+    for build, totals in by_build.items():
+        for unit in sorted(totals):
+            cells = []
+            for kind in ("line", "branch"):
+                hit, total = totals[unit][kind]
+                cells.append(f"{f'{hit} / {total}':>13} {percent(hit, total):>7}")
+            out.append(f"{build:<10} {unit:<10} " + "   ".join(cells))
+    out.append("")
+    return out
+
+
+def write_summary(totals, rules, points, runs, scripts, known_issue, took, builds, by_build):
     units = module_units()
     point_totals = collections.defaultdict(lambda: [0, 0])
     for (module, _), entry in points.items():
@@ -568,13 +640,17 @@ def write_summary(totals, rules, points, runs, scripts, known_issue, took):
             unit_hit, unit_total = totals[unit][kind]
             if unit_total and 100.0 * unit_hit / unit_total < GOAL:
                 below.append(f"{unit} {label} {percent(unit_hit, unit_total).strip()}")
-    out.append("Units below the goal: " + (", ".join(below) if below else "none"))
+    # the goal holds for every unit as well as for rtl/ as a whole
+    goal_met &= not below
+    out.append(f"Goal {GOAL:.0f} % of lines and of branches of each unit, units below it: "
+               + (", ".join(below) if below else "none"))
     out.append("")
+    out += build_rows(by_build)
 
     out.append("Cover points of the verification plan")
     out.append("-------------------------------------")
     out.append("")
-    rows, plan_hit, plan_total = plan_rows(points)
+    rows, plan_hit, plan_total = plan_rows(points, builds)
     out += rows
     out.append(f"Plan cover points hit at their place: {plan_hit} of {plan_total}")
     out.append("")
@@ -664,9 +740,16 @@ def main():
     tool("--write", merged, *present)
     tool("--annotate", BUILD / "annotated", "--annotate-min", "1", merged)
     totals = code_figures(merged, rules)
+    builds = {test["name"]: test["build"] for test in tests}
+    by_build = {}
+    for build in sorted({builds[path.stem] for path in present}):
+        merged_build = BUILD / f"merged_{build}.dat"
+        tool("--write", merged_build, *[path for path in present if builds[path.stem] == build])
+        by_build[build] = code_figures(merged_build, rules, f"_{build}", tally=False)
     points = collect_points(present)
     summary, goal_met, plan_met, stale = write_summary(totals, rules, points, runs, scripts, known_issue,
-                                                       None if opts.report else time.time() - began)
+                                                       None if opts.report else time.time() - began, builds,
+                                                       by_build)
     (BUILD / "summary.txt").write_text(summary)
     print(summary)
 

@@ -168,10 +168,22 @@ module gw_cover_core (
             clk_i, rst_ni)
 
   // list sizes
-  `GW_COVER(list_1, start_i && (job_i.list_size == 4'd1), clk_i, rst_ni)
-  `GW_COVER(list_2, start_i && (job_i.list_size == 4'd2), clk_i, rst_ni)
-  `GW_COVER(list_4, start_i && (job_i.list_size == 4'd4), clk_i, rst_ni)
-  `GW_COVER(list_8, start_i && (job_i.list_size == 4'd8), clk_i, rst_ni)
+  `GW_COVER(list_1, start_i && (job_i.list_size == LIST_W'(1)), clk_i, rst_ni)
+  `GW_COVER(list_2, start_i && (job_i.list_size == LIST_W'(2)), clk_i, rst_ni)
+  `GW_COVER(list_4, start_i && (job_i.list_size == LIST_W'(4)), clk_i, rst_ni)
+  `GW_COVER(list_8, start_i && (job_i.list_size == LIST_W'(8)), clk_i, rst_ni)
+
+  // list sizes above 8
+  if (gw_cfg_pkg::LMAX >= 16) begin : g_list_16
+    `GW_COVER(list_9, start_i && (job_i.list_size == LIST_W'(9)), clk_i, rst_ni)
+    `GW_COVER(list_10, start_i && (job_i.list_size == LIST_W'(10)), clk_i, rst_ni)
+    `GW_COVER(list_11, start_i && (job_i.list_size == LIST_W'(11)), clk_i, rst_ni)
+    `GW_COVER(list_12, start_i && (job_i.list_size == LIST_W'(12)), clk_i, rst_ni)
+    `GW_COVER(list_13, start_i && (job_i.list_size == LIST_W'(13)), clk_i, rst_ni)
+    `GW_COVER(list_14, start_i && (job_i.list_size == LIST_W'(14)), clk_i, rst_ni)
+    `GW_COVER(list_15, start_i && (job_i.list_size == LIST_W'(15)), clk_i, rst_ni)
+    `GW_COVER(list_16, start_i && (job_i.list_size == LIST_W'(16)), clk_i, rst_ni)
+  end
 
   // results
   `GW_COVER(all_paths_crc_fail, res_take && (res_o.status == ST_CRC_FAIL), clk_i, rst_ni)
@@ -320,7 +332,7 @@ module gw_cover_path #(
 
   localparam int unsigned PAGE_W = (LMAX > 1) ? $clog2(LMAX) : 1;
 
-  logic [3:0]      list_q;
+  logic [LIST_W-1:0] list_q;
   logic            spc_fork_q;
   logic [LMAX-1:0] flip_q;
   logic [LMAX-1:0] bit_one_q;
@@ -335,14 +347,14 @@ module gw_cover_path #(
   assign spc_first = spc_fork && evt_i.node_first;
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_slot
-    assign live[slot]       = !inf_o[slot] && (4'(slot) < list_q);
+    assign live[slot]       = !inf_o[slot] && (LIST_W'(slot) < list_q);
     assign entry_flip[slot] = live[slot] && (pen0_i[slot] != '0);
   end
 
   // list size, kind of the last fork, and x_p state per slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_q     <= 4'd1;
+      list_q     <= LIST_W'(1);
       spc_fork_q <= 1'b0;
       flip_q     <= '0;
       bit_one_q  <= '0;
@@ -362,10 +374,13 @@ module gw_cover_path #(
   end
 
   // list size classes at the first fork of a node
-  `GW_COVER(spc_list_1, spc_first && (list_q == 4'd1), clk_i, rst_ni)
-  `GW_COVER(spc_list_2, spc_first && (list_q == 4'd2), clk_i, rst_ni)
-  `GW_COVER(spc_list_3_4, spc_first && (list_q inside {4'd3, 4'd4}), clk_i, rst_ni)
-  `GW_COVER(spc_list_5_8, spc_first && (list_q inside {[4'd5 : 4'd8]}), clk_i, rst_ni)
+  `GW_COVER(spc_list_1, spc_first && (list_q == LIST_W'(1)), clk_i, rst_ni)
+  `GW_COVER(spc_list_2, spc_first && (list_q == LIST_W'(2)), clk_i, rst_ni)
+  `GW_COVER(spc_list_3_4, spc_first && (list_q inside {LIST_W'(3), LIST_W'(4)}), clk_i, rst_ni)
+  `GW_COVER(spc_list_5_8, spc_first && (list_q inside {[LIST_W'(5) : LIST_W'(8)]}), clk_i, rst_ni)
+  if (LMAX >= 16) begin : g_spc_list_16
+    `GW_COVER(spc_list_9_16, spc_first && (list_q inside {[LIST_W'(9) : LIST_W'(16)]}), clk_i, rst_ni)
+  end
 
   // x_p flipped at entry, by a fork, and before a fork
   `GW_COVER(spc_entry_flip, spc_entry && (entry_flip != '0), clk_i, rst_ni)
@@ -375,34 +390,43 @@ module gw_cover_path #(
 endmodule
 
 // ----------------------------------------------------------------------------
-// Path sorter ties
+// Path sorter ties and infinite candidates
 // ----------------------------------------------------------------------------
 
 // A tie decides survival when one candidate of an equal-metric pair is kept
 // and the other one is dropped, so the tie rule alone chose between them.
+// Candidates of slots beyond the list size are not live, like infinite ones.
 module gw_cover_sort #(
     parameter int unsigned LMAX = 8
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
     input logic                                   valid_i,
-    input logic [3:0]                             list_size_i,
+    input logic [gw_pkg::LIST_W-1:0]              list_size_i,
     input logic [2*LMAX-1:0]                      cand_inf_i,
     input logic [2*LMAX-1:0][gw_pkg::PM_W-1:0]    cand_pm_i
 );
 
+  import gw_pkg::*;
+
 
   localparam int unsigned CANDS = 2 * LMAX;
 
-  logic [CANDS-1:0]                 live;
+  logic [CANDS-1:0]                  live;
+  logic [CANDS-1:0]                  in_list;
   logic [CANDS-1:0][$clog2(CANDS):0] rank;
-  logic                             tie_metric;
-  logic                             tie_parent;
-  logic                             tie_bit;
+  logic [$clog2(CANDS):0]            live_count;
+  logic                              tie_metric;
+  logic                              tie_parent;
+  logic                              tie_bit;
+  logic                              inf_not_above;
 
   always_comb begin
+    live_count = '0;
     for (int unsigned cand = 0; cand < CANDS; cand++) begin
-      live[cand] = !cand_inf_i[cand] && ((cand >> 1) < 32'(list_size_i));
+      in_list[cand] = (cand >> 1) < 32'(list_size_i);
+      live[cand]    = !cand_inf_i[cand] && in_list[cand];
+      live_count    = live_count + ($clog2(CANDS) + 1)'(live[cand]);
     end
     for (int unsigned cand = 0; cand < CANDS; cand++) begin
       rank[cand] = '0;
@@ -414,9 +438,10 @@ module gw_cover_sort #(
       end
     end
 
-    tie_metric = 1'b0;
-    tie_parent = 1'b0;
-    tie_bit    = 1'b0;
+    tie_metric    = 1'b0;
+    tie_parent    = 1'b0;
+    tie_bit       = 1'b0;
+    inf_not_above = 1'b0;
     for (int unsigned first = 0; first < CANDS; first++) begin
       for (int unsigned second = first + 1; second < CANDS; second++) begin
         if (live[first] && live[second] && (cand_pm_i[first] == cand_pm_i[second])) begin
@@ -428,11 +453,43 @@ module gw_cover_sort #(
         end
       end
     end
+
+    // an infinite candidate of the list whose metric does not exceed a live one
+    for (int unsigned cand = 0; cand < CANDS; cand++) begin
+      for (int unsigned other = 0; other < CANDS; other++) begin
+        if (in_list[cand] && cand_inf_i[cand] && live[other] && (cand_pm_i[cand] <= cand_pm_i[other])) begin
+          inf_not_above = 1'b1;
+        end
+      end
+    end
   end
 
   `GW_COVER(tie_on_metric, valid_i && tie_metric, clk_i, rst_ni)
   `GW_COVER(tie_decided_by_parent, valid_i && tie_parent, clk_i, rst_ni)
   `GW_COVER(tie_decided_by_bit, valid_i && tie_bit, clk_i, rst_ni)
+
+  // 32-to-16 sort
+  if (LMAX >= 16) begin : g_list_16
+    logic full_list;
+    logic some_inf;
+
+    assign full_list = valid_i && (list_size_i == LIST_W'(16));
+    assign some_inf  = (cand_inf_i != '0);
+
+    // ties among 32 candidates
+    `GW_COVER(tie_on_metric_l16, full_list && tie_metric, clk_i, rst_ni)
+    `GW_COVER(tie_decided_by_parent_l16, full_list && tie_parent, clk_i, rst_ni)
+    `GW_COVER(tie_decided_by_bit_l16, full_list && tie_bit, clk_i, rst_ni)
+
+    // infinite candidates kept, dropped, or none
+    `GW_COVER(inf_kept_l16, full_list && (32'(live_count) < 32'd16), clk_i, rst_ni)
+    `GW_COVER(inf_dropped_l16, full_list && some_inf && (32'(live_count) >= 32'd16), clk_i, rst_ni)
+    `GW_COVER(inf_none_l16, full_list && !some_inf, clk_i, rst_ni)
+    `GW_COVER(inf_metric_not_above_l16, full_list && inf_not_above, clk_i, rst_ni)
+
+    // list sizes 9 to 15, with candidates beyond the list
+    `GW_COVER(list_9_15_l16, valid_i && (list_size_i inside {[LIST_W'(9) : LIST_W'(15)]}), clk_i, rst_ni)
+  end
 
 endmodule
 
@@ -440,14 +497,41 @@ endmodule
 // Scheduler pool
 // ----------------------------------------------------------------------------
 
-module gw_cover_sched (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic [4:0] pool_count_o
+// The list field 0 of a decode descriptor is refused where LMAX is below 16
+// and starts a core at L = 16 where it is 16.
+module gw_cover_sched #(
+    parameter int unsigned NUM_CORES = 2
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  desc_valid_i,
+    input logic                                  desc_ready_o,
+    input gw_pkg::desc_entry_t                   desc_i,
+    input logic [4:0]                            pool_count_o,
+    input logic [NUM_CORES-1:0]                  core_start_o,
+    input gw_pkg::core_job_t [NUM_CORES-1:0]     core_job_o
 );
 
+  import gw_pkg::*;
 
-  `GW_COVER(pool_full, pool_count_o == 5'(gw_pkg::POOL_SIZE), clk_i, rst_ni)
+
+  logic                 field_0;
+  logic [NUM_CORES-1:0] start_16;
+
+  assign field_0 = desc_valid_i && desc_ready_o && !is_encode(desc_i.desc.job_type) &&
+                   (desc_i.desc.list_size == 4'd0);
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    assign start_16[core] = core_start_o[core] && (core_job_o[core].list_size == LIST_W'(16));
+  end
+
+  `GW_COVER(pool_full, pool_count_o == 5'(POOL_SIZE), clk_i, rst_ni)
+
+  // list field 0
+  `GW_COVER(list_field_0, field_0, clk_i, rst_ni)
+  if (gw_cfg_pkg::LMAX >= 16) begin : g_list_16
+    `GW_COVER(list_field_0_as_16, start_16 != '0, clk_i, rst_ni)
+  end
 
 endmodule
 

@@ -96,10 +96,17 @@ bind gw_path_sort gw_cover_sort #(
     .cand_pm_i  (cand_pm_i)
 );
 
-bind gw_sched gw_cover_sched u_cover_sched (
+bind gw_sched gw_cover_sched #(
+    .NUM_CORES(NUM_CORES)
+) u_cover_sched (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .pool_count_o(pool_count_o)
+    .desc_valid_i(desc_valid_i),
+    .desc_ready_o(desc_ready_o),
+    .desc_i      (desc_i),
+    .pool_count_o(pool_count_o),
+    .core_start_o(core_start_o),
+    .core_job_o  (core_job_o)
 );
 
 bind gw_result gw_cover_result u_cover_result (

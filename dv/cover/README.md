@@ -18,7 +18,8 @@ files.
 
 Only files under `rtl/` count. The testbench folders are switched off in
 `coverage.vlt`. Records of every instance, build and testbench are merged by
-source line. The target fails on a failing test, a missing data file or a
+source line. The tests of every build run, the L=16 build (`l16`) included,
+each in the image of its own build. The target fails on a failing test, a missing data file or a
 record of the lcov data that does not parse. A failing test that its list
 marks as a known issue is listed with its reason and does not fail the
 target. A full run also fails when the
@@ -38,8 +39,11 @@ are counted from.
 Note that `verilator_coverage` writes a BRDA record only for a line that
 holds more than one point, and repeats an arm on the lines of its body
 where other points fall, so an arm with a long body weighs more than one
-with a single statement. The goal is 90 % of lines and of branches over
-`rtl/`, and the summary also names every unit below it. The annotated
+with a single statement. The goal is 90 % of lines and of branches, both
+over `rtl/` and for each unit, taken over the tests of all builds together.
+The summary also gives the lines and branches of each build from the tests
+of that build alone, for information, since a build leaves the logic of the
+others unused (list sizes above 8 run only in the L=16 build). The annotated
 sources of the merged file are written to `build/coverage/annotated`, where
 a line that was never hit starts with `%`.
 
@@ -63,11 +67,11 @@ table gives the modules and what their points observe.
 | `gw_cover_construct` | `gw_construct`  | Rate-matching mode, E next to the boundary, N, segmentation and PC bits of each request |
 | `gw_cover_enc`       | `gw_enc`        | Rate-matching mode, E next to the boundary, segmentation and PC bits of each job |
 | `gw_cover_recovery`  | `gw_recovery`   | Rate-matching mode and E against N of each request, channel deinterleaver |
-| `gw_cover_core`      | `gw_core`       | List size at start, CRC failure, matching RNTI entry of DCI results, segmentation and PC bits from the slot parameters |
+| `gw_cover_core`      | `gw_core`       | List size at start (9 to 16 in the L=16 build only), CRC failure, matching RNTI entry of DCI results, segmentation and PC bits from the slot parameters |
 | `gw_cover_walk`      | `gw_scl_walk`   | N at start, each node type as a shortcut and walked                     |
 | `gw_cover_path`      | `gw_path`       | SPC nodes by list size class, x_p flipped at entry, by a fork and before a fork |
-| `gw_cover_sort`      | `gw_path_sort`  | Metric ties, and ties decided by parent slot or by bit                  |
-| `gw_cover_sched`     | `gw_sched`      | Pool full                                                               |
+| `gw_cover_sort`      | `gw_path_sort`  | Metric ties, and ties decided by parent slot or by bit, and at LMAX = 16 the same at L = 16, infinite candidates of the 32-to-16 sort and list sizes 9 to 15 |
+| `gw_cover_sched`     | `gw_sched`      | Pool full, list field 0 of a decode descriptor taken, and at LMAX = 16 a core started at L = 16 |
 | `gw_cover_result`    | `gw_result`     | Completion ring full and wrap-around                                    |
 | `gw_cover_fetch`     | `gw_host_fetch` | Descriptor ring wrap-around                                             |
 | `gw_cover_top`       | `gw_top`        | Memory error per requester and channel, reset in mid-transfer           |
@@ -96,7 +100,18 @@ The following definitions apply where the plan leaves room.
   flipped.
 - Sorter ties: two live finite candidates with the same metric. The tie is
   decided by parent slot or by bit when one of the two survives and the
-  other does not.
+  other does not. A candidate is live when it is finite and its slot is
+  below the list size. The L = 16 tie points are the same ties at a list
+  size of 16, among 32 candidates.
+- Infinite candidates of the 32-to-16 sort, at a list size of 16: kept when
+  fewer than 16 candidates are live, so infinite ones survive; dropped when
+  some are infinite and at least 16 are live; none when all 32 are finite.
+  An infinite candidate is not above a finite one when its metric is less
+  than or equal to that of a live candidate, so only its flag orders them.
+- List field 0 read as 16: a core job started with a list size of 16 in the
+  L=16 build. The descriptor field is 4 bits wide, so only the field 0 gives
+  that size at the top level.
+- SPC list size class 9 to 16: as the other classes, in the L=16 build.
 - Reset in mid-transfer: the first clock with rst_ni low, while a read burst
   has delivered a beat but not its last, a write burst has sent a beat but
   not its last, or a stream segment has sent a beat but not TLAST.
@@ -105,4 +120,8 @@ The summary reports each point of each plan row as hit, with its count and
 the tests that hit it at the place the plan names, as missed, or as absent
 when its module was in no image that ran. A point counts at a place only
 when a test of that place hit it (for example `top_` tests for the top
-level).
+level). A place can also name builds, so that the L = 16 points count only
+for tests of the `l16` build and the list field 0 at the top level of the
+builds of LMAX 8 only for `handset` and `smallcell` tests. Points that
+exist only at LMAX = 16 are in generate blocks, so the images of the other
+builds do not hold them.
