@@ -112,14 +112,42 @@ def usable_matches(code, operator):
 CONTROL_HINTS = re.compile(r"state|phase|valid|ready|done|start|count|_q\s*<=|if\s*\(|case|last|free|busy")
 
 
-def rtl_lines(units):
+def checker_lines(text):
+    """Lines of `ifndef SYNTHESIS blocks and of elaboration checks.
+
+    Neither is logic of the design. A fault in a simulation-only checker is
+    caught by the checker itself, and a weakened parameter check only shows
+    in an illegal configuration."""
+    skipped, stack = set(), []
+    for number, line in enumerate(text, start=1):
+        word = line.strip().split()
+        if word and word[0] in ("`ifdef", "`ifndef"):
+            stack.append(word[0] == "`ifndef" and len(word) > 1 and word[1] == "SYNTHESIS")
+        elif word and word[0] in ("`else", "`elsif") and stack:
+            stack[-1] = False
+        elif word and word[0] == "`endif" and stack:
+            stack.pop()
+        if any(stack):
+            skipped.add(number)
+        following = text[number] if number < len(text) else ""
+        if re.search(r"\bbegin\s*:", line) and "$error" in following:
+            skipped.add(number)
+    return skipped
+
+
+def rtl_lines(units, files=None):
     candidates = []
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if files and str(path.relative_to(ROOT)) not in files:
+                continue
             text = path.read_text().splitlines()
+            skipped = checker_lines(text)
             for number, line in enumerate(text, start=1):
                 stripped = line.strip()
                 if not stripped or stripped.startswith("//") or stripped.startswith("`"):
+                    continue
+                if number in skipped:
                     continue
                 if re.match(r"^(input|output|logic|localparam|parameter|typedef|import|module|endmodule|end|begin)\b",
                             stripped):
@@ -155,7 +183,8 @@ def changed_lines(revision):
 def draw(opts):
     rows = load()
     taken = {(row["file"], int(row["line"])) for row in rows}
-    candidates = [c for c in rtl_lines(opts.units.split(",")) if (c[1], c[2]) not in taken]
+    files = set(opts.files.split(",")) if opts.files else None
+    candidates = [c for c in rtl_lines(opts.units.split(","), files) if (c[1], c[2]) not in taken]
     if opts.since:
         changed = changed_lines(opts.since)
         candidates = [c for c in candidates if (c[1], c[2]) in changed]
@@ -246,6 +275,22 @@ def mutate(row, tree):
     return True
 
 
+def proof_build(row):
+    """Build of the row's catching test, else the first file list that holds its file.
+
+    A line that matters only at LMAX = 16 is caught by a test of the l16 build,
+    and its proof must elaborate with that build's configuration package."""
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import run_tests
+    for test in run_tests.load_tests([row["test"]], exact=True) if row["test"] else []:
+        if test.get("kind") != "script" and (ROOT / "rtl" / f"gw_{test['build']}.f").is_file():
+            return test["build"]
+    for build in ["handset", "smallcell", "l16"]:
+        if row["file"] in (ROOT / "rtl" / f"gw_{build}.f").read_text().split():
+            return build
+    return "smallcell"
+
+
 def prove_one(row, workdir):
     """Prove a waived mutant equivalent to the clean RTL with the Yosys equiv passes.
 
@@ -260,7 +305,7 @@ def prove_one(row, workdir):
     if not mutate(row, workdir / "gate"):
         return "line gone"
     module = re.search(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.M).group(1)
-    build = "handset" if row["file"] in (ROOT / "rtl" / "gw_handset.f").read_text().split() else "smallcell"
+    build = proof_build(row)
 
     # the widened select may run past the vector, which slang rejects by default
     script = []
@@ -288,7 +333,7 @@ def prove_one(row, workdir):
     return "proof failed to run"
 
 
-def run_one(row, workdir):
+def run_one(row, workdir, compile_jobs=4):
     if workdir.exists():
         shutil.rmtree(workdir)
     workdir.mkdir(parents=True)
@@ -299,8 +344,8 @@ def run_one(row, workdir):
     # same folder depth as the clean build, so the generated makefiles match
     seed_images(row["test"], workdir / "build" / "sim")
     env = dict(os.environ, GW_BUILD_DIR=str(workdir / "build" / "sim"))
-    result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2", "--compile-jobs", "4", "--exact",
-                             row["test"]], cwd=workdir, capture_output=True, text=True, env=env)
+    result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2", "--compile-jobs", str(compile_jobs),
+                             "--exact", row["test"]], cwd=workdir, capture_output=True, text=True, env=env)
     out = result.stdout
     if "compile failed" in out:
         return "does not build"
@@ -361,7 +406,10 @@ def run(opts):
     # Runs and proofs share one pool, and the longest start first
     def timed(action, row):
         begin = time.monotonic()
-        state = action(row, ROOT / "build" / "mutants" / row["id"])
+        if action is run_one:
+            state = run_one(row, ROOT / "build" / "mutants" / row["id"], opts.compile_jobs)
+        else:
+            state = action(row, ROOT / "build" / "mutants" / row["id"])
         history[row["id"]] = round(time.monotonic() - begin, 1)
         return state
 
@@ -439,10 +487,12 @@ def main():
     draw_parser.add_argument("--control", type=int, default=None, help="how many of them in control logic")
     draw_parser.add_argument("--tests", default="", help="unit=test,...")
     draw_parser.add_argument("--since", default="", help="only lines changed since this revision")
+    draw_parser.add_argument("--files", default="", help="only these files of the units, paths from the top")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("-j", "--jobs", type=int, default=0, help="mutants at a time")
+    run_parser.add_argument("--compile-jobs", type=int, default=4, help="C++ jobs per mutant image build")
     sub.add_parser("relocate")
     opts = parser.parse_args()
     if opts.command == "draw":
