@@ -289,6 +289,7 @@ class Scenario:
                                     llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork)
             result = {key: (int(value) if np.isscalar(value) else value) for key, value in result.items()}
             code = gwparams.code_params(job_type, a, e)
+            self.check_fork_cost(job_type, a, e, code, result["cycles"])
             extra = FLAG_FIELDS | (FLAG_SEGMENT if code["segmented"] else 0)
             self.expect(job_id, result["status"], extra | flags, result, result["cycles"], bound,
                         bits=np.asarray(result["payload"], dtype=np.uint8))
@@ -301,6 +302,16 @@ class Scenario:
         if post:
             self.post(ring, words, relative, kick)
         return job_id, words
+
+    def check_fork_cost(self, job_type, a, e, code, cycles):
+        # every information bit takes one fork, so each added fork cycle costs K cycles per segment
+        from gwmodel import decoder
+        if self.fork == 3:
+            return
+        base = decoder.decode_cycles(job_type, a, e, self.shortcuts, fork=3)
+        if cycles - base != (self.fork - 3) * code["k"]:
+            raise RuntimeError(f"model decode time {cycles} at fork {self.fork} is not {base} + "
+                               f"{self.fork - 3} x K (K = {code['k']}) for type {job_type} A={a} E={e}")
 
     def alternatives(self, job_id, job_type, llrs, a, e, list_size, rntis, shift, main, settings):
         # results under other shortcut enables, each segment on its own

@@ -69,7 +69,10 @@ puncturing or shortening, so UCI codewords come from the model alone.
 The build is given with `--build` (`handset`, `smallcell` or `l16`). The
 generator takes the build's list size limit and fork cost from the model's
 build table, and it passes the fork cost to every model decode, so the
-expected decode cycles and finish predictions are those of the build. Random
+expected decode cycles and finish predictions are those of the build. In
+a build whose fork cost is above 3, every model decode time is checked to
+exceed the time at fork cost 3 by K cycles per segment for each added fork
+cycle, because every information bit takes one fork. Random
 list sizes are drawn from 1 to the limit. A descriptor carries L in its
 4-bit list field as L mod 16, so L = 16 is written as 0. `--list` gives one
 list size to the jobs of `uci`, `n1024` and `deadline_unreachable` that would
