@@ -75,6 +75,7 @@ The following table lists the test groups and what each one checks.
 
 Every unit and top-level group that the L=16 build contains also runs in
 that build. The following table lists the tests that were added for it.
+All of them pass, and none is marked as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -135,7 +136,8 @@ that build. The following table lists the tests that were added for it.
        1.1 descriptors with tag_en set
    * - ``top_n1024_latency_l16``, ``top_n1024_latency_l16_spc``
      - The rate-1/2 decode of N = 1,024 at L = 16 and then at L = 8,
-       each within 3,500 cycles, SPC off and on
+       each within 3,500 cycles, SPC off and on. Both list sizes took
+       2,617 cycles (2,522 with SPC), as predicted.
    * - ``top_list_sweep_l16``, ``top_decode_spc_l16``, ``top_uci_l16``,
        ``top_list_ties_l16``
      - Decodes at every L from 1 to 16 and N from 32 to 1,024, and at
@@ -152,7 +154,8 @@ that build. The following table lists the tests that were added for it.
 3. Cover points
 ===============
 
-The following cover points must be hit by the test suite.
+The following cover points must be hit by the test suite. A point of
+the L=16 build counts only tests of that build.
 
 .. list-table::
    :header-rows: 1
@@ -186,6 +189,20 @@ The following cover points must be hit by the test suite.
        (1, 2, 3 to 4 and 5 to 8), and x_p flipped at entry, by a fork and
        before a fork
      - core, top level
+   * - L = 9 to 16, each value (L=16 build)
+     - core, top level
+   * - List field 0 refused in the handset and small-cell builds and
+       started as L = 16 in the L=16 build
+     - top level
+   * - SPC nodes with the list size class 9 to 16 (L=16 build)
+     - core, top level
+   * - Sorter ties on metric, on parent slot and on bit among 32
+       candidates (L=16 build)
+     - sorter, core
+   * - 32-to-16 sort with infinite candidates kept, dropped and absent, an
+       infinite candidate whose metric is not above a live one, and list
+       sizes 9 to 15 (L=16 build)
+     - sorter, core
 
 4. Mutants and proofs
 =====================
@@ -319,13 +336,17 @@ ports, and the summary in build/coverage/summary.txt reports each one as
 hit or missed at the place that section names. The SPC points extend
 that list: SPC nodes taken as a shortcut and walked, SPC nodes with each
 list size class (1, 2, 3 to 4 and 5 to 8), and x_p flipped at entry, by a
-fork and before a fork (core and top level). Excluded regions and their
-reasons are listed in dv/cover/exclusions.txt. The method and the meaning
+fork and before a fork (core and top level). The tests of the L=16 build
+are included, and its points count only in its own tests. The 90 % goal is
+checked for each unit and for rtl/ as a whole, over all builds together,
+and the summary also gives lines and branches per build for information.
+Excluded regions and their reasons are listed in dv/cover/exclusions.txt. The method and the meaning
 of each figure are given in dv/cover/README.md. Toggle and expression
 coverage are not collected.
 
 The figures below were measured with ``make coverage COV_JOBS=5`` on the
-RTL of this release (it ran every simulation test in 16.0 minutes). The
+RTL of release 1.1, before the L=16 build (it ran every simulation test in
+16.0 minutes). The
 goal is 90 % of lines and of branches. An earlier run on commit af534a2,
 before the recovery, encoder interleaver, reject-credit and intake FIFO
 changes, gave 99.9 % of lines and 99.8 % of branches with all 128 plan
