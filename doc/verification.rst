@@ -607,7 +607,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   HOME took 12 minutes 57 seconds on 8 cores, with a synthesis run beside
   it. The tests (7.3 minutes), the proofs (3.8 minutes) and lint with
   elaboration (2.5 minutes) run side by side, and the mutants (5.6 minutes,
-  most of it the three equivalence proofs) follow the tests.
+  most of it the three equivalence proofs) follow the tests. That run
+  predates the L=16 build, whose tests, lint and proofs add to every step
+  (its tb_top image alone took 162 s to compile against 95 s for the
+  small-cell image), and the CI time was not measured again.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.
@@ -657,3 +660,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   (the 16-slot passing-minimum tree), +769.4 ps over all paths, and 30,987
   cells. It has no unit test of its own and is checked through the core
   tests, and its fork timing assertions run in simulation only.
+- Expected decode cycle counts and finish predictions come from the model,
+  so an error in the cost table that the model and the RTL share would not
+  show in simulation. In a build with a fork period above 3 the top-level
+  generator checks that every model decode takes K cycles per segment more
+  for each added fork cycle, and ``model_l16`` checks the fork-dependent
+  entries against the specification (section 3.8).
