@@ -665,4 +665,4 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   show in simulation. In a build with a fork period above 3 the top-level
   generator checks that every model decode takes K cycles per segment more
   for each added fork cycle, and ``model_l16`` checks the fork-dependent
-  entries against the specification (section 3.8).
+  entries against the interface specification (section 3.8).
