@@ -2649,6 +2649,42 @@ def scenario_list_ties(sc):
     sc.finish()
 
 
+def record_key(result):
+    return (int(result["status"]), int(result["rnti_idx"]), int(result["metric"]), int(result["gap"]),
+            tuple(int(bit) for bit in result["payload"]), int(result.get("metric2", 0)), int(result.get("gap2", 0)))
+
+
+def scenario_list_discriminate(sc):
+    # keep only decodes whose record changes at L - 1, at L + 1 and at 8, so each job pins its list size
+    from gwmodel import decoder
+    sc.start()
+    sc.setup()
+    handset = sc.build == "handset"
+    job_type = DEC_DCI if handset else DEC_UCI
+    sizes = list(range(6, 10)) if handset else list(range(5, 11))
+
+    def model(llrs, a, e, list_size, rntis, shift):
+        return record_key(decoder.decode(job_type, llrs, a, e, list_size, list(rntis), llr_shift=shift,
+                                         shortcuts=sc.shortcuts, fork=sc.fork))
+
+    for list_size in range(2, sc.list_max + 1):
+        neighbours = {list_size - 1, min(list_size + 1, sc.list_max), 8} - {list_size}
+        for _ in range(3000):
+            n_log2 = sizes[int(sc.rng.integers(0, len(sizes)))]
+            a, e = dci_code(sc, n_log2) if handset else uci_code(sc, n_log2)
+            rntis = (int(sc.rng.integers(1, 0xFFF0)),) if handset else ()
+            shift = int(sc.rng.choice([0, 0, 1, 2]))
+            _, llrs = sc.noisy_job(job_type, a, e, float(sc.rng.uniform(-2.0, 2.0)), rnti=rntis[0] if rntis else 0)
+            key = model(llrs, a, e, list_size, rntis, shift)
+            if all(model(llrs, a, e, other, rntis, shift) != key for other in neighbours):
+                break
+        else:
+            raise RuntimeError(f"no decode found whose record pins L = {list_size}")
+        sc.comment(f"L = {list_size}, record differs at L = {', '.join(str(x) for x in sorted(neighbours))}")
+        sc.decode(job_type, a, e, list_size, int(sc.rng.integers(0, 4)), llrs=llrs, rntis=rntis, shift=shift)
+    sc.finish()
+
+
 def list_field_decode(sc, field, ring, **extra):
     """Decode with a given list field, checked against the model or expected INVALID."""
     handset = sc.build == "handset"
@@ -2775,6 +2811,7 @@ SCENARIOS = {
     "reset_clock_stopped":   scenario_reset_clock_stopped,
     "list_sweep":            scenario_list_sweep,
     "list_ties":             scenario_list_ties,
+    "list_discriminate":     scenario_list_discriminate,
     "list_field":            scenario_list_field,
 }
 

@@ -220,6 +220,7 @@ following table.
 | `top_sr_l16_list_field`, `_smallcell`, `_l16` | all | BUILD build number, list size limit (0 for 16) and release. Descriptor list field 0 and 9 to 15 decoded against the model in the L=16 build and rejected with INVALID in the others, fields 1 to 8 decoded in every build. Encode jobs with list fields 0, 3, 9 and 15, accepted in every build. Release 1.1 descriptors with tag_en set (word 0 bit 8) and L = 1, 2, 5 and 8 decoding a streamed tag generation, and fields 0 and 9 (and 15 in the L=16 build) with tag_en. DCI in the handset build, UCI in the others (design review SR-L16-1) |
 | `top_n1024_latency_l16`, `top_n1024_latency_l16_spc` | L=16 | The N = 1,024 rate-1/2 decode at L = 16 and then at L = 8, each within 3,500 cycles, SPC off and on |
 | `top_list_sweep_l16` | L=16 | Every L from 1 to 16 at two code lengths each, N = 32 to 1,024, random SNR and LLR shift |
+| `top_list_discriminate`, `_smallcell`, `_l16` | all | One decode at each L from 2 to the build's limit, chosen from low-SNR codewords so that the model's record (status, RNTI index, metric, gap, payload) differs at L - 1, at L + 1 and at L = 8. Random decodes rarely tell neighbouring list sizes apart, so these jobs catch a list size that is off by one or clamped to 8 |
 | `top_list_ties`, `_smallcell`, `_l16` | all | The top eight list sizes of the build (L = 1 to 8, or 9 to 16) at every decode N, SNR -1 to 3 dB and an LLR shift of 3 to 7, which leaves many equal magnitudes and so many tied path metrics |
 | `top_uci_l16` | L=16 | The `top_uci_smallcell` scenario with every job at L = 16 |
 | `top_cover_crc_rnti_l16` | L=16 | Every path failing CRC at L = 1, 8, 13 and 16 |
