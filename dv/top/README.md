@@ -69,14 +69,17 @@ puncturing or shortening, so UCI codewords come from the model alone.
 The build is given with `--build` (`handset`, `smallcell` or `l16`). The
 generator takes the build's list size limit and fork cost from the model's
 build table, and it passes the fork cost to every model decode, so the
-expected decode cycles and finish predictions are those of the build. In
-a build whose fork cost is above 3, every model decode time is checked to
-exceed the time at fork cost 3 by K cycles per segment for each added fork
-cycle, because every information bit takes one fork. Random
-list sizes are drawn from 1 to the limit. A descriptor carries L in its
-4-bit list field as L mod 16, so L = 16 is written as 0. `--list` gives one
-list size to the jobs of `uci`, `n1024` and `deadline_unreachable` that would
-otherwise draw or fix theirs.
+expected decode cycles and finish predictions are those of the build.
+Random list sizes are drawn from 1 to the limit. A descriptor carries L in
+its 4-bit list field as L mod 16, so L = 16 is written as 0. `--list` gives
+one list size to the jobs of `uci`, `n1024` and `deadline_unreachable` that
+would otherwise draw or fix theirs.
+
+In a build whose fork cost is above 3, every model decode time is checked
+to exceed the time at fork cost 3 by K cycles per segment for each added
+fork cycle, because every information bit takes one fork. A model whose
+cost table drifted from the specification would otherwise be matched by
+the block and go unseen.
 
 A scenario file is a sequence of whitespace-separated tokens, read with
 `$fscanf`. Every command is a keyword followed by hexadecimal numbers. A
@@ -160,7 +163,8 @@ simulation can afford. It is used only while STATUS reports idle.
 
 The tests are declared in `tests.toml` and run with
 `python3 scripts/run_tests.py top_`. Their scenarios are listed in the
-following table.
+following table, where "both" stands for the handset and small-cell builds
+and "all" for these and the L=16 build.
 
 | Test | Build | Scenario |
 |---|---|---|
