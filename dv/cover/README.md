@@ -12,15 +12,17 @@ the listing that `--annotate-points` writes from each test's file
 (`--filter-type user`). `scripts/coverage.py` runs the tests, calls the tool
 and adds up its records per unit, the folder under `rtl/`. Script tests
 (model checks, proofs, header checks) have no simulation image and are
-listed as skipped. `make coverage TESTS=name` runs a subset, and
-`scripts/coverage.py --report` makes the summary again from the stored data
-files.
+listed as skipped. An image is built again only when a file in its
+Verilator dependency list (sources, include files, file lists and the
+Verilator binary) is newer than the image. `make coverage TESTS=name` runs
+a subset, and `scripts/coverage.py --report` makes the summary again from
+the stored data files.
 
 Only files under `rtl/` count. The testbench folders are switched off in
 `coverage.vlt`. Records of every instance, build and testbench are merged by
-source line. The tests of every build run, the L=16 build (`l16`) included,
-each in the image of its own build. The target fails on a failing test, a missing data file or a
-record of the lcov data that does not parse. A failing test that its list
+source line. The tests of every build run, the L=16 build (`l16`)
+included, each in the image of its own build. The target fails on a failing
+test, a missing data file or a record of the lcov data that does not parse. A failing test that its list
 marks as a known issue is listed with its reason and does not fail the
 target. A full run also fails when the
 goal is not met, a plan cover point is missed at its place, or an
