@@ -477,21 +477,25 @@ built.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- The small-cell hierarchical run (``make synth-top SYN_BUILD=smallcell``,
-  +502.1 ps, TNS 0) is on the RTL before the recovery, encoder and
-  reject-credit changes of release 1.1, and it was not repeated (a run of
-  one build takes 40 minutes to two hours on the build machine). The
-  handset run on this tree (+421.6 ps, TNS 0) reused the gw_core netlist
-  synthesized from commit af534a2, whose gw_core sources differ from this
-  tree only in gw_pkg's encoder constants, encode-time function and
-  release number, none of which gw_core uses, and the gw_enc netlist of
-  commit 3481d6f, whose gw_enc sources are those of this tree.
-  gw_construct's slot write still drives both cores from one net, with
-  +2,016 ps of slack.
-- The handset gw_core has +153.2 ps of setup slack in its own run (from the
-  SCL event register to the chip enable of a stage LLR macro), less than
-  the 250 ps margin kept for placement. The small-cell gw_core has +645.2
-  ps.
+- The hierarchical runs are on the RTL of release 1.1 and were not
+  repeated on the RTL of the L=16 build. The small-cell run (``make
+  synth-top SYN_BUILD=smallcell``, commit 62aaf3a) has +353.1 ps, TNS 0,
+  with its worst path inside gw_recovery, and took 44 minutes at a peak of
+  3.14 GB. The handset run (+421.6 ps, TNS 0) reused the gw_core netlist
+  synthesized from commit af534a2, whose gw_core sources differ from the
+  release 1.1 tree only in gw_pkg's encoder constants, encode-time
+  function and release number, none of which gw_core uses, and the gw_enc
+  netlist of commit 3481d6f. gw_construct's slot write still drives both
+  cores from one net, with +2,016 ps of slack.
+- The handset gw_core alone (``make synth SYN_TOP=gw_core
+  SYN_BUILD=handset SYNTH_ARGS=-noabc``, commit cc123f8) has +767.3 ps of
+  setup slack from the SCL event output to the node LLR register, TNS 0,
+  and 716,371 cells, and took 22 minutes at a peak of 2.84 GB. The stage
+  memory read enable now comes from a flop, which removed the path to the
+  macro chip enable that had +153.2 ps. The small-cell gw_core alone
+  (+645.2 ps on release 1.1) was not run again. In the small-cell
+  hierarchical run it took 17.5 minutes at a peak of 2.77 GB, the L=8
+  figure from which the L=16 run was sized (design review SR-L16-5).
 - ``make synth-top`` checks setup at the slow corner only. Hold across unit
   boundaries is checked only where a layout runs (design review, SR-TIM-2),
   because the models of write_timing_model keep one corner.
