@@ -494,8 +494,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory read enable now comes from a flop, which removed the path to the
   macro chip enable that had +153.2 ps. The small-cell gw_core alone
   (+645.2 ps on release 1.1) was not run again. In the small-cell
-  hierarchical run it took 17.5 minutes at a peak of 2.77 GB, the L=8
-  figure from which the L=16 run was sized (design review SR-L16-5).
+  hierarchical run it took 17.5 minutes at a peak of 2.77 GB, which is
+  the L=8 measurement that design review SR-L16-5 asks for.
 - ``make synth-top`` checks setup at the slow corner only. Hold across unit
   boundaries is checked only where a layout runs (design review, SR-TIM-2),
   because the models of write_timing_model keep one corner.
