@@ -21,7 +21,7 @@ module tb_path_sort_lane
   localparam int unsigned KeyW = 1 + PM_W + CandW;
 
   logic                          valid;
-  logic [        3:0]            list_size;
+  logic [ LIST_W-1:0]            list_size;
   logic [NumCand-1:0]            cand_inf;
   logic [NumCand-1:0][ PM_W-1:0] cand_pm;
   logic                          out_valid;
@@ -55,7 +55,8 @@ module tb_path_sort_lane
   } result_t;
 
   // The whole tie rule is one unsigned compare of {flag, metric, index}.
-  function automatic result_t reference(input logic [3:0] list, input logic [NumCand-1:0] infinite,
+  function automatic result_t reference(input logic [LIST_W-1:0] list,
+                                        input logic [NumCand-1:0] infinite,
                                         input logic [NumCand-1:0][PM_W-1:0] metric);
     result_t            result;
     logic    [KeyW-1:0] key    [NumCand];
@@ -108,7 +109,7 @@ module tb_path_sort_lane
     logic [PM_W-1:0] common;
     style     = $urandom_range(0, 4);
     common    = PM_W'($urandom);
-    list_size = 4'($urandom_range(1, LMAX));
+    list_size = LIST_W'($urandom_range(1, LMAX));
     live      = $urandom_range(0, LMAX);
     for (int unsigned p = 0; p < LMAX; p++) begin
       logic slot_inf;
@@ -125,7 +126,7 @@ module tb_path_sort_lane
   initial begin
     void'($urandom(seed_i + int'(LMAX)));
     valid     = 1'b0;
-    list_size = 4'd1;
+    list_size = LIST_W'(1);
     cand_inf  = '0;
     cand_pm   = '0;
     done_o    = 1'b0;

@@ -11,6 +11,9 @@ cover2
 slots8
 metric8
 cover8
+slots16
+metric16
+cover16
 
 [options]
 bmc2: mode bmc
@@ -29,6 +32,12 @@ metric8: mode prove
 metric8: depth 3
 cover8: mode cover
 cover8: depth 12
+slots16: mode prove
+slots16: depth 7
+metric16: mode prove
+metric16: depth 4
+cover16: mode cover
+cover16: depth 14
 
 [engines]
 bmc2: smtbmc yices
@@ -39,6 +48,9 @@ cover2: smtbmc yices
 slots8: smtbmc yices
 metric8: smtbmc bitwuzla
 cover8: smtbmc yices
+slots16: smtbmc yices
+metric16: smtbmc bitwuzla
+cover16: smtbmc yices
 
 [script]
 bmc2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G LIST_MAX=2
@@ -49,13 +61,20 @@ cover2: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handse
 slots8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1 -G METRIC=0
 metric8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1
 cover8: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1
+slots16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1 -G METRIC=0
+metric16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1
+cover16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/path/gw_path_pkg.sv rtl/path/gw_path_sort.sv rtl/path/gw_path.sv formal/path/gw_path_sort_spec.sv formal/path/gw_path_check.sv formal/path/gw_path_formal.sv --top gw_path_formal -G SORT_CUT=1
 slots8: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
 metric8: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
 cover8: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
+slots16: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
+metric16: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
+cover16: cutpoint gw_path_formal/w:u_path.sort_valid gw_path_formal/w:u_path.sort_sel gw_path_formal/w:u_path.sort_inf gw_path_formal/w:u_path.sort_pm
 prep -top gw_path_formal
 
 [files]
 rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_cfg_handset_pkg.sv
+rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_cfg_l16_pkg.sv
 rtl/common/gw_pkg.sv rtl/common/gw_pkg.sv
 rtl/common/gw_assert.svh rtl/common/gw_assert.svh
 rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1p.sv

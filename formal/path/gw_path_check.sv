@@ -25,6 +25,9 @@ module gw_path_check
 
   localparam int unsigned SlotW = $clog2(LMAX);
   localparam int unsigned CountW = SlotW + 2;
+  localparam int unsigned Depth = COST_FORK;
+  localparam int unsigned MapAge = COST_FORK - 2;
+  localparam int unsigned After = COST_FORK - 1;
 
   function automatic logic [CountW-1:0] count_finite(input logic [LMAX-1:0] infinite);
     logic [CountW-1:0] count;
@@ -46,40 +49,30 @@ module gw_path_check
   // Fork history
   // --------------------------------------------------------------------------
 
-  logic             fork_event;
-  logic             fork1_q;
-  logic             fork2_q;
-  logic             fork3_q;
-  logic  [     3:0] list_q;
-  logic  [LMAX-1:0] live1_q;
-  logic  [LMAX-1:0] live2_q;
-  logic  [LMAX-1:0] live3_q;
-  logic  [     3:0] list1_q;
-  logic  [     3:0] list2_q;
-  logic  [     3:0] list3_q;
-  surv_t [LMAX-1:0] surv3_q;
+  // Entry k describes the fork of k + 1 cycles before. The survivor map of a
+  // fork comes with entry MapAge, and the slot state after it with entry After.
+  logic                                     fork_event;
+  logic  [ Depth-1:0]                       fork_q;
+  logic  [LIST_W-1:0]                       list_q;
+  logic  [ Depth-1:0][  LMAX-1:0]           live_q;
+  logic  [ Depth-1:0][LIST_W-1:0]           list_hist_q;
+  logic  [ Depth-1:0][2*LMAX-1:0][PM_W-1:0] cand_q;
+  surv_t [  LMAX-1:0]                       surv_after_q;
 
   assign fork_event = evt_valid_i && (evt_i.kind == DEC_FORK);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fork1_q <= 1'b0;
-      fork2_q <= 1'b0;
-      fork3_q <= 1'b0;
-      list_q  <= 4'd1;
+      fork_q <= '0;
+      list_q <= LIST_W'(1);
     end else begin
-      fork1_q <= fork_event;
-      fork2_q <= fork1_q;
-      fork3_q <= fork2_q;
+      fork_q <= {fork_q[Depth-2:0], fork_event};
       if (start_i) list_q <= job_i.list_size;
     end
   end
 
   // candidate metrics as the path manager forms them
   logic [2*LMAX-1:0][PM_W-1:0] cand_pm;
-  logic [2*LMAX-1:0][PM_W-1:0] cand1_q;
-  logic [2*LMAX-1:0][PM_W-1:0] cand2_q;
-  logic [2*LMAX-1:0][PM_W-1:0] cand3_q;
 
   always_comb begin
     for (int unsigned p = 0; p < LMAX; p++) begin
@@ -90,22 +83,34 @@ module gw_path_check
 
   always_ff @(posedge clk_i) begin
     if (fork_event) begin
-      live1_q <= ~inf_o;
-      list1_q <= list_q;
-      cand1_q <= cand_pm;
+      live_q[0]      <= ~inf_o;
+      list_hist_q[0] <= list_q;
+      cand_q[0]      <= cand_pm;
     end
-    if (fork1_q) begin
-      live2_q <= live1_q;
-      list2_q <= list1_q;
-      cand2_q <= cand1_q;
+    for (int unsigned k = 1; k < Depth; k++) begin
+      if (fork_q[k-1]) begin
+        live_q[k]      <= live_q[k-1];
+        list_hist_q[k] <= list_hist_q[k-1];
+        cand_q[k]      <= cand_q[k-1];
+      end
     end
-    if (fork2_q) begin
-      live3_q <= live2_q;
-      list3_q <= list2_q;
-      cand3_q <= cand2_q;
-      surv3_q <= surv_o;
-    end
+    if (fork_q[MapAge]) surv_after_q <= surv_o;
   end
+
+  // fork whose survivor map is out now, and fork whose slot state is out now
+  logic                        map_fork;
+  logic [LIST_W-1:0]           map_list;
+  logic                        after_fork;
+  logic [LIST_W-1:0]           after_list;
+  logic [  LMAX-1:0]           after_live;
+  logic [2*LMAX-1:0][PM_W-1:0] after_cand;
+
+  assign map_fork   = fork_q[MapAge];
+  assign map_list   = list_hist_q[MapAge];
+  assign after_fork = fork_q[After];
+  assign after_list = list_hist_q[After];
+  assign after_live = live_q[After];
+  assign after_cand = cand_q[After];
 
   // --------------------------------------------------------------------------
   // Checks
@@ -124,13 +129,13 @@ module gw_path_check
 
   always_comb begin
     finite_after    = count_finite(inf_o);
-    finite_expected = count_finite(~live3_q) << 1;
-    if (finite_expected > CountW'(list3_q)) finite_expected = CountW'(list3_q);
+    finite_expected = count_finite(~after_live) << 1;
+    if (finite_expected > CountW'(after_list)) finite_expected = CountW'(after_list);
 
     map_once_ok = 1'b1;
     for (int unsigned r = 0; r < LMAX; r++) begin
-      if (4'(r) < list2_q) begin
-        if (4'(surv_o[r].parent) >= list2_q) map_once_ok = 1'b0;
+      if (LIST_W'(r) < map_list) begin
+        if (LIST_W'(surv_o[r].parent) >= map_list) map_once_ok = 1'b0;
       end else if ((32'(surv_o[r].parent) != r) || surv_o[r].bit_value) begin
         map_once_ok = 1'b0;
       end
@@ -143,9 +148,11 @@ module gw_path_check
     sorted_ok      = 1'b1;
     metric_ok      = 1'b1;
     for (int unsigned r = 0; r < LMAX; r++) begin
-      if (!inf_o[r] && !live3_q[surv3_q[r].parent]) parent_live_ok = 1'b0;
+      if (!inf_o[r] && !after_live[surv_after_q[r].parent]) parent_live_ok = 1'b0;
       // a packed survivor entry {parent, bit} is its candidate index
-      if (!inf_o[r] && (pm_o[r] != cand3_q[surv3_q[r]] - cand3_q[surv3_q[0]])) metric_ok = 1'b0;
+      if (!inf_o[r] && (pm_o[r] != after_cand[surv_after_q[r]] - after_cand[surv_after_q[0]])) begin
+        metric_ok = 1'b0;
+      end
       if ((r + 1 < LMAX) && !inf_o[(r+1)%LMAX] && (pm_o[r] > pm_o[(r+1)%LMAX])) sorted_ok = 1'b0;
     end
 
@@ -156,7 +163,7 @@ module gw_path_check
     inf_list_ok     = 1'b1;
     for (int unsigned r = 0; r < LMAX; r++) begin
       if ((r + 1 < LMAX) && inf_o[r] && !inf_o[(r+1)%LMAX]) inf_order_ok = 1'b0;
-      if ((4'(r) >= list_q) && !inf_o[r]) inf_list_ok = 1'b0;
+      if ((LIST_W'(r) >= list_q) && !inf_o[r]) inf_list_ok = 1'b0;
     end
   end
 
@@ -169,34 +176,34 @@ module gw_path_check
   // can leave the metric datapath out of its cone.
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      path_fork_latency : assert (surv_valid_o == fork2_q);
+      path_fork_latency : assert (surv_valid_o == map_fork);
       if (SLOTS) begin
         path_map_once : assert (!surv_valid_o || map_once_ok);
-        path_parent_live : assert (!fork3_q || parent_live_ok);
-        path_finite_count : assert (!fork3_q || finite_count_ok);
+        path_parent_live : assert (!after_fork || parent_live_ok);
+        path_finite_count : assert (!after_fork || finite_count_ok);
         path_inf_order : assert (inf_order_ok);
         path_inf_list : assert (inf_list_ok);
       end
       if (METRIC) begin
-        path_norm_zero : assert (!fork3_q || norm_ok);
-        path_sorted : assert (!fork3_q || sorted_ok);
-        path_metric : assert (!fork3_q || metric_ok);
+        path_norm_zero : assert (!after_fork || norm_ok);
+        path_sorted : assert (!after_fork || sorted_ok);
+        path_metric : assert (!after_fork || metric_ok);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (fork3_q && (list3_q > 4'd1) && (finite_after == CountW'(list3_q)));
-      cover (fork3_q && (surv3_q[0].parent != '0));
+      cover (after_fork && (after_list > LIST_W'(1)) && (finite_after == CountW'(after_list)));
+      cover (after_fork && (surv_after_q[0].parent != '0));
     end
   end
 `else
   path_fork_latency_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fork_event |-> ##2 surv_valid_o)
-  else $error("%m: survivor map not two cycles after its fork");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fork_event |-> ##(COST_FORK-1) surv_valid_o)
+  else $error("%m: survivor map not COST_FORK - 1 cycles after its fork");
   path_fork_spurious_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) surv_valid_o |-> fork2_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) surv_valid_o |-> map_fork)
   else $error("%m: survivor map without a fork");
   path_map_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) surv_valid_o |-> map_once_ok)

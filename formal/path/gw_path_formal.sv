@@ -24,6 +24,8 @@ module gw_path_formal
     input logic      [LMAX-1:0][NODE_LEAVES-1:0] spc_x_i
 );
 
+  localparam int unsigned Stages = COST_FORK - 1;
+
   logic                                 surv_valid;
   surv_t       [    LMAX-1:0]           surv;
   logic        [    LMAX-1:0]           pc_bit;
@@ -93,9 +95,9 @@ module gw_path_formal
   always_comb begin
     assume (rst_ni == !init_q);
     assume (!(start_i && evt_valid_i));
-    assume (!(evt_valid_i && (u_check.fork1_q || u_check.fork2_q)));
-    assume (!(start_i && (u_check.fork1_q || u_check.fork2_q)));
-    if (start_i) assume ((job_i.list_size != '0) && (job_i.list_size <= 4'(LIST_MAX)));
+    assume (!(evt_valid_i && (u_check.fork_q[Stages-1:0] != '0)));
+    assume (!(start_i && (u_check.fork_q[Stages-1:0] != '0)));
+    if (start_i) assume ((job_i.list_size != '0) && (job_i.list_size <= LIST_W'(LIST_MAX)));
     for (int unsigned p = 0; p < LMAX; p++) begin
       assume (pen0_i[p] < (PM_W + 1)'(1 << PENALTY_W));
       assume (pen1_i[p] < (PM_W + 1)'(1 << PENALTY_W));
@@ -161,23 +163,22 @@ module gw_path_formal
       end
     end
 
+    // the contract's input copy is the checker's fork history
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        assert (u_sort_spec.valid1_q == u_check.fork1_q);
-        assert (u_sort_spec.valid2_q == u_check.fork2_q);
-        assert (!u_check.fork1_q || (u_sort_spec.list1_q == u_check.list1_q));
-        assert (!u_check.fork2_q || (u_sort_spec.list2_q == u_check.list2_q));
+        for (int unsigned k = 0; k < Stages; k++) begin
+          assert (u_sort_spec.valid_q[k] == u_check.fork_q[k]);
+          assert (!u_check.fork_q[k] || (u_sort_spec.list_q[k] == u_check.list_hist_q[k]));
+          for (int unsigned c = 0; c < 2 * LMAX; c++) begin
+            if (u_check.fork_q[k]) assert (u_sort_spec.inf_q[k][c] == !u_check.live_q[k][c/2]);
+            if (u_check.fork_q[k] && (LIST_W'(c / 2) < u_check.list_hist_q[k])) begin
+              assert (u_sort_spec.pm_q[k][c] == u_check.cand_q[k][c]);
+            end
+          end
+        end
         for (int unsigned c = 0; c < 2 * LMAX; c++) begin
-          if (u_check.fork1_q) assert (u_sort_spec.inf1_q[c] == !u_check.live1_q[c/2]);
-          if (u_check.fork2_q) assert (u_sort_spec.inf2_q[c] == !u_check.live2_q[c/2]);
-          if (u_check.fork1_q && (4'(c / 2) < u_check.list1_q)) begin
-            assert (u_sort_spec.pm1_q[c] == u_check.cand1_q[c]);
-          end
-          if (u_check.fork2_q && (4'(c / 2) < u_check.list2_q)) begin
-            assert (u_sort_spec.pm2_q[c] == u_check.cand2_q[c]);
-          end
-          if (u_check.fork3_q && (4'(c / 2) < u_check.list3_q)) begin
-            assert (u_sort_spec.pm2_q[c] == u_check.cand3_q[c]);
+          if (u_check.fork_q[Stages] && (LIST_W'(c / 2) < u_check.list_hist_q[Stages])) begin
+            assert (u_sort_spec.pm_q[Stages-1][c] == u_check.cand_q[Stages][c]);
           end
         end
       end
@@ -185,13 +186,22 @@ module gw_path_formal
   end else begin : g_sort_whole
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        assert (u_path.u_sort.s1_valid_q == u_path.fork1_q);
-        assert (u_path.u_sort.s2_valid_q == u_path.fork2_q);
-        assert (!u_check.fork1_q || (u_path.u_sort.s1_list_q == u_check.list1_q));
-        assert (!u_check.fork2_q || (u_path.u_sort.s2_list_q == u_check.list2_q));
+        assert (u_path.u_sort.s1_valid_q == u_path.fork_q[0]);
+        assert (u_path.u_sort.rank_valid == u_path.fork_q[Stages-2]);
+        assert (u_path.u_sort.s2_valid_q == u_path.fork_q[Stages-1]);
+        assert (!u_check.fork_q[0] || (u_path.u_sort.s1_list_q == u_check.list_hist_q[0]));
+        assert (!u_check.fork_q[Stages-2] ||
+                (u_path.u_sort.rank_list == u_check.list_hist_q[Stages-2]));
+        assert (!u_check.fork_q[Stages-1] ||
+                (u_path.u_sort.s2_list_q == u_check.list_hist_q[Stages-1]));
         for (int unsigned c = 0; c < 2 * LMAX; c++) begin
-          if (u_check.fork1_q) assert (u_path.u_sort.s1_inf_q[c] == !u_check.live1_q[c/2]);
-          if (u_check.fork2_q) assert (u_path.u_sort.s2_inf_q[c] == !u_check.live2_q[c/2]);
+          if (u_check.fork_q[0]) assert (u_path.u_sort.s1_inf_q[c] == !u_check.live_q[0][c/2]);
+          if (u_check.fork_q[Stages-2]) begin
+            assert (u_path.u_sort.rank_inf[c] == !u_check.live_q[Stages-2][c/2]);
+          end
+          if (u_check.fork_q[Stages-1]) begin
+            assert (u_path.u_sort.s2_inf_q[c] == !u_check.live_q[Stages-1][c/2]);
+          end
         end
       end
     end
@@ -206,24 +216,22 @@ module gw_path_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (u_check.list_q == u_path.list_q);
-      assert (u_check.fork1_q == u_path.fork1_q);
-      assert (u_check.fork2_q == u_path.fork2_q);
-      assert ((u_path.list_q != '0) && (u_path.list_q <= 4'(LIST_MAX)));
-      assert (!u_check.fork1_q || (u_check.list1_q == u_check.list_q));
-      assert (!u_check.fork2_q || (u_check.list2_q == u_check.list_q));
-      // the finite slots copied at a fork are a prefix of the list
-      if (u_check.fork1_q) assert (u_check.live1_q[0]);
-      if (u_check.fork2_q) assert (u_check.live2_q[0]);
-      if (u_check.fork3_q) assert (u_check.live3_q[0]);
-      for (int unsigned p = 0; p + 1 < LMAX; p++) begin
-        if (u_check.fork1_q) assert (u_check.live1_q[p] || !u_check.live1_q[p+1]);
-        if (u_check.fork2_q) assert (u_check.live2_q[p] || !u_check.live2_q[p+1]);
-        if (u_check.fork3_q) assert (u_check.live3_q[p] || !u_check.live3_q[p+1]);
+      assert (u_check.fork_q[Stages-1:0] == u_path.fork_q);
+      assert ((u_path.list_q != '0) && (u_path.list_q <= LIST_W'(LIST_MAX)));
+      for (int unsigned k = 0; k < Stages; k++) begin
+        assert (!u_check.fork_q[k] || (u_check.list_hist_q[k] == u_check.list_q));
       end
-      for (int unsigned p = 0; p < LMAX; p++) begin
-        if (u_check.fork1_q) assert (!u_check.live1_q[p] || (4'(p) < u_check.list1_q));
-        if (u_check.fork2_q) assert (!u_check.live2_q[p] || (4'(p) < u_check.list2_q));
-        if (u_check.fork3_q) assert (!u_check.live3_q[p] || (4'(p) < u_check.list3_q));
+      // the finite slots copied at a fork are a prefix of the list
+      for (int unsigned k = 0; k <= Stages; k++) begin
+        if (u_check.fork_q[k]) assert (u_check.live_q[k][0]);
+        for (int unsigned p = 0; p + 1 < LMAX; p++) begin
+          if (u_check.fork_q[k]) assert (u_check.live_q[k][p] || !u_check.live_q[k][p+1]);
+        end
+        for (int unsigned p = 0; p < LMAX; p++) begin
+          if (u_check.fork_q[k]) begin
+            assert (!u_check.live_q[k][p] || (LIST_W'(p) < u_check.list_hist_q[k]));
+          end
+        end
       end
     end
   end

@@ -13,7 +13,7 @@ module gw_path_sort_formal
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  valid_i,
-    input  logic [       3:0]                     list_size_i,
+    input  logic [LIST_W-1:0]                     list_size_i,
     input  logic [2*LMAX-1:0]                     cand_inf_i,
     input  logic [2*LMAX-1:0][          PM_W-1:0] cand_pm_i,
     output logic                                  valid_o,
@@ -76,44 +76,50 @@ module gw_path_sort_formal
       .tail_ok_o    (tail_ok)
   );
 
-  logic                         valid1_q;
-  logic                         valid2_q;
-  logic [        3:0]           list1_q;
-  logic [        3:0]           list2_q;
-  logic [NumCand-1:0]           inf1_q;
-  logic [NumCand-1:0]           inf2_q;
-  logic [NumCand-1:0][PM_W-1:0] pm1_q;
-  logic [NumCand-1:0][PM_W-1:0] pm2_q;
+  localparam int unsigned Stages = COST_FORK - 1;
+  localparam int unsigned Last = Stages - 1;
 
-  assign valid1_q = u_spec.valid1_q;
-  assign valid2_q = u_spec.valid2_q;
-  assign list1_q  = u_spec.list1_q;
-  assign list2_q  = u_spec.list2_q;
-  assign inf1_q   = u_spec.inf1_q;
-  assign inf2_q   = u_spec.inf2_q;
-  assign pm1_q    = u_spec.pm1_q;
-  assign pm2_q    = u_spec.pm2_q;
+  logic [Stages-1:0]                        valid_q;
+  logic [Stages-1:0][ LIST_W-1:0]           list_q;
+  logic [Stages-1:0][NumCand-1:0]           inf_q;
+  logic [Stages-1:0][NumCand-1:0][PM_W-1:0] pm_q;
 
-  // stage registers against the input copy
-  logic pipe1_ok;
-  logic pipe2_ok;
+  assign valid_q = u_spec.valid_q;
+  assign list_q  = u_spec.list_q;
+  assign inf_q   = u_spec.inf_q;
+  assign pm_q    = u_spec.pm_q;
 
-  assign pipe1_ok = (u_sort.s1_list_q == list1_q) && (u_sort.s1_inf_q == inf1_q) &&
-                    (u_sort.s1_pm_q == pm1_q);
-  assign pipe2_ok = (u_sort.s2_list_q == list2_q) && (u_sort.s2_inf_q == inf2_q) &&
-                    (u_sort.s2_pm_q == pm2_q);
+  // stage registers against the input copy, the rank stage reads the
+  // candidate registers or, at a fork cost of 4, the comparison registers
+  logic cand_ok;
+  logic rank_ok;
+  logic surv_ok;
+
+  assign cand_ok = (u_sort.s1_list_q == list_q[0]) && (u_sort.s1_inf_q == inf_q[0]) &&
+                   (u_sort.s1_pm_q == pm_q[0]);
+  assign rank_ok = (u_sort.rank_list == list_q[Stages-2]) &&
+                   (u_sort.rank_inf == inf_q[Stages-2]) && (u_sort.rank_pm == pm_q[Stages-2]);
+  assign surv_ok = (u_sort.s2_list_q == list_q[Last]) && (u_sort.s2_inf_q == inf_q[Last]) &&
+                   (u_sort.s2_pm_q == pm_q[Last]);
 
   // --------------------------------------------------------------------------
-  // Rank lemmas on the stage 1 registers
+  // Rank lemmas
   // --------------------------------------------------------------------------
 
-  function automatic logic precedes1(input int unsigned a, input int unsigned b);
+  function automatic logic precedes_cand(input int unsigned a, input int unsigned b);
     if (u_sort.s1_inf_q[a] != u_sort.s1_inf_q[b]) return u_sort.s1_inf_q[b];
     if (u_sort.s1_pm_q[a] != u_sort.s1_pm_q[b]) return u_sort.s1_pm_q[a] < u_sort.s1_pm_q[b];
     return a < b;
   endfunction
 
+  function automatic logic precedes_rank(input int unsigned a, input int unsigned b);
+    if (u_sort.rank_inf[a] != u_sort.rank_inf[b]) return u_sort.rank_inf[b];
+    if (u_sort.rank_pm[a] != u_sort.rank_pm[b]) return u_sort.rank_pm[a] < u_sort.rank_pm[b];
+    return a < b;
+  endfunction
+
   logic compare_ok;
+  logic rank_compare_ok;
   logic count_ok;
   logic rank_once_ok;
   logic rank_order_ok;
@@ -124,37 +130,39 @@ module gw_path_sort_formal
     logic [CandW:0] finite;
     logic           tail_idle;
 
-    compare_ok     = 1'b1;
-    count_ok       = 1'b1;
-    rank_once_ok   = 1'b1;
-    rank_order_ok  = 1'b1;
-    rank_finite_ok = 1'b1;
-    rank_tail_ok   = 1'b1;
+    compare_ok      = 1'b1;
+    rank_compare_ok = 1'b1;
+    count_ok        = 1'b1;
+    rank_once_ok    = 1'b1;
+    rank_order_ok   = 1'b1;
+    rank_finite_ok  = 1'b1;
+    rank_tail_ok    = 1'b1;
 
-    finite         = '0;
-    tail_idle      = 1'b1;
+    finite          = '0;
+    tail_idle       = 1'b1;
     for (int unsigned c = 0; c < NumCand; c++) begin
-      finite = finite + (CandW + 1)'(!u_sort.s1_inf_q[c]);
-      if ((5'(c) >= 5'(2 * u_sort.s1_list_q)) &&
-          (!u_sort.s1_inf_q[c] || (u_sort.s1_pm_q[c] != PM_W'(PM_MAX)))) begin
+      finite = finite + (CandW + 1)'(!u_sort.rank_inf[c]);
+      if (((CandW + 1)'(c) >= (CandW + 1)'(2 * u_sort.rank_list)) &&
+          (!u_sort.rank_inf[c] || (u_sort.rank_pm[c] != PM_W'(PM_MAX)))) begin
         tail_idle = 1'b0;
       end
     end
 
     for (int unsigned i = 0; i < NumCand; i++) begin
-      int unsigned ahead_count;
-      ahead_count = 0;
+      logic [CandW:0] ahead_count;
+      ahead_count = '0;
       for (int unsigned j = 0; j < NumCand; j++) begin
         if (i != j) begin
-          if (u_sort.ahead[j][i]) ahead_count++;
-          if (u_sort.ahead[i][j] != precedes1(i, j)) compare_ok = 1'b0;
-          if (precedes1(i, j) != (u_sort.rank[i] < u_sort.rank[j])) rank_order_ok = 1'b0;
+          ahead_count = ahead_count + (CandW + 1)'(u_sort.rank_ahead[j][i]);
+          if (u_sort.ahead[i][j] != precedes_cand(i, j)) compare_ok = 1'b0;
+          if (u_sort.rank_ahead[i][j] != precedes_rank(i, j)) rank_compare_ok = 1'b0;
+          if (precedes_rank(i, j) != (u_sort.rank[i] < u_sort.rank[j])) rank_order_ok = 1'b0;
         end
       end
-      if (32'(u_sort.rank[i]) != ahead_count) count_ok = 1'b0;
-      if ((u_sort.rank[i] < finite) != !u_sort.s1_inf_q[i]) rank_finite_ok = 1'b0;
-      if (tail_idle && (5'(i) >= 5'(2 * u_sort.s1_list_q)) &&
-          (u_sort.rank[i] < (CandW + 1)'(2 * u_sort.s1_list_q))) begin
+      if (u_sort.rank[i] != ahead_count) count_ok = 1'b0;
+      if ((u_sort.rank[i] < finite) != !u_sort.rank_inf[i]) rank_finite_ok = 1'b0;
+      if (tail_idle && ((CandW + 1)'(i) >= (CandW + 1)'(2 * u_sort.rank_list)) &&
+          (u_sort.rank[i] < (CandW + 1)'(2 * u_sort.rank_list))) begin
         rank_tail_ok = 1'b0;
       end
     end
@@ -165,6 +173,41 @@ module gw_path_sort_formal
         holder[i] = (u_sort.rank[i] == (CandW + 1)'(r));
       end
       if ((holder == '0) || ((holder & (holder - 1'b1)) != '0)) rank_once_ok = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Order and best in parts
+  // --------------------------------------------------------------------------
+
+  // The key is a strict total order, so survivors in order between
+  // neighbouring slots are in order between any two, and best holds when it
+  // holds for each half of the candidates.
+  function automatic logic precedes_out(input int unsigned a, input int unsigned b);
+    if (inf_q[Last][a] != inf_q[Last][b]) return inf_q[Last][b];
+    if (pm_q[Last][a] != pm_q[Last][b]) return pm_q[Last][a] < pm_q[Last][b];
+    return a < b;
+  endfunction
+
+  logic [   LMAX-1:0] order_next_ok;
+  logic [NumCand-1:0] best_each_ok;
+
+  always_comb begin
+    logic [NumCand-1:0] chosen;
+    logic [ LIST_W-1:0] last;
+    chosen        = '0;
+    last          = list_q[Last] - LIST_W'(1);
+    order_next_ok = '1;
+    for (int unsigned r = 0; r < LMAX; r++) begin
+      if (LIST_W'(r) < list_q[Last]) chosen[sel_o[r]] = 1'b1;
+      if ((r + 1 < LMAX) && (LIST_W'(r + 1) < list_q[Last]) && !precedes_out(
+              32'(sel_o[r]), 32'(sel_o[(r+1)%LMAX])
+          )) begin
+        order_next_ok[r] = 1'b0;
+      end
+    end
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      best_each_ok[c] = chosen[c] || precedes_out(32'(sel_o[last[CandW-2:0]]), c);
     end
   end
 
@@ -186,7 +229,7 @@ module gw_path_sort_formal
 
   always_comb begin
     assume (rst_ni == !init_q);
-    if (valid_i) assume ((list_size_i != '0) && (list_size_i <= 4'(LMAX)));
+    if (valid_i) assume ((list_size_i != '0) && (list_size_i <= LIST_W'(LMAX)));
     for (int unsigned c = 0; c < NumCand; c++) begin
       assume (narrow(cand_pm_i[c]));
     end
@@ -197,7 +240,10 @@ module gw_path_sort_formal
   // comparison matrix (2) and the rank select on free ranks (3). CHECKS
   // keeps every sorter property (0), all but order and best (1), order (2)
   // or best (3). The induction step of all of them together takes more than
-  // twice as long as any one part, so the rank select proof is split.
+  // twice as long as any one part, so the rank select proof is split. At
+  // LMAX 16 order and best are split once more, into the neighbouring pairs
+  // of the lower (4) and upper (7) half of the slots and the lower (5) and
+  // upper (6) half of the candidates.
   if (PART == 1) begin : g_compare
     always_ff @(posedge clk_i) begin
       if (rst_ni) sort_compare : assert (compare_ok);
@@ -228,20 +274,30 @@ module gw_path_sort_formal
         end
         if ((CHECKS == 0) || (CHECKS == 2)) sort_order : assert (!valid_o || order_ok);
         if ((CHECKS == 0) || (CHECKS == 3)) sort_best : assert (!valid_o || best_ok);
+        if (CHECKS == 4) sort_order_low : assert (!valid_o || (&order_next_ok[LMAX/2-1:0]));
+        if (CHECKS == 7) sort_order_high : assert (!valid_o || (&order_next_ok[LMAX-1:LMAX/2]));
+        if (CHECKS == 5) sort_best_low : assert (!valid_o || (&best_each_ok[NumCand/2-1:0]));
+        if (CHECKS == 6) sort_best_high : assert (!valid_o || (&best_each_ok[NumCand-1:NumCand/2]));
       end
     end
 
     // Tie the pipeline to the input copy, so that induction closes in one step.
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        sort_pipe_valid : assert (u_sort.s1_valid_q == valid1_q);
-        sort_pipe_data1 : assert (!valid1_q || pipe1_ok);
-        sort_pipe_data2 : assert (!valid2_q || pipe2_ok);
-        sort_pipe_list1 : assert (!valid1_q || ((list1_q != '0) && (list1_q <= 4'(LMAX))));
-        sort_pipe_list2 : assert (!valid2_q || ((list2_q != '0) && (list2_q <= 4'(LMAX))));
-        for (int unsigned c = 0; c < NumCand; c++) begin
-          assert (!valid1_q || narrow(pm1_q[c]));
-          assert (!valid2_q || narrow(pm2_q[c]));
+        sort_pipe_valid :
+        assert ((u_sort.s1_valid_q == valid_q[0]) && (u_sort.rank_valid == valid_q[Stages-2]));
+        sort_pipe_cand : assert (!valid_q[0] || cand_ok);
+        sort_pipe_rank : assert (!valid_q[Stages-2] || rank_ok);
+        sort_pipe_surv : assert (!valid_q[Last] || surv_ok);
+        // the registered comparison matrix, read only when the ranks are not cut
+        if ((PART == 0) && (Stages > 2)) begin
+          sort_pipe_ahead : assert (!valid_q[Stages-2] || rank_compare_ok);
+        end
+        for (int unsigned k = 0; k < Stages; k++) begin
+          assert (!valid_q[k] || ((list_q[k] != '0) && (list_q[k] <= LIST_W'(LMAX))));
+          for (int unsigned c = 0; c < NumCand; c++) begin
+            assert (!valid_q[k] || narrow(pm_q[k][c]));
+          end
         end
       end
     end
@@ -249,8 +305,9 @@ module gw_path_sort_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (valid_o && (list2_q == 4'(LMAX)) && (inf2_q == '0) && (pm2_q[0] == pm2_q[NumCand-1]));
-      cover (valid_o && (list2_q == 4'd1) && (sel_o[0] == CandW'(NumCand - 1)));
+      cover (valid_o && (list_q[Last] == LIST_W'(LMAX)) && (inf_q[Last] == '0) &&
+             (pm_q[Last][0] == pm_q[Last][NumCand-1]));
+      cover (valid_o && (list_q[Last] == LIST_W'(1)) && (sel_o[0] == CandW'(NumCand - 1)));
     end
   end
 `else
@@ -258,24 +315,25 @@ module gw_path_sort_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_sort.s1_valid_q |-> compare_ok)
   else $error("%m: comparison matrix differs from the key order");
   sort_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sort.s1_valid_q |-> count_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sort.rank_valid |-> count_ok)
   else $error("%m: rank is not the number of candidates ahead");
   sort_rank_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    u_sort.s1_valid_q |-> rank_once_ok && rank_order_ok && rank_finite_ok && rank_tail_ok)
+    u_sort.rank_valid |-> rank_compare_ok && rank_once_ok && rank_order_ok && rank_finite_ok &&
+    rank_tail_ok)
   else $error("%m: ranks are not a permutation in key order");
   sort_pipe_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_o == valid2_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_o == valid_q[Last]))
   else $error("%m: sorter valid pipeline out of step");
   sort_pipe_data_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!valid1_q || pipe1_ok) && (!valid2_q || pipe2_ok))
+    (!valid_q[0] || cand_ok) && (!valid_q[Stages-2] || rank_ok) && (!valid_q[Last] || surv_ok))
   else $error("%m: sorter stage registers differ from the input copy");
   sort_latency_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##2 valid_o)
-  else $error("%m: sort result not two cycles after its input");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Stages valid_o)
+  else $error("%m: sort result not COST_FORK - 1 cycles after its input");
   sort_spurious_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, 2))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Stages))
   else $error("%m: sort result without input");
   sort_distinct_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> distinct_ok)
@@ -286,6 +344,12 @@ module gw_path_sort_formal
   sort_best_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> best_ok)
   else $error("%m: a better candidate was dropped");
+  sort_order_next_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (&order_next_ok))
+  else $error("%m: neighbouring survivors out of key order");
+  sort_best_each_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (&best_each_ok))
+  else $error("%m: a dropped candidate sorts before the last survivor");
   sort_fields_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> fields_ok)
   else $error("%m: selected flag or metric differs from its candidate");

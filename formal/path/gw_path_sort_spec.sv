@@ -10,7 +10,7 @@ module gw_path_sort_spec
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  valid_i,
-    input  logic [       3:0]                     list_size_i,
+    input  logic [LIST_W-1:0]                     list_size_i,
     input  logic [2*LMAX-1:0]                     cand_inf_i,
     input  logic [2*LMAX-1:0][          PM_W-1:0] cand_pm_i,
     input  logic                                  valid_o,
@@ -29,42 +29,48 @@ module gw_path_sort_spec
 
   localparam int unsigned NumCand = 2 * LMAX;
   localparam int unsigned CandW = $clog2(NumCand);
+  localparam int unsigned Stages = COST_FORK - 1;
+  localparam int unsigned Last = Stages - 1;
 
   // --------------------------------------------------------------------------
   // Input copy aligned with the output
   // --------------------------------------------------------------------------
 
-  logic                         valid1_q;
-  logic                         valid2_q;
-  logic [        3:0]           list1_q;
-  logic [        3:0]           list2_q;
-  logic [NumCand-1:0]           inf1_q;
-  logic [NumCand-1:0]           inf2_q;
-  logic [NumCand-1:0][PM_W-1:0] pm1_q;
-  logic [NumCand-1:0][PM_W-1:0] pm2_q;
+  // Entry k holds the sorter input of k + 1 cycles before.
+  logic [ Stages-1:0]                        valid_q;
+  logic [ Stages-1:0][ LIST_W-1:0]           list_q;
+  logic [ Stages-1:0][NumCand-1:0]           inf_q;
+  logic [ Stages-1:0][NumCand-1:0][PM_W-1:0] pm_q;
+  logic [ LIST_W-1:0]                        list_last;
+  logic [NumCand-1:0]                        inf_last;
+  logic [NumCand-1:0][   PM_W-1:0]           pm_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid1_q <= 1'b0;
-      valid2_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid1_q <= valid_i;
-      valid2_q <= valid1_q;
+      valid_q <= {valid_q[Stages-2:0], valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      list1_q <= list_size_i;
-      inf1_q  <= cand_inf_i;
-      pm1_q   <= cand_pm_i;
+      list_q[0] <= list_size_i;
+      inf_q[0]  <= cand_inf_i;
+      pm_q[0]   <= cand_pm_i;
     end
-    if (valid1_q) begin
-      list2_q <= list1_q;
-      inf2_q  <= inf1_q;
-      pm2_q   <= pm1_q;
+    for (int unsigned k = 1; k < Stages; k++) begin
+      if (valid_q[k-1]) begin
+        list_q[k] <= list_q[k-1];
+        inf_q[k]  <= inf_q[k-1];
+        pm_q[k]   <= pm_q[k-1];
+      end
     end
   end
+
+  assign list_last = list_q[Last];
+  assign inf_last  = inf_q[Last];
+  assign pm_last   = pm_q[Last];
 
   // --------------------------------------------------------------------------
   // Reference order
@@ -72,19 +78,19 @@ module gw_path_sort_spec
 
   // key (infinite flag, metric, candidate index), strictly before
   function automatic logic precedes(input int unsigned a, input int unsigned b);
-    if (inf2_q[a] != inf2_q[b]) return inf2_q[b];
-    if (pm2_q[a] != pm2_q[b]) return pm2_q[a] < pm2_q[b];
+    if (inf_last[a] != inf_last[b]) return inf_last[b];
+    if (pm_last[a] != pm_last[b]) return pm_last[a] < pm_last[b];
     return a < b;
   endfunction
 
   logic [NumCand-1:0] chosen;
-  logic [        3:0] last;
+  logic [ LIST_W-1:0] last;
   logic [    CandW:0] finite;
   logic               tail_idle;
 
   always_comb begin
     chosen        = '0;
-    last          = list2_q - 4'd1;
+    last          = list_last - LIST_W'(1);
     distinct_ok_o = 1'b1;
     order_ok_o    = 1'b1;
     best_ok_o     = 1'b1;
@@ -97,27 +103,30 @@ module gw_path_sort_spec
     finite        = '0;
     tail_idle     = 1'b1;
     for (int unsigned c = 0; c < NumCand; c++) begin
-      finite = finite + (CandW + 1)'(!inf2_q[c]);
-      if ((5'(c) >= 5'(2 * list2_q)) && (!inf2_q[c] || (pm2_q[c] != PM_W'(PM_MAX)))) begin
+      finite = finite + (CandW + 1)'(!inf_last[c]);
+      if (((CandW + 1)'(c) >= (CandW + 1)'(2 * list_last)) &&
+          (!inf_last[c] || (pm_last[c] != PM_W'(PM_MAX)))) begin
         tail_idle = 1'b0;
       end
     end
 
     for (int unsigned r = 0; r < LMAX; r++) begin
-      if (4'(r) < list2_q) begin
+      if (LIST_W'(r) < list_last) begin
         chosen[sel_o[r]] = 1'b1;
-        if (sel_inf_o[r] != inf2_q[sel_o[r]]) fields_ok_o = 1'b0;
-        if (sel_pm_o[r] != pm2_q[sel_o[r]]) fields_ok_o = 1'b0;
+        if (sel_inf_o[r] != inf_last[sel_o[r]]) fields_ok_o = 1'b0;
+        if (sel_pm_o[r] != pm_last[sel_o[r]]) fields_ok_o = 1'b0;
         if (sel_inf_o[r] != ((CandW + 1)'(r) >= finite)) finite_ok_o = 1'b0;
-        if (tail_idle && (5'(sel_o[r]) >= 5'(2 * list2_q))) tail_ok_o = 1'b0;
+        if (tail_idle && ((CandW + 1)'(sel_o[r]) >= (CandW + 1)'(2 * list_last))) tail_ok_o = 1'b0;
         for (int unsigned s = r + 1; s < LMAX; s++) begin
-          if ((4'(s) < list2_q) && (sel_o[r] == sel_o[s])) distinct_ok_o = 1'b0;
-          if ((4'(s) < list2_q) && !precedes(32'(sel_o[r]), 32'(sel_o[s]))) order_ok_o = 1'b0;
+          if ((LIST_W'(s) < list_last) && (sel_o[r] == sel_o[s])) distinct_ok_o = 1'b0;
+          if ((LIST_W'(s) < list_last) && !precedes(32'(sel_o[r]), 32'(sel_o[s]))) begin
+            order_ok_o = 1'b0;
+          end
         end
       end else begin
         if (sel_o[r] != CandW'(2 * r)) idle_ok_o = 1'b0;
         if (!sel_inf_o[r]) idle_ok_o = 1'b0;
-        if (sel_pm_o[r] != pm2_q[2*r]) idle_ok_o = 1'b0;
+        if (sel_pm_o[r] != pm_last[2*r]) idle_ok_o = 1'b0;
       end
     end
 
@@ -127,6 +136,6 @@ module gw_path_sort_spec
     end
   end
 
-  assign latency_ok_o = (valid_o == valid2_q);
+  assign latency_ok_o = (valid_o == valid_q[Last]);
 
 endmodule

@@ -23,7 +23,11 @@ The following files are placed in this folder.
 
 Both harnesses read the RTL with `SYNTHESIS` and `FORMAL` defined, so the
 concurrent assertions inside the RTL itself are not part of the proofs. They
-still run in every simulation.
+still run in every simulation. The L = 8 proofs read the handset
+configuration package (fork cost 3), and the L = 16 proofs, whose task names
+end in 16 or `_l16`, read the L = 16 package (fork cost 4). The fork cost
+sets the sorter pipeline, two register stages at 3 and three at 4, and the
+harnesses follow it.
 
 ## 2. Properties
 
@@ -33,7 +37,7 @@ are checked on every sorter output.
 
 | Property        | Statement                                                                                   |
 |-----------------|---------------------------------------------------------------------------------------------|
-| `sort_latency`  | A result appears exactly 2 cycles after its input and never otherwise                       |
+| `sort_latency`  | A result appears exactly COST_FORK - 1 cycles after its input and never otherwise           |
 | `sort_distinct` | Slots 0 to L - 1 hold distinct candidates                                                   |
 | `sort_order`    | Slot r sorts strictly before slot s for r < s < L                                           |
 | `sort_best`     | Every candidate not selected sorts after slot L - 1                                         |
@@ -51,7 +55,7 @@ survivor map.
 
 | Property            | Statement                                                                                                                             |
 |---------------------|---------------------------------------------------------------------------------------------------------------------------------------|
-| `path_fork_latency` | The survivor map appears exactly 2 cycles after its fork, never otherwise                                                             |
+| `path_fork_latency` | The survivor map appears exactly COST_FORK - 1 cycles after its fork, never otherwise                                                 |
 | `path_map_once`     | The (parent, bit) pairs of all LMAX slots are distinct, slots below L take parents below L and slots at or above L keep (own slot, 0) |
 | `path_parent_live`  | After a fork every finite slot has a parent that was finite at the fork                                                               |
 | `path_finite_count` | After a fork exactly min(L, 2F) slots are finite, F being the finite slots at the fork                                                |
@@ -63,8 +67,9 @@ survivor map.
 
 The event and the SPC code words are free inputs, so the forks include SPC
 forks and the charge at SPC entry. The `gw_path` harness assumes the walker
-rules that `gw_path` asserts on its own inputs. No event or job start arrives in the two cycles after a fork, a
-start never coincides with an event, and the list size of a job is 1 to LMAX.
+rules that `gw_path` asserts on its own inputs. No event or job start
+arrives in the COST_FORK - 1 cycles after a fork, a start never coincides
+with an event, and the list size of a job is 1 to LMAX.
 The traceback port is held idle because the path memory is outside these
 proofs.
 
@@ -107,8 +112,30 @@ whole step in 6 minutes. The select part was earlier a bounded proof of
 depth 4, complete only by the argument that the sorter output depends on the
 input of two cycles before and nothing else.
 
+The 32-to-16 sorter of the L = 16 build is proven by the same three parts.
+Its rank count reads the registered comparison matrix, and the harness
+states the rank lemmas and the pipeline lemmas on the register stage that
+feeds the rank count (`rank_ahead`, `rank_inf`, `rank_pm`, `rank_list` of
+`gw_path_sort`). The 32 metrics of one sort take at most 32 values, so the
+select part narrows the metric to the values 0 to 62 and `PM_MAX`. The
+order and best properties did not finish in 7 minutes each (smtbmc
+bitwuzla, depth 2). They are therefore split once more, and the parts close
+in about 2 to 3 minutes each.
+
+| Part           | Statement                                                              |
+|----------------|------------------------------------------------------------------------|
+| `order16_low`  | Slot r sorts strictly before slot r + 1, for r + 1 < L and r below 8   |
+| `order16_high` | Slot r sorts strictly before slot r + 1, for r + 1 < L and r from 8 up |
+| `best16_low`   | Every candidate 0 to 15 is selected or sorts after slot L - 1          |
+| `best16_high`  | Every candidate 16 to 31 is selected or sorts after slot L - 1         |
+
+The key order is a strict total order, so order between neighbouring slots
+gives `sort_order`, and the two halves of best give `sort_best`. The whole
+three-stage pipeline is also proven directly at LMAX 4 (`prove4_l16`).
+
 The sorter properties are also checked in simulation by
-`formal_path_sort_random`, together with the rank lemmas as concurrent
+`formal_path_sort_random` and `formal_path_sort_random_l16`, together with
+the rank lemmas and the split order and best checks as concurrent
 assertions.
 
 ## 4. Path manager at L = 8
@@ -136,39 +163,69 @@ further lemmas that tie the sorter's stage metrics to the checker's copies,
 k-induction at depth 3 (smtbmc bitwuzla) did not finish in 10 minutes, so
 `bmc4` and `bmc8` stay bounded.
 
-## 5. Proofs
+## 5. Path manager at L = 16
+
+At L = 16 the slot properties close by k-induction at depth 7 (`slots16`)
+and the metric properties at depth 4 (`metric16`, smtbmc bitwuzla), both with
+the sorter contract in place of the sorter and the full metric width. The
+fork history of the checker is one entry longer than at L = 8, because the
+survivor map comes one cycle later, and the lemmas of section 4 hold for
+every entry. The contract parts that `slots16` assumes (latency, distinct,
+fields, idle, finite and tail) are those of `select16`, and `metric16` adds
+order and best.
+
+A bounded run of `gw_path` with the whole 32-to-16 sorter (abc bmc3, penalty
+bound 1) did not get past step 5 in 7 minutes, which is short of the first
+survivor map after a job start. No such run is kept, so the slot and metric
+properties at L = 16 rest on the sorter contract and on the sorter proofs of
+section 3.
+
+## 6. Proofs
 
 `PM_W` is a package constant, so the metric width is reduced by an assumption
 instead. With a penalty bound of w, every penalty of `gw_path` is below 2^w.
-`gw_path` only builds with LMAX = 8, so its proofs bound the list size of a job
-instead. The proofs are listed below, with the time of one run under
-`make formal` on a shared machine.
+`gw_path` builds only with the LMAX of its configuration package, so the
+L = 8 proofs bound the list size of a job instead. The proofs are listed
+below, with the time of one run of the path proofs under
+`formal/run_formal.py` (three solver processes) on a shared machine.
 
-| Proof                   | Size                                                   | Engine          | Kind                 | Time |
-|-------------------------|--------------------------------------------------------|-----------------|----------------------|------|
-| `gw_path_sort prove2`   | LMAX 2, full metric                                    | smtbmc yices    | k-induction, depth 5 | 2 s  |
-| `gw_path_sort prove4`   | LMAX 4, full metric                                    | smtbmc bitwuzla | k-induction, depth 2 | 8 s  |
-| `gw_path_sort cover4`   | LMAX 4, full metric                                    | smtbmc yices    | cover, depth 6       | 2 s  |
-| `gw_path_sort compare8` | LMAX 8, full metric                                    | smtbmc yices    | k-induction, depth 2 | 13 s |
-| `gw_path_sort count8`   | LMAX 8, `ahead` cut                                    | smtbmc yices    | k-induction, depth 2 | 18 s |
-| `gw_path_sort select8`  | LMAX 8, `rank` cut, 32 metric values, no order or best | smtbmc bitwuzla | k-induction, depth 2 | 12 s |
-| `gw_path_sort order8`   | LMAX 8, `rank` cut, 32 metric values, order            | smtbmc bitwuzla | k-induction, depth 2 | 46 s |
-| `gw_path_sort best8`    | LMAX 8, `rank` cut, 32 metric values, best             | smtbmc bitwuzla | k-induction, depth 2 | 26 s |
-| `gw_path bmc2`          | L up to 2, full metric                                 | smtbmc yices    | bounded, depth 12    | 9 s  |
-| `gw_path prove2`        | L up to 2, full metric                                 | smtbmc yices    | k-induction, depth 6 | 4 s  |
-| `gw_path bmc4`          | L up to 4, penalty bound 2                             | abc bmc3        | bounded, depth 9     | 12 s |
-| `gw_path bmc8`          | L up to 8, penalty bound 1                             | abc bmc3        | bounded, depth 8     | 37 s |
-| `gw_path cover2`        | L up to 2, full metric                                 | smtbmc yices    | cover, depth 12      | 4 s  |
-| `gw_path slots8`        | L up to 8, sorter contract, slot properties            | smtbmc yices    | k-induction, depth 6 | 4 s  |
-| `gw_path metric8`       | L up to 8, sorter contract, full metric                | smtbmc bitwuzla | k-induction, depth 3 | 13 s |
-| `gw_path cover8`        | L up to 8, sorter contract                             | smtbmc yices    | cover, depth 12      | 5 s  |
+| Proof                       | Size                                                             | Engine          | Kind                 | Time  |
+|-----------------------------|------------------------------------------------------------------|-----------------|----------------------|-------|
+| `gw_path_sort prove2`       | LMAX 2, full metric                                              | smtbmc yices    | k-induction, depth 5 | 1 s   |
+| `gw_path_sort prove4`       | LMAX 4, full metric                                              | smtbmc bitwuzla | k-induction, depth 2 | 6 s   |
+| `gw_path_sort cover4`       | LMAX 4, full metric                                              | smtbmc yices    | cover, depth 6       | 1 s   |
+| `gw_path_sort compare8`     | LMAX 8, full metric                                              | smtbmc yices    | k-induction, depth 2 | 6 s   |
+| `gw_path_sort count8`       | LMAX 8, `ahead` cut                                              | smtbmc yices    | k-induction, depth 2 | 3 s   |
+| `gw_path_sort select8`      | LMAX 8, `rank` cut, 32 metric values, no order or best           | smtbmc bitwuzla | k-induction, depth 2 | 8 s   |
+| `gw_path_sort order8`       | LMAX 8, `rank` cut, 32 metric values, order                      | smtbmc bitwuzla | k-induction, depth 2 | 25 s  |
+| `gw_path_sort best8`        | LMAX 8, `rank` cut, 32 metric values, best                       | smtbmc bitwuzla | k-induction, depth 2 | 18 s  |
+| `gw_path bmc2`              | L up to 2, full metric                                           | smtbmc yices    | bounded, depth 12    | 4 s   |
+| `gw_path prove2`            | L up to 2, full metric                                           | smtbmc yices    | k-induction, depth 6 | 2 s   |
+| `gw_path bmc4`              | L up to 4, penalty bound 2                                       | abc bmc3        | bounded, depth 9     | 7 s   |
+| `gw_path bmc8`              | L up to 8, penalty bound 1                                       | abc bmc3        | bounded, depth 8     | 24 s  |
+| `gw_path cover2`            | L up to 2, full metric                                           | smtbmc yices    | cover, depth 12      | 2 s   |
+| `gw_path slots8`            | L up to 8, sorter contract, slot properties                      | smtbmc yices    | k-induction, depth 6 | 2 s   |
+| `gw_path metric8`           | L up to 8, sorter contract, full metric                          | smtbmc bitwuzla | k-induction, depth 3 | 7 s   |
+| `gw_path cover8`            | L up to 8, sorter contract                                       | smtbmc yices    | cover, depth 12      | 3 s   |
+| `gw_path_sort prove4_l16`   | LMAX 4, fork cost 4, full metric                                 | smtbmc bitwuzla | k-induction, depth 3 | 7 s   |
+| `gw_path_sort compare16`    | LMAX 16, full metric                                             | smtbmc yices    | k-induction, depth 2 | 89 s  |
+| `gw_path_sort count16`      | LMAX 16, `ahead` cut                                             | smtbmc yices    | k-induction, depth 1 | 136 s |
+| `gw_path_sort select16`     | LMAX 16, `rank` cut, 64 metric values, no order or best          | smtbmc bitwuzla | k-induction, depth 3 | 228 s |
+| `gw_path_sort order16_low`  | LMAX 16, `rank` cut, 64 metric values, order, slots below 8      | smtbmc bitwuzla | k-induction, depth 2 | 168 s |
+| `gw_path_sort order16_high` | LMAX 16, `rank` cut, 64 metric values, order, slots from 8       | smtbmc bitwuzla | k-induction, depth 2 | 182 s |
+| `gw_path_sort best16_low`   | LMAX 16, `rank` cut, 64 metric values, best, candidates below 16 | smtbmc bitwuzla | k-induction, depth 2 | 110 s |
+| `gw_path_sort best16_high`  | LMAX 16, `rank` cut, 64 metric values, best, candidates from 16  | smtbmc bitwuzla | k-induction, depth 2 | 111 s |
+| `gw_path slots16`           | L up to 16, sorter contract, slot properties                     | smtbmc yices    | k-induction, depth 7 | 26 s  |
+| `gw_path metric16`          | L up to 16, sorter contract, full metric                         | smtbmc bitwuzla | k-induction, depth 4 | 37 s  |
+| `gw_path cover16`           | L up to 16, sorter contract                                      | smtbmc yices    | cover, depth 14      | 11 s  |
 
 In the bounded `gw_path` runs, depth 8 reaches the state after one fork that
 follows a job start, depth 9 the survivor map of a second fork and depth 12
-the state after three forks from reset. `gw_path_sort prove4` was a bounded
+the state after three forks from reset. Each of these steps is one cycle
+later per fork at a fork cost of 4. `gw_path_sort prove4` was a bounded
 run of depth 5 (abc bmc3) before.
 
-## 6. Running
+## 7. Running
 
 `make formal` runs every task of every `.sby` file under `formal/` through
 `formal/run_formal.py`, at most three solver processes at once. It prints one
@@ -184,8 +241,10 @@ python3 formal/run_formal.py path --only gw_path_sort:select8
 
 The simulation entries in `dv/formal/tests.toml` are shown below.
 
-| Test                      | Kind                                                                  |
-|---------------------------|-----------------------------------------------------------------------|
-| `formal_path_sort_random` | Verilator, 20,000 random sorts per lane at LMAX 8, 4 and 2            |
-| `formal_path_check_list`  | Verilator, the `gw_path` unit testbench with `gw_path_check` bound    |
-| `formal_scl_page_list8`   | Verilator, the `gw_scl` unit testbench with `gw_scl_page_check` bound |
+| Test                          | Kind                                                                      |
+|-------------------------------|---------------------------------------------------------------------------|
+| `formal_path_sort_random`     | Verilator, 20,000 random sorts per lane at LMAX 8, 4 and 2                |
+| `formal_path_sort_random_l16` | Verilator, L = 16 build, 20,000 random sorts per lane at LMAX 16, 4 and 2 |
+| `formal_path_check_list`      | Verilator, the `gw_path` unit testbench with `gw_path_check` bound        |
+| `formal_path_check_list_l16`  | Verilator, the same in the L = 16 build                                   |
+| `formal_scl_page_list8`       | Verilator, the `gw_scl` unit testbench with `gw_scl_page_check` bound     |
