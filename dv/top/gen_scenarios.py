@@ -191,7 +191,7 @@ class Scenario:
 
     def setup(self, shortcuts=(True, True, True), ring_sizes=(64, 64, 64, 64), cpl_size=256, coalesce=1):
         # --spc adds the SPC enable to the shortcuts of the scenario
-        self.shortcuts = tuple(shortcuts) + ((True,) if self.spc else ())
+        self.shortcuts = tuple(shortcuts) + ((True,) if self.spc and len(shortcuts) < 4 else ())
         for ring, size in enumerate(ring_sizes):
             self.emit("ring", ring, self.ring_addr[ring], size)
             self.window(ID_DESC, False, self.ring_addr[ring], self.ring_addr[ring] + 64 * size)
