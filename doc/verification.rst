@@ -89,13 +89,23 @@ All of them pass, and none is marked as a known issue.
        gap over 16 slots, batch against single decodes at every L from 1
        to 16, frames that pass on slots 8 to 15, metric saturation count
    * - ``path_sort_l16``, ``path_sort_l16_list9``,
-       ``path_sort_l16_list15``, ``path_sort_l16_list16``,
-       ``path_sort_l16_model``
-     - The 32-to-16 sort against a testbench reference and against the
-       model's sort, with random keys, equal metrics and infinite slots at
-       L = 9, 15 and 16 (design review SR-L16-2)
+       ``path_sort_l16_list15``, ``path_sort_l16_list16``
+     - 20,000 random 32-to-16 sorts each, at random list sizes and at
+       L = 9, 15 and 16, against the testbench's key-order reference, with
+       narrow, saturating, equal and wide metrics and random infinite
+       slots (design review SR-L16-2)
+   * - ``path_sort_l16_model``
+     - 9,000 sorts at L = 9, 15 and 16 against the model's fork, with the
+       slots past the list driven as gw_path drives them
    * - ``path_list_l16``
-     - Path manager at 16 slots
+     - gw_path with gw_select at 16 slots, 300 random jobs at L = 1 to 16
+       against the testbench's list decoder, every survivor map (32,065),
+       the slot flags and metrics before each event, PC bits, result and
+       payload
+   * - ``formal_path_sort_random_l16``, ``formal_path_check_list_l16``
+     - The sorter and path manager properties of the proofs as concurrent
+       assertions in simulation, on random sorts at LMAX = 16, 4 and 2 and
+       on the ``path_list_l16`` jobs
    * - ``scl_mixed_l16``, ``scl_full_tree_l16``, ``scl_big_nodes_l16``
      - gw_scl events, penalties, walk end and busy cycle by cycle against
        the case generator, L 1 to 16, with 64-leaf Rate-1 and SPC nodes of
@@ -310,6 +320,24 @@ formal/. The following table summarizes them.
    * - LLR page reads (gw_scl), L = 8
      - Every read in a depth-first walk finds the page it expects
      - k-induction, both builds, with the pointer property assumed
+   * - Path manager, L = 16
+     - Fork latency, each slot once, parents live, finite count, infinite
+       slots in order and past the list
+     - k-induction at depth 7 with the sorter's proven contract assumed
+   * - Path manager, L = 16
+     - Normalization, metrics, sorted survivors
+     - k-induction at depth 4 at the full metric width with the sorter's
+       proven contract assumed
+   * - 32-to-16 sorter
+     - The 16 best candidates under the tie rule, each once
+     - Comparison matrix, rank count and select proven by k-induction
+       with the signal between two parts cut, the select part at metrics
+       0 to 62 and the saturated value. Order of neighbouring slots and
+       the rule that every dropped candidate sorts after slot L - 1 are
+       each proven in two halves.
+   * - Candidate sorter, LMAX = 4 at a fork period of 4
+     - Every sorter property through the three-stage pipeline
+     - k-induction at the full metric width
    * - LLR page pointers (gw_scl), L = 16
      - As at L = 8, N up to 1,024, any legal order of operations
      - k-induction at depth 4 (32 s)
@@ -538,7 +566,13 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   with small penalties), because k-induction of the combination did not
   finish in 10 minutes. At L = 8 it is proven by induction with the
   sorter's proven contract in place of the sorter, and the 16-to-8 sorter
-  is proven in three parts, not as one property set.
+  is proven in three parts, not as one property set. At L = 16 a bounded
+  run with the 32-to-16 sorter in place did not get past step 5 in 7
+  minutes, so gw_path at L = 16 rests on the sorter's contract and the
+  sorter proofs alone. The order and best-candidate properties of the
+  32-to-16 sorter did not finish in 7 minutes as one property each and are
+  proven in halves. Neighbour order gives the full order because the key
+  is a strict total order.
 - The pool and start-queue checkers run in the scheduler unit tests only,
   not in the top-level tests, to avoid another tb_top build.
 - Mutants: three rows are waived as equivalent (21, 29 and 34), where the
@@ -662,7 +696,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   the L=16 build (``make synth SYN_TOP=gw_select SYN_BUILD=l16
   SYNTH_ARGS=-noabc``) has +851.1 ps of register-to-register setup slack
   (the 16-slot passing-minimum tree), +769.4 ps over all paths, and 30,987
-  cells. It has no unit test of its own and is checked through the core
+  cells. gw_path alone (``make synth SYN_TOP=gw_path SYN_BUILD=l16``) has
+  105,322 cells, of which 44,484 in the sorter, and +1,125.6 ps of slack,
+  with +1,382.4 ps on the rank count and select and +1,711.8 ps on the
+  comparison stage. It has no unit test of its own and is checked through the core
   tests, and its fork timing assertions run in simulation only.
 - Expected decode cycle counts and finish predictions come from the model,
   so an error in the cost table that the model and the RTL share would not
