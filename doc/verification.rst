@@ -699,7 +699,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   cells. gw_path alone (``make synth SYN_TOP=gw_path SYN_BUILD=l16``) has
   105,322 cells, of which 44,484 in the sorter, and +1,125.6 ps of slack,
   with +1,382.4 ps on the rank count and select and +1,711.8 ps on the
-  comparison stage. It has no unit test of its own and is checked through the core
+  comparison stage.
+- gw_select has no unit test of its own and is checked through the core
   tests, and its fork timing assertions run in simulation only.
 - Expected decode cycle counts and finish predictions come from the model,
   so an error in the cost table that the model and the RTL share would not
