@@ -275,6 +275,17 @@ the scheduler's assertion ``half_join_live``. With that assertion removed,
 ``top_sched_orphan_loading_half`` passes, because a job that joins an
 orphan loading half still gets correct LLRs.
 
+Rows 45 to 53 were drawn over the lines that the L=16 build added or
+changed in the sorter, the path manager, the gw_scl executor and the list
+field function of gw_pkg, five in control and four in datapath logic.
+Rows 46 to 53 are killed by ``path_sort_l16``, ``path_list_l16``,
+``core_l16_mixed`` and ``sched_unit_l16``. Row 45 widens the list size
+compare of the sorter's output flags, so slot L takes the infinite flag
+of its own candidate 2 L instead of being forced infinite. Every sorter
+test drives the slots at and above the list size as infinite, as gw_path
+does, so the change is never observed, and the row is listed as a
+survivor.
+
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
 depth, engine, result and time. The proofs, their assumptions and the
@@ -579,7 +590,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   requirements allow two. Row 34 narrows the cast of a constant that still
   fits, and its equivalence is proven at the default parameters only. Row
   41 survives with neither a test nor a proof (section 4) and is listed in
-  the table as a survivor. Row 32 is killed only by the scheduler's
+  the table as a survivor, and so is row 45, which no sorter input that
+  gw_path can produce reveals. Row 32 is killed only by the scheduler's
   assertion ``half_join_live``, so no check at the ports sees that fault.
 - Coverage (section 5) meets its target on this release, with six lines
   and six branches never hit. The six branches were not broken down. Toggle
