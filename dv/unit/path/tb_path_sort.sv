@@ -99,6 +99,7 @@ module tb_path_sort;
   int      seed;
 
   int      list_fixed;
+  bit      beyond;
   int      cases_fd;
   int      cases_left;
 
@@ -123,6 +124,9 @@ module tb_path_sort;
       logic slot_inf;
       slot_inf = (p >= live);
       if ($urandom_range(0, 9) == 0) slot_inf = (p != 0);
+      // slots past the list are finite now and then, the sorter must still
+      // report them infinite
+      if (beyond && (p >= int'(list_size)) && ($urandom_range(0, 1) == 0)) slot_inf = 1'b0;
       for (int b = 0; b < 2; b++) begin
         cand_inf[2*p+b] = slot_inf;
         cand_pm[2*p+b]  = draw_metric(mode, common);
@@ -190,6 +194,7 @@ module tb_path_sort;
     int    vectors;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("list=%d", list_fixed)) list_fixed = 0;
+    beyond = $test$plusargs("beyond");
     void'($urandom(seed));
     vectors = Vectors;
     if ($value$plusargs("cases=%s", cases_name)) begin
