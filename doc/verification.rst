@@ -97,6 +97,9 @@ All of them pass, and none is marked as a known issue.
    * - ``path_sort_l16_model``
      - 9,000 sorts at L = 9, 15 and 16 against the model's fork, with the
        slots past the list driven as gw_path drives them
+   * - ``path_sort_l16_beyond``, ``path_sort_handset_beyond``
+     - 20,000 random sorts each with the slots at and above the list size
+       finite half of the time, which must still come out infinite
    * - ``path_list_l16``
      - gw_path with gw_select at 16 slots, 300 random jobs at L = 1 to 16
        against the testbench's list decoder, every survivor map (32,065),
@@ -153,6 +156,12 @@ All of them pass, and none is marked as a known issue.
      - Decodes at every L from 1 to 16 and N from 32 to 1,024, and at
        L = 9 to 16 with many tied metrics (``top_list_ties`` and
        ``top_list_ties_smallcell`` do the same at L = 1 to 8)
+   * - ``top_list_discriminate``, ``top_list_discriminate_smallcell``,
+       ``top_list_discriminate_l16``
+     - For each L from 2 to LMAX a low-SNR decode whose model record
+       differs at L - 1, L + 1 and 8, so a list size that is clamped or off
+       by one fails. Random decodes rarely show it, because their record
+       seldom depends on L.
    * - ``top_spc_deadline_l16``, ``top_deadline_unreachable_l16``
      - Deadlines taken from reference jobs timed at a fork period of 4,
        and jobs rejected with DEADLINE at once
@@ -278,13 +287,18 @@ orphan loading half still gets correct LLRs.
 Rows 45 to 53 were drawn over the lines that the L=16 build added or
 changed in the sorter, the path manager, the gw_scl executor and the list
 field function of gw_pkg, five in control and four in datapath logic.
-Rows 46 to 53 are killed by ``path_sort_l16``, ``path_list_l16``,
-``core_l16_mixed`` and ``sched_unit_l16``. Row 45 widens the list size
-compare of the sorter's output flags, so slot L takes the infinite flag
-of its own candidate 2 L instead of being forced infinite. Every sorter
-test drives the slots at and above the list size as infinite, as gw_path
-does, so the change is never observed, and the row is listed as a
-survivor.
+gw_select, gw_construct, gw_sched and gw_host have no changed line that
+the draw takes, so the list field function that gw_sched calls stands for
+them. All nine are killed, rows 46 to 53 by ``path_sort_l16``,
+``path_list_l16``, ``core_l16_mixed`` and ``sched_unit_l16``. Row 45
+widens the list size compare of the sorter's output flags, so slot L takes
+the infinite flag of its own candidate 2 L instead of being forced
+infinite. It survived at first, because every sorter test drove the slots
+at and above the list size as infinite, as gw_path does.
+``path_sort_l16_beyond`` and ``path_sort_handset_beyond`` now drive those
+slots finite half of the time, and the first kills the row. The draw now
+skips simulation-only blocks and elaboration checks, and it proves a
+waived row in the build of its test.
 
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
@@ -349,6 +363,9 @@ formal/. The following table summarizes them.
    * - Candidate sorter, LMAX = 4 at a fork period of 4
      - Every sorter property through the three-stage pipeline
      - k-induction at the full metric width
+   * - 16-to-8 sorter of the handset build
+     - Equal to the sorter before the L=16 changes
+     - Yosys equivalence passes (1,092 points)
    * - LLR page pointers (gw_scl), L = 16
      - As at L = 8, N up to 1,024, any legal order of operations
      - k-induction at depth 4 (32 s)
@@ -590,8 +607,7 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   requirements allow two. Row 34 narrows the cast of a constant that still
   fits, and its equivalence is proven at the default parameters only. Row
   41 survives with neither a test nor a proof (section 4) and is listed in
-  the table as a survivor, and so is row 45, which no sorter input that
-  gw_path can produce reveals. Row 32 is killed only by the scheduler's
+  the table as a survivor. Row 32 is killed only by the scheduler's
   assertion ``half_join_live``, so no check at the ports sees that fault.
 - Coverage (section 5) meets its target on this release, with six lines
   and six branches never hit. The six branches were not broken down. Toggle
