@@ -274,7 +274,9 @@ table.
        decoded at L = 16 in the L=16 build and rejected with INVALID in
        the others, 9 to 15 likewise, 1 to 8 decoded in every build,
        descriptors with tag_en set decoded against the model);
-       top_registers_l16; sched_unit_handset, sched_unit_smallcell and
+       top_registers_l16; top_list_discriminate_l16 (a decode for each L
+       whose record differs at L - 1, L + 1 and 8); sched_unit_handset,
+       sched_unit_smallcell and
        sched_unit_l16 (fields 0 to 15, L on the core job, a release 1.1
        word 0 with tag_en); host_regs_rings_arb_l16 and host_regs_header;
        ``make elab`` corners lmax_16_core, lmax_32 and lmax_16_fork_3
@@ -294,7 +296,8 @@ table.
      - path_sort_l16, path_sort_l16_list9, path_sort_l16_list15,
        path_sort_l16_list16 and path_sort_l16_model (random keys, equal
        metrics and infinite slots against the model's sort at L = 9, 15
-       and 16); formal_path_sort_random_l16; path_list_l16;
+       and 16); path_sort_l16_beyond (finite candidates past the list);
+       formal_path_sort_random_l16; path_list_l16;
        core_l16_full_tree, core_l16_shortcuts, core_l16_mixed,
        core_l16_spc and the other core_l16 tests (every L from 1 to 16),
        scl_mixed_l16, top_uci_l16 and top_list_ties_l16 (many tied
