@@ -276,9 +276,9 @@ table.
        descriptors with tag_en set decoded against the model);
        top_registers_l16; top_list_discriminate_l16 (a decode for each L
        whose record differs at L - 1, L + 1 and 8); sched_unit_handset,
-       sched_unit_smallcell and
-       sched_unit_l16 (fields 0 to 15, L on the core job, a release 1.1
-       word 0 with tag_en); host_regs_rings_arb_l16 and host_regs_header;
+       sched_unit_smallcell and sched_unit_l16 (fields 0 to 15, L on the
+       core job, a release 1.1 word 0 with tag_en); host_regs_rings_arb_l16
+       and host_regs_header;
        ``make elab`` corners lmax_16_core, lmax_32 and lmax_16_fork_3
    * - SR-L16-2
      - high
