@@ -876,11 +876,12 @@ A descriptor is 64 bytes. The fields are given in the following table.
      - rnti2, rnti3
      - RNTI list
 
-The list field of a decode job gives L as in the following table. The
-value 0, which release 1.1 builds reject, stands for 16, and every other
-value keeps its release 1.1 meaning, so a descriptor that a release 1.1
-build accepts means the same job in every build. A value of L above the
-build's list size limit gives status INVALID. Encode jobs ignore the field.
+In the L=16 build the list field value 0, which release 1.1 builds
+reject, stands for L = 16. Every other value keeps its release 1.1
+meaning, so a descriptor that a release 1.1 build accepts means the same
+job in every build. A value of L above the build's list size limit gives
+status INVALID, and encode jobs ignore the field. The list field of a
+decode job gives L as in the following table.
 
 .. list-table::
    :header-rows: 1
