@@ -338,6 +338,21 @@ module gw_scl
   assign sram_wr_valid = pipe_c_q.valid && (32'(pipe_c_q.stage) > LANES_LOG2 + 1);
   assign sram_wr_stage = pipe_c_q.stage - NLOG_W'(1);
 
+  // The memories take their requests one cycle ahead and register them, so
+  // the macro enables come from flops. The write is that of pipe_b_q and the
+  // read that of the executor's next state.
+  logic              rd_next_valid;
+  logic [NLOG_W-1:0] rd_next_stage;
+  logic [NLOG_W-1:0] rd_next_row;
+  logic              wr_next_valid;
+  logic [NLOG_W-1:0] wr_next_stage;
+
+  assign rd_next_valid = issue_d && !issue_chan_d;
+  assign rd_next_stage = next_pop ? next_op.stage : cur_op.stage;
+  assign rd_next_row   = next_pop ? '0 : NLOG_W'(cur_cnt + CNT_W'(1));
+  assign wr_next_valid = pipe_b_q.valid && (32'(pipe_b_q.stage) > LANES_LOG2 + 1);
+  assign wr_next_stage = pipe_b_q.stage - NLOG_W'(1);
+
   gw_scl_sram #(
       .LANES   (LANES),
       .LMAX    (LMAX),
@@ -345,15 +360,15 @@ module gw_scl
   ) u_sram (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .rd_valid_i(issue_sram_q),
-      .rd_stage_i(cur_op.stage),
-      .rd_row_i  (NLOG_W'(cur_cnt)),
+      .rd_valid_i(rd_next_valid),
+      .rd_stage_i(rd_next_stage),
+      .rd_row_i  (rd_next_row),
+      .wr_valid_i(wr_next_valid),
+      .wr_stage_i(wr_next_stage),
+      .wr_row_i  (pipe_b_q.row),
+      .wr_data_i (lane_out),
       .lower_o   (sram_lower),
-      .upper_o   (sram_upper),
-      .wr_valid_i(sram_wr_valid),
-      .wr_stage_i(sram_wr_stage),
-      .wr_row_i  (pipe_c_q.row),
-      .wr_data_i (lane_out)
+      .upper_o   (sram_upper)
   );
 
   // page crossbar after the read
@@ -662,6 +677,21 @@ module gw_scl
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
+  // Early memory requests
+  // ---------------------------------------------------------------------------
+
+  `GW_ASSERT(sram_rd_early_a, u_sram.rd_valid_q == issue_sram_q, clk_i, rst_ni)
+  `GW_ASSERT(
+      sram_rd_addr_a,
+      issue_sram_q |-> ((u_sram.rd_stage_q == cur_op.stage) && (u_sram.rd_row_q == NLOG_W'(cur_cnt))),
+      clk_i, rst_ni)
+  `GW_ASSERT(sram_wr_early_a, u_sram.wr_valid_q == sram_wr_valid, clk_i, rst_ni)
+  `GW_ASSERT(
+      sram_wr_addr_a,
+      sram_wr_valid |-> ((u_sram.wr_stage_q == sram_wr_stage) && (u_sram.wr_row_q == pipe_c_q.row)),
+      clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------
   // Page tags
   // ---------------------------------------------------------------------------
 
@@ -684,7 +714,7 @@ module gw_scl
     end else if (wr_valid) begin
       for (int unsigned page = 0; page < LMAX; page++) begin
         if (wr_sram) begin
-          ram_tag_q[u_sram.wr_group][u_sram.wr_bank][int'(u_sram.wr_addr)][page] <= value;
+          ram_tag_q[u_sram.cur_wr_group][u_sram.cur_wr_bank][int'(u_sram.cur_wr_addr)][page] <= value;
         end else begin
           reg_tag_q[int'(wr_stage)][page] <= value;
         end
@@ -697,7 +727,7 @@ module gw_scl
     if (issue.valid && !issue.chan) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
         for (int unsigned bank = 0; bank < 2; bank++) begin
-          if (ram_tag_q[u_sram.rd_group][bank][int'(u_sram.rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
+          if (ram_tag_q[u_sram.cur_rd_group][bank][int'(u_sram.cur_rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
             tag_ok = 1'b0;
           end
         end

@@ -12,16 +12,18 @@ module gw_scl_sram
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                                    rd_valid_i,
-    input  logic [NLOG_W-1:0]                       rd_stage_i,
-    input  logic [NLOG_W-1:0]                       rd_row_i,
-    output logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] lower_o,
-    output logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] upper_o,
+    // read and write requests of the next cycle
+    input logic              rd_valid_i,
+    input logic [NLOG_W-1:0] rd_stage_i,
+    input logic [NLOG_W-1:0] rd_row_i,
+    input logic              wr_valid_i,
+    input logic [NLOG_W-1:0] wr_stage_i,
+    input logic [NLOG_W-1:0] wr_row_i,
 
-    input logic                                    wr_valid_i,
-    input logic [NLOG_W-1:0]                       wr_stage_i,
-    input logic [NLOG_W-1:0]                       wr_row_i,
-    input logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] wr_data_i
+    // write data of this cycle
+    input  logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] wr_data_i,
+    output logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] lower_o,
+    output logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] upper_o
 );
 
   `include "gw_assert.svh"
@@ -55,6 +57,10 @@ module gw_scl_sram
 
   // Stage k keeps its lower rows in bank 0 and its upper rows in bank 1, both
   // at address h + row with h = 2^(k-1-log2 P), so stages never overlap.
+  function automatic logic [NLOG_W-1:0] half_rows_of(input logic [NLOG_W-1:0] stage);
+    return NLOG_W'(1) << (stage - NLOG_W'(LANES_LOG2 + 1));
+  endfunction
+
   logic [NLOG_W-1:0] rd_half_rows;
   logic [NLOG_W-1:0] wr_half_rows;
   logic [NLOG_W-1:0] rd_addr;
@@ -63,59 +69,145 @@ module gw_scl_sram
   logic              rd_group;
   logic              wr_group;
 
-  assign rd_half_rows = NLOG_W'(1) << (rd_stage_i - NLOG_W'(LANES_LOG2 + 1));
-  assign wr_half_rows = NLOG_W'(1) << (wr_stage_i - NLOG_W'(LANES_LOG2 + 1));
+  assign rd_half_rows = half_rows_of(rd_stage_i);
+  assign wr_half_rows = half_rows_of(wr_stage_i);
   assign rd_addr      = rd_half_rows | rd_row_i;
   assign wr_addr      = wr_half_rows | (wr_row_i & (wr_half_rows - NLOG_W'(1)));
   assign wr_bank      = |(wr_row_i & wr_half_rows);
   assign rd_group     = SPLIT && rd_stage_i[0];
   assign wr_group     = SPLIT && wr_stage_i[0];
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Requests of this cycle
+  // ---------------------------------------------------------------------------
+
+  // The requests as issued, decoded in the cycle they apply to, for the
+  // checks below and the page tags of the datapath
+  logic              rd_valid_q;
+  logic [NLOG_W-1:0] rd_stage_q;
+  logic [NLOG_W-1:0] rd_row_q;
+  logic              wr_valid_q;
+  logic [NLOG_W-1:0] wr_stage_q;
+  logic [NLOG_W-1:0] wr_row_q;
+  logic [NLOG_W-1:0] cur_wr_half_rows;
+  logic [NLOG_W-1:0] cur_rd_addr;
+  logic [NLOG_W-1:0] cur_wr_addr;
+  logic              cur_wr_bank;
+  logic              cur_rd_group;
+  logic              cur_wr_group;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_stage_q <= '0;
+      rd_row_q   <= '0;
+      wr_valid_q <= 1'b0;
+      wr_stage_q <= '0;
+      wr_row_q   <= '0;
+    end else begin
+      rd_valid_q <= rd_valid_i;
+      rd_stage_q <= rd_stage_i;
+      rd_row_q   <= rd_row_i;
+      wr_valid_q <= wr_valid_i;
+      wr_stage_q <= wr_stage_i;
+      wr_row_q   <= wr_row_i;
+    end
+  end
+
+  assign cur_wr_half_rows = half_rows_of(wr_stage_q);
+  assign cur_rd_addr      = half_rows_of(rd_stage_q) | rd_row_q;
+  assign cur_wr_addr      = cur_wr_half_rows | (wr_row_q & (cur_wr_half_rows - NLOG_W'(1)));
+  assign cur_wr_bank      = |(wr_row_q & cur_wr_half_rows);
+  assign cur_rd_group     = SPLIT && rd_stage_q[0];
+  assign cur_wr_group     = SPLIT && wr_stage_q[0];
+`endif
+
   // ---------------------------------------------------------------------------
   // Memories
   // ---------------------------------------------------------------------------
 
+  // Every macro enable, write enable and address is a flop decided one cycle
+  // ahead, because each of them fans out to all tiles of a bank (32 at
+  // LMAX = 16) and leaves no time for decode logic in front of that load.
   logic [GROUPS-1:0][1:0][WORD_W-1:0] rdata;
-  logic                               rd_group_q;
+  logic                               out_group_q;
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     localparam int unsigned DEPTH = group_depth(group);
     localparam int unsigned AW = $clog2(DEPTH);
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      logic rd_hit;
-      logic wr_hit;
+      logic          rd_hit;
+      logic          wr_hit;
+      logic          req_q;
+      logic          we_q;
+      logic [AW-1:0] addr_q;
 
       assign rd_hit = rd_valid_i && (rd_group == 1'(group));
       assign wr_hit = wr_valid_i && (wr_group == 1'(group)) && (wr_bank == 1'(bank));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          req_q  <= 1'b0;
+          we_q   <= 1'b0;
+          addr_q <= '0;
+        end else begin
+          req_q  <= rd_hit || wr_hit;
+          we_q   <= wr_hit;
+          addr_q <= AW'(wr_hit ? wr_addr : rd_addr);
+        end
+      end
 
       gw_ram_1p #(
           .DEPTH(DEPTH),
           .WIDTH(WORD_W)
       ) u_ram (
           .clk_i  (clk_i),
-          .req_i  (rd_hit || wr_hit),
-          .we_i   (wr_hit),
-          .addr_i (AW'(wr_hit ? wr_addr : rd_addr)),
+          .req_i  (req_q),
+          .we_i   (we_q),
+          .addr_i (addr_q),
           .wdata_i(wr_data_i),
           .rdata_o(rdata[group][bank])
       );
 
       `GW_ASSERT_NEVER(port_clash_a, rd_hit && wr_hit, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+      // the early flops must equal the decode of the same-cycle request
+      logic cur_rd_hit;
+      logic cur_wr_hit;
+
+      assign cur_rd_hit = rd_valid_q && (cur_rd_group == 1'(group));
+      assign cur_wr_hit = wr_valid_q && (cur_wr_group == 1'(group)) && (cur_wr_bank == 1'(bank));
+
+      `GW_ASSERT(req_early_a, req_q == (cur_rd_hit || cur_wr_hit), clk_i, rst_ni)
+      `GW_ASSERT(we_early_a, we_q == cur_wr_hit, clk_i, rst_ni)
+      `GW_ASSERT(addr_early_a, req_q |-> (addr_q == AW'(cur_wr_hit ? cur_wr_addr : cur_rd_addr)),
+                 clk_i, rst_ni)
+`endif
     end
   end
 
+  // output select of the last read
+  logic rd_now_q;
+  logic rd_now_group_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_group_q <= 1'b0;
-    end else if (rd_valid_i) begin
-      rd_group_q <= rd_group;
+      rd_now_q       <= 1'b0;
+      rd_now_group_q <= 1'b0;
+      out_group_q    <= 1'b0;
+    end else begin
+      rd_now_q       <= rd_valid_i;
+      rd_now_group_q <= rd_group;
+      if (rd_now_q) out_group_q <= rd_now_group_q;
     end
   end
 
   if (SPLIT) begin : g_split
-    assign lower_o = rdata[rd_group_q][0];
-    assign upper_o = rdata[rd_group_q][1];
+    assign lower_o = rdata[out_group_q][0];
+    assign upper_o = rdata[out_group_q][1];
   end else begin : g_shared
     assign lower_o = rdata[0][0];
     assign upper_o = rdata[0][1];
