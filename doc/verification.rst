@@ -533,25 +533,33 @@ built.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- The hierarchical runs are on the RTL of release 1.1 and were not
-  repeated on the RTL of the L=16 build. The small-cell run (``make
-  synth-top SYN_BUILD=smallcell``, commit 62aaf3a) has +353.1 ps, TNS 0,
-  with its worst path inside gw_recovery, and took 44 minutes at a peak of
-  3.14 GB. The handset run (+421.6 ps, TNS 0) reused the gw_core netlist
-  synthesized from commit af534a2, whose gw_core sources differ from the
-  release 1.1 tree only in gw_pkg's encoder constants, encode-time
-  function and release number, none of which gw_core uses, and the gw_enc
-  netlist of commit 3481d6f. gw_construct's slot write still drives both
-  cores from one net, with +2,016 ps of slack.
+- The L=16 hierarchical run (``make synth-top SYN_BUILD=l16``) on commit
+  cc123f8 fails setup in the gw_core run by 106.0 ps, from the SCL
+  pipeline register to the chip enables of the 32 fakeram7_64x256 tiles of
+  one stage-memory bank, through two unbuffered gates. The rest of gw_top
+  has +353.1 ps (in gw_recovery) and the paths across the gw_core boundary
+  +601.4 ps. Commit a09606d registers the stage-memory requests, write
+  enables and addresses one cycle ahead, which gives gw_scl_sram alone at
+  LMAX = 16 +1,440.7 ps. The run on that commit had not finished when this
+  was written.
+- The small-cell hierarchical run (``make synth-top SYN_BUILD=smallcell``,
+  commit fda3a4b) has +353.1 ps, TNS 0, with its worst path inside
+  gw_recovery, and took 44 minutes at a peak of 3.11 GB. Its gw_core has
+  +669.7 ps and 776,352 cells. The handset hierarchical run (+421.6 ps, TNS
+  0) is on the RTL of release 1.1 and reused the gw_core netlist of commit
+  af534a2 and the gw_enc netlist of commit 3481d6f. gw_construct's slot
+  write still drives both cores from one net, with +2,016 ps of slack.
 - The handset gw_core alone (``make synth SYN_TOP=gw_core
   SYN_BUILD=handset SYNTH_ARGS=-noabc``, commit cc123f8) has +767.3 ps of
   setup slack from the SCL event output to the node LLR register, TNS 0,
-  and 716,371 cells, and took 22 minutes at a peak of 2.84 GB. The stage
-  memory read enable now comes from a flop, which removed the path to the
-  macro chip enable that had +153.2 ps. The small-cell gw_core alone
-  (+645.2 ps on release 1.1) was not run again. In the small-cell
-  hierarchical run it took 17.5 minutes at a peak of 2.77 GB, which is
-  the L=8 measurement that design review SR-L16-5 asks for.
+  and 716,371 cells. The stage memory read enable now comes from a flop,
+  which removed the path to the macro chip enable that had +153.2 ps. The
+  runs of the handset and small-cell cores on commit a09606d had not
+  finished when this was written.
+- Synthesis memory (design review SR-L16-5): the L=16 gw_core took 53
+  minutes at a peak of 5.94 GB in one run, against 17.5 minutes at
+  2.77 GB for the small-cell gw_core, so no split for synthesis was
+  needed.
 - ``make synth-top`` checks setup at the slow corner only. Hold across unit
   boundaries is checked only where a layout runs (design review, SR-TIM-2),
   because the models of write_timing_model keep one corner.
