@@ -464,10 +464,12 @@ longer time in the L=16 build, and both must stay within the 3,500 cycles of
 the small-cell latency target.
 
 The architecture plan estimated the L=16 gw_core at twice the area of the
-L=8 core or more, with a synthesis run that grows with it. When one run cannot hold it, the core is
-split for synthesis along boundaries that the fork loop does not cross,
-such as the lane datapath of gw_scl in lane groups. gw_scl and gw_path are
-not split apart, because the registered unit outputs of section 7 would
-then sit inside the fork loop and add fork cycles. The routed layout stays
+L=8 core or more, with a synthesis run that grows with it. A split for
+synthesis would follow boundaries that the fork loop does not cross, such
+as the lane datapath of gw_scl in lane groups. gw_scl and gw_path are not
+split apart, because the registered unit outputs of section 7 would then
+sit inside the fork loop and add fork cycles. No split was needed,
+because the L=16 gw_core synthesized in one run at a peak of 5.94 GB,
+about twice the 2.77 GB of the small-cell core. The routed layout stays
 the reduced layout build, so the 32-to-16 sorter is timed before placement
 only.
