@@ -617,8 +617,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   41 survives with neither a test nor a proof (section 4) and is listed in
   the table as a survivor. Row 32 is killed only by the scheduler's
   assertion ``half_join_live``, so no check at the ports sees that fault.
-- Coverage (section 5) meets its target on this release, with six lines
-  and six branches never hit. The six branches were not broken down. Toggle
+- Coverage (section 5) met its target on the RTL of release 1.1, with six
+  lines and six branches never hit. The figures of section 5 are not yet
+  those of the RTL with the L=16 build. The six branches were not broken down. Toggle
   and expression coverage are not collected. Verilator never counts case
   items that only return, so the arms of ``crc_poly`` (gw_enc) and
   ``pc_rotate`` (gw_path) are excluded and those of gw_pkg's CRC length
