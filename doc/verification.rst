@@ -400,20 +400,17 @@ Excluded regions and their reasons are listed in dv/cover/exclusions.txt. The me
 of each figure are given in dv/cover/README.md. Toggle and expression
 coverage are not collected.
 
-The figures below were measured with ``make coverage COV_JOBS=5`` on the
-RTL of release 1.1, before the L=16 build (it ran every simulation test in
-16.0 minutes). The
-goal is 90 % of lines and of branches. An earlier run on commit af534a2,
-before the recovery, encoder interleaver, reject-credit and intake FIFO
-changes, gave 99.9 % of lines and 99.8 % of branches with all 128 plan
-points hit, after the stale exclusions of the run before it were
-corrected (two removed, three moved to their current lines). The
-exclusions now also cover lines that no build can reach: the unused
+The figures below were measured with ``make coverage COV_JOBS=3`` on this
+release, with the tests of the L=16 build (it ran 237 simulation tests, 103
+of the handset build, 80 of the small-cell build, 45 of the L=16 build and
+9 of the layout build, in 25.8 minutes). The goal is 90 % of lines and of
+branches. The exclusions cover lines that no build can reach: the unused
 subtract arms of the modulo-5 fold in gw_path, the saturation arms of the
 metric offset and the absolute metric (a path metric is at most 1024 times
 128), the single-core arm of gw_host_regs, a fork without a CRC take in
-gw_select, and the elaboration functions and unused state arm that the
-recovery changes added.
+gw_select, the elaboration functions and unused state arm of gw_recovery,
+and the return line of gw_pkg's list_size_of, which Verilator never counts
+(the cover point of the list field 0 read as 16 shows it is reached).
 
 The following table gives the figures per unit. gw_core and gw_top hold
 only instances and continuous assignments, so they have no line or branch
@@ -427,8 +424,8 @@ records of their own.
      - Branches
      - Cover points
    * - common
-     - 156 of 159
-     - 62 of 65
+     - 160 of 163
+     - 63 of 67
      - 1 of 1
    * - construct
      - 623 of 623
@@ -437,7 +434,7 @@ records of their own.
    * - core
      - none
      - none
-     - 12 of 12
+     - 20 of 20
    * - enc
      - 393 of 395
      - 252 of 254
@@ -451,9 +448,9 @@ records of their own.
      - 267 of 267
      - 3 of 3
    * - path
-     - 226 of 226
-     - 146 of 146
-     - 10 of 10
+     - 246 of 246
+     - 158 of 158
+     - 19 of 19
    * - recovery
      - 509 of 509
      - 370 of 370
@@ -465,33 +462,37 @@ records of their own.
    * - sched
      - 708 of 709
      - 489 of 490
-     - 1 of 1
+     - 3 of 3
    * - scl
-     - 524 of 524
-     - 299 of 299
+     - 575 of 575
+     - 347 of 347
      - 14 of 14
    * - select
-     - 321 of 321
-     - 237 of 237
+     - 326 of 326
+     - 242 of 242
      - 2 of 2
    * - top
      - none
      - none
      - 10 of 10
    * - All of rtl/
-     - 4,607 of 4,613 (99.9 %)
-     - 3,006 of 3,012 (99.8 %)
-     - 91 of 91
+     - 4,687 of 4,693 (99.9 %)
+     - 3,072 of 3,079 (99.8 %)
+     - 110 of 110
 
-Every unit meets the goal, all 128 plan cover points were hit at their
-place, and ``make coverage`` passed. In the run on commit af534a2 the
-target failed, because ``intake_seed3`` and ``intake_smallcell`` failed
-in their coverage images. The cause was a race in the intake testbench's
-write-response model, which has since been fixed.
+Every unit meets the goal, all 165 plan cover points were hit at their
+place, and ``make coverage`` passed. The only test that failed in its
+coverage image is ``recovery_rate_uplink_repeat_smallcell``, a listed
+known issue. Counted over the tests of one build alone, every unit of the
+handset and small-cell builds reaches at least 90.8 %, and in the L=16
+build the lowest are the encoder (96.3 % of lines, 86.0 % of branches),
+the intake (93.9 %, 90.2 %) and the common files (96.1 %, 92.7 %), because the L=16
+build has few encode and intake tests of its own. Those per-build figures
+are given for information, and the goal applies to all builds together.
 
-The new tests are the following. Their expected values come from the
-model (decodes and encodes) and from the register rules of the interface
-specification (section 4.4).
+The tests added for coverage in release 1.1 are the following. Their
+expected values come from the model (decodes and encodes) and from the
+register rules of the interface specification (section 4.4).
 
 .. list-table::
    :header-rows: 1
@@ -521,7 +522,7 @@ The six lines never hit are the following.
   which Verilator never counts (as for the excluded items of gw_enc and
   gw_path).
 
-Six branches are never taken. They were not broken down for this run.
+Seven branches are never taken. They were not broken down for this run.
 The branches missed on commit af534a2 were the tile-select arms of
 gw_ram_1r1w for arrays deeper than one macro, the result port of gw_enc
 held not ready in the report state, and in gw_sched_slots a job that
@@ -617,9 +618,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   41 survives with neither a test nor a proof (section 4) and is listed in
   the table as a survivor. Row 32 is killed only by the scheduler's
   assertion ``half_join_live``, so no check at the ports sees that fault.
-- Coverage (section 5) met its target on the RTL of release 1.1, with six
-  lines and six branches never hit. The figures of section 5 are not yet
-  those of the RTL with the L=16 build. The six branches were not broken down. Toggle
+  Row 50 is killed only by the assertion ``sram_wr_early_a`` of gw_scl,
+  because its line is now the reference of that check and drives no
+  logic.
+- Coverage (section 5) meets its target on this release, with six lines
+  and seven branches never hit. The seven branches were not broken down. Toggle
   and expression coverage are not collected. Verilator never counts case
   items that only return, so the arms of ``crc_poly`` (gw_enc) and
   ``pc_rotate`` (gw_path) are excluded and those of gw_pkg's CRC length
