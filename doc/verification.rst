@@ -618,9 +618,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   41 survives with neither a test nor a proof (section 4) and is listed in
   the table as a survivor. Row 32 is killed only by the scheduler's
   assertion ``half_join_live``, so no check at the ports sees that fault.
-  Row 50 is killed only by the assertion ``sram_wr_early_a`` of gw_scl,
-  because its line is now the reference of that check and drives no
-  logic.
+  Row 50 is killed only by the assertion ``sram_wr_early_a`` of gw_scl.
+  Its line was drawn from the design logic, but after the stage-memory
+  requests were moved a cycle ahead it became the simulation-only
+  reference of that assertion, so the row no longer mutates the design.
+  It stays in the table, because rows leave only when their line is gone.
 - Coverage (section 5) meets its target on this release, with six lines
   and seven branches never hit. The seven branches were not broken down. Toggle
   and expression coverage are not collected. Verilator never counts case

@@ -331,12 +331,6 @@ module gw_scl
   logic  [NLOG_W-1:0] wr_row;
   logic               wr_sram;
   bank_t              lane_out;
-  logic               sram_wr_valid;
-  logic  [NLOG_W-1:0] sram_wr_stage;
-
-  // memory writes come only from the read pipeline
-  assign sram_wr_valid = pipe_c_q.valid && (32'(pipe_c_q.stage) > LANES_LOG2 + 1);
-  assign sram_wr_stage = pipe_c_q.stage - NLOG_W'(1);
 
   // The memories take their requests one cycle ahead and register them, so
   // the macro enables come from flops. The write is that of pipe_b_q and the
@@ -679,6 +673,13 @@ module gw_scl
   // ---------------------------------------------------------------------------
   // Early memory requests
   // ---------------------------------------------------------------------------
+
+  // same-cycle write decode, as a reference
+  logic              sram_wr_valid;
+  logic [NLOG_W-1:0] sram_wr_stage;
+
+  assign sram_wr_valid = pipe_c_q.valid && (32'(pipe_c_q.stage) > LANES_LOG2 + 1);
+  assign sram_wr_stage = pipe_c_q.stage - NLOG_W'(1);
 
   `GW_ASSERT(sram_rd_early_a, u_sram.rd_valid_q == issue_sram_q, clk_i, rst_ni)
   `GW_ASSERT(
