@@ -342,6 +342,8 @@ table.
      - The peak memory of synthesizing the L=8 gw_core is measured and
        scaled to L = 16 before the fork period is frozen. If a split is
        needed, it follows boundaries that the fork loop does not cross,
-       such as the lane datapath of gw_scl in lane groups.
+       such as the lane datapath of gw_scl in lane groups. The L=8
+       small-cell gw_core took 2.77 GB and the L=16 gw_core 5.94 GB in
+       one run, so no split was needed.
      - ``make synth-top SYN_BUILD=l16`` with no negative setup slack, its
        peak memory recorded

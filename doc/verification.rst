@@ -543,20 +543,20 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   enables and addresses one cycle ahead, which gives gw_scl_sram alone at
   LMAX = 16 +1,440.7 ps. The run on that commit had not finished when this
   was written.
-- The small-cell hierarchical run (``make synth-top SYN_BUILD=smallcell``,
-  commit fda3a4b) has +353.1 ps, TNS 0, with its worst path inside
-  gw_recovery, and took 44 minutes at a peak of 3.11 GB. Its gw_core has
-  +669.7 ps and 776,352 cells. The handset hierarchical run (+421.6 ps, TNS
-  0) is on the RTL of release 1.1 and reused the gw_core netlist of commit
-  af534a2 and the gw_enc netlist of commit 3481d6f. gw_construct's slot
-  write still drives both cores from one net, with +2,016 ps of slack.
-- The handset gw_core alone (``make synth SYN_TOP=gw_core
-  SYN_BUILD=handset SYNTH_ARGS=-noabc``, commit cc123f8) has +767.3 ps of
-  setup slack from the SCL event output to the node LLR register, TNS 0,
-  and 716,371 cells. The stage memory read enable now comes from a flop,
-  which removed the path to the macro chip enable that had +153.2 ps. The
-  runs of the handset and small-cell cores on commit a09606d had not
-  finished when this was written.
+- The hierarchical runs of the two L = 8 builds on commit a09606d (whose
+  synthesized logic equals this tree's, since later RTL changes touch only
+  simulation code) meet timing: ``make synth-top SYN_BUILD=smallcell``
+  has +353.1 ps, TNS 0, with its worst path inside gw_recovery
+  (col_top_q to u_fetch reserved_q), and its gw_core +663.4 ps in its own
+  run (793,365 cells). ``make synth-top SYN_BUILD=handset`` has +421.6 ps,
+  TNS 0, worst path also in gw_recovery, and its gw_core +793.0 ps in its
+  own run (707,260 cells). The handset gw_core had +153.2 ps in release
+  1.1, on the path from the SCL event register to the chip enable of a
+  stage LLR macro. The stage-memory read issue now comes from flops, and
+  the requests, write enables and addresses are registered one cycle
+  ahead, so that path is gone and the margin of 250 ps kept for placement
+  is met. gw_construct's slot write still drives both cores from one net,
+  with +2,016 ps of slack.
 - Synthesis memory (design review SR-L16-5): the L=16 gw_core took 53
   minutes at a peak of 5.94 GB in one run, against 17.5 minutes at
   2.77 GB for the small-cell gw_core, so no split for synthesis was
@@ -573,8 +573,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The default ``make synth`` does not finish on gw_sched, because yosys' own
   abc pass runs for more than 25 minutes on the pool. Every synthesis
   figure is taken with SYNTH_ARGS=-noabc.
-- Area: a small-cell core is 793,584 cells and a handset core 707,637, both
-  with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
+- Area: a small-cell core is 793,365 cells, a handset core 707,260 and an
+  L=16 core 2,229,641 (about 2.8 times the small-cell core, most of it in
+  gw_scl), all with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
   SYN_TOP=gw_scl_spc``). The page crossbar and the F/G lanes were not
   narrowed. The four-job read-ahead, takes across columns and 32 staging
   banks took gw_recovery (small-cell, ``make synth SYN_TOP=gw_recovery
@@ -684,13 +685,13 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
 - The 10-minute aim for CI is not met. A clean ``.ci/run`` with an empty
-  HOME took 12 minutes 57 seconds on 8 cores, with a synthesis run beside
-  it. The tests (7.3 minutes), the proofs (3.8 minutes) and lint with
-  elaboration (2.5 minutes) run side by side, and the mutants (5.6 minutes,
-  most of it the three equivalence proofs) follow the tests. That run
-  predates the L=16 build, whose tests, lint and proofs add to every step
-  (its tb_top image alone took 162 s to compile against 95 s for the
-  small-cell image), and the CI time was not measured again.
+  HOME passed in 23 minutes 26 seconds on 8 cores, while three synthesis
+  runs shared the machine (load average about 15). The proofs are the
+  longest step (23.4 minutes for 42 tasks on 3 solver processes, of which
+  the seven 32-to-16 sorter tasks take 83 to 216 s each), beside the tests
+  (10.2 minutes for 248 tests) and lint with elaboration (3.6 minutes),
+  and the mutants (4.2 minutes) follow the tests. An unloaded run was not
+  measured.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.

@@ -23,8 +23,8 @@ review, SR-TIM-2), so the hierarchical run reports setup only.
 
 ## 2. Targets
 
-The following table lists the targets. Both read `SYN_BUILD` (handset or
-smallcell) and write to `build/syn`.
+The following table lists the targets. Both read `SYN_BUILD` (handset,
+smallcell or l16) and write to `build/syn`.
 
 | Target | Action |
 |---|---|
