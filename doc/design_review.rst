@@ -344,6 +344,8 @@ table.
        needed, it follows boundaries that the fork loop does not cross,
        such as the lane datapath of gw_scl in lane groups. The L=8
        small-cell gw_core took 2.77 GB and the L=16 gw_core 5.94 GB in
-       one run, so no split was needed.
+       one run, so no split was needed. The run has +353.1 ps, TNS 0,
+       after the stage-memory requests of gw_scl were registered a cycle
+       ahead (the first run failed by 106.0 ps on their chip enables).
      - ``make synth-top SYN_BUILD=l16`` with no negative setup slack, its
        peak memory recorded

@@ -534,15 +534,21 @@ built.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- The L=16 hierarchical run (``make synth-top SYN_BUILD=l16``) on commit
-  cc123f8 fails setup in the gw_core run by 106.0 ps, from the SCL
+- The L=16 hierarchical run (``make synth-top SYN_BUILD=l16``) failed
+  setup on commit cc123f8 by 106.0 ps in the gw_core run, from the SCL
   pipeline register to the chip enables of the 32 fakeram7_64x256 tiles of
-  one stage-memory bank, through two unbuffered gates. The rest of gw_top
-  has +353.1 ps (in gw_recovery) and the paths across the gw_core boundary
-  +601.4 ps. Commit a09606d registers the stage-memory requests, write
-  enables and addresses one cycle ahead, which gives gw_scl_sram alone at
-  LMAX = 16 +1,440.7 ps. The run on that commit had not finished when this
-  was written.
+  one stage-memory bank, through two unbuffered gates. Commit a09606d
+  registers the stage-memory requests, write enables and addresses one
+  cycle ahead. The second run, with the gw_core netlist of a09606d and the
+  gw_enc, gw_sched and gw_top netlists of cc123f8 (the sources of those
+  three units are the same in both commits and in this tree), has +353.1
+  ps, TNS 0, with its worst path inside gw_recovery, +564.1 ps inside
+  gw_core (register to register) and +661.0 ps across the gw_core
+  boundary. In its own run the L=16 gw_core keeps +21.2 ps from the input
+  port start_i under the SDC's 30 % input delay, through a gate with a
+  fanout of 56, which is timed with real delays in gw_top. The 32-to-16
+  sorter is timed before placement only, because the routed layout is of
+  the reduced layout build.
 - The hierarchical runs of the two L = 8 builds on commit a09606d (whose
   synthesized logic equals this tree's, since later RTL changes touch only
   simulation code) meet timing: ``make synth-top SYN_BUILD=smallcell``
@@ -557,10 +563,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   ahead, so that path is gone and the margin of 250 ps kept for placement
   is met. gw_construct's slot write still drives both cores from one net,
   with +2,016 ps of slack.
-- Synthesis memory (design review SR-L16-5): the L=16 gw_core took 53
-  minutes at a peak of 5.94 GB in one run, against 17.5 minutes at
-  2.77 GB for the small-cell gw_core, so no split for synthesis was
-  needed.
+- Synthesis memory (design review SR-L16-5): the L=16 gw_core (2,206,710
+  cells) took 53 minutes at a peak of 5.94 GB in one run (70 minutes on a
+  loaded machine), against 17.5 minutes at 2.77 GB for the small-cell
+  gw_core, so no split for synthesis was needed.
 - ``make synth-top`` checks setup at the slow corner only. Hold across unit
   boundaries is checked only where a layout runs (design review, SR-TIM-2),
   because the models of write_timing_model keep one corner.
@@ -574,7 +580,7 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   abc pass runs for more than 25 minutes on the pool. Every synthesis
   figure is taken with SYNTH_ARGS=-noabc.
 - Area: a small-cell core is 793,365 cells, a handset core 707,260 and an
-  L=16 core 2,229,641 (about 2.8 times the small-cell core, most of it in
+  L=16 core 2,206,710 (about 2.8 times the small-cell core, most of it in
   gw_scl), all with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
   SYN_TOP=gw_scl_spc``). The page crossbar and the F/G lanes were not
   narrowed. The four-job read-ahead, takes across columns and 32 staging

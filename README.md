@@ -2,15 +2,16 @@
 
 Guwahati-SCL is a 5G NR polar control-channel codec subsystem in
 SystemVerilog. It decodes with CRC-aided successive-cancellation list
-decoding (list size 1 to 8, mother code 32 to 1,024 bits) on two decoder
-cores, predicts the finish cycle of every job before it admits it, and
-includes rate recovery, LLR intake with soft combining, code construction,
-an encoder and rate matcher, and the host, memory and result ports. Two
-builds come from one RTL tree: a handset build (DCI and PBCH decoding up to
-N = 512, UCI encoding) and a small-cell build (UCI decoding up to N = 1,024,
-DCI and PBCH encoding). This tree is release 1.1, which reads as 2 in
-BUILD[31:28]. Its changes from release 1.0 are listed in section 5, and its
-open items in section 6.
+decoding (list size 1 to 8, or 1 to 16 in the L=16 build, mother code 32
+to 1,024 bits) on two decoder cores, predicts the finish cycle of every
+job before it admits it, and includes rate recovery, LLR intake with soft
+combining, code construction, an encoder and rate matcher, and the host,
+memory and result ports. Three builds come from one RTL tree: a handset
+build (DCI and PBCH decoding up to N = 512, UCI encoding), a small-cell
+build (UCI decoding up to N = 1,024, DCI and PBCH encoding) and the L=16
+build, which is the small-cell build with a list size limit of 16. This
+tree is release 1.2, which reads as 3 in BUILD[31:28]. Its changes are
+listed in section 5, and its open items in section 6.
 
 ```
  LLR stream --> gw_intake --+               +--> gw_core 0 --+
@@ -27,7 +28,7 @@ The repository is organized as follows.
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL, one folder per unit. `rtl/gw_handset.f` and `rtl/gw_smallcell.f` are the file lists of the two builds, `rtl/gw_layout.f` that of the reduced layout build of `gw_core` |
+| rtl/ | RTL, one folder per unit. `rtl/gw_handset.f`, `rtl/gw_smallcell.f` and `rtl/gw_l16.f` are the file lists of the three builds, `rtl/gw_layout.f` that of the reduced layout build of `gw_core` |
 | dv/ | Testbenches and test lists (`tests.toml`), unit and top level, cover points (dv/cover), deliberate test bugs (dv/mutants) |
 | model/ | Python reference model (`gwmodel`) and the error-rate sweep |
 | doc/ | Specification (`interface.rst`), architecture, design review, verification plan and known issues |
@@ -45,31 +46,31 @@ The test command, which CI runs after installing the Python packages of
 make lint elab test formal mutants
 ```
 
-`make lint` lints the three builds, `make elab` elaborates the three
-builds with Yosys and the corners of every build-value range with slang.
-Both run their jobs in one pool of `CHECK_JOBS` (the core count by
-default). `.ci/run` starts the tests and the proofs first, runs lint and
-elaboration beside them, then the mutants, and fails if any step fails.
-`make test TESTS=name` runs the tests whose names contain `name`.
-`make formal` runs every proof and fails on any failed, undecided or
-timed-out proof. `make mutants` applies each deliberate test bug of
-`dv/mutants/table.tsv` to a copy of the tree and runs its catching test,
-proves the waived rows equivalent, and reports the rows listed as
-survivors without failing on them. The following targets run outside
-CI:
+`make lint` lints the four builds (handset, small-cell, L=16 and layout),
+`make elab` elaborates them with Yosys and the corners of every
+build-value range with slang. Both run their jobs in one pool of
+`CHECK_JOBS` (the core count by default). `.ci/run` starts the tests and
+the proofs first, runs lint and elaboration beside them, then the mutants,
+and fails if any step fails. `make test TESTS=name` runs the tests whose
+names contain `name`. `make formal` runs every proof and fails on any
+failed, undecided or timed-out proof. `make mutants` applies each
+deliberate test bug of `dv/mutants/table.tsv` to a copy of the tree and
+runs its catching test, proves the waived rows equivalent, and reports the
+rows listed as survivors without failing on them. The following targets
+run outside CI:
 
 | Target | Action |
 |---|---|
-| `make synth SYN_TOP=module SYN_BUILD=handset` | ASAP7 synthesis of one module at 2.604 ns, its timing and summary |
+| `make synth SYN_TOP=module SYN_BUILD=handset` | ASAP7 synthesis of one module at 2.604 ns, its timing and summary (`SYN_BUILD` is handset, smallcell or l16) |
 | `make synth-top SYN_BUILD=handset` | Hierarchical timing of gw_top: gw_core, gw_enc and gw_sched synthesized alone, replaced by Liberty models of their netlists, setup at the slow corner (syn/README.md) |
 | `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` (detailed routing holds about 20 GB) |
 | `make gatesim` | Reset check from X in Icarus and a core test on the layout netlist against the RTL run |
-| `make coverage` | Line, branch and cover-point coverage over every simulation test, merged by `verilator_coverage` |
-| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_SPC=1` with the SPC shortcut) |
+| `make coverage` | Line, branch and cover-point coverage over every simulation test of every build, merged by `verilator_coverage` |
+| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_L=16` at list size 16, `BLER_SPC=1` with the SPC shortcut) |
 
 ## 3. Features
 
-Every unit is in RTL and connected in `gw_top` for both builds. The
+Every unit is in RTL and connected in `gw_top` for every build. The
 following features run end to end at the top level, checked against the
 reference model and py3gpp:
 
@@ -82,10 +83,12 @@ reference model and py3gpp:
   deinterleaver, shared recoveries and read-ahead of up to four jobs;
 - code construction at run time with Rate-0, Rate-1, repetition and SPC
   shortcuts, PC bits and segmentation;
-- CA-SCL decoding at L = 1 to 8 on two cores, bit-exact against the model in
-  the full-tree walk and with shortcuts, with RNTI lists for DCI;
-- exact-time prediction and deadline admission, with the actual finish equal
-  to the predicted finish on every job of every top-level test;
+- CA-SCL decoding at L = 1 to 8 on two cores (L = 1 to 16 in the L=16
+  build), bit-exact against the model in the full-tree walk and with
+  shortcuts, with RNTI lists for DCI;
+- exact-time prediction and deadline admission, with the cost table of
+  the build, and the actual finish equal to the predicted finish on every
+  job of every top-level test;
 - encoding of DCI, PBCH and UCI (N up to 1,024, PC bits, segmentation,
   channel interleaver at 16 rows per cycle), bit for bit against py3gpp and
   the model;
@@ -110,63 +113,87 @@ names the command that measured it.
 |---|---|---|---|
 | 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,045 cycles, 9,609 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
 | N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles, 2,010 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
-| Jobs with actual finish different from predicted | 0 | 0 | `make test` (every core and top-level test) |
+| N = 1,024 rate-1/2 decode at L = 16 and at L = 8 (L=16 build) | 2,617 cycles at both list sizes, 2,522 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency_l16` (and `top_n1024_latency_l16_spc`) |
+| Jobs with actual finish different from predicted | 0 | 0 | `make test` (every core and top-level test, every build) |
 | Core utilization, 40 short UCI jobs (small-cell) | 90.9 % | none given | `make test TESTS=top_dr7_uci_utilization` |
 | BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
-| SPC shortcut against the full-tree walk (wide, non-saturating model) | 0 mismatches on 265 tie-free random codes and 1,562 tie-free single nodes (m = 4 to 64, L = 1 to 8) | 0 | `make test TESTS=model_spc` |
+| The same gap at L = 16 | +0.008 dB (N = 512), +0.006 dB (N = 1,024); with SPC +0.007 dB and +0.007 dB; no path metric clipped (largest live metric 391 of 4,095) | 0.25 dB | `make bler BLER_L=16` and `make bler BLER_L=16 BLER_SPC=1` (137,800 frames each) |
+| Shortcuts against the full-tree walk (wide, non-saturating model), L = 1 to 16 | 0 mismatches on 301 tie-free random codes (Rate-0, Rate-1, repetition); SPC: 0 on 283 tie-free codes and 2,875 tie-free single nodes | 0 | `make test TESTS=model_equivalence` and `make test TESTS=model_spc` |
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, except 6.1 to 7.9 for repetition with the channel deinterleaver at N = 32 or 64 and E of about 34 to 95 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs | 33 of 37 rows killed, 3 waived with an equivalence proof, 1 listed survivor (row 41) | every one killed or proved equivalent, at most two waived | `make mutants` |
-| Proofs | 29 SymbiYosys tasks pass, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded) | pass | `make formal` |
-| Line, branch and cover-point coverage of rtl/ | 99.9 % (4,607 of 4,613), 99.8 % (3,006 of 3,012) and 128 of 128 plan points | 90 % | `make coverage` |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +421.6 ps (TNS 0) on this tree, with the gw_core netlist synthesized from commit af534a2 (its sources differ from this tree only in gw_pkg's encoder constants, encode-time function and release number, which gw_core does not use); small-cell +502.1 ps (TNS 0), on the RTL before the recovery, encoder and reject-credit changes of release 1.1 | 0 ps or more | `make synth-top SYN_BUILD=handset`, `make synth-top SYN_BUILD=smallcell` |
-| Worst setup slack inside the units | handset: gw_core +153.2 (own run), gw_enc +487.9 (own run), gw_sched +618.2 (own run), gw_recovery +421.6, gw_construct +697.7, gw_result +1,117.4, gw_intake +1,400.0, gw_host +1,445.5 ps. Small-cell: gw_core +645.2, gw_enc +408.3, gw_sched +576.8 (own runs), gw_recovery +502.1 ps | about 250 ps of margin | same |
-| Worst setup slack across unit boundaries | handset +799.7 ps (gw_host to gw_sched), +1,645.1 ps into gw_core; small-cell +746.4 ps and +1,120.2 ps | 0 ps or more | same |
-| Cells | handset gw_top 1,942,958, of which gw_core 707,637 each; small-cell gw_top 2,069,410, of which gw_core 793,584 each (both with the SPC unit) | none given | same |
-| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (44,186 cells, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization): setup +657.7 ps and hold +40.6 ps at WC, setup +820.1 ps and hold +14.6 ps at BC, on commit af534a2 (SPC shortcut included) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
-| Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) pass on the routed netlist, with results and finish cycles equal to the RTL run | pass | `make gatesim` |
+| Deliberate test bugs | 42 of 46 rows killed, 3 waived with an equivalence proof, 1 listed survivor (row 41); the 9 rows drawn over the L=16 changes are all killed | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Proofs | 42 SymbiYosys tasks pass, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
+| Line, branch and cover-point coverage of rtl/ | 99.9 % (4,687 of 4,693), 99.8 % (3,072 of 3,079) and 165 of 165 plan points, over 237 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +421.6 ps and small-cell +353.1 ps (TNS 0, worst paths in gw_recovery), on commit a09606d, whose synthesized logic equals this tree's; L=16 +353.1 ps (TNS 0, worst path in gw_recovery) with gw_core from commit a09606d and the gw_enc, gw_sched and gw_top netlists of commit cc123f8, whose sources of those units equal this tree's | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
+| Worst setup slack of gw_core in its own run | handset +793.0 ps (+153.2 ps in release 1.1), small-cell +663.4 ps, L=16 +564.1 ps (-106.0 ps before the stage-memory requests were registered); in the L=16 core the worst path of its own run is +21.2 ps from the input port start_i under the SDC's 30 % input delay, timed at +661.0 ps across the boundary in gw_top | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
+| Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 (2,206,710 cells) 5.94 GB in 53 to 70 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
+| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (44,186 cells, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization): setup +657.7 ps and hold +40.6 ps at WC, setup +820.1 ps and hold +14.6 ps at BC, on commit af534a2 of release 1.1 | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
+| Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) pass on the routed netlist of release 1.1, with results and finish cycles equal to the RTL run | pass | `make gatesim` |
 
-## 5. Release 1.1
+## 5. Release 1.2
 
-Release 1.1 adds the single-parity-check (SPC) node shortcut (interface
-specification, sections 3.4 to 3.8). It is enabled by CTRL bit 4, is off
-after reset, and gives the same decisions and path metrics as the full-tree
-walk on tie-free decodes. It also contains the following changes.
+Release 1.2 adds the L=16 build (`rtl/gw_l16.f`, BUILD[3:0] = 4), the
+small-cell build with a list size limit of 16 (interface specification,
+sections 1, 3.5, 3.8, 5.1 and 10). Every unit is the same RTL, sized by
+the list size limit. Its main points are these.
 
-- Rate recovery writes codes below N = 256 out in one pass and reads up to
-  four jobs ahead, so it meets 8 LLRs per cycle for short codes.
-- The UCI encoder's channel interleaver reads 16 rows per cycle, so a UCI
-  encode with E = 8,192 takes 632 cycles instead of 8,244 by the formula of
-  the interface specification, section 3.8, which every encode test checks
-  against the actual finish.
-- Reject records go to the result writer against credits for its reject
-  queue, so an admission record is never held behind a reject. Before this
-  change, write backpressure of 95 % could let a core finish a job whose
-  admission record had not yet reached the result writer.
-- A loading recovered-LLR half without sharers is never joined, and the
-  two segments of a UCI job can take different shortcut enables (interface
-  specification, sections 4.3 and 6.4).
-- The layout build is reduced to 8 lanes and N up to 128.
+- A fork sorts 32 candidates to 16 exactly, with the tie rule of the
+  specification. The sorter registers its comparison matrix before the
+  rank count, so a fork takes 4 cycles in the L=16 build and 3 in the
+  others. The fork period is a build value of the cost table, so an
+  information leaf costs 4 cycles, a repetition node 6, a Rate-1 node of m
+  leaves 4 m + 1 and an SPC node 4 (m - 1) + 4 in the L=16 build. Jobs with
+  L of 8 or less therefore take longer in the L=16 build than in the
+  small-cell build (2,617 against 2,105 cycles for the rate-1/2 N = 1,024
+  code).
+- The list field of the descriptor (word 0, bits 7:4) and BUILD[19:16]
+  read 0 as 16 in the L=16 build. In the handset and small-cell builds a
+  list field of 0 or of 9 to 15 is rejected with INVALID, as before, so
+  release 1.1 descriptors keep their meaning in every build.
+- The stage memories of gw_scl take their requests, write enables and
+  addresses from flops set one cycle ahead, and their read issue is
+  decided from the executor's next state. No cost-table entry changed.
+  This moved the handset gw_core from +153.2 ps to +793.0 ps in its own
+  run, and it is what lets the L=16 core, whose stage memories drive 32
+  macro tiles per bank, close timing.
+- The handset and small-cell builds keep their cost tables, results and
+  figures.
+
+Release 1.1 added the single-parity-check shortcut (CTRL bit 4), rate
+recovery in one pass for codes below N = 256 with read-ahead of four
+jobs, the 16-row channel interleaver of the UCI encoder and the reject
+credits between the scheduler and the result writer.
 
 ## 6. Limits of this release
 
-Release 1.1 is routed and timed with positive setup and hold slack at
-both corners in its reduced layout build, and its gate-level test passes
-on the routed netlist. The full configuration has no layout, because one
-full core is about 710,000 to 790,000 cells after synthesis, so the full
-builds are timed hierarchically before placement and setup only (hold
-across unit boundaries is checked only where a layout runs, design review
-SR-TIM-2). The open items are these.
+The reduced layout build is routed and timed with positive setup and hold
+slack at both corners, and its gate-level test passes on the routed
+netlist, on the RTL of release 1.1. It was not routed again for this
+release. The full configurations have no layout, because one core is
+about 710,000 to 790,000 cells after synthesis (2.2 million at L = 16),
+so the full builds are timed hierarchically before placement and setup
+only (hold across unit boundaries is checked only where a layout runs,
+design review SR-TIM-2). In particular, the 32-to-16 sorter of the L=16
+build is timed before placement only. The open items are these.
 
-- The small-cell hierarchical run was not repeated on this tree. It is on
-  the RTL before the recovery, encoder and reject-credit changes. The
-  handset gw_core keeps +153.2 ps in its own run, less than the margin kept
-  for placement.
+- The L=16 hierarchical timing reused the gw_enc, gw_sched and gw_top
+  netlists of an earlier commit whose sources of those units are the same,
+  and it checks setup only, before placement. In its own run the L=16
+  gw_core keeps only +21.2 ps from the input port start_i under the SDC's
+  30 % input delay, less than the 250 ps margin kept for placement (the
+  same path has +661.0 ps across the boundary in gw_top).
+- The reduced layout was not routed again on this release, and the
+  gate-level test runs on the release 1.1 netlist.
 - Three mutant rows are waived where two are allowed, and one survives
-  with neither a test nor a proof.
+  with neither a test nor a proof. Row 50 is now killed only by an
+  assertion, because its line became simulation-only code.
 - Rate recovery reaches 6.1 to 7.9 LLRs per cycle, against 8, for
   repetition with the channel deinterleaver on uplink codes of N = 32 and
   64.
-- CI takes about 13 minutes against the 10-minute aim.
+- A fork period of 4 with a list size limit of 8 or less is legal but only
+  elaborated, never simulated.
+- CI takes about 23 minutes (measured with synthesis runs beside it)
+  against the 10-minute aim, most of it in the proofs of the 32-to-16
+  sorter.
 
 The known-issues list in doc/verification.rst, section 6, gives these and
 every other unmet target, skipped check and open item with its reason.
