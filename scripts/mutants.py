@@ -347,6 +347,11 @@ def run_one(row, workdir, compile_jobs=4):
     result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2", "--compile-jobs", str(compile_jobs),
                              "--exact", row["test"]], cwd=workdir, capture_output=True, text=True, env=env)
     out = result.stdout
+    # The mutant's images are not reused, and a full run of them would fill
+    # several GB: keep the copied tree and the logs only.
+    for image in (workdir / "build" / "sim").glob("*/*"):
+        if image.is_dir() and image.parent.name != "logs":
+            shutil.rmtree(image)
     if "compile failed" in out:
         return "does not build"
     if "wall-clock time-out" in out:
