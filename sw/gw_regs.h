@@ -188,6 +188,9 @@
 #define GW_DESC_LLR_SHIFT_WORD        0u
 #define GW_DESC_LLR_SHIFT_SHIFT       24u
 #define GW_DESC_LLR_SHIFT_WIDTH       3u
+#define GW_DESC_FIRST_LIST_WORD       0u
+#define GW_DESC_FIRST_LIST_SHIFT      28u
+#define GW_DESC_FIRST_LIST_WIDTH      4u
 #define GW_DESC_A_LEN_WORD            1u
 #define GW_DESC_A_LEN_SHIFT           0u
 #define GW_DESC_A_LEN_WIDTH           11u
@@ -256,6 +259,9 @@
 #define GW_REC_METRIC_WORD            3u
 #define GW_REC_METRIC_SHIFT           0u
 #define GW_REC_METRIC_WIDTH           20u
+#define GW_REC_LIST_USED_WORD         3u
+#define GW_REC_LIST_USED_SHIFT        20u
+#define GW_REC_LIST_USED_WIDTH        5u
 #define GW_REC_GAP_WORD               4u
 #define GW_REC_GAP_SHIFT              0u
 #define GW_REC_GAP_WIDTH              16u
@@ -268,6 +274,9 @@
 #define GW_REC_METRIC2_WORD           6u
 #define GW_REC_METRIC2_SHIFT          0u
 #define GW_REC_METRIC2_WIDTH          20u
+#define GW_REC_LIST_USED2_WORD        6u
+#define GW_REC_LIST_USED2_SHIFT       20u
+#define GW_REC_LIST_USED2_WIDTH       5u
 #define GW_REC_GAP2_WORD              7u
 #define GW_REC_GAP2_SHIFT             0u
 #define GW_REC_GAP2_WIDTH             16u

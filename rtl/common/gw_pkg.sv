@@ -184,7 +184,8 @@ package gw_pkg;
     logic [E_W-1:0]            e_len;
     logic [4:0]                rsvd_w1a;
     logic [A_W-1:0]            a_len;
-    logic [4:0]                rsvd_w0b;
+    logic [3:0]                first_list;
+    logic                      rsvd_w0b;
     logic [2:0]                llr_shift;
     logic [TAG_GEN_W-1:0]      tag_gen;
     logic [2:0]                rsvd_w0a;
@@ -197,14 +198,16 @@ package gw_pkg;
   typedef struct packed {
     logic [15:0]               cycles2;
     logic [GAP_W-1:0]          gap2;
-    logic [11:0]               rsvd_w6;
+    logic [6:0]                rsvd_w6;
+    logic [LIST_W-1:0]         list_used2;
     logic [PM_ABS_W-1:0]       metric2;
     logic [15:0]               cycles;
     logic [4:0]                rsvd_w5;
     logic [A_W-1:0]            a_len;
     logic [15:0]               rsvd_w4;
     logic [GAP_W-1:0]          gap;
-    logic [11:0]               rsvd_w3;
+    logic [6:0]                rsvd_w3;
+    logic [LIST_W-1:0]         list_used;
     logic [PM_ABS_W-1:0]       metric;
     logic [CYCLE_W-1:0]        actual_finish;
     logic [CYCLE_W-1:0]        predicted_finish;
@@ -445,6 +448,7 @@ package gw_pkg;
     logic                      slot;
     logic                      half;
     logic [LIST_W-1:0]         list_size;
+    logic [LIST_W-1:0]         first_list;
     logic [2:0]                rnti_count;
     logic [NUM_RNTI-1:0][RNTI_W-1:0] rnti;
   } core_job_t;
@@ -457,6 +461,7 @@ package gw_pkg;
     logic [PM_ABS_W-1:0]       metric;
     logic [GAP_W-1:0]          gap;
     logic [A_W-1:0]            a_seg;
+    logic [LIST_W-1:0]         list_used;
   } core_res_t;
 
   // recovered LLR group write into a core buffer
@@ -664,6 +669,46 @@ package gw_pkg;
     return LIST_W'(field);
   endfunction
 
+  // Adaptive list size. Attempt k + 1 runs at twice the list size of
+  // attempt k, capped at the job's list size. First list size 0 means a
+  // fixed list size, which is one attempt.
+  localparam int unsigned ATTEMPT_W = 3;
+
+  function automatic logic [LIST_W-1:0] next_list(input logic [LIST_W-1:0] size,
+                                                  input logic [LIST_W-1:0] list);
+    logic [LIST_W:0] doubled;
+    doubled = {size, 1'b0};
+    return (doubled < (LIST_W + 1)'(list)) ? doubled[LIST_W-1:0] : list;
+  endfunction
+
+  function automatic logic [ATTEMPT_W-1:0] attempt_count(input logic [LIST_W-1:0] first,
+                                                         input logic [LIST_W-1:0] list);
+    logic [LIST_W-1:0]    size;
+    logic [ATTEMPT_W-1:0] count;
+    size  = first;
+    count = ATTEMPT_W'(1);
+    if (first != '0) begin
+      for (int step = 0; step < LIST_W; step++) begin
+        if (size < list) begin
+          size  = next_list(size, list);
+          count = count + ATTEMPT_W'(1);
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // worst-case decode time of a attempts of D cycles each
+  function automatic logic [CYCLES_W-1:0] attempt_cycles(input logic [CYCLES_W-1:0] cycles,
+                                                         input logic [ATTEMPT_W-1:0] count);
+    logic [CYCLES_W-1:0] total;
+    total = '0;
+    for (int bit_pos = 0; bit_pos < ATTEMPT_W; bit_pos++) begin
+      if (count[bit_pos]) total = total + (cycles << bit_pos);
+    end
+    return total + CYCLES_W'(COST_TURNAROUND) * CYCLES_W'(count - ATTEMPT_W'(1));
+  endfunction
+
   // descriptor field checks, result INVALID when false
   function automatic logic desc_fields_ok(input desc_t desc, input code_params_t params);
     logic       ok;
@@ -702,6 +747,9 @@ package gw_pkg;
 
     if (decode) begin
       if ((list_size_of(desc.list_size) == '0) || (list_size_of(desc.list_size) > LIST_W'(LMAX))) begin
+        ok = 1'b0;
+      end
+      if ((desc.first_list != 4'd0) && (LIST_W'(desc.first_list) >= list_size_of(desc.list_size))) begin
         ok = 1'b0;
       end
       if ((desc.job_type == JOB_DEC_DCI) &&

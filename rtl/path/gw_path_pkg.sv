@@ -72,6 +72,7 @@ package gw_path_pkg;
     logic [PM_ABS_W-1:0]   metric;
     logic [GAP_W-1:0]      gap;
     logic [A_W-1:0]        a_seg;
+    logic [LIST_W-1:0]     list_used;
     logic [SLOT_W-1:0]     chosen;
     logic [ROW_AW:0]       rows;
     logic [DEC_BITS_W-1:0] decided;

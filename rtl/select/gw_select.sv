@@ -433,6 +433,7 @@ module gw_select
       ctx_q.metric   <= abs_sum[PM_ABS_W] ? {PM_ABS_W{1'b1}} : abs_sum[PM_ABS_W-1:0];
       ctx_q.gap      <= gap;
       ctx_q.a_seg    <= params.params.a_seg;
+      ctx_q.list_used <= list_q;
       ctx_q.chosen   <= s2_chosen_q;
       ctx_q.rows     <= rows_i;
       ctx_q.decided  <= decided_q;

@@ -315,6 +315,7 @@ module gw_select_trace
     res_o.metric   = ctx.metric;
     res_o.gap      = ctx.gap;
     res_o.a_seg    = ctx.a_seg;
+    res_o.list_used = ctx.list_used;
   end
 
   assign res_valid_o     = (state_q == TB_HEAD);
