@@ -473,3 +473,114 @@ because the L=16 gw_core synthesized in one run at a peak of 5.94 GB,
 about twice the 2.77 GB of the small-cell core. The routed layout stays
 the reduced layout build, so the 32-to-16 sorter is timed before placement
 only.
+
+9. Adaptive list size
+=====================
+
+A decode job can ask for adaptive list size. It then runs as a series of
+attempts on the same core, the first at a small list size and each next one
+at twice the list size of the one before, never above the job's L. The job
+stops at the first attempt in which a slot passes its CRC check (section
+3.7 of the interface specification), or after the attempt at L. At high SNR
+most jobs end after the first attempt, so the slots beyond the first
+attempt's list size are idle for most of the decode, which the gating of
+idle path lanes can use later.
+
+The descriptor gives the first list size in word 0, bits [31:28]. Value 0
+means a fixed list size, so a release 1.2 descriptor keeps its meaning. A
+value of 1 to 15 must be less than L, and any other value gives status
+INVALID. The attempts of a job with first list size L_1 and list size L use
+
+  L_1, min(2 L_1, L), min(4 L_1, L), ... up to and including L,
+
+which is a attempts in all. The following table gives a for the common
+settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - First list size
+     - L = 2
+     - L = 4
+     - L = 8
+     - L = 16
+   * - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - 2
+     - --
+     - 2
+     - 3
+     - 4
+   * - 4
+     - --
+     - --
+     - 2
+     - 3
+
+9.1 Timing
+----------
+
+The decode cycle count D of section 3.8 does not depend on L, so every
+attempt takes D cycles. The next attempt starts 4 cycles after the end of
+selection of a failed attempt, which is the turnaround between two jobs on
+a core. The worst-case decode time is
+
+  D_w = a D + 4 (a - 1),
+
+and the scheduler predicts and admits with D_w in place of D. A job whose
+first passing attempt is attempt k finishes at
+
+  F_k = S + k D + 4 (k - 1),
+
+which is exact and known from the data, so the testbench checks the actual
+finish against F_k and never against a range. The record reports the
+predicted finish S + D_w, the actual finish and the list size of the last
+attempt. A job admitted later on the same core sees the early finish,
+because the previous finish counts only while that job has not finished.
+A job already admitted keeps its start cycle.
+
+9.2 Decoder core
+----------------
+
+A small attempt unit (gw_core_attempt) in gw_core holds the job's first and
+final list size and the list size of the running attempt. The scheduler
+starts the job once, as today. At the end of selection of an attempt,
+gw_select reports whether a slot passed. A passing attempt, or the attempt
+at L, ends the job as today: done to the scheduler, traceback and result.
+A failed attempt below L ends without traceback and result, and the attempt
+unit starts the next attempt 4 cycles later with the same job slot and the
+same recovered LLR half at the doubled list size. The restart reaches the
+SCL datapath, the path manager and selection on the same start and job
+signals as a job start, so no unit other than the attempt unit and
+gw_select knows about attempts.
+
+The scheduler never starts a job on a core before the worst-case finish of
+the job before it plus 4, so a restart never meets a scheduler start. The
+attempt unit asserts this.
+
+9.3 Scheduler and result
+------------------------
+
+Admission takes the attempt count from the descriptor and D from code
+construction, and forms D_w with shifts and adds (a is at most 5). A
+segmented UCI job uses the same first list size for both segments, each
+segment with its own D_w. The result record gains the list size of the last
+attempt (word 3, bits [24:20], and word 6, bits [24:20], for segment 2).
+Word 5 keeps D of one attempt.
+
+9.4 Verification and closure
+----------------------------
+
+The model decodes attempt by attempt with the fixed-point SCL and gives the
+last list size, the result and F_k. The tests cover the first attempt
+passing, each later attempt passing, every attempt failing (CRC_FAIL from
+the attempt at L), DCI with several RNTI entries, segmented UCI with the
+two segments ending at different attempts, a job rejected with DEADLINE on
+D_w but acceptable on D, a job admitted after an early finish on the same
+core, reset during a failed attempt and during the restart gap, and
+INVALID first list sizes. The attempt unit's sequencing is proven with
+SymbiYosys. make bler measures the adaptive decoder against fixed-list
+CA-SCL at L and reports the mean number of attempts.
