@@ -13,6 +13,11 @@ job. Every decode runs on one of two decoder cores and finishes on a cycle
 that the block computes before it commits the job. A job that cannot meet
 its deadline is rejected and never runs.
 
+A decode job can ask for an adaptive list size. It is then decoded first at
+a small list size and, while no path passes its CRC, again at twice that
+size, up to its list size L (section 3.7). Admission plans for the longest
+series of attempts, and a job that passes early finishes early.
+
 Three shipping builds come from one RTL tree. They have the same ports
 and register map and differ in the package values of the following table.
 The L=16 build (BUILD[3:0] = 4) is the small-cell build with a list size
@@ -487,6 +492,32 @@ finite slot exists. The absolute metric saturates at 2^20 - 1.
 The payload is the first A bits of the chosen path's CRC input bits in
 transmit order, which undoes the input interleaver.
 
+A decode job with a nonzero first list size L_1 (section 5.1) runs as a
+series of attempts. Attempt 1 runs at list size L_1, and attempt j + 1 at
+min(2 L_j, L), where L_j is the list size of attempt j. The attempt at L is
+the last of the series, so a job has at most
+
+  a = 1 + ceil(log2(L / L_1))
+
+attempts. A job with L_1 = 3 and L = 8, for example, runs at 3, 6 and 8.
+Every attempt is a complete decode by sections 3.4 to 3.7 with L_j in place
+of L, started as a job is started. Slot 0 has PM = 0, the other slots are
+infinite, the metric offset is 0, and the PC registers and syndromes are
+cleared. All attempts run on the same core and use the same job slot, node
+map, information table and recovered-LLR half, which the job holds until it
+finishes. The shortcut enables therefore do not change between attempts.
+
+An attempt passes when at least one finite slot passes after the last node,
+for DCI for any entry of the RNTI list. The job ends at the first attempt
+that passes, or at the attempt at L whether that one passes or not. The
+result is the result of the last attempt alone, with its status, chosen
+slot, RNTI index, metric, gap and payload taken by the rules above at its
+list size. A job whose attempt at L fails therefore gets CRC_FAIL with the
+best path of that attempt. A failed attempt below L leaves nothing in the
+result. The record gives the list size of the last attempt (list_used,
+section 5.3), from which the index k of the last attempt follows. A job with
+L_1 = 0 has one attempt at L, so its list_used is L.
+
 3.8 Decode cycle count
 ----------------------
 
@@ -554,6 +585,61 @@ the table of the build it runs on.
 The operands of the channel stage always pay the read latency, so N =
 32 and N = 64 pay it at the root. Consecutive jobs on a core start at least
 4 cycles apart (the turnaround).
+
+Every attempt of an adaptive job takes exactly D cycles, because D does not
+depend on the list size. When an attempt fails and is not the last, the
+next one starts 4 cycles after the end of its selection (the restart gap).
+Attempt j of a job started at S thus starts at S + (j - 1) (D + 4), and a
+job whose last attempt is attempt k ends its selection at
+
+  F_k = S + k D + 4 (k - 1).
+
+Admission plans for all a attempts (section 6.5) with the worst-case decode
+time
+
+  D_w = a D + 4 (a - 1).
+
+A job with L_1 = 0 has a = k = 1, so D_w = D and F_1 = S + D. The attempt
+count a of the common settings is given in the following table. A first
+list size that is not below L is refused (section 5.1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - First list size L_1
+     - L = 2
+     - L = 4
+     - L = 8
+     - L = 16 (L=16 build)
+   * - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - 2
+     - INVALID
+     - 2
+     - 3
+     - 4
+   * - 3
+     - INVALID
+     - 2
+     - 3
+     - 4
+   * - 4
+     - INVALID
+     - INVALID
+     - 2
+     - 3
+   * - 8
+     - INVALID
+     - INVALID
+     - INVALID
+     - 2
+
+The rate-1/2 UCI code of N = 1,024 in the L=16 build (D = 2,617) with
+L_1 = 1 and L = 16 has D_w = 13,101 cycles, and it finishes 2,617 cycles
+after S when its first attempt passes.
 
 The encoder's compute time, from its start to its finish, is 3 cycles plus,
 for each segment,
@@ -664,7 +750,7 @@ The following table lists the registers. Ring r (r = 0 to 3) sits at
    * - 0x050
      - CNT_MISS
      - RC
-     - Jobs whose actual finish differed from the predicted finish
+     - Jobs whose actual finish differed from F_k (4.4)
    * - 0x054
      - CNT_BUSY0
      - RC
@@ -745,7 +831,7 @@ The multi-field registers are laid out as follows.
      - Build (1 handset, 2 small-cell, 3 layout, 4 L=16), log2 of the
        largest decode N, log2 of the largest encode N, cores, list size
        limit (0 meaning 16), lanes, release (1 for version 1.0, 2 for
-       version 1.1, 3 for version 1.2)
+       version 1.1, 3 for version 1.2, 4 for version 1.3)
    * - CTRL
      - [0]
      - Enable. Descriptor fetch and admission run only while it is set.
@@ -788,6 +874,12 @@ The following rules complete the register map.
   the pool accepts the descriptor, PROD when the completion entry's write
   has its response. The CNT_DONE, CNT_CRC_FAIL, CNT_REJECT and CNT_DEADLINE
   counters count at that moment, and CNT_MISS when the record is assembled.
+- CNT_MISS compares the actual finish of each decode segment with F_k
+  (section 3.8), where k is the attempt whose list size the record
+  reports, and that of an encode job with its predicted finish. For a
+  fixed-list job F_k is the predicted finish.
+- A core is busy from the start of a job to its actual finish, and the
+  restart gaps of an adaptive job count as busy.
 - A memory error on the completion entry's own write sets ERR_STATUS bit 5
   with the entry's address in ERR_RESULT, and PROD still advances.
 
@@ -834,6 +926,10 @@ A descriptor is 64 bytes. The fields are given in the following table.
      - [26:24]
      - shift
      - LLR scale, arithmetic right shift 0 to 7
+   * - 0
+     - [31:28]
+     - first_list
+     - First list size L_1 of a decode job, 0 for a fixed list size (below)
    * - 1
      - [10:0]
      - A
@@ -898,6 +994,14 @@ decode job gives L as in the following table.
    * - 9 to 15
      - INVALID
      - L = 9 to 15
+
+The first_list field selects the adaptive list size of section 3.7. The
+value 0 gives a fixed list size, so a release 1.2 descriptor, which has
+these bits zero, keeps its meaning. A value of 1 to 15 is L_1 and must be
+less than the job's L, read from the list field as in the table above (list
+field 0 counts as 16 in the L=16 build). A nonzero value that is not less
+than L gives status INVALID. Bit 27 stays reserved, and encode jobs ignore
+first_list.
 
 Payloads and coded bits are packed bit i at byte i / 8, bit i mod 8. A
 decode job's E LLRs are stored at in_addr, one byte each, in the order of
@@ -968,8 +1072,9 @@ cycles.
      - [31:0]
      - Actual finish cycle
    * - 3
-     - [19:0]
-     - Absolute metric of the chosen path (segment 1)
+     - [19:0], [24:20]
+     - Absolute metric of the chosen path, list size of the last attempt
+       (segment 1)
    * - 4
      - [15:0]
      - Gap to the best other path, two's complement (segment 1)
@@ -977,15 +1082,23 @@ cycles.
      - [10:0], [31:16]
      - A, decode cycle count D (segment 1) or encoder cycle count
    * - 6
-     - [19:0]
-     - Absolute metric, segment 2
+     - [19:0], [24:20]
+     - Absolute metric and list size of the last attempt, segment 2
    * - 7
      - [15:0], [31:16]
      - Gap and decode cycle count, segment 2
 
+The predicted finish is S + D_w and the actual finish is F_k (section 3.8).
+The cycle counts of words 5 and 7 are D of one attempt. The list size of the
+last attempt (list_used) is L for a fixed-list job, 16 included. It is 0
+in the records of rejected and encode jobs, and word 6 is 0 in the record
+of a decode job that is not segmented.
+
 For a segmented UCI job the record covers both segments. Its status is OK
-only when both pass, its finish cycles are those of the later segment, and
-its payload is segment 1 without the filler bit followed by segment 2.
+only when both pass. Its predicted and its actual finish are each the later
+of the two segments' values, and its payload is segment 1 without the
+filler bit followed by segment 2. The two segments use the same L_1, and
+each runs its own attempts, so their list_used values can differ.
 
 5.4 Completion entry
 --------------------
@@ -1028,7 +1141,8 @@ The status field takes the following values.
      - Decoded with a passing CRC, or encoded
    * - 1
      - CRC_FAIL
-     - No path passed; the best-metric path is reported
+     - No path of the last attempt passed, and its best-metric path is
+       reported
    * - 2
      - INVALID
      - A descriptor field is out of range or the type is not in the build
@@ -1065,9 +1179,9 @@ The pool holds 16 jobs. Each ring is guaranteed two entries and the other
 eight are shared, so waiting jobs on one ring cannot lock out another.
 
 On entry the code parameters are derived (section 3.1). A descriptor with a
-field out of range, a list size above the build's limit included (section
-5.1), or with a deadline 2^30 cycles or more after the current cycle, is
-rejected with INVALID. Every job in the pool, in every cycle,
+field out of range, a list size above the build's limit or a first list
+size not below L included (section 5.1), or with a deadline 2^30 cycles or
+more after the current cycle, is rejected with INVALID. Every job in the pool, in every cycle,
 is compared with the current cycle plus 8 (the admission latency) plus the
 shortest decode time of its N, 2 op(n) + 10 cycles (or the encoder's compute
 time for an encode job). A job that can no longer finish by its deadline is
@@ -1181,18 +1295,36 @@ A job is admitted when its half is full, its slot is constructed and a
 result slot is reserved for it. Its predicted start S is the later of the
 current cycle plus 8 and the predicted finish of the previous job admitted
 on the same core plus 4. The previous finish counts only while that job has
-not finished. The predicted finish is F = S + D. A job with F later than
-its deadline is rejected with DEADLINE and never runs. Otherwise the core
-starts the job in the cycle in which cycle_count_i equals S, and selection
-completes in the cycle in which cycle_count_i equals F. That cycle is the
-job's actual finish. D follows the cost table of the build (section 3.8),
+not finished. The predicted finish is F = S + D_w, with the worst-case
+decode time D_w of section 3.8 (D for a fixed-list job). A job with F later
+than its deadline is rejected with DEADLINE and never runs, even when a
+first attempt of D cycles would meet the deadline. Otherwise the core
+starts the job in the cycle in which cycle_count_i equals S, and the
+selection of its last attempt completes in the cycle in which
+cycle_count_i equals F_k. That cycle is the job's actual finish. It equals
+F for a fixed-list job and for an adaptive job that runs all its attempts.
+D follows the cost table of the build (section 3.8),
 so a job that meets its deadline in the small-cell build can be rejected
 with DEADLINE in the L=16 build, whatever its L. The traceback of the chosen path and the result writes
 come after it and are not part of the timed decode.
 
+An adaptive job that passes before its last possible attempt has finished
+at F_k, so a job admitted on the same core after that cycle no longer sees
+its predicted finish and can start earlier. A job that was admitted before
+the early finish keeps its S, and the core stays idle until then. A job
+admitted in the few cycles in which the early finish is on its way to the
+scheduler can still be given the old previous finish. Its start is then
+later than it need be, and it is still exact.
+
+A restart never meets a scheduler start on one core. While a job is
+unfinished, the next job on its core is given an S of at least its
+predicted finish plus 4, which lies after every restart of it, and once
+the job has finished it has no restart left.
+
 The two segments of a segmented UCI job are admitted in one decision, when
-both are ready. The later of their predicted finishes is checked against
-the deadline, and both are admitted or both are rejected with one record.
+both are ready. Each segment has its own D and D_w. The later of their
+predicted finishes is checked against the deadline, and both are admitted
+or both are rejected with one record.
 
 An encode job's payload is fetched and its frozen set constructed before
 admission. S is the later of the current cycle plus 8 and the previous
@@ -1219,7 +1351,7 @@ The following table gives the effect of every error.
      - Effect
      - ERR_STATUS bit
    * - Invalid descriptor field or job type, including a list size above
-       the build's limit
+       the build's limit and a first list size not below L
      - Record with INVALID
      - none
    * - Deadline unreachable at pool entry, while waiting or at admission
@@ -1251,8 +1383,8 @@ The following table gives the effect of every error.
    * - Ring or completion-ring ADDR or SIZE write while enabled
      - Write ignored
      - 7
-   * - All paths fail CRC
-     - Record with CRC_FAIL and the best-metric payload
+   * - All paths of the last attempt fail CRC
+     - Record with CRC_FAIL and the best-metric payload of that attempt
      - none
 
 A full completion ring stalls the result writer, which holds its result
@@ -1284,6 +1416,10 @@ their reset values. rst_ni is also the reset of the three AXI interfaces, so
 the host's register port, the memory and its interconnect, and the stream
 source must be reset with the block, as the AXI protocol requires. The block
 has one reset domain, so no part of it can be reset alone.
+
+A job that is in a core when rst_ni falls is lost with every other job in
+the block, and no record or completion entry is written for it. This holds
+for an adaptive job in any attempt and in a restart gap.
 
 While rst_ni is low and for two cycles after it rises, the register port,
 the memory port and the stream accept nothing and issue nothing (all READY
@@ -1344,6 +1480,11 @@ register, tag or resource in the same cycle.
      - Round robin per channel. The order is free.
    * - W1C write to IRQ_STATUS or ERR_STATUS in the cycle a bit sets
      - The new event wins and the bit stays set
+   * - Restart of an adaptive job and a scheduler start on the same core
+     - Cannot occur (section 6.5)
+   * - Early finish of an adaptive job while a job for the same core is
+       being admitted
+     - Either finish can be used, and the start is exact (section 6.5)
 
 10. Build parameters
 ====================
@@ -1509,3 +1650,8 @@ period of 3, and fork periods of 2 and 5. The
 FIFO depths are elaborated in their own units. Only the four builds are
 simulated, so the other values of each range are checked by elaboration
 alone.
+
+The adaptive list size adds no build value. A job has at most
+log2 LMAX + 1 attempts, which is 5 at LMAX = 16 and fits the 3-bit attempt
+count of ``gw_pkg`` (ATTEMPT_W). With LMAX = 1 only first list size 0 is
+legal.
