@@ -113,13 +113,22 @@ def channel_memory(rng, coded, snr_db, scale):
 # Core cases
 # ----------------------------------------------------------------------------
 
-def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None):
+def draw_first_list(rng, list_size, first_lists):
+    """First list size of an adaptive job, 0 (fixed list) for about one job in eight."""
+    allowed = [size for size in first_lists if size < list_size]
+    if not allowed or rng.random() < 0.125:
+        return 0
+    return int(rng.choice(allowed))
+
+
+def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, first_lists=None):
     choice = random_job(rng, build, n_choices)
     if choice is None:
         return None
     job_type, a, e = choice
     flags = shortcut_flags(rng, shortcut_mode)
     list_size = int(rng.choice(list_sizes))
+    first_list = draw_first_list(rng, list_size, first_lists) if first_lists else 0
     params = prm.code_params(job_type, a, e)
     code = con.build(job_type, a, e, flags, BUILDS[build]["lanes"], BUILDS[build]["fork"])
 
@@ -146,11 +155,11 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None):
         memory = rng.integers(-1, 2, e_seg) << shift
     else:
         rate = params["k"] / e_seg
-        snr_db = 10 * np.log10(rate) + rng.uniform(0.0, 5.0)
+        snr_db = 10 * np.log10(rate) + rng.uniform(0.0, 3.0 if first_lists else 5.0)
         memory = channel_memory(rng, coded, snr_db, rng.uniform(1.0, 4.0) * (1 << shift))
 
     y = decoder.recover_segment(params, memory, shift)
-    result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
+    result = decoder.decode_attempts(code, y, list_size, rntis, scl.FIXED, first_list)
     return {
         "code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
         "directed": directed,
@@ -191,7 +200,7 @@ def tie_jobs(build, list_sizes):
             y[residue <= 1] = 3
         for flags in (con.SHORTCUTS_ALL, con.SHORTCUTS_NONE):
             code = con.Code(job_type, a, n_size, flags, leaf, BUILDS[build]["lanes"], BUILDS[build]["fork"])
-            result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
+            result = decoder.decode_attempts(code, y, list_size, rntis, scl.FIXED)
             jobs.append({"code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
                          "directed": "dr1"})
     return jobs
@@ -222,7 +231,7 @@ def spc_jobs(build, list_sizes):
         y[:4] = alpha
         for flags in (con.SHORTCUTS_SPC, con.SHORTCUTS_NONE):
             code = con.Code(job_type, a, n_size, flags, leaf, BUILDS[build]["lanes"], BUILDS[build]["fork"])
-            result, _ = scl.decode_segment(code, y, list_size, rntis, scl.FIXED)
+            result = decoder.decode_attempts(code, y, list_size, rntis, scl.FIXED)
             jobs.append({"code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
                          "directed": "sr_spc2"})
     return jobs
@@ -238,13 +247,13 @@ def dci_spc_jobs(rng, list_sizes):
         payload = rng.integers(0, 2, a)
         coded = encoder.encode(prm.DEC_DCI, payload, e, rnti)
         y = decoder.recover_segment(params, channel_memory(rng, coded, snr_db, 2.0))
-        result, _ = scl.decode_segment(code, y, list_size, (rnti,), scl.FIXED)
+        result = decoder.decode_attempts(code, y, list_size, (rnti,), scl.FIXED)
         jobs.append({"code": code, "list": list_size, "rntis": (rnti,), "y": y, "result": result,
                      "directed": "sr_spc1"})
     return jobs
 
 
-def write_core(handle, index, job, rng):
+def write_core(handle, index, job, rng, adaptive=False):
     code = job["code"]
     result = job["result"]
     rntis = list(job["rntis"]) + [0] * (4 - len(job["rntis"]))
@@ -260,34 +269,46 @@ def write_core(handle, index, job, rng):
         lines.append("llr {} {}".format(group, hex_width(pack_group(job["y"][8 * group:8 * group + 8]), 48)))
     lines.append("expect {} {} {} {} {} {}".format(
         result["status"], result["rnti_idx"], hex_width(result["metric"], 20),
-        hex_width(result["gap"], 16), result["cycles"], code.a_seg))
+        hex_width(result["gap"], 16), result["finish"] if adaptive else result["cycles"], code.a_seg))
+    if adaptive:
+        lines.append("adaptive {} {} {} {} {}".format(
+            result["first_list"], result["list_used"], result["attempt"], result["attempt_count"],
+            result["cycles"]))
     lines.append("payload {}".format(bits_hex(result["payload"])))
     lines.append("end")
     handle.write("\n".join(lines) + "\n")
 
 
 def generate_core(opts, rng, handle):
+    adaptive = bool(opts.first_lists)
     count = 0
     if opts.count >= 16 and 6 in opts.n_log2:
         for job in tie_jobs(opts.build, opts.list_sizes):
-            write_core(handle, count, job, rng)
+            write_core(handle, count, job, rng, adaptive)
             count += 1
     if opts.shortcuts in ("spc", "spc_random") and opts.count >= 16:
         jobs = spc_jobs(opts.build, opts.list_sizes) if 6 in opts.n_log2 else []
         if opts.build == "handset" and 9 in opts.n_log2:
             jobs += dci_spc_jobs(rng, opts.list_sizes)
         for job in jobs:
-            write_core(handle, count, job, rng)
+            write_core(handle, count, job, rng, adaptive)
             count += 1
     directed = ["zero", "saturated", "ties", "ties"]
     attempts = 0
     while count < opts.count and attempts < 20 * opts.count + 20:
         attempts += 1
         kind = directed[attempts - 1] if opts.count >= 8 and attempts <= len(directed) else None
-        job = core_job(rng, opts.build, opts.n_log2, opts.list_sizes, opts.shortcuts, kind)
+        job = core_job(rng, opts.build, opts.n_log2, opts.list_sizes, opts.shortcuts, kind,
+                       opts.first_lists)
         if job is None:
             continue
-        write_core(handle, count, job, rng)
+
+        # most adaptive jobs pass at once, so drop some to reach the later attempts
+        result = job["result"]
+        if adaptive and kind is None and result["attempt_count"] > 1 and result["status"] == prm.ST_OK \
+                and result["attempt"] == 1 and rng.random() < 0.6:
+            continue
+        write_core(handle, count, job, rng, adaptive)
         count += 1
     return count
 
@@ -388,6 +409,7 @@ def main(argv=None):
     parser.add_argument("--shortcuts", choices=SHORTCUT_MODES, default="all")
     parser.add_argument("--n-log2", type=int_list, default=None)
     parser.add_argument("--list-sizes", type=int_list, default=None)
+    parser.add_argument("--first-lists", type=int_list, default=None)
     parser.add_argument("--out", required=True)
     opts = parser.parse_args(argv)
 
@@ -399,6 +421,8 @@ def main(argv=None):
     opts.list_sizes = opts.list_sizes or BUILDS[opts.build]["list_sizes"]
     if any(not 1 <= size <= list_max for size in opts.list_sizes):
         parser.error("list sizes are 1 to {} in this build".format(list_max))
+    if opts.first_lists and any(not 1 <= size < prm.LIST_FIELD for size in opts.first_lists):
+        parser.error("first list sizes are 1 to {}".format(prm.LIST_FIELD - 1))
 
     folder = pathlib.Path(opts.out)
     folder.mkdir(parents=True, exist_ok=True)

@@ -24,27 +24,55 @@ def recover_segment(params, llr_mem, llr_shift=0, arrival="memory"):
                              llr_shift, arrival=arrival)
 
 
+# ----------------------------------------------------------------------------
+# Attempts of an adaptive job
+# ----------------------------------------------------------------------------
+
+def decode_attempts(code, y, list_size, rntis=(), widths=scl.FIXED, first_list=0):
+    """Segment result of the last attempt, with its list size, index and finish."""
+    sizes = prm.attempt_lists(first_list, list_size)
+    for attempt, size in enumerate(sizes, start=1):
+        result, _ = scl.decode_segment(code, y, size, tuple(rntis), widths)
+        if result["status"] == prm.ST_OK:
+            break
+    result["first_list"] = first_list
+    result["list_used"] = size
+    result["attempt"] = attempt
+    result["attempt_count"] = len(sizes)
+    result["finish"] = prm.finish_offset(code.cycles, attempt)
+    result["worst"] = prm.attempt_cycles(code.cycles, len(sizes))
+    return result
+
+
+# ----------------------------------------------------------------------------
+# Whole job
+# ----------------------------------------------------------------------------
+
 def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
            shortcuts=construct.SHORTCUTS_ALL, widths=scl.FIXED, lanes=construct.LANES,
-           fork=construct.COST_FORK):
+           fork=construct.COST_FORK, first_list=0):
     params, pieces = segment_llrs(job_type, llr_mem, a, e)
     code = construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes, fork)
 
     results = []
     for piece in pieces:
         y = recover_segment(params, piece, llr_shift)
-        result, _ = scl.decode_segment(code, y, list_size, tuple(rntis), widths)
-        results.append(result)
+        results.append(decode_attempts(code, y, list_size, rntis, widths, first_list))
 
     first = results[0]
     out = {
-        "status":   first["status"],
-        "rnti_idx": first["rnti_idx"],
-        "metric":   first["metric"],
-        "gap":      first["gap"],
-        "cycles":   first["cycles"],
-        "payload":  first["payload"],
-        "segments": results,
+        "status":        first["status"],
+        "rnti_idx":      first["rnti_idx"],
+        "metric":        first["metric"],
+        "gap":           first["gap"],
+        "cycles":        first["cycles"],
+        "payload":       first["payload"],
+        "list_used":     first["list_used"],
+        "attempt":       first["attempt"],
+        "attempt_count": first["attempt_count"],
+        "finish":        first["finish"],
+        "worst":         first["worst"],
+        "segments":      results,
     }
     if params["segmented"]:
         second = results[1]
@@ -53,7 +81,15 @@ def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
         out["metric2"] = second["metric"]
         out["gap2"] = second["gap"]
         out["cycles2"] = second["cycles"]
+        out["list_used2"] = second["list_used"]
+        out["attempt2"] = second["attempt"]
+        out["finish2"] = second["finish"]
+        out["worst2"] = second["worst"]
     return out
+
+
+def decode_adaptive(job_type, llr_mem, a, e, list_size, first_list, **options):
+    return decode(job_type, llr_mem, a, e, list_size, first_list=first_list, **options)
 
 
 def decode_cycles(job_type, a, e, shortcuts=construct.SHORTCUTS_ALL, lanes=construct.LANES,

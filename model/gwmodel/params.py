@@ -150,11 +150,55 @@ def list_size_of(field, list_max=LIST_MAX):
 
 
 # ----------------------------------------------------------------------------
+# Attempts of an adaptive job as gw_pkg
+# ----------------------------------------------------------------------------
+
+COST_TURNAROUND = 4
+
+
+def next_list(size, list_size):
+    return min(2 * size, list_size)
+
+
+def attempt_lists(first_list, list_size):
+    """List sizes of the attempts in order, (L,) for a fixed-list job."""
+    if first_list == 0:
+        return (list_size,)
+    if not 1 <= first_list < list_size:
+        raise ValueError("first list size {} not below L = {}".format(first_list, list_size))
+    sizes = [first_list]
+    while sizes[-1] < list_size:
+        sizes.append(next_list(sizes[-1], list_size))
+    return tuple(sizes)
+
+
+def attempt_count(first_list, list_size):
+    return len(attempt_lists(first_list, list_size))
+
+
+def attempt_cycles(cycles, count):
+    """Worst-case decode time D_w of a job of count attempts of D cycles."""
+    return count * cycles + COST_TURNAROUND * (count - 1)
+
+
+def finish_offset(cycles, attempt):
+    """Cycles from start to the end of attempt k (1-based), F_k - S."""
+    return attempt * cycles + COST_TURNAROUND * (attempt - 1)
+
+
+# ----------------------------------------------------------------------------
 # Descriptor field checks, False gives INVALID
 # ----------------------------------------------------------------------------
 
+def first_list_ok(first_list, list_size, list_max=LIST_MAX):
+    """First list size field of a decode job, 0 or below L."""
+    if first_list == 0:
+        return True
+    return 1 <= first_list < list_size_of(list_size, list_max)
+
+
 def fields_ok(job_type, a, e, list_size=1, rnti_count=1, build=None,
-              in_addr=0, result_addr=0, out_addr=0):
+              in_addr=0, result_addr=0, out_addr=0, first_list=0):
     if job_type not in JOB_TYPES:
         return False
     if build is not None:
@@ -189,6 +233,8 @@ def fields_ok(job_type, a, e, list_size=1, rnti_count=1, build=None,
     if not is_encode(job_type):
         list_max = LIST_MAX if build is None else BUILDS[build]["list_max"]
         if not 1 <= list_size_of(list_size, list_max) <= list_max:
+            return False
+        if not first_list_ok(first_list, list_size, list_max):
             return False
         if job_type == DEC_DCI and not 1 <= rnti_count <= RNTI_MAX:
             return False

@@ -15,12 +15,13 @@ The modules are listed in the following table.
 | Module         | Contents                                                                  |
 |----------------|---------------------------------------------------------------------------|
 | `tables`       | Tables read from py3gpp, CRC remainder, CRC columns col(k), DCI residue S_1 |
-| `params`       | `code_params` (N, rate matching, CRC, PC, segmentation), `fields_ok`       |
+| `params`       | `code_params` (N, rate matching, CRC, PC, segmentation), `fields_ok`, attempt list sizes and times |
 | `construct`    | Frozen, information and PC sets, node map, information table, params word, decode cycle count |
 | `encoder`      | CRC attach with RNTI mask, input interleaver, PC bits, polar transform, bit selection, channel interleaver, segmentation, encoder compute time |
 | `ratematch`    | Fixed-point rate recovery, and a floating-point recovery for the error-rate reference |
 | `scl`          | List decoder (fixed point, wide integer or floating point), with or without node shortcuts, selection, and the same decoder over a batch of frames |
-| `decoder`      | `decode` and `decode_cycles` for a whole job, both segments of UCI        |
+| `decoder`      | `decode` and `decode_cycles` for a whole job, both segments of UCI, attempt by attempt for an adaptive job |
+| `job`          | Descriptor and result record words, predicted and actual finish of a segment |
 | `cases`        | Case files of the core, construction and recovery testbenches             |
 | `bler`         | AWGN error-rate sweep, fixed point against floating point                  |
 
@@ -69,7 +70,37 @@ four and `construct.SHORTCUTS_NONE` none.
 
 `decode` returns `status`, `rnti_idx`, `metric`, `gap`, `payload` (A bits)
 and `cycles` (D of segment 1), and `metric2`, `gap2` and `cycles2` for a
-segmented UCI job. The case generators are run as follows.
+segmented UCI job.
+
+A job with a first list size L_1 (descriptor word 0, bits [31:28]) is
+decoded with `decode(..., first_list=L_1)` or `decode_adaptive(job_type,
+llr_mem, a, e, L, L_1)`. Each segment is decoded with the fixed-point list
+decoder at the list sizes of `params.attempt_lists(L_1, L)` in turn and
+stops at the first attempt whose status is OK, which for DCI is a pass for
+any RNTI entry. The result fields above are those of the last attempt, and
+the keys of the following table are added. The value `first_list=0` (the
+default) gives exactly the decode of a fixed-list job, with one attempt at
+L. A nonzero L_1 that is not below L raises `ValueError`, because the block
+rejects such a job with INVALID (`params.fields_ok(..., first_list=L_1)`).
+
+| Key             | Segment 2       | Value                                                          |
+|-----------------|-----------------|----------------------------------------------------------------|
+| `list_used`     | `list_used2`    | List size of the last attempt (L for a fixed-list job)         |
+| `attempt`       | `attempt2`      | Index k of the last attempt, from 1                             |
+| `attempt_count` |                 | Attempt count a of the job                                      |
+| `finish`        | `finish2`       | F_k - S = k D + 4 (k - 1)                                       |
+| `worst`         | `worst2`        | D_w = a D + 4 (a - 1)                                           |
+
+`params` holds the attempt rules as `next_list(size, L)`,
+`attempt_count(L_1, L)` (1 when L_1 is 0), `attempt_cycles(D, a)` for D_w
+and `finish_offset(D, k)` for F_k - S. `job.descriptor_words(**fields)`
+and `job.record_fields(words)` pack and unpack descriptor and record words
+by the field names of the register header (`first_list`, `list_used`,
+`list_used2` among them), and `job.predicted_finish(S, D, L_1, L)` and
+`job.actual_finish(S, D, k)` give the finish cycles of a segment started
+at cycle S.
+
+The case generators are run as follows.
 
 ```
 python3 -m gwmodel.cases core      --build handset   --count 40 --seed 1 --shortcuts all    --out DIR
@@ -78,6 +109,9 @@ python3 -m gwmodel.cases recovery  --build smallcell --count 40 --seed 1 --out D
 python3 -m gwmodel.cases core      --build layout    --count 40 --seed 1 --shortcuts random --out DIR
 python3 -m gwmodel.cases core      --build l16       --count 40 --seed 1 --shortcuts spc    --out DIR
 ```
+
+The option `--first-lists 1,2,4` makes the core cases adaptive, as
+described in section 3.1.
 
 The shortcut modes are `none`, `all` (CTRL bits 1 to 3), `random` (bits 1
 to 3 drawn per case), `spc` (bits 1 to 4) and `spc_random` (bit 4 set, bits
@@ -123,6 +157,7 @@ A core job is written as the following lines.
 | `wr <mem> <addr> <data>`                           | Node map words (mem 0), information table words (mem 1), params word (mem 2) |
 | `llr <group> <data>`                               | N/8 groups of eight 6-bit LLRs, LLR 0 in bits 5:0, code-bit order |
 | `expect <status> <rnti_idx> <metric> <gap> <cycles> <a_seg>` | Metric 20-bit hex, gap 16-bit hex, D and a_seg in decimal |
+| `adaptive <first> <list_used> <k> <a> <D>`         | Only with `--first-lists`, all decimal                         |
 | `payload <hex>`                                    | a_seg bits, bit 0 is payload bit 0                              |
 | `end`                                              | End of the job                                                 |
 
@@ -144,6 +179,19 @@ leaf 0 frozen and leaves 1 to 3 information, so node N/4 is an SPC node
 that sees the F of each residue class mod 4 of y), and in the handset build
 four jobs of the SR-SPC-1 DCI code (A = 140, E = 864) with SPC on, at the
 smallest and largest L and at high and low SNR.
+
+With `--first-lists`, every job draws its first list size from the given
+values below its L, or is a fixed-list job (first list size 0) when no
+value fits and for about one job in eight. The `expect` and `payload`
+lines then hold the result of the last attempt, and the cycles field of
+`expect` is the finish offset k D + 4 (k - 1) from the start, while the
+`adaptive` line gives D of one attempt. The tie and SPC cases stay
+fixed-list. The Eb/N0 of the random jobs is drawn from 0 to 3 dB above the
+code rate instead of 0 to 5 dB, and six in ten random jobs that would pass
+at their first attempt out of several are dropped, so that later attempts
+and jobs failing at every attempt occur often. A file of 60 jobs (small-cell
+build, L of 2, 4 and 8, first list sizes 1, 2 and 4) holds about a third of
+its jobs ending at attempt 2 or later.
 
 ### 3.2 Construction cases (`construct.txt`)
 
