@@ -126,6 +126,8 @@ module gw_sched
   logic         [  NUM_HALF-1:0]                              half_leave_core;
   slot_state_e  [  NUM_SLOT-1:0]                              slot_state;
   logic         [  NUM_SLOT-1:0][  CYCLES_W-1:0]              slot_cycles;
+  logic         [  NUM_SLOT-1:0][  CYCLES_W-1:0]              slot_worst;
+  logic         [ POOL_SIZE-1:0][ ATTEMPT_W-1:0]              entry_attempts;
   logic         [  NUM_SLOT-1:0]                              slot_alloc;
   logic         [  NUM_SLOT-1:0][POOL_IDX_W-1:0]              slot_owner;
   logic         [  NUM_SLOT-1:0]                              slot_release;
@@ -254,6 +256,7 @@ module gw_sched
     for (int i = 0; i < POOL_SIZE; i++) begin
       entry_ring[i]     = job_q[i].ring;
       entry_deadline[i] = job_q[i].deadline;
+      entry_attempts[i] = derived_q[i].attempts;
     end
   end
 
@@ -408,8 +411,10 @@ module gw_sched
       .admit_i             (slot_admit),
       .core_slot_free_i    (core_slot_free_i),
       .core_slot_free_idx_i(core_slot_free_idx_i),
+      .attempts_i          (entry_attempts),
       .state_o             (slot_state),
       .cycles_o            (slot_cycles),
+      .worst_o             (slot_worst),
       .req_owner_o         (con_owner),
       .req_slot_o          (),
       .req_payload_i       (con_payload),
@@ -441,7 +446,7 @@ module gw_sched
       .precedes_i       (precedes),
       .half_state_i     (half_state),
       .slot_state_i     (slot_state),
-      .slot_cycles_i    (slot_cycles),
+      .slot_worst_i     (slot_worst),
       .res_ctx_free_i   (res_ctx_free_i),
       .res_enc_free_i   (res_enc_free_i),
       .res_room_i       (res_room),
@@ -529,6 +534,7 @@ module gw_sched
           job.slot                             = binding.slot;
           job.half                             = binding.half;
           job.list_size                        = list_size_of(job_q[adm_idx_q].list_size);
+          job.first_list                       = LIST_W'(job_q[adm_idx_q].first_list);
           job.rnti_count                       = job_q[adm_idx_q].rnti_count;
           job.rnti                             = job_q[adm_idx_q].rnti;
           lane                                 = (s == 1) && queue_push[binding.core][0];

@@ -30,7 +30,7 @@ module gw_sched_admit
     // resources
     input half_state_e [           NUM_HALF-1:0]               half_state_i,
     input slot_state_e [           NUM_SLOT-1:0]               slot_state_i,
-    input logic        [           NUM_SLOT-1:0][CYCLES_W-1:0] slot_cycles_i,
+    input logic        [           NUM_SLOT-1:0][CYCLES_W-1:0] slot_worst_i,
     input logic        [NUM_CORES*JOB_SLOTS-1:0]               res_ctx_free_i,
     input logic                                                res_enc_free_i,
     input logic        [          RES_PTR_W-1:0]               res_room_i,
@@ -116,7 +116,7 @@ module gw_sched_admit
         pick_cycles[s] = derived_i[adm_pick_idx].cost;
       end else begin
         pick_unit[s] = UNIT_W'(bind_i[adm_pick_idx][s].core);
-        pick_cycles[s] = slot_cycles_i[SLOT_W'({
+        pick_cycles[s] = slot_worst_i[SLOT_W'({
           bind_i[adm_pick_idx][s].core, bind_i[adm_pick_idx][s].slot
         })];
       end

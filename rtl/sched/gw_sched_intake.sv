@@ -41,11 +41,13 @@ module gw_sched_intake
   code_params_t                  p3_params_q;
   logic                          p3_ok_q;
   logic         [  CYCLES_W-1:0] p3_cost_q;
+  logic         [ ATTEMPT_W-1:0] p3_attempts_q;
   logic         [   CYCLE_W-1:0] p3_deadline_q;
   logic         [   CYCLE_W-1:0] p3_dl_m8_q;
   logic         [    ADDR_W-1:0] p3_seg2_addr_q;
   logic         [  CYCLES_W-1:0] cost;
   logic         [   CYCLE_W-1:0] ahead;
+  logic         [ ATTEMPT_W-1:0] attempts;
 
   // --------------------------------------------------------------------------
   // Stages
@@ -68,6 +70,13 @@ module gw_sched_intake
     else cost = min_decode_cycles(p2_params_q.n_log2, LANES);
   end
 
+  // Encode jobs ignore the first list size. An INVALID one is rejected
+  // before admission, so its count is never used.
+  always_comb begin
+    if (is_encode(p2_job_q.job_type)) attempts = ATTEMPT_W'(1);
+    else attempts = attempt_count(LIST_W'(p2_job_q.first_list), list_size_of(p2_job_q.list_size));
+  end
+
   // stage 1 code parameters, stage 2 field checks and cost
   always_ff @(posedge clk_i) begin
     if (accept_i) begin
@@ -84,6 +93,7 @@ module gw_sched_intake
       p3_params_q    <= p2_params_q;
       p3_ok_q        <= desc_fields_ok(desc_from_job(p2_job_q), p2_params_q);
       p3_cost_q      <= cost;
+      p3_attempts_q  <= attempts;
       p3_deadline_q  <= p2_job_q.deadline;
       p3_dl_m8_q     <= p2_job_q.deadline - CYCLE_W'(ADMIT_LATENCY);
       p3_seg2_addr_q <= p2_job_q.in_addr + ADDR_W'(p2_params_q.e_seg);
@@ -109,6 +119,7 @@ module gw_sched_intake
   // turns the per-cycle check into one compare against the count.
   always_comb begin
     write_derived_o.params    = p3_params_q;
+    write_derived_o.attempts  = p3_attempts_q;
     write_derived_o.cost      = p3_cost_q;
     write_derived_o.limit     = p3_dl_m8_q - CYCLE_W'(p3_cost_q);
     write_derived_o.seg2_addr = p3_seg2_addr_q;

@@ -54,6 +54,7 @@ package gw_sched_pkg;
     logic [RING_IDX_W-1:0]           index;
     job_type_e                       job_type;
     logic [3:0]                      list_size;
+    logic [3:0]                      first_list;
     logic                            tag_en;
     logic [3:0]                      tag;
     logic [TAG_GEN_W-1:0]            tag_gen;
@@ -71,10 +72,11 @@ package gw_sched_pkg;
 
   // values derived by the entry pipeline
   typedef struct packed {
-    code_params_t        params;
-    logic [CYCLES_W-1:0] cost;
-    logic [CYCLE_W-1:0]  limit;
-    logic [ADDR_W-1:0]   seg2_addr;
+    code_params_t         params;
+    logic [ATTEMPT_W-1:0] attempts;
+    logic [CYCLES_W-1:0]  cost;
+    logic [CYCLE_W-1:0]   limit;
+    logic [ADDR_W-1:0]    seg2_addr;
   } derived_t;
 
   // recovery key of one segment
@@ -107,6 +109,7 @@ package gw_sched_pkg;
     job.index       = entry.index;
     job.job_type    = entry.desc.job_type;
     job.list_size   = entry.desc.list_size;
+    job.first_list  = entry.desc.first_list;
     job.tag_en      = entry.desc.tag_en;
     job.tag         = entry.desc.tag;
     job.tag_gen     = entry.desc.tag_gen;
@@ -133,6 +136,7 @@ package gw_sched_pkg;
     desc             = '0;
     desc.job_type    = job.job_type;
     desc.list_size   = job.list_size;
+    desc.first_list  = job.first_list;
     desc.tag_en      = job.tag_en;
     desc.tag         = job.tag;
     desc.tag_gen     = job.tag_gen;

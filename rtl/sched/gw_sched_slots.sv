@@ -21,10 +21,12 @@ module gw_sched_slots
     input logic [ NUM_SLOT-1:0]                 admit_i,
     input logic [NUM_CORES-1:0]                 core_slot_free_i,
     input logic [NUM_CORES-1:0]                 core_slot_free_idx_i,
+    input logic [POOL_SIZE-1:0][ ATTEMPT_W-1:0] attempts_i,
 
     // state
     output slot_state_e [NUM_SLOT-1:0]               state_o,
     output logic        [NUM_SLOT-1:0][CYCLES_W-1:0] cycles_o,
+    output logic        [NUM_SLOT-1:0][CYCLES_W-1:0] worst_o,
 
     // construction, the request payload comes from the owner entry
     output logic      [POOL_IDX_W-1:0] req_owner_o,
@@ -42,6 +44,7 @@ module gw_sched_slots
   slot_state_e [NUM_SLOT-1:0]                 state_q;
   slot_state_e [NUM_SLOT-1:0]                 state_d;
   logic        [NUM_SLOT-1:0][  CYCLES_W-1:0] cycles_q;
+  logic        [NUM_SLOT-1:0][  CYCLES_W-1:0] worst_q;
   logic        [NUM_SLOT-1:0][POOL_IDX_W-1:0] owner_q;
   logic        [NUM_SLOT-1:0]                 done_hit;
   logic        [NUM_SLOT-1:0]                 free_hit;
@@ -147,15 +150,21 @@ module gw_sched_slots
     end
   end
 
+  // The worst-case time of every attempt is formed as D arrives, from the
+  // owner's registered attempt count, so admission reads it from a flop.
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < NUM_SLOT; s++) begin
       if (alloc_i[s]) owner_q[s] <= alloc_owner_i[s];
-      if (done_hit[s]) cycles_q[s] <= con_done_i.cycles;
+      if (done_hit[s]) begin
+        cycles_q[s] <= con_done_i.cycles;
+        worst_q[s]  <= attempt_cycles(con_done_i.cycles, attempts_i[owner_q[s]]);
+      end
     end
   end
 
   assign state_o  = state_q;
   assign cycles_o = cycles_q;
+  assign worst_o  = worst_q;
 
   // --------------------------------------------------------------------------
   // Assertions
