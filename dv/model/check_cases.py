@@ -225,8 +225,23 @@ runs = [
     ("core", "l16", "random", 40), ("core", "l16", "spc", 30), ("construct", "l16", "spc_random", 40),
     ("recovery", "l16", "all", 20),
 ]
+
+# adaptive core files, the first list sizes given after the count
+runs += [
+    ("core", "handset", "all", 30, "1,2,4"), ("core", "smallcell", "random", 40, "1,2,4"),
+    ("core", "layout", "none", 20, "1"), ("core", "l16", "spc", 30, "1,2,3,4,8,15"),
+]
+
+
+def attempt_sizes(first, list_size):
+    sizes = [first or list_size]
+    while sizes[-1] < list_size:
+        sizes.append(min(2 * sizes[-1], list_size))
+    return sizes
+
+
 rng = np.random.default_rng(3)
-for kind, build, shortcuts, count in runs:
+for kind, build, shortcuts, count, *first_lists in runs:
     lanes = prm.BUILDS[build]["lanes"]
     fork = prm.BUILDS[build]["fork"]
     n_max = 1 << prm.BUILDS[build]["n_max_dec"]
@@ -235,6 +250,12 @@ for kind, build, shortcuts, count in runs:
     out = root / "{}_{}_{}".format(kind, build, shortcuts)
     command = [sys.executable, "-m", "gwmodel.cases", kind, "--build", build, "--count", str(count),
                "--seed", "9", "--shortcuts", shortcuts, "--out", str(out)]
+    if first_lists:
+        out = out.with_name(out.name + "_adaptive")
+        command[-1] = str(out)
+        command += ["--first-lists", first_lists[0]]
+        allowed_first = [int(value) for value in first_lists[0].split(",")]
+    endings = []
     done = subprocess.run(command, capture_output=True, text=True)
     check(done.returncode == 0, "generator {} failed: {}".format(" ".join(command[3:]), done.stderr[-500:]))
     path = out / "{}.txt".format(kind)
@@ -260,11 +281,24 @@ for kind, build, shortcuts, count in runs:
                 for lane in range(8):
                     y[8 * int(w[1]) + lane] = signed(field(word, 6 * lane, 6), 6)
             check(np.abs(y).max() <= 31, label + " channel range")
-            decoder = scl.ListDecoder(code, list_size, scl.FIXED).run(y)
-            result = decoder.select(rntis)
+            adaptive = [[int(value) for value in w[1:]] for w in block if w[0] == "adaptive"]
+            check(len(adaptive) == bool(first_lists), label + " adaptive line")
+            first = adaptive[0][0] if adaptive else 0
+            if first:
+                check(first in allowed_first and first < list_size, label + " first list size")
+            sizes = attempt_sizes(first, list_size)
+            for attempt, size in enumerate(sizes, start=1):
+                result = scl.ListDecoder(code, size, scl.FIXED).run(y).select(rntis)
+                if result["status"] == prm.ST_OK:
+                    break
+            endings.append((first > 0, attempt, result["status"]))
+            if adaptive:
+                check(adaptive[0] == [first, size, attempt, len(sizes), code.cycles],
+                      "{} adaptive {} re-derived {}".format(label, adaptive[0],
+                                                            [first, size, attempt, len(sizes), code.cycles]))
             expect = [w for w in block if w[0] == "expect"][0]
             got = [result["status"], result["rnti_idx"], result["metric"], result["gap"] & 0xFFFF,
-                   code.cycles, code.a_seg]
+                   attempt * code.cycles + 4 * (attempt - 1), code.a_seg]
             want = [int(expect[1]), int(expect[2]), int(expect[3], 16), int(expect[4], 16),
                     int(expect[5]), int(expect[6])]
             check(got == want, "{} expect {} re-derived {}".format(label, want, got))
@@ -338,6 +372,12 @@ for kind, build, shortcuts, count in runs:
         else:
             wanted = list_seen <= set(range(1, list_max + 1)) and len(list_seen & set(range(9, list_max + 1))) >= 4
         check(wanted, "{} list sizes {}".format(path, sorted(list_seen)))
+    if kind == "core" and first_lists and count >= 20:
+        later = sum(1 for adaptive, attempt, status in endings if attempt > 1 and status == prm.ST_OK)
+        failed = sum(1 for adaptive, attempt, status in endings if adaptive and status != prm.ST_OK)
+        print("  adaptive: {} jobs, {} pass after attempt 1, {} fail every attempt".format(
+            sum(1 for item in endings if item[0]), later, failed))
+        check(later >= 2 and failed >= 1, "{} later passes {} and failures {}".format(path, later, failed))
     print("{} {} {}: {} cases read back".format(kind, build, shortcuts, seen))
 
 for text in failures[:40]:

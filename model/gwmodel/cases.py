@@ -303,11 +303,14 @@ def generate_core(opts, rng, handle):
         if job is None:
             continue
 
-        # most adaptive jobs pass at once, so drop some to reach the later attempts
+        # keep more of the rare jobs that pass at a later attempt
         result = job["result"]
-        if adaptive and kind is None and result["attempt_count"] > 1 and result["status"] == prm.ST_OK \
-                and result["attempt"] == 1 and rng.random() < 0.6:
-            continue
+        if adaptive and kind is None and result["attempt_count"] > 1:
+            passed = result["status"] == prm.ST_OK
+            if passed and result["attempt"] == 1 and rng.random() < 0.6:
+                continue
+            if not passed and rng.random() < 0.5:
+                continue
         write_core(handle, count, job, rng, adaptive)
         count += 1
     return count

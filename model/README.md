@@ -188,10 +188,11 @@ lines then hold the result of the last attempt, and the cycles field of
 `adaptive` line gives D of one attempt. The tie and SPC cases stay
 fixed-list. The Eb/N0 of the random jobs is drawn from 0 to 3 dB above the
 code rate instead of 0 to 5 dB, and six in ten random jobs that would pass
-at their first attempt out of several are dropped, so that later attempts
-and jobs failing at every attempt occur often. A file of 60 jobs (small-cell
-build, L of 2, 4 and 8, first list sizes 1, 2 and 4) holds about a third of
-its jobs ending at attempt 2 or later.
+at their first attempt out of several are dropped, as are half of those
+failing at every attempt, so that later attempts occur often. Three files
+of 60 jobs (small-cell build, L of 2, 4 and 8, first list sizes 1, 2 and 4,
+seeds 3 to 5) held 74 jobs passing at attempt 1, 30 passing at a later
+attempt, 29 failing at every attempt and 47 fixed-list jobs.
 
 ### 3.2 Construction cases (`construct.txt`)
 
@@ -264,10 +265,11 @@ well under a minute.
 | `model_py3gpp`      | CRC of all three polynomials, information sets, 28 DCI and PBCH codewords at N = 512 and E >= 512, UCI at N = 512 before the channel interleaver |
 | `model_roundtrip`   | Hand-derived 38.212 cases, clean-channel encode and decode in every rate-matching mode, with PC bits and segmentation, wrong RNTI |
 | `model_equivalence` | Shortcut walk against full-tree walk on 320 random codes (N = 32 to 1024) at every L from 1 to 16, at least 12 tie-free decodes per L, and the two directed tie cases |
-| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping), in all four builds, with N, L and the cycle count checked against each build's limits, fork cost and P |
+| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, adaptive core jobs attempt by attempt, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping), in all four builds, with N, L and the cycle count checked against each build's limits, fork cost and P |
 | `model_batch`       | `decode_batch` against `decode_segment` on 208 frames of six codes from -1 to 4 dB, fixed point at L up to 16 and every shortcut setting (SPC included) with the saturation counts, and both floating-point decoders |
 | `model_spc`         | SPC shortcut against the full-tree walk on random codes and on single nodes at every L from 1 to 16, the SR-SPC-2 vectors and rejected rules, the SR-SPC-1 entry count, the node rules and the cost against the walk (section 7) |
 | `model_builds`      | `params.BUILDS` against the values of every build package (fork and selection cost included), the build limits in `fields_ok`, and op(s) for each P |
+| `model_adaptive`    | Attempt counts of the plan's table (first list size 1, 2 and 4 at L of 2 to 16) and every attempt sequence up to 16, D_w and F_k against a cycle timeline, descriptor and record fields against the register header, the first-list INVALID rule in every build, 192 noisy DCI, PBCH and UCI decodes (segmented included) against fixed-list decodes at every attempt, CRC_FAIL at L when no attempt passes, and the l16 D and D_w |
 | `model_l16`         | List field encoding in `fields_ok` for every build (SR-L16-1), the cost table at fork 4, the decode time of section 8 against 3,500 cycles (SR-L16-3), selection and gap over 16 slots, batch against single frames at every L from 1 to 16, frames passing on slots 8 to 15, and the saturation count |
 
 py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
