@@ -39,6 +39,32 @@ module tb_sched;
     return ref_list(field) <= LIST_LIMIT;
   endfunction
 
+  // Adaptive list size: attempts at L_1, min(2 L_1, L), ... up to L, each of
+  // D cycles, with 4 cycles between a failed attempt and the next.
+  localparam int RESTART_GAP = 4;
+
+  function automatic int ref_attempts(input int first, input int list);
+    int size;
+    int count;
+    if (first == 0) return 1;
+    size  = first;
+    count = 1;
+    while (size < list) begin
+      size = (2 * size < list) ? 2 * size : list;
+      count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int ref_attempt_end(input int cycles, input int attempt);
+    return attempt * cycles + RESTART_GAP * (attempt - 1);
+  endfunction
+
+  // a first list size is legal when it is 0 or below L
+  function automatic bit ref_first_ok(input int first, input int field);
+    return (first == 0) || (first < ref_list(field));
+  endfunction
+
   function automatic bit later(input logic [31:0] a, input logic [31:0] b);
     logic [31:0] diff;
     diff = a - b;
@@ -197,14 +223,23 @@ module tb_sched;
     logic [31:0] resolved;
     int          order;
     int          list;
+    int          first;
+    int          attempts;
+    int          core;
   } book_t;
 
   book_t        book           [int];
+
+  // attempt that ends each segment's decode (0 draws one), and its done cycle
+  int           end_attempt    [int][2];
+  logic  [31:0] done_of        [int][2];
   int           admit_order    [          $];
   int           next_id = 1;
 
   // per unit (cores, then encoder): last predicted finish and whether done
   logic  [31:0] unit_finish    [NUM_CORES+1];
+  int           unit_last      [NUM_CORES+1];
+  int           unit_last_seg  [NUM_CORES+1];
   bit           unit_busy      [NUM_CORES+1];
   logic  [31:0] unit_done_cycle[NUM_CORES+1];
   bit           unit_seen      [NUM_CORES+1];
@@ -215,6 +250,8 @@ module tb_sched;
     logic [31:0] start;
     logic [31:0] finish;
     bit          slot;
+    int          seg;
+    int          cycles;
   } start_t;
 
   start_t expected_start[NUM_CORES+1][$];
@@ -231,6 +268,7 @@ module tb_sched;
   // List field of the next descriptors. With word0_raw set, word 0 is taken
   // whole from word0 in place of the fields given to submit.
   logic [ 3:0] list_field = 4'd8;
+  logic [ 3:0] first_field = 4'd0;
   bit          word0_raw = 0;
   logic [31:0] word0 = '0;
 
@@ -243,6 +281,7 @@ module tb_sched;
     entry.index = 16'(id);
     entry.desc.job_type = shape.jt;
     entry.desc.list_size = list_field;
+    entry.desc.first_list = first_field;
     entry.desc.tag_en = tag_en;
     entry.desc.tag = 4'(tag);
     entry.desc.tag_gen = 8'(gen);
@@ -271,8 +310,13 @@ module tb_sched;
         finish: 0,
         resolved: 0,
         order: 0,
-        list: ref_list(int'(entry.desc[7:4]))
+        list: ref_list(int'(entry.desc[7:4])),
+        core: -1,
+        first: int'(entry.desc[31:28]),
+        attempts: is_encode(shape.jt) ? 1 : ref_attempts(int'(entry.desc[31:28]), ref_list(
+            int'(entry.desc[7:4])))
     };
+    if (!end_attempt.exists(id)) end_attempt[id] = '{0, 0};
 
     desc = entry;
     desc_valid = 1'b1;
@@ -379,6 +423,8 @@ module tb_sched;
   bit          core_run    [NUM_CORES];
   logic [31:0] core_done_at[NUM_CORES];
   bit          core_slot_of[NUM_CORES];
+  int          core_id_of  [NUM_CORES];
+  int          core_seg_of [NUM_CORES];
   bit          free_pending[NUM_CORES] [2];
   logic [31:0] free_at     [NUM_CORES] [2];
 
@@ -403,10 +449,11 @@ module tb_sched;
           if (free_pending[c][s] && later(cyc, free_at[c][s])) free_pending[c][s] = 0;
         end
         if (core_done[c]) begin
-          if (cyc == unit_finish[c]) begin
+          if ((core_id_of[c] == unit_last[c]) && (core_seg_of[c] == unit_last_seg[c])) begin
             unit_seen[c]       = 1;
             unit_done_cycle[c] = cyc;
           end
+          done_of[core_id_of[c]][core_seg_of[c]] = cyc;
           free_pending[c][core_slot_of[c]] = 1;
           free_at[c][core_slot_of[c]]      = cyc + 32'($urandom_range(2, 25));
           if (free_pending[c][!core_slot_of[c]] && (free_at[c][!core_slot_of[c]] == free_at[c][core_slot_of[c]])) begin
@@ -434,9 +481,29 @@ module tb_sched;
                    core_job[c].list_size,
                    book[head.id].list
                    ));
+            if (int'(core_job[c].first_list) != book[head.id].first)
+              fail($sformatf(
+                   "core %0d job %0d started with first list size %0d, expected %0d",
+                   c,
+                   head.id,
+                   core_job[c].first_list,
+                   book[head.id].first
+                   ));
             if (core_run[c]) fail($sformatf("core %0d started while busy", c));
+            begin
+              int seg;
+              int last;
+              seg  = head.seg;
+              last = end_attempt[head.id][seg];
+              if (last == 0) last = $urandom_range(1, book[head.id].attempts);
+              if (head.finish != cyc + 32'(ref_attempt_end(head.cycles, book[head.id].attempts)))
+                fail($sformatf("core %0d job %0d predicted finish %08h for %0d attempts", c,
+                               head.id, head.finish, book[head.id].attempts));
+              core_id_of[c]   = head.id;
+              core_seg_of[c]  = seg;
+              core_done_at[c] = cyc + 32'(ref_attempt_end(head.cycles, last));
+            end
             core_run[c]     = 1;
-            core_done_at[c] = head.finish;
             core_slot_of[c] = head.slot;
           end
         end
@@ -518,19 +585,22 @@ module tb_sched;
   task automatic check_admit(input int id, input res_job_t record, input logic [31:0] admit_cycle);
     int            unit;
     int            cost;
+    int            worst;
     logic   [31:0] start;
     logic   [31:0] earliest;
     start_t        entry;
 
     unit = (record.kind == RES_ADMIT_ENC) ? NUM_CORES : int'(record.core);
     if (record.kind == RES_ADMIT_ENC) begin
-      cost = ref_enc_cycles(book[id].shape);
+      cost  = ref_enc_cycles(book[id].shape);
+      worst = cost;
     end else begin
-      cost = con_given[int'(record.core)][record.slot];
+      cost  = con_given[int'(record.core)][record.slot];
+      worst = ref_attempt_end(cost, book[id].attempts);
     end
     if (int'(record.cycles) != cost)
       fail($sformatf("job %0d cycles %0d, expected %0d", id, record.cycles, cost));
-    start = record.predicted_finish - 32'(record.cycles);
+    start = record.predicted_finish - 32'(worst);
 
     earliest = admit_cycle + 32'(ADMIT_LATENCY);
     // The last finish counts until the cycle of its done, which may fall
@@ -546,13 +616,17 @@ module tb_sched;
     if (later(record.predicted_finish, book[id].deadline))
       fail($sformatf("job %0d admitted past its deadline", id));
 
-    unit_busy[unit]   = 1;
-    unit_seen[unit]   = 0;
-    unit_finish[unit] = record.predicted_finish;
-    entry.id          = id;
-    entry.start       = start;
-    entry.finish      = record.predicted_finish;
-    entry.slot        = record.slot;
+    unit_busy[unit]     = 1;
+    unit_seen[unit]     = 0;
+    unit_finish[unit]   = record.predicted_finish;
+    unit_last[unit]     = id;
+    unit_last_seg[unit] = int'(record.seg2);
+    entry.id            = id;
+    entry.start         = start;
+    entry.finish        = record.predicted_finish;
+    entry.slot          = record.slot;
+    entry.seg           = int'(record.seg2);
+    entry.cycles        = cost;
     expected_start[unit].push_back(entry);
   endtask
 
@@ -634,6 +708,7 @@ module tb_sched;
           if (res.predicted_finish != 0) fail($sformatf("job %0d rejection carries a finish", id));
         end else begin
           if (book[id].admits == 0) book[id].admit_cycle = cyc - 32'(ADMIT_TO_RECORD);
+          if (!res.seg2) book[id].core = int'(res.core);
           book[id].admits++;
           if (book[id].shape.seg && (res.seg2 != (book[id].admits == 2)))
             fail($sformatf("job %0d segment flag", id));
@@ -894,29 +969,39 @@ module tb_sched;
   // one descriptor, two decodes, admitted or rejected together
   task automatic scenario_segmented();
     int          cost;
+    int          worst;
+    int          firsts[2] = '{0, 2};
     logic [31:0] enable_at;
     $display("scenario: segmented pair");
     cost = ref_con_cycles(UCI2.k, UCI2.n);
-    for (int pass = 0; pass < 3; pass++) begin
-      int          id;
-      logic [31:0] deadline;
-      id = new_id();
-      ctrl.enable = 1'b0;
-      enable_at = cyc + 400;
-      // both segments land on core 0, so the second starts after the first
-      deadline = enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(2 * cost + COST_TURNAROUND);
-      if (pass == 0) deadline = deadline + 32'd5000;
-      if (pass == 2) deadline = deadline - 32'd1;
-      submit(id, UCI2, 1, deadline, addr_of(id), 0, 0, 0, pass == 2 ? ST_DEADLINE : ADMIT);
-      while (cyc != enable_at) @(negedge clk);
-      ctrl.enable = 1'b1;
-      wait_resolved(id, 5000);
-      if (book[id].records != (pass == 2 ? 1 : 2))
-        fail($sformatf("segmented job %0d gave %0d records", id, book[id].records));
-      if (!rec_count.exists(addr_of(id) + 32'(UCI2.e_seg)))
-        fail("second segment not recovered from in_addr + E_r");
-      wait_quiet(5000);
+    foreach (firsts[f]) begin
+      first_field = 4'(firsts[f]);
+      worst = ref_attempt_end(cost, ref_attempts(firsts[f], ref_list(int'(list_field))));
+      for (int pass = 0; pass < 3; pass++) begin
+        int          id;
+        logic [31:0] deadline;
+        id = new_id();
+        ctrl.enable = 1'b0;
+        enable_at = cyc + 400;
+        // both segments land on core 0, so the second starts after the first
+        deadline = enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(2 * worst + COST_TURNAROUND);
+        if (pass == 0) deadline = deadline + 32'd5000;
+        if (pass == 2) deadline = deadline - 32'd1;
+        // segment 1 passes at its first attempt, segment 2 runs them all
+        end_attempt[id] = '{1, 0};
+        if (firsts[f] != 0) end_attempt[id][1] = ref_attempts(firsts[f], ref_list(int'(list_field)));
+        submit(id, UCI2, 1, deadline, addr_of(id), 0, 0, 0, pass == 2 ? ST_DEADLINE : ADMIT);
+        while (cyc != enable_at) @(negedge clk);
+        ctrl.enable = 1'b1;
+        wait_resolved(id, 5000);
+        if (book[id].records != (pass == 2 ? 1 : 2))
+          fail($sformatf("segmented job %0d gave %0d records", id, book[id].records));
+        if (!rec_count.exists(addr_of(id) + 32'(UCI2.e_seg)))
+          fail("second segment not recovered from in_addr + E_r");
+        wait_quiet(5000);
+      end
     end
+    first_field = 4'd0;
   endtask
 
   // encode admitted, then one that cannot make its deadline
@@ -1014,6 +1099,161 @@ module tb_sched;
     wait_quiet(5000);
   endtask
 
+  // ==========================================================================
+  // Adaptive list size
+  // ==========================================================================
+
+  // Each attempt count is admitted on a deadline equal to its worst-case
+  // finish and refused one cycle earlier, where a single attempt still fits.
+  task automatic scenario_attempts();
+    int field;
+    int firsts[$];
+    int cost;
+    $display("scenario: worst-case time of every attempt count");
+    field = (LIST_LIMIT >= 16) ? 0 : 8;
+    if (LIST_LIMIT >= 16) firsts = '{0, 8, 4, 2, 1, 15};
+    else firsts = '{0, 4, 2, 1, 3, 7};
+    cost = ref_con_cycles(DEC.k, DEC.n);
+    list_field = 4'(field);
+    foreach (firsts[f]) begin
+      int attempts;
+      int worst;
+      attempts = ref_attempts(firsts[f], ref_list(field));
+      worst = ref_attempt_end(cost, attempts);
+      first_field = 4'(firsts[f]);
+      for (int pass = 0; pass < 3; pass++) begin
+        int          id;
+        logic [31:0] enable_at;
+        logic [31:0] deadline;
+        id = new_id();
+        ctrl.enable = 1'b0;
+        enable_at = cyc + 400;
+        deadline = enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(worst);
+        if (pass == 1) deadline = deadline - 32'd1;
+        if (pass == 2) deadline = deadline + 32'd3000;
+        end_attempt[id] = '{(pass == 0) ? attempts : 1, 0};
+        submit(id, DEC, 0, deadline, addr_of(id), 0, 0, 0, (pass == 1) ? ST_DEADLINE : ADMIT);
+        while (cyc != enable_at) @(negedge clk);
+        ctrl.enable = 1'b1;
+        wait_resolved(id, 3000);
+        if ((pass == 0) && (book[id].finish != enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(worst)))
+          fail($sformatf(
+               "job %0d with %0d attempts predicted %08h, rule gives %08h",
+               id,
+               attempts,
+               book[id].finish,
+               enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(worst)
+               ));
+        wait_quiet(5000);
+      end
+    end
+    first_field = 4'd0;
+    list_field  = 4'd8;
+  endtask
+
+  // A job admitted after an early finish starts from it, a job admitted
+  // before it keeps the start planned on the worst case.
+  task automatic scenario_early();
+    int          early;
+    int          after;
+    int          lead;
+    int          follow;
+    int          cost;
+    logic [31:0] start;
+    logic [31:0] shared_addr;
+    $display("scenario: early finish");
+    cost = ref_con_cycles(DEC.k, DEC.n);
+    list_field = 4'd8;
+
+    first_field = 4'd1;
+    early = new_id();
+    end_attempt[early] = '{1, 0};
+    submit(early, DEC, 1, cyc + 8000, addr_of(early), 0, 0, 0, ADMIT);
+    wait_resolved(early, 3000);
+    while (!done_of.exists(early)) @(negedge clk);
+    first_field = 4'd0;
+    after = new_id();
+    submit(after, DEC, 1, cyc + 8000, addr_of(after), 0, 0, 0, ADMIT);
+    wait_resolved(after, 3000);
+    start = book[after].finish - 32'(cost);
+    if (book[after].core != book[early].core)
+      fail($sformatf("job %0d ran on core %0d, not on the core of job %0d", after, book[after].core,
+                     early));
+    if (!later(book[early].finish + 32'(COST_TURNAROUND), start))
+      fail($sformatf("job %0d start %08h waited for the worst case of job %0d", after, start, early));
+    wait_quiet(5000);
+
+    // the second job shares the first one's half, so it runs on the same core
+    shared_addr = 32'h2400_0000;
+    first_field = 4'd1;
+    lead = new_id();
+    end_attempt[lead] = '{2, 0};
+    submit(lead, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    wait_resolved(lead, 3000);
+    first_field = 4'd0;
+    follow = new_id();
+    submit(follow, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    wait_resolved(follow, 3000);
+    wait_quiet(5000);
+    start = book[follow].finish - 32'(cost);
+    if (book[follow].core != book[lead].core)
+      fail($sformatf("job %0d did not share the core of job %0d", follow, lead));
+    if (start != book[lead].finish + 32'(COST_TURNAROUND))
+      fail($sformatf("job %0d start %08h, planned after job %0d at %08h", follow, start, lead,
+                     book[lead].finish + 32'(COST_TURNAROUND)));
+    if (!done_of.exists(lead) || !later(start, done_of[lead][0] + 32'(COST_TURNAROUND)))
+      fail($sformatf("job %0d did not finish early ahead of job %0d", lead, follow));
+  endtask
+
+  typedef struct {
+    int     field;
+    int     first;
+    shape_t shape;
+  } first_case_t;
+
+  // first list sizes equal to L, above L, above the list limit, and 0 as 16
+  task automatic scenario_first_list();
+    first_case_t cases[$];
+    int          ids  [$];
+    $display("scenario: first list size field");
+    cases.push_back('{8, 8, DEC});
+    cases.push_back('{8, 9, DEC});
+    cases.push_back('{8, 15, DEC});
+    cases.push_back('{4, 4, DEC});
+    cases.push_back('{4, 6, DEC});
+    cases.push_back('{1, 1, DEC});
+    cases.push_back('{2, 1, DEC});
+    cases.push_back('{3, 2, DEC});
+    cases.push_back('{8, 7, DEC});
+    cases.push_back('{0, 15, DEC});
+    cases.push_back('{0, 8, DEC});
+    cases.push_back('{0, 1, DEC});
+    cases.push_back('{12, 12, DEC});
+    cases.push_back('{12, 13, DEC});
+    cases.push_back('{12, 11, DEC});
+    cases.push_back('{15, 15, DEC});
+    cases.push_back('{15, 14, DEC});
+    cases.push_back('{8, 15, ENC});
+    cases.push_back('{0, 12, ENC});
+    foreach (cases[k]) begin
+      int id;
+      int wanted;
+      id = new_id();
+      if (is_encode(cases[k].shape.jt)) wanted = ADMIT;
+      else if (ref_list_ok(cases[k].field) && ref_first_ok(cases[k].first, cases[k].field))
+        wanted = ADMIT;
+      else wanted = ST_INVALID;
+      list_field  = 4'(cases[k].field);
+      first_field = 4'(cases[k].first);
+      submit(id, cases[k].shape, k % NUM_RINGS, cyc + 8000, addr_of(id), 0, 0, 0, wanted);
+      ids.push_back(id);
+    end
+    list_field  = 4'd8;
+    first_field = 4'd0;
+    foreach (ids[k]) wait_resolved(ids[k], 8000);
+    wait_quiet(5000);
+  endtask
+
   // rejects held by a full reject queue leave as soon as entries come back
   task automatic scenario_reject_credit();
     int stash = 8;
@@ -1068,11 +1308,13 @@ module tb_sched;
       id = new_id();
       shape = ($urandom_range(0, 5) == 0) ? ENC : DEC;
       if (UPLINK && $urandom_range(0, 4) == 0) shape = UCI2;
+      first_field = ($urandom_range(0, 2) == 0) ? 4'd0 : 4'($urandom_range(1, 7));
       submit(id, shape, $urandom_range(0, 3), cyc + 32'($urandom_range(300, 3000)), ($urandom_range(
              0, 3) == 0) ? 32'h3000_0000 : addr_of(id), 0, 0, 0, ANY);
       ids.push_back(id);
       idle($urandom_range(0, 40));
     end
+    first_field = 4'd0;
     foreach (ids[k]) wait_resolved(ids[k], 20000);
     wait_quiet(20000);
   endtask
@@ -1100,11 +1342,15 @@ module tb_sched;
     enc_has        = 0;
     enc_running    = 0;
     for (int u = 0; u <= NUM_CORES; u++) begin
-      unit_busy[u] = 0;
-      unit_seen[u] = 0;
+      unit_busy[u]     = 0;
+      unit_seen[u]     = 0;
+      unit_last[u]     = -1;
+      unit_last_seg[u] = 0;
     end
     for (int c = 0; c < NUM_CORES; c++) begin
       core_run[c] = 0;
+      core_id_of[c] = -1;
+      core_seg_of[c] = 0;
       free_pending[c][0] = 0;
       free_pending[c][1] = 0;
     end
@@ -1125,6 +1371,9 @@ module tb_sched;
       scenario_exact();
       scenario_encode();
       if (UPLINK) scenario_segmented();
+      scenario_attempts();
+      scenario_early();
+      scenario_first_list();
       scenario_gap();
       scenario_reject_credit();
       scenario_random(60);
