@@ -518,6 +518,17 @@ result. The record gives the list size of the last attempt (list_used,
 section 5.3), from which the index k of the last attempt follows. A job with
 L_1 = 0 has one attempt at L, so its list_used is L.
 
+The gap is taken among the slots of the last attempt. A job that passes at
+list size 1 therefore reports a gap of 32767, as a fixed-list job at L = 1
+does, and a host that screens passes by their gap must use L_1 of 2 or
+more. LLRs that hold no codeword, such as most candidates of a PDCCH blind
+search, fail every attempt, so the CRC is checked on the slots of all
+attempts (15 slots at L_1 = 1 and L = 8, against 8 for a fixed list). With
+c checked CRC bits and random syndromes, the chance of a false pass on such
+a job rises from about 1 - (1 - 2^-c)^L with a fixed list toward
+1 - (1 - 2^-c)^M, where M is the sum of the L_j. For CRC-6 UCI at L = 8 and
+L_1 = 1 that is 11.8 % against at most 21.0 %.
+
 3.8 Decode cycle count
 ----------------------
 
@@ -637,9 +648,13 @@ list size that is not below L is refused (section 5.1).
      - INVALID
      - 2
 
-The rate-1/2 UCI code of N = 1,024 in the L=16 build (D = 2,617) with
-L_1 = 1 and L = 16 has D_w = 13,101 cycles, and it finishes 2,617 cycles
-after S when its first attempt passes.
+A job without a codeword always takes D_w, so blind search on many
+candidates fits its budget best with a fixed list size. The rate-1/2 UCI
+code of N = 1,024 (D = 2,105 in the small-cell build and 2,617 in the L=16
+build) has D_w of at least 4,214 and 5,238 cycles, so it meets a deadline
+of 3,500 cycles after S only with a fixed list size. With L_1 = 1 and
+L = 16 its D_w is 13,101 cycles, and it finishes 2,617 cycles after S when
+its first attempt passes.
 
 The encoder's compute time, from its start to its finish, is 3 cycles plus,
 for each segment,
@@ -1088,8 +1103,9 @@ cycles.
      - [15:0], [31:16]
      - Gap and decode cycle count, segment 2
 
-The predicted finish is S + D_w and the actual finish is F_k (section 3.8).
-The cycle counts of words 5 and 7 are D of one attempt. The list size of the
+The predicted finish is S + D_w and the actual finish is F_k (section 3.8),
+so word 2 equals word 1 minus (a - k) (D + 4) for a job that is not
+segmented. The cycle counts of words 5 and 7 are D of one attempt. The list size of the
 last attempt (list_used) is L for a fixed-list job, 16 included. It is 0
 in the records of rejected and encode jobs, and word 6 is 0 in the record
 of a decode job that is not segmented.
