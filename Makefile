@@ -193,7 +193,8 @@ BLER_PROCESSES ?= 3
 BLER_MINUTES   ?= 90
 BLER_SPC       ?= 0
 BLER_L         ?= 8
-BLER_DIR       := build/bler$(if $(filter-out 8,$(BLER_L)),/l$(BLER_L))$(if $(filter 1,$(BLER_SPC)),/spc)
+BLER_FIRST     ?= 0
+BLER_DIR       := build/bler$(if $(filter-out 8,$(BLER_L)),/l$(BLER_L))$(if $(filter 1,$(BLER_SPC)),/spc)$(if $(filter-out 0,$(BLER_FIRST)),/first$(BLER_FIRST))
 
 # points around 1 % BLER, lower at L = 16
 BLER_POINTS_8  := 512:1.6,1.8,2.0,2.2 1024:1.4,1.55,1.7,1.85
@@ -205,6 +206,7 @@ bler:
 	PYTHONPATH=model $(PYTHON) -m gwmodel.bler --n 512 1024 --list $(BLER_L) \
 	  --points $(BLER_POINTS) --min-errors 100 --max-frames 60000 \
 	  --processes $(BLER_PROCESSES) --minutes $(BLER_MINUTES) $(if $(filter 1,$(BLER_SPC)),--spc) \
+	  $(if $(filter-out 0,$(BLER_FIRST)),--decoders fixed float adaptive --first-list $(BLER_FIRST)) \
 	  --out $(BLER_DIR)/summary.json | tee $(BLER_DIR)/table.txt
 
 mutants:

@@ -31,7 +31,7 @@ RNTI = 0x4A3B
 # scale s of the demodulator rule in the interface specification
 LLR_SCALE = 4.0
 
-DECODERS = ("fixed", "float", "exact")
+DECODERS = ("fixed", "float", "exact", "adaptive")
 
 REFERENCE = {
     "fixed": "fixed point as specified (6-bit channel, 8-bit internal, 12-bit metric), "
@@ -41,7 +41,12 @@ REFERENCE = {
     "exact": "CA-SCL, L = {list}, exact F = 2 atanh(tanh(a/2) tanh(b/2)), exact G, "
              "path metric ln(1 + exp(-(1 - 2u) alpha)), float64 LLRs, full-tree walk, "
              "same CRC, selection, list and tie rule",
+    "adaptive": "fixed point as specified, node shortcuts on, attempts at list sizes {attempts} "
+                "stopping at the first passing attempt",
 }
+
+# per adaptive point: attempts decoded, and frames that ended early with a wrong payload
+ADAPTIVE = ("attempts", "false_pass")
 
 # per fixed-point key: frames with a saturated live path metric, events, largest metric
 SATURATION = ("sat_frames", "sat_events", "peak")
@@ -67,7 +72,7 @@ def frame_failed(result, payload):
 
 
 def run_chunk(task):
-    n_size, ebn0, seed, frames, scales, llr_shift, list_size, decoders, spc = task
+    n_size, ebn0, seed, frames, scales, llr_shift, list_size, decoders, spc, first_list = task
     job_type, a, e = CODES[n_size]
     params = prm.code_params(job_type, a, e)
     shortcut_code = con.build(job_type, a, e, con.SHORTCUTS_SPC if spc else con.SHORTCUTS_ALL)
@@ -81,6 +86,8 @@ def run_chunk(task):
             counts.update({"fixed@{:g}".format(scale): 0 for scale in scales})
         else:
             counts[name] = 0
+    if "adaptive" in decoders:
+        counts.update({"adaptive:" + name: 0 for name in ADAPTIVE})
     start = time.process_time()
 
     # frames drawn in the order of a frame-by-frame run
@@ -92,8 +99,10 @@ def run_chunk(task):
         payloads.append(payload)
         samples.append(1.0 - 2.0 * coded + sigma * rng.standard_normal(e))
 
-    def failures(code, ys, widths, key=None):
+    def failures(code, ys, widths, key=None, keep=None):
         results = scl.decode_batch(code, np.array(ys), list_size, rntis, widths)
+        if keep is not None:
+            keep.extend(results)
         if key is not None:
             saturations = [result["saturations"] for result in results]
             counts[key + ":sat_frames"] = sum(1 for value in saturations if value)
@@ -101,12 +110,39 @@ def run_chunk(task):
             counts[key + ":peak"] = int(max(result["peak_metric"] for result in results))
         return sum(frame_failed(result, payload) for result, payload in zip(results, payloads))
 
-    if "fixed" in decoders:
-        for scale in scales:
+    # the adaptive decoder takes the first scale and the fixed-point results at L for its last attempt
+    fixed_ys = []
+    fixed_results = []
+    if "fixed" in decoders or "adaptive" in decoders:
+        for index, scale in enumerate(scales):
             ys = [ratematch.recover(demodulate(received, sigma, scale), params["n_log2"], params["rm_mode"],
                                     params["uplink"], llr_shift) for received in samples]
+            if index == 0:
+                fixed_ys = ys
+            if "fixed" not in decoders:
+                break
             key = "fixed@{:g}".format(scale)
-            counts[key] += failures(shortcut_code, ys, scl.FIXED, key)
+            counts[key] += failures(shortcut_code, ys, scl.FIXED, key, fixed_results if index == 0 else None)
+
+    if "adaptive" in decoders:
+        final = [None] * frames
+        waiting = list(range(frames))
+        for size in prm.attempt_lists(first_list, list_size):
+            if not waiting:
+                break
+            if size == list_size and fixed_results:
+                results = [fixed_results[index] for index in waiting]
+            else:
+                results = scl.decode_batch(shortcut_code, np.array([fixed_ys[index] for index in waiting]),
+                                           size, rntis, scl.FIXED)
+            counts["adaptive:attempts"] += len(waiting)
+            for index, result in zip(waiting, results):
+                final[index] = result
+            waiting = [index for index, result in zip(waiting, results) if result["status"] != prm.ST_OK]
+        for result, payload in zip(final, payloads):
+            failed = frame_failed(result, payload)
+            counts["adaptive"] += failed
+            counts["adaptive:false_pass"] += int(failed and result["status"] == prm.ST_OK)
 
     ys = [ratematch.recover_float(2.0 * received / (sigma * sigma), params["n_log2"], params["rm_mode"],
                                   params["uplink"]) for received in samples]
@@ -203,7 +239,7 @@ def sweep(opts):
                     if name != "exact" or issued[best] * opts.chunk < opts.exact_frames]
         issued[best] += 1
         return (n_size, ebn0, seed, opts.chunk, tuple(opts.scale), opts.llr_shift, opts.list,
-                tuple(decoders), opts.spc)
+                tuple(decoders), opts.spc, opts.first_list)
 
     with multiprocessing.Pool(opts.processes) as pool:
         while True:
@@ -239,7 +275,9 @@ def summarize(opts, table, keys):
         "list_size": opts.list,
         "llr_rule": "memory LLR = round(s * 2y / sigma^2) saturated to -128..127, s = {}, LLR shift {}".format(
             ",".join("{:g}".format(s) for s in opts.scale), opts.llr_shift),
-        "decoders": {name: REFERENCE[name].format(list=opts.list) for name in opts.decoders},
+        "decoders": {name: REFERENCE[name].format(list=opts.list, attempts=attempt_text(opts))
+                     for name in opts.decoders},
+        "first_list": opts.first_list,
         "spc_shortcut": bool(opts.spc),
         "target_db": 0.25,
         "min_errors": opts.min_errors,
@@ -264,11 +302,19 @@ def summarize(opts, table, keys):
                                                                 for _, errors, _ in bracket)
         gaps = {}
         for key in keys:
-            if key.startswith("fixed@"):
+            if key.startswith("fixed@") or key == "adaptive":
                 for reference in ("float", "exact"):
                     here, there = entry["crossing_db"][key], entry["crossing_db"].get(reference)
                     if reference in keys and here is not None and there is not None:
                         gaps["{} - {}".format(key, reference)] = here - there
+        fixed_key = next((key for key in keys if key.startswith("fixed@")), None)
+        if "adaptive" in keys and fixed_key:
+            here, there = entry["crossing_db"]["adaptive"], entry["crossing_db"][fixed_key]
+            if here is not None and there is not None:
+                gaps["adaptive - {}".format(fixed_key)] = here - there
+        if "adaptive" in keys:
+            entry["mean_attempts"] = {ebn0: c.get("adaptive:attempts", 0) / max(c["frames"], 1)
+                                      for ebn0, c in entry["points"].items()}
         if "float" in keys and "exact" in keys:
             here, there = entry["crossing_db"]["float"], entry["crossing_db"]["exact"]
             if here is not None and there is not None:
@@ -276,6 +322,12 @@ def summarize(opts, table, keys):
         entry["gap_db"] = gaps
         summary["codes"][str(n_size)] = entry
     return summary
+
+
+def attempt_text(opts):
+    if not opts.first_list:
+        return "-"
+    return ", ".join(str(size) for size in prm.attempt_lists(opts.first_list, opts.list))
 
 
 def write_summary(opts, table, keys, partial=False):
@@ -321,6 +373,10 @@ def report(summary, keys):
                 if key + ":sat_frames" in c:
                     print("  metric saturation {:10} {:>6} dB: {} frames, {} events, largest metric {}".format(
                         key, ebn0, c[key + ":sat_frames"], c[key + ":sat_events"], c[key + ":peak"]))
+        for ebn0, mean in entry.get("mean_attempts", {}).items():
+            c = entry["points"][ebn0]
+            print("  adaptive {:>6} dB: {:.3f} attempts per frame, {} frames ended early with a wrong payload".format(
+                ebn0, mean, c.get("adaptive:false_pass", 0)))
         for name, gap in entry["gap_db"].items():
             target = " (target {:.2f} dB)".format(summary["target_db"]) if name.endswith("- float") else ""
             print("  gap {:18} {:+.3f} dB{}".format(name, gap, target))
@@ -334,12 +390,13 @@ def main(argv=None):
     parser.add_argument("--points", nargs="+", default=None, help="per code, as 512:1.75,2.0")
     parser.add_argument("--exact-frames", type=int, default=10 ** 9,
                         help="frames per point that the exact reference also decodes")
-    parser.add_argument("--decoders", nargs="+", choices=DECODERS, default=list(DECODERS))
+    parser.add_argument("--decoders", nargs="+", choices=DECODERS, default=["fixed", "float", "exact"])
     parser.add_argument("--scale", type=float, nargs="+", default=[LLR_SCALE],
                         help="demodulator scale s, several for a sweep of s")
     parser.add_argument("--llr-shift", type=int, default=0)
     parser.add_argument("--list", type=int, default=8)
     parser.add_argument("--spc", action="store_true", help="SPC shortcut on in the fixed and float decoders")
+    parser.add_argument("--first-list", type=int, default=0, help="first list size of the adaptive decoder")
     parser.add_argument("--min-errors", type=int, default=100, help="frame errors per point and decoder")
     parser.add_argument("--max-frames", type=int, default=60000, help="frames per point")
     parser.add_argument("--chunk", type=int, default=200, help="frames per task, decoded as one batch")
@@ -350,6 +407,10 @@ def main(argv=None):
     parser.add_argument("--report", default=None, help="summary of an earlier run to evaluate again, no frames")
     opts = parser.parse_args(argv)
     opts.argv = argv
+    if ("adaptive" in opts.decoders) != bool(opts.first_list):
+        parser.error("the adaptive decoder and --first-list go together")
+    if opts.first_list and not 1 <= opts.first_list < opts.list:
+        parser.error("--first-list must be 1 to L - 1")
 
     if opts.report:
         with open(opts.report) as handle:
