@@ -35,13 +35,15 @@ def rejected(function, *args):
 
 
 # ----------------------------------------------------------------------------
-# Attempt counts against the table of the plan
+# Attempt counts of the common settings
 # ----------------------------------------------------------------------------
 
 TABLE = {
     1: {2: 2, 4: 3, 8: 4, 16: 5},
     2: {2: None, 4: 2, 8: 3, 16: 4},
+    3: {2: None, 4: 2, 8: 3, 16: 4},
     4: {2: None, 4: None, 8: 2, 16: 3},
+    8: {2: None, 4: None, 8: None, 16: 2},
 }
 
 for first, row in TABLE.items():
