@@ -9,6 +9,7 @@ import sys
 
 import numpy as np
 
+from gwmodel import bler
 from gwmodel import construct as con
 from gwmodel import decoder
 from gwmodel import encoder
@@ -237,6 +238,41 @@ for list_size, first in ((8, 1), (16, 3), (4, 2)):
     check(result["finish"] == result["worst"], label + " finish")
     check(same(result, decoder.decode(prm.DEC_UCI, memory, 120, 400, list_size, fork=fork)), label + " result")
 check(rejected(decoder.decode_adaptive, prm.DEC_UCI, np.zeros(400), 120, 400, 4, 4), "first list size 4 at L 4")
+
+# ----------------------------------------------------------------------------
+# Error-rate sweep against frame-by-frame attempts
+# ----------------------------------------------------------------------------
+
+FRAMES = 60
+for n_size, ebn0, list_size in ((512, 1.2, 4), (1024, 1.3, 8)):
+    seed = [5, n_size, 1]
+    task = (n_size, ebn0, seed, FRAMES, (bler.LLR_SCALE,), 0, list_size, ("fixed", "adaptive"), False, 1)
+    _, _, shared = bler.run_chunk(task)
+    _, _, alone = bler.run_chunk(task[:7] + (("adaptive",),) + task[8:])
+
+    job_type, a, e = bler.CODES[n_size]
+    params = prm.code_params(job_type, a, e)
+    code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
+    sweep_rng = np.random.default_rng(seed)
+    sigma = bler.noise_sigma(ebn0, a, e)
+    errors, attempts, false_pass = 0, 0, 0
+    for _ in range(FRAMES):
+        payload = sweep_rng.integers(0, 2, a)
+        received = 1.0 - 2.0 * encoder.encode(job_type, payload, e, bler.RNTI) + sigma * sweep_rng.standard_normal(e)
+        y = decoder.recover_segment(params, bler.demodulate(received, sigma, bler.LLR_SCALE))
+        result = decoder.decode_attempts(code, y, list_size, (bler.RNTI,) if job_type == prm.DEC_DCI else (),
+                                         first_list=1)
+        failed = bler.frame_failed(result, payload)
+        errors += failed
+        attempts += result["attempt"]
+        false_pass += int(failed and result["status"] == prm.ST_OK)
+    label = "sweep N {} at {} dB".format(n_size, ebn0)
+    for counts in (shared, alone):
+        got = (counts["adaptive"], counts["adaptive:attempts"], counts["adaptive:false_pass"])
+        check(got == (errors, attempts, false_pass), "{} counts {}, frame by frame {}".format(
+            label, got, (errors, attempts, false_pass)))
+    print("{}: {} errors, {} attempts, {} early wrong passes in {} frames".format(
+        label, errors, attempts, false_pass, FRAMES))
 
 # ----------------------------------------------------------------------------
 # L=16 build

@@ -269,7 +269,7 @@ well under a minute.
 | `model_batch`       | `decode_batch` against `decode_segment` on 208 frames of six codes from -1 to 4 dB, fixed point at L up to 16 and every shortcut setting (SPC included) with the saturation counts, and both floating-point decoders |
 | `model_spc`         | SPC shortcut against the full-tree walk on random codes and on single nodes at every L from 1 to 16, the SR-SPC-2 vectors and rejected rules, the SR-SPC-1 entry count, the node rules and the cost against the walk (section 7) |
 | `model_builds`      | `params.BUILDS` against the values of every build package (fork and selection cost included), the build limits in `fields_ok`, and op(s) for each P |
-| `model_adaptive`    | Attempt counts of the common settings (first list size 1, 2, 3, 4 and 8 at L of 2 to 16) and every attempt sequence up to 16, D_w and F_k against a cycle timeline, descriptor and record fields against the register header, the first-list INVALID rule in every build, 192 noisy DCI, PBCH and UCI decodes (segmented included) against fixed-list decodes at every attempt, CRC_FAIL at L when no attempt passes, and the l16 D and D_w |
+| `model_adaptive`    | Attempt counts of the common settings (first list size 1, 2, 3, 4 and 8 at L of 2 to 16) and every attempt sequence up to 16, D_w and F_k against a cycle timeline, descriptor and record fields against the register header, the first-list INVALID rule in every build, 192 noisy DCI, PBCH and UCI decodes (segmented included) against fixed-list decodes at every attempt, CRC_FAIL at L when no attempt passes, the adaptive counts of the error-rate sweep against frame-by-frame decodes, and the l16 D and D_w |
 | `model_l16`         | List field encoding in `fields_ok` for every build (SR-L16-1), the cost table at fork 4, the decode time of section 8 against 3,500 cycles (SR-L16-3), selection and gap over 16 slots, batch against single frames at every L from 1 to 16, frames passing on slots 8 to 15, and the saturation count |
 
 py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
