@@ -683,13 +683,19 @@ module tb_gw_host;
   int unsigned              ring_prod[NUM_RINGS];
   desc_entry_t              expected [NUM_RINGS] [$];
 
+  // first list sizes step through every value, each checked at the pool
+  int unsigned              first_next = 0;
+  bit                       first_seen [16];
+
   function automatic desc_t make_desc(input int ring, input int index, input int serial);
     logic [511:0] bits;
     for (int word = 0; word < 16; word++) begin
       bits[word*32+:32] = $urandom;
     end
     bits[0+:16]  = 16'(serial);
+    bits[28+:4]  = 4'(first_next);
     bits[48+:16] = 16'(ring * 4096 + index);
+    first_next   = (first_next + 1) % 16;
     return desc_t'(bits);
   endfunction
 
@@ -753,6 +759,7 @@ module tb_gw_host;
                want.index,
                got.index
                ));
+        else first_seen[got.desc.first_list] = 1;
       end
       expected[ring].delete();
       received[ring].delete();
@@ -1164,6 +1171,9 @@ module tb_gw_host;
     for (int ring = 0; ring < NUM_RINGS; ring++) post(ring, 1);
     wait_drained(2000);
     check_received("after reset");
+    foreach (first_seen[value]) begin
+      if (!first_seen[value]) fail($sformatf("first list size %0d never reached the pool", value));
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
