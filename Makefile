@@ -194,6 +194,7 @@ BLER_MINUTES   ?= 90
 BLER_SPC       ?= 0
 BLER_L         ?= 8
 BLER_FIRST     ?= 0
+BLER_NOISE     ?= 40000
 BLER_DIR       := build/bler$(if $(filter-out 8,$(BLER_L)),/l$(BLER_L))$(if $(filter 1,$(BLER_SPC)),/spc)$(if $(filter-out 0,$(BLER_FIRST)),/first$(BLER_FIRST))
 
 # points around 1 % BLER, lower at L = 16
@@ -206,7 +207,8 @@ bler:
 	PYTHONPATH=model $(PYTHON) -m gwmodel.bler --n 512 1024 --list $(BLER_L) \
 	  --points $(BLER_POINTS) --min-errors 100 --max-frames 60000 \
 	  --processes $(BLER_PROCESSES) --minutes $(BLER_MINUTES) $(if $(filter 1,$(BLER_SPC)),--spc) \
-	  $(if $(filter-out 0,$(BLER_FIRST)),--decoders fixed float adaptive --first-list $(BLER_FIRST)) \
+	  $(if $(filter-out 0,$(BLER_FIRST)),--decoders fixed float adaptive --first-list $(BLER_FIRST) \
+	    --noise-frames $(BLER_NOISE)) \
 	  --out $(BLER_DIR)/summary.json | tee $(BLER_DIR)/table.txt
 
 mutants:

@@ -162,6 +162,7 @@ jobs = [
 ]
 endings = {}
 segment_pairs = set()
+single_passes = 0
 for build, job_type, a, e, list_sizes in jobs:
     fork = prm.BUILDS[build]["fork"]
     lanes = prm.BUILDS[build]["lanes"]
@@ -204,6 +205,9 @@ for build, job_type, a, e, list_sizes in jobs:
             if not passing:
                 check(segment["status"] == prm.ST_CRC_FAIL and segment["list_used"] == list_size,
                       tag + " no pass but not CRC_FAIL at L")
+            if sizes[attempt - 1] == 1:
+                check(segment["gap"] == 32767, tag + " gap after list size 1")
+                single_passes += int(bool(passing))
             if first:
                 key = (attempt if passing else 0)
                 endings[key] = endings.get(key, 0) + 1
@@ -221,6 +225,8 @@ print("adaptive jobs by attempt that passes (0 for none): {}".format(dict(sorted
 print("segmented jobs ending at attempts {}".format(sorted(segment_pairs)))
 check(all(endings.get(key, 0) for key in (0, 1, 2, 3)), "too few jobs ending at attempts 1 to 3 or failing")
 check(any(left != right for left, right in segment_pairs), "no segmented job whose segments end apart")
+check(single_passes >= 5, "only {} passes at list size 1".format(single_passes))
+print("{} passes at list size 1, each with gap 32767".format(single_passes))
 
 # ----------------------------------------------------------------------------
 # All attempts failing
@@ -273,6 +279,32 @@ for n_size, ebn0, list_size in ((512, 1.2, 4), (1024, 1.3, 8)):
             label, got, (errors, attempts, false_pass)))
     print("{}: {} errors, {} attempts, {} early wrong passes in {} frames".format(
         label, errors, attempts, false_pass, FRAMES))
+
+# noise-only frames, the adaptive decoder passes whenever the fixed list does
+for name in ("crc6", "crc11"):
+    seed = [5, 7, 1]
+    _, counts = bler.noise_chunk((name, 2.0, seed, 40, 8, 1))
+    job_type, a, e = bler.NOISE_CODES[name]
+    params = prm.code_params(job_type, a, e)
+    code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
+    sigma = bler.noise_sigma(2.0, a, e)
+    noise_rng = np.random.default_rng(seed)
+    ys = [decoder.recover_segment(params, bler.demodulate(sigma * noise_rng.standard_normal(e), sigma, bler.LLR_SCALE))
+          for _ in range(40)]
+    tally = {"fixed": 0, "adaptive": 0, "attempts": 0}
+    for y in ys:
+        result = decoder.decode_attempts(code, y, 8, first_list=1)
+        fixed = scl.decode_segment(code, y, 8)[0]
+        tally["adaptive"] += int(result["status"] == prm.ST_OK)
+        tally["fixed"] += int(fixed["status"] == prm.ST_OK)
+        tally["attempts"] += result["attempt"]
+        check(fixed["status"] != prm.ST_OK or result["status"] == prm.ST_OK, name + " fixed passes alone")
+    got = {key: counts[key] for key in tally}
+    check(got == tally, "noise {} counts {}, frame by frame {}".format(name, got, tally))
+    bounds, bits = bler.noise_bounds(name, 8, 1)
+    check(bounds["adaptive"]["slots"] == 15 and bounds["fixed"]["slots"] == 8 and bits == {"crc6": 6}.get(name, 11),
+          name + " bound terms")
+    print("noise {}: {} fixed and {} adaptive passes in 40 frames".format(name, tally["fixed"], tally["adaptive"]))
 
 # ----------------------------------------------------------------------------
 # L=16 build

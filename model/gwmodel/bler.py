@@ -16,6 +16,7 @@ from . import encoder
 from . import params as prm
 from . import ratematch
 from . import scl
+from . import tables
 
 # ----------------------------------------------------------------------------
 # Codes, decoders and the demodulator rule
@@ -27,6 +28,13 @@ CODES = {
 }
 
 RNTI = 0x4A3B
+
+# codes of the false-pass measurement on noise-only input, one per CRC
+NOISE_CODES = {
+    "crc6":  (prm.DEC_UCI, 12, 256),
+    "crc11": (prm.DEC_UCI, 501, 1024),
+    "crc24": (prm.DEC_DCI, 100, 512),
+}
 
 # scale s of the demodulator rule in the interface specification
 LLR_SCALE = 4.0
@@ -154,6 +162,81 @@ def run_chunk(task):
 
     counts["seconds"] = time.process_time() - start
     return n_size, ebn0, counts
+
+
+# ----------------------------------------------------------------------------
+# False passes on noise-only input
+# ----------------------------------------------------------------------------
+
+def noise_chunk(task):
+    """Frames of Gaussian noise without a codeword, passes of the fixed list and adaptive decoders."""
+    name, ebn0, seed, frames, list_size, first_list = task
+    job_type, a, e = NOISE_CODES[name]
+    params = prm.code_params(job_type, a, e)
+    code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
+    rntis = (RNTI,) if job_type == prm.DEC_DCI else ()
+    rng = np.random.default_rng(seed)
+    sigma = noise_sigma(ebn0, a, e)
+    start = time.process_time()
+
+    ys = np.array([ratematch.recover(demodulate(sigma * rng.standard_normal(e), sigma, LLR_SCALE), params["n_log2"],
+                                     params["rm_mode"], params["uplink"], 0) for _ in range(frames)])
+    counts = {"frames": frames, "fixed": 0, "adaptive": 0, "attempts": 0}
+    waiting = list(range(frames))
+    for size in prm.attempt_lists(first_list, list_size):
+        results = scl.decode_batch(code, ys[waiting], size, rntis, scl.FIXED)
+        passed = [result["status"] == prm.ST_OK for result in results]
+        counts["attempts"] += len(waiting)
+        counts["adaptive"] += sum(passed)
+        waiting = [index for index, flag in zip(waiting, passed) if not flag]
+        if not waiting:
+            break
+    counts["fixed"] = sum(result["status"] == prm.ST_OK
+                          for result in scl.decode_batch(code, ys, list_size, rntis, scl.FIXED))
+    counts["seconds"] = time.process_time() - start
+    return name, counts
+
+
+def noise_bounds(name, list_size, first_list):
+    """Union bound and independent-syndrome estimate, fixed list and adaptive."""
+    job_type, a, e = NOISE_CODES[name]
+    bits = tables.crc_length(prm.code_params(job_type, a, e)["crc_type"])
+    checked = {"fixed": list_size, "adaptive": sum(prm.attempt_lists(first_list, list_size))}
+    return {key: {"slots": slots, "union": slots * 2.0 ** -bits, "estimate": 1 - (1 - 2.0 ** -bits) ** slots}
+            for key, slots in checked.items()}, bits
+
+
+def noise_run(opts):
+    table = {name: {"frames": 0, "fixed": 0, "adaptive": 0, "attempts": 0, "seconds": 0.0} for name in opts.noise}
+    tasks = []
+    for name in opts.noise:
+        for index in range(-(-opts.noise_frames // opts.chunk)):
+            tasks.append((name, opts.noise_ebn0, [opts.seed, 7, sum(map(ord, name)), index], opts.chunk,
+                          opts.list, opts.first_list))
+    with multiprocessing.Pool(opts.processes) as pool:
+        for name, counts in pool.imap_unordered(noise_chunk, tasks):
+            for key, value in counts.items():
+                table[name][key] += value
+    summary = {}
+    for name, counts in table.items():
+        bounds, bits = noise_bounds(name, opts.list, opts.first_list)
+        job_type, a, e = NOISE_CODES[name]
+        summary[name] = dict(counts, crc_bits=bits, job_type=job_type, a=a, e=e, bounds=bounds)
+    return summary
+
+
+def noise_report(noise, ebn0):
+    print("false passes on noise-only input at the noise level of Eb/N0 {:g} dB".format(ebn0))
+    for name, entry in noise.items():
+        print("  {} job type {} A={} E={}, {} frames, {:.3f} attempts per frame".format(
+            name, entry["job_type"], entry["a"], entry["e"], entry["frames"],
+            entry["attempts"] / max(entry["frames"], 1)))
+        for key in ("fixed", "adaptive"):
+            bound = entry["bounds"][key]
+            print("    {:8} {:6d} passes, rate {:.2e}, {:2d} slots checked, M 2^-{} = {:.2e}, "
+                  "1 - (1 - 2^-{})^M = {:.2e}".format(
+                      key, entry[key], entry[key] / max(entry["frames"], 1), bound["slots"], entry["crc_bits"],
+                      bound["union"], entry["crc_bits"], bound["estimate"]))
 
 
 # ----------------------------------------------------------------------------
@@ -397,6 +480,10 @@ def main(argv=None):
     parser.add_argument("--list", type=int, default=8)
     parser.add_argument("--spc", action="store_true", help="SPC shortcut on in the fixed and float decoders")
     parser.add_argument("--first-list", type=int, default=0, help="first list size of the adaptive decoder")
+    parser.add_argument("--noise-frames", type=int, default=0,
+                        help="noise-only frames per code for the false-pass rate of the adaptive decoder")
+    parser.add_argument("--noise", nargs="+", choices=sorted(NOISE_CODES), default=sorted(NOISE_CODES))
+    parser.add_argument("--noise-ebn0", type=float, default=2.0, help="Eb/N0 that sets the noise level")
     parser.add_argument("--min-errors", type=int, default=100, help="frame errors per point and decoder")
     parser.add_argument("--max-frames", type=int, default=60000, help="frames per point")
     parser.add_argument("--chunk", type=int, default=200, help="frames per task, decoded as one batch")
@@ -411,6 +498,8 @@ def main(argv=None):
         parser.error("the adaptive decoder and --first-list go together")
     if opts.first_list and not 1 <= opts.first_list < opts.list:
         parser.error("--first-list must be 1 to L - 1")
+    if opts.noise_frames and not opts.first_list:
+        parser.error("--noise-frames needs --first-list")
 
     if opts.report:
         with open(opts.report) as handle:
@@ -424,6 +513,8 @@ def main(argv=None):
         summary = summarize(opts, table, keys)
         summary["partial"] = earlier.get("partial", False)
         report(summary, keys)
+        if "noise" in earlier:
+            noise_report(earlier["noise"], earlier["noise_ebn0"])
         return 0
 
     table, keys = sweep(opts)
@@ -431,6 +522,14 @@ def main(argv=None):
     if opts.out:
         summary = write_summary(opts, table, keys)
     report(summary, keys)
+
+    if opts.noise_frames:
+        summary["noise"] = noise_run(opts)
+        summary["noise_ebn0"] = opts.noise_ebn0
+        if opts.out:
+            with open(opts.out, "w") as handle:
+                json.dump(summary, handle, indent=1)
+        noise_report(summary["noise"], opts.noise_ebn0)
     return 0
 
 
