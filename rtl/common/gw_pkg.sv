@@ -46,6 +46,7 @@ package gw_pkg;
 
   // list size 1 to 16, slot index of at least 3 bits
   localparam int unsigned LIST_W        = 5;
+  localparam int unsigned ATTEMPT_W     = 3;
   localparam int unsigned LIST_SLOT_W   = (LMAX > 8) ? $clog2(LMAX) : 3;
 
   localparam int unsigned NUM_RINGS     = 4;
@@ -508,6 +509,8 @@ package gw_pkg;
     logic [ADDR_W-1:0]         result_addr;
     logic [A_W-1:0]            a_len;
     logic [CYCLES_W-1:0]       cycles;
+    logic [LIST_W-1:0]         first_list;
+    logic [ATTEMPT_W-1:0]      attempts;
     logic [CYCLE_W-1:0]        predicted_finish;
   } res_job_t;
 
@@ -672,8 +675,6 @@ package gw_pkg;
   // Adaptive list size. Attempt k + 1 runs at twice the list size of
   // attempt k, capped at the job's list size. First list size 0 means a
   // fixed list size, which is one attempt.
-  localparam int unsigned ATTEMPT_W = 3;
-
   function automatic logic [LIST_W-1:0] next_list(input logic [LIST_W-1:0] size,
                                                   input logic [LIST_W-1:0] list);
     logic [LIST_W:0] doubled;

@@ -151,6 +151,7 @@ module gw_sched_retire
     record.a_len       = job.a_len;
     record.filler      = derived.params.filler;
     record.segmented   = derived.params.segmented && !is_encode(job.job_type);
+    record.attempts    = ATTEMPT_W'(1);
     return record;
   endfunction
 
@@ -182,6 +183,8 @@ module gw_sched_retire
           res_push_data[s].slot             = binding.slot;
           res_push_data[s].seg2             = (s == 1);
           res_push_data[s].cycles           = slot_cycles_i[SLOT_W'({binding.core, binding.slot})];
+          res_push_data[s].first_list       = LIST_W'(job_i[adm_idx_i].first_list);
+          res_push_data[s].attempts         = derived_i[adm_idx_i].attempts;
           res_push_data[s].predicted_finish = commit_finish_i[s];
         end
       end
