@@ -78,6 +78,8 @@ module gw_result
   localparam int unsigned SRC_ENC = NUM_CTX;
   localparam int unsigned SRC_REJ = NUM_CTX + 1;
 
+  localparam int unsigned STEP_W = CYCLES_W + 3;
+
   typedef logic [CTX_W-1:0] ctx_idx_t;
   typedef logic [SRC_W-1:0] src_idx_t;
 
@@ -100,6 +102,33 @@ module gw_result
     return cycle_after(a, b) ? a : b;
   endfunction
 
+  // A job that ends at attempt k of a finishes (a - k) (D + 4) cycles ahead
+  // of its prediction. k follows from the list size the core reports.
+  function automatic logic finish_matches(input res_job_t job, input logic [CYCLE_W-1:0] ahead,
+                                          input logic [STEP_W-1:0] step,
+                                          input logic [STEP_W-1:0] step3,
+                                          input logic [LIST_W-1:0] list_used);
+    logic [ATTEMPT_W-1:0] last;
+    logic [ATTEMPT_W-1:0] left;
+    logic [  STEP_W-1:0] span;
+    logic                 known;
+    last  = attempt_count(job.first_list, list_used);
+    left  = job.attempts - last;
+    known = (last <= job.attempts);
+    case (left)
+      ATTEMPT_W'(0): span = '0;
+      ATTEMPT_W'(1): span = step;
+      ATTEMPT_W'(2): span = step << 1;
+      ATTEMPT_W'(3): span = step3;
+      ATTEMPT_W'(4): span = step << 2;
+      default: begin
+        span  = '0;
+        known = 1'b0;
+      end
+    endcase
+    return known && (ahead == CYCLE_W'(span));
+  endfunction
+
   // --------------------------------------------------------------------------
   // Context state
   // --------------------------------------------------------------------------
@@ -111,6 +140,10 @@ module gw_result
   res_job_t  [  NUM_CTX-1:0]              job_q;
   core_res_t [  NUM_CTX-1:0]              res_q;
   logic      [  NUM_CTX-1:0][CYCLE_W-1:0] actual_q;
+  logic      [  NUM_CTX-1:0][CYCLE_W-1:0] ahead_q;
+  logic      [  NUM_CTX-1:0][ STEP_W-1:0] step_q;
+  logic      [  NUM_CTX-1:0][ STEP_W-1:0] step3_q;
+  logic      [  NUM_CTX-1:0]              missed_q;
   ctx_idx_t  [  NUM_CTX-1:0]              partner_q;
   ctx_idx_t                               seg1_ctx_q;
   logic      [NUM_CORES-1:0]              first_q;
@@ -300,9 +333,15 @@ module gw_result
       end
       if (core_done_i[CORE] && (done_slot[CORE] == SLOT)) begin
         actual_q[ctx] <= cycle_count_i;
+        ahead_q[ctx]  <= job_q[ctx].predicted_finish - cycle_count_i;
+        step_q[ctx]   <= STEP_W'(job_q[ctx].cycles) + STEP_W'(COST_TURNAROUND);
+        step3_q[ctx]  <= STEP_W'(job_q[ctx].cycles) + (STEP_W'(job_q[ctx].cycles) << 1) +
+                         STEP_W'(3 * COST_TURNAROUND);
       end
       if (core_res_valid_i[CORE] && (head_slot[CORE] == SLOT)) begin
         res_q[ctx] <= core_res_i[CORE];
+        missed_q[ctx] <= !finish_matches(job_q[ctx], ahead_q[ctx], step_q[ctx], step3_q[ctx],
+                                         core_res_i[CORE].list_used);
       end
     end
 
@@ -468,8 +507,7 @@ module gw_result
       build.src1_slot = job1.slot;
       build.src2_core = job2.core;
       build.src2_slot = job2.slot;
-      build_miss        = (actual1 != job1.predicted_finish) ||
-                          (segmented && (actual2 != job2.predicted_finish));
+      build_miss        = missed_q[ctx1] || (segmented && missed_q[ctx2]);
       build.cpl.desc_index = job1.desc_index;
       build.cpl.result_addr = job1.result_addr;
     end else if (32'(pick) == SRC_ENC) begin

@@ -178,6 +178,12 @@ module tb_gw_result;
     logic [1:0]        rnti_idx;
     int unsigned       list_used;
     int unsigned       list_used2;
+    int unsigned       first_list;
+    int unsigned       attempts;
+    int unsigned       last;
+    int unsigned       last2;
+    logic [31:0]       finish_at;
+    logic [31:0]       finish_at2;
     bit                payload[];
     bit                payload2[];
     bit                expect_error;
@@ -336,6 +342,65 @@ module tb_gw_result;
   end
 
   // --------------------------------------------------------------------------
+  // Attempt plan
+  // --------------------------------------------------------------------------
+
+  // list size of attempt k: L_1, min(2 L_1, L), ... up to L
+  function automatic int unsigned list_at(input int unsigned first, input int unsigned list,
+                                          input int unsigned attempt);
+    int unsigned size;
+    if (first == 0) return list;
+    size = first;
+    for (int unsigned step = 1; step < attempt; step++) size = (2 * size < list) ? 2 * size : list;
+    return size;
+  endfunction
+
+  function automatic int unsigned attempts_of(input int unsigned first, input int unsigned list);
+    int unsigned count;
+    count = 1;
+    while (list_at(first, list, count) < list) count++;
+    return count;
+  endfunction
+
+  // cycles by which attempt k of a ends ahead of the prediction
+  function automatic int unsigned ahead_of(input int unsigned attempts, input int unsigned last,
+                                           input int unsigned cycles);
+    return (attempts - last) * (cycles + 4);
+  endfunction
+
+  // Half of the jobs run adaptive, with a short D so that all their attempts
+  // fit between records, and each segment ends at an attempt of its own.
+  bit          plan_forced = 0;
+  int unsigned forced_first;
+  int unsigned forced_list;
+  int unsigned forced_last;
+  int unsigned forced_last2;
+
+  function automatic void plan_attempts(ref job_t item, input bit adaptive);
+    int unsigned list;
+    list                = $urandom_range(1, gw_cfg_pkg::LMAX);
+    item.first_list     = 0;
+    if (adaptive && list > 1) begin
+      item.first_list = $urandom_range(1, list - 1);
+      item.cycles     = 16'($urandom_range(4, 40));
+      item.cycles2    = 16'($urandom_range(4, 40));
+    end
+    if (plan_forced) begin
+      list            = forced_list;
+      item.first_list = forced_first;
+    end
+    item.attempts   = attempts_of(item.first_list, list);
+    item.last       = $urandom_range(1, item.attempts);
+    item.last2      = $urandom_range(1, item.attempts);
+    if (plan_forced) begin
+      item.last  = forced_last;
+      item.last2 = forced_last2;
+    end
+    item.list_used  = list_at(item.first_list, list, item.last);
+    item.list_used2 = list_at(item.first_list, list, item.last2);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Payload helpers
   // --------------------------------------------------------------------------
 
@@ -362,6 +427,7 @@ module tb_gw_result;
   logic [31:0] core_last_finish[NCORES];
   int unsigned enc_queue[$];
   int unsigned miss_slip[int unsigned];
+  int unsigned misreport[int unsigned];
 
   initial begin
     core_done      <= '0;
@@ -390,7 +456,7 @@ module tb_gw_result;
           era    = reset_era;
           id     = core_queue[core][0];
           second = core_seg[core][0];
-          finish = second ? jobs[id].predicted2 : jobs[id].predicted;
+          finish = second ? jobs[id].finish_at2 : jobs[id].finish_at;
           if (miss_slip.exists(id) && !second) finish += miss_slip[id];
           while (cycle + 1 < finish && era == reset_era) @(posedge clk);
           if (era != reset_era) continue;
@@ -409,6 +475,10 @@ module tb_gw_result;
           header.metric   = second ? jobs[id].metric2 : jobs[id].metric;
           header.gap      = second ? jobs[id].gap2 : jobs[id].gap;
           header.list_used = LIST_W'(second ? jobs[id].list_used2 : jobs[id].list_used);
+          if (misreport.exists(id) && !second) begin
+            header.list_used  = LIST_W'(misreport[id]);
+            jobs[id].list_used = misreport[id];
+          end
           bits            = second ? jobs[id].payload2 : jobs[id].payload;
           header.a_seg    = A_W'(bits.size());
           core_res[core]       <= header;
@@ -501,6 +571,8 @@ module tb_gw_result;
     value.desc_index  = jobs[id].desc_index;
     value.result_addr = jobs[id].result_addr;
     value.a_len       = A_W'(jobs[id].a_len);
+    value.first_list  = LIST_W'(jobs[id].first_list);
+    value.attempts    = ATTEMPT_W'(jobs[id].attempts);
     return value;
   endfunction
 
@@ -530,8 +602,7 @@ module tb_gw_result;
     item.gap                   = 16'($urandom);
     item.gap2                  = 16'($urandom);
     item.rnti_idx              = (job_type == JOB_DEC_DCI) ? 2'($urandom_range(3)) : 2'd0;
-    item.list_used             = $urandom_range(1, gw_cfg_pkg::LMAX);
-    item.list_used2            = $urandom_range(1, gw_cfg_pkg::LMAX);
+    plan_attempts(item, (kind == KIND_DEC || kind == KIND_SEG) && $urandom_range(1) == 1);
     jobs[id]                   = item;
     owner_of[item.result_addr] = id;
     return id;
@@ -559,7 +630,9 @@ module tb_gw_result;
     jobs[id].core = core;
     jobs[id].slot = slot;
     wait_ctx(core * 2 + slot);
-    jobs[id].predicted     = finish_on(core);
+    jobs[id].finish_at     = finish_on(core);
+    jobs[id].predicted     = jobs[id].finish_at +
+        ahead_of(jobs[id].attempts, jobs[id].last, jobs[id].cycles);
     value                  = base_job(id);
     value.kind             = RES_ADMIT_CORE;
     value.core             = 1'(core);
@@ -595,8 +668,12 @@ module tb_gw_result;
     jobs[id].slot2 = slot2;
     wait_ctx(core1 * 2 + slot1);
     wait_ctx(core2 * 2 + slot2);
-    jobs[id].predicted     = finish_on(core1);
-    jobs[id].predicted2    = finish_on(core2);
+    jobs[id].finish_at     = finish_on(core1);
+    jobs[id].finish_at2    = finish_on(core2);
+    jobs[id].predicted     = jobs[id].finish_at +
+        ahead_of(jobs[id].attempts, jobs[id].last, jobs[id].cycles);
+    jobs[id].predicted2    = jobs[id].finish_at2 +
+        ahead_of(jobs[id].attempts, jobs[id].last2, jobs[id].cycles2);
     value                  = base_job(id);
     value.kind             = RES_ADMIT_CORE;
     value.segmented        = 1'b1;
@@ -713,6 +790,15 @@ module tb_gw_result;
         want.segmented = 1'b1;
         want.predicted_finish = later(jobs[id].predicted, jobs[id].predicted2);
         want.actual_finish = later(jobs[id].actual, jobs[id].actual2);
+        if (jobs[id].actual != jobs[id].actual2) begin
+          bit actual_second;
+          bit predicted_second;
+          actual_second    = (want.actual_finish == jobs[id].actual2);
+          predicted_second = (want.predicted_finish == jobs[id].predicted2) &&
+                             (jobs[id].predicted != jobs[id].predicted2);
+          seg_seen[actual_second]++;
+          if (actual_second != predicted_second) seg_crossed++;
+        end
         want.metric = jobs[id].metric;
         want.list_used = LIST_W'(jobs[id].list_used);
         want.gap = jobs[id].gap;
@@ -804,6 +890,8 @@ module tb_gw_result;
   end
 
   int unsigned cpl_irq_sets;
+  int unsigned seg_seen[2] = '{0, 0};
+  int unsigned seg_crossed = 0;
   always @(posedge clk) begin
     if (rst_n && irq_status[IRQ_CPL] && !$past(irq_status[IRQ_CPL])) cpl_irq_sets++;
   end
@@ -901,7 +989,26 @@ module tb_gw_result;
       run_segmented(1, 0, 0, 0, 360);
       run_segmented(0, 1, 1, 1, 1023);
       run_segmented(1, 1, 1, 0, 1537);
+
+      // adaptive segments on two cores ending at different attempts
+      plan_forced  = 1;
+      forced_first = 1;
+      forced_list  = gw_cfg_pkg::LMAX;
+      for (int index = 0; index < 8; index++) begin
+        forced_last  = (index % 2 == 0) ? 1 : attempts_of(1, gw_cfg_pkg::LMAX);
+        forced_last2 = (index % 2 == 0) ? attempts_of(1, gw_cfg_pkg::LMAX) : 1;
+        if (index >= 4) forced_last2 = 2;
+        run_segmented(index % 2, index / 2 % 2, (index + 1) % 2, index / 2 % 2, 400 + index);
+      end
+      plan_forced = 0;
       wait_all(20000);
+      if (seg_seen[0] == 0 || seg_seen[1] == 0 || seg_crossed == 0)
+        fail($sformatf(
+             "segment finish orders not all seen: segment 1 later %0d, segment 2 later %0d, crossed %0d",
+             seg_seen[0],
+             seg_seen[1],
+             seg_crossed
+             ));
       $display("phase 2: %0d completions at cycle %0d", completed, cycle);
     end
 
@@ -943,6 +1050,24 @@ module tb_gw_result;
 
     // a late finish counts as a miss
     run_decode(NCORES - 1, 0, JOB_DEC_DCI, 20, 2);
+    wait_all(20000);
+
+    // so do an early finish at the attempt before the one reported and a
+    // reported list size beyond the job's own
+    plan_forced  = 1;
+    forced_first = 1;
+    forced_list  = gw_cfg_pkg::LMAX;
+    forced_last  = 2;
+    forced_last2 = 2;
+    misreport[next_job_id] = list_at(1, gw_cfg_pkg::LMAX, 3);
+    expect_miss++;
+    run_decode(0, 1, JOB_DEC_DCI, 24, 0);
+    run_decode(NCORES - 1, 1, JOB_DEC_DCI, 26, 0);
+    forced_last = 1;
+    misreport[next_job_id] = gw_cfg_pkg::LMAX + 1;
+    expect_miss++;
+    run_decode(0, 0, JOB_DEC_DCI, 28, 0);
+    plan_forced = 0;
     wait_all(20000);
 
     // interrupt coalescing
