@@ -95,6 +95,12 @@ for cycles in (160, 1071, 2617):
             check(job.actual_finish(start, cycles, attempt) == end, "actual finish D {} k {}".format(cycles, attempt))
 check(prm.attempt_cycles(1000, 1) == 1000 and prm.COST_TURNAROUND == 4, "one attempt takes D")
 
+# admission of the N = 1024 code of the small-cell build against a deadline 3,500 cycles after S
+for fallback, wanted in ((False, (prm.ST_DEADLINE, 4, 4214)), (True, (prm.ST_OK, 0, 2105))):
+    check(job.admit(0, 3500, 2105, 4, 8, fallback) == wanted, "admission with fallback {}".format(fallback))
+check(job.admit(0, 4214, 2105, 4, 8) == (prm.ST_OK, 4, 4214), "admission on the deadline")
+check(job.admit(0, 2104, 2105, 4, 8, True)[0] == prm.ST_DEADLINE, "admission past D")
+
 # ----------------------------------------------------------------------------
 # Descriptor and record fields against the register header
 # ----------------------------------------------------------------------------

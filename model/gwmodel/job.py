@@ -102,3 +102,17 @@ def predicted_finish(start, cycles, first_list, list_size):
 
 def actual_finish(start, cycles, attempt):
     return start + prm.finish_offset(cycles, attempt)
+
+
+def admit(start, deadline, cycles, first_list, list_size, fallback=False):
+    """Status, first list size run and predicted finish of one segment at admission.
+
+    With fallback set, an adaptive segment whose D_w misses the deadline
+    while one attempt of D cycles meets it runs as a fixed-list job at L.
+    """
+    finish = predicted_finish(start, cycles, first_list, list_size)
+    if finish <= deadline:
+        return prm.ST_OK, first_list, finish
+    if fallback and first_list and start + cycles <= deadline:
+        return prm.ST_OK, 0, start + cycles
+    return prm.ST_DEADLINE, first_list, finish

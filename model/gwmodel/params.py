@@ -18,6 +18,7 @@ ENC_UCI  = 6
 ST_OK        = 0
 ST_CRC_FAIL  = 1
 ST_INVALID   = 2
+ST_DEADLINE  = 3
 
 RM_REPEAT  = 0
 RM_PUNCT   = 1

@@ -98,7 +98,10 @@ and `job.record_fields(words)` pack and unpack descriptor and record words
 by the field names of the register header (`first_list`, `list_used`,
 `list_used2` among them), and `job.predicted_finish(S, D, L_1, L)` and
 `job.actual_finish(S, D, k)` give the finish cycles of a segment started
-at cycle S.
+at cycle S. `job.admit(S, deadline, D, L_1, L)` returns the status at
+admission (OK or DEADLINE), the first list size the segment runs with and
+its predicted finish. With `fallback=True` a segment whose D_w misses the
+deadline while D meets it runs as a fixed-list job at L.
 
 The case generators are run as follows.
 
