@@ -16,7 +16,8 @@ its deadline is rejected and never runs.
 A decode job can ask for an adaptive list size. It is then decoded first at
 a small list size and, while no path passes its CRC, again at twice that
 size, up to its list size L (section 3.7). Admission plans for the longest
-series of attempts, and a job that passes early finishes early.
+series of attempts, or for one attempt at L when the longest series would
+miss the deadline, and a job that passes early finishes early.
 
 Three shipping builds come from one RTL tree. They have the same ports
 and register map and differ in the package values of the following table.
@@ -523,11 +524,11 @@ list size 1 therefore reports a gap of 32767, as a fixed-list job at L = 1
 does, and a host that screens passes by their gap must use L_1 of 2 or
 more. LLRs that hold no codeword, such as most candidates of a PDCCH blind
 search, fail every attempt, so the CRC is checked on the slots of all
-attempts (15 slots at L_1 = 1 and L = 8, against 8 for a fixed list). With
-c checked CRC bits and random syndromes, the chance of a false pass on such
-a job rises from about 1 - (1 - 2^-c)^L with a fixed list toward
-1 - (1 - 2^-c)^M, where M is the sum of the L_j. For CRC-6 UCI at L = 8 and
-L_1 = 1 that is 11.8 % against at most 21.0 %.
+attempts (15 slots at L_1 = 1 and L = 8, against 8 for a fixed list). Such
+a job passes with a probability of at most M r 2^-c, where M is the sum of
+the L_j, r is the RNTI count (1 for PBCH and UCI) and c is the number of
+checked CRC bits, against L r 2^-c with a fixed list. For CRC-6 UCI at
+L = 8 and L_1 = 1 the bound is 15/64 against 8/64.
 
 3.8 Decode cycle count
 ----------------------
@@ -648,13 +649,15 @@ list size that is not below L is refused (section 5.1).
      - INVALID
      - 2
 
-A job without a codeword always takes D_w, so blind search on many
-candidates fits its budget best with a fixed list size. The rate-1/2 UCI
-code of N = 1,024 (D = 2,105 in the small-cell build and 2,617 in the L=16
-build) has D_w of at least 4,214 and 5,238 cycles, so it meets a deadline
-of 3,500 cycles after S only with a fixed list size. With L_1 = 1 and
-L = 16 its D_w is 13,101 cycles, and it finishes 2,617 cycles after S when
-its first attempt passes.
+A job without a codeword always runs all its attempts, so a PDCCH blind
+search with an adaptive list size can take up to a times as long as with a
+fixed list, and the 48-candidate budget of the handset build holds for
+fixed-list jobs. The rate-1/2 UCI code of N = 1,024 (D = 2,105 in the
+small-cell build and 2,617 in the L=16 build) has D_w of at least 4,214
+and 5,238 cycles, so with a deadline of 3,500 cycles after S it runs as a
+fixed-list job (section 6.5). With L_1 = 1 and L = 16 its D_w is 13,101
+cycles, and it finishes 2,617 cycles after S when its first attempt
+passes.
 
 The encoder's compute time, from its start to its finish, is 3 cycles plus,
 for each segment,
@@ -889,10 +892,10 @@ The following rules complete the register map.
   the pool accepts the descriptor, PROD when the completion entry's write
   has its response. The CNT_DONE, CNT_CRC_FAIL, CNT_REJECT and CNT_DEADLINE
   counters count at that moment, and CNT_MISS when the record is assembled.
-- CNT_MISS compares the actual finish of each decode segment with F_k
-  (section 3.8), where k is the attempt whose list size the record
-  reports, and that of an encode job with its predicted finish. For a
-  fixed-list job F_k is the predicted finish.
+- CNT_MISS counts a job when the actual finish of a decode segment
+  differs from its predicted finish minus (a - k) (D + 4), with a and k as
+  in section 5.3, or when the actual finish of an encode job differs from
+  its predicted finish.
 - A core is busy from the start of a job to its actual finish, and the
   restart gaps of an adaptive job count as busy.
 - A memory error on the completion entry's own write sets ERR_STATUS bit 5
@@ -1103,12 +1106,21 @@ cycles.
      - [15:0], [31:16]
      - Gap and decode cycle count, segment 2
 
-The predicted finish is S + D_w and the actual finish is F_k (section 3.8),
-so word 2 equals word 1 minus (a - k) (D + 4) for a job that is not
-segmented. The cycle counts of words 5 and 7 are D of one attempt. The list size of the
-last attempt (list_used) is L for a fixed-list job, 16 included. It is 0
-in the records of rejected and encode jobs, and word 6 is 0 in the record
-of a decode job that is not segmented.
+The list size of the last attempt (list_used) is L for a fixed-list job,
+16 included. It is 0 in the records of rejected and encode jobs, and word
+6 is 0 in the record of a decode job that is not segmented. The cycle
+counts of words 5 and 7 are D of one attempt.
+
+The predicted finish is S + D_w and the actual finish is F_k (section
+3.8). Here a is the attempt count of L_1 and L, and k is the index of the
+attempt at list_used in the series of section 3.7, so k = a when list_used
+is L. For a record that is not segmented
+
+  word 2 = word 1 - (a - k) (D + 4),
+
+which reduces to word 2 = word 1 for a fixed-list job. The relation also
+holds for a job that runs as a fixed-list job after the fallback of section
+6.5, because its list_used is L and its predicted finish is S + D.
 
 For a segmented UCI job the record covers both segments. Its status is OK
 only when both pass. Its predicted and its actual finish are each the later
@@ -1312,10 +1324,11 @@ result slot is reserved for it. Its predicted start S is the later of the
 current cycle plus 8 and the predicted finish of the previous job admitted
 on the same core plus 4. The previous finish counts only while that job has
 not finished. The predicted finish is F = S + D_w, with the worst-case
-decode time D_w of section 3.8 (D for a fixed-list job). A job with F later
-than its deadline is rejected with DEADLINE and never runs, even when a
-first attempt of D cycles would meet the deadline. Otherwise the core
-starts the job in the cycle in which cycle_count_i equals S, and the
+decode time D_w of section 3.8 (D for a fixed-list job). An adaptive job
+with S + D_w later than its deadline, but S + D not, runs as a fixed-list
+job with one attempt at L instead, so F = S + D and its list_used is L. A
+job with S + D later than its deadline is rejected with DEADLINE and never
+runs. Otherwise the core starts the job in the cycle in which cycle_count_i equals S, and the
 selection of its last attempt completes in the cycle in which
 cycle_count_i equals F_k. That cycle is the job's actual finish. It equals
 F for a fixed-list job and for an adaptive job that runs all its attempts.
@@ -1324,13 +1337,14 @@ so a job that meets its deadline in the small-cell build can be rejected
 with DEADLINE in the L=16 build, whatever its L. The traceback of the chosen path and the result writes
 come after it and are not part of the timed decode.
 
-An adaptive job that passes before its last possible attempt has finished
-at F_k, so a job admitted on the same core after that cycle no longer sees
-its predicted finish and can start earlier. A job that was admitted before
-the early finish keeps its S, and the core stays idle until then. A job
-admitted in the few cycles in which the early finish is on its way to the
-scheduler can still be given the old previous finish. Its start is then
-later than it need be, and it is still exact.
+While the job admitted last on a core is an unfinished adaptive job, the
+next job for that core is held and not admitted. The hold ends when that
+job finishes, or in the cycle in which the current cycle plus 8 equals its
+predicted finish plus 4, whichever comes first. A held job therefore never
+starts later than it would without the hold, and after an early finish it
+is admitted with the finished job no longer counted. A held job does not
+hold back a job that can be placed on the other core. A job that runs as a
+fixed-list job after the fallback above holds no other job.
 
 A restart never meets a scheduler start on one core. While a job is
 unfinished, the next job on its core is given an S of at least its
@@ -1340,7 +1354,10 @@ the job has finished it has no restart left.
 The two segments of a segmented UCI job are admitted in one decision, when
 both are ready. Each segment has its own D and D_w. The later of their
 predicted finishes is checked against the deadline, and both are admitted
-or both are rejected with one record.
+or both are rejected with one record. When that check fails with D_w and
+passes with D in its place, both segments run as fixed-list jobs. Segment 2
+on the same core as segment 1 is admitted in the same decision, so it keeps
+its S when segment 1 finishes early, and the core stays idle until then.
 
 An encode job's payload is fetched and its frozen set constructed before
 admission. S is the later of the current cycle plus 8 and the previous
@@ -1498,9 +1515,10 @@ register, tag or resource in the same cycle.
      - The new event wins and the bit stays set
    * - Restart of an adaptive job and a scheduler start on the same core
      - Cannot occur (section 6.5)
-   * - Early finish of an adaptive job while a job for the same core is
-       being admitted
-     - Either finish can be used, and the start is exact (section 6.5)
+   * - Early finish of an adaptive job while the next job for its core
+       waits for admission
+     - The next job is held until the finish (section 6.5), so its S
+       never counts the finished job
 
 10. Build parameters
 ====================
