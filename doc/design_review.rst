@@ -349,3 +349,151 @@ table.
        ahead (the first run failed by 106.0 ps on their chip enables).
      - ``make synth-top SYN_BUILD=l16`` with no negative setup slack, its
        peak memory recorded
+
+The cases of the review of the adaptive list size plan are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-ADL-1
+     - high
+     - A blind-search candidate that carries no DCI for a listed RNTI
+       fails every attempt, so most PDCCH candidates take D_w and not D.
+       With L = 8 and first list size 1 (a = 4), the 24 candidates of one
+       core take 96,380 cycles at the plan's estimate of D = 1,000,
+       against the budget of 48,000 cycles for 48 candidates. With the
+       model's D for the candidates of the budget scenario (385 cycles at
+       A = 40 and 494 at A = 70, N = 512, half of each per core) they
+       take 42,572 cycles against 10,640 with a fixed list, which leaves
+       little margin.
+     - The specification states that a job without a codeword runs all
+       its attempts and that the 48-candidate budget holds for fixed-list
+       jobs (interface specification, section 3.8). Adaptive DCI jobs stay
+       legal, and with the fallback of SR-ADL-3 a candidate whose worst
+       case misses its deadline runs at a fixed list instead of being
+       rejected.
+     - top_dr9_pdcch48 and top_dr9_pdcch48_spc (first list size 0);
+       top_adapt_fail (handset DCI with a wrong RNTI runs every attempt,
+       CRC_FAIL with list_used = L and finish S + D_w); model_adaptive.
+       No test runs the 48 candidates with an adaptive list size.
+   * - SR-ADL-2
+     - medium
+     - Under load an early finish saved no time. In the small-cell build
+       (N = 1,024, K = 512, D = 2,105, L = 8, first list size 1,
+       D_w = 8,432) job 2 is admitted while job 1 runs, with S = 8,436.
+       Job 1 passes at cycle 2,105 and the core idles until 8,436, so a
+       loaded core ran one job per 8,436 cycles against 2,109 with a fixed
+       list, although every job passed its first attempt.
+     - While the job admitted last on a core is an unfinished adaptive
+       job, the next job for that core is held. The hold ends at that
+       job's finish, or when the current cycle plus 8 reaches its
+       predicted finish plus 4, so no held job starts later than without
+       the hold (interface specification, section 6.5).
+     - Planned top-level test of back-to-back adaptive jobs on one core
+       that all pass at attempt 1, each starting about 9 cycles after the
+       finish before it. No test yet.
+   * - SR-ADL-3
+     - medium
+     - No first list size lets the rate-1/2 UCI code of N = 1,024
+       (A = 501, E = 1,024) meet a deadline 3,500 cycles after S. The
+       shortest D_w is 2 x 2,105 + 4 = 4,214 cycles in the small-cell
+       build (L = 8, first list size 4 to 7) and 5,238 in the L=16 build,
+       so the job was rejected with DEADLINE, although one attempt at L
+       (2,105 or 2,617 cycles) fits.
+     - An adaptive job whose S + D_w misses its deadline while S + D does
+       not runs as a fixed-list job with one attempt at L, predicted
+       finish S + D and list_used = L. The two segments of a UCI job
+       decide once, on the later finishes. DEADLINE is given only when
+       S + D misses (interface specification, sections 3.8 and 6.5).
+     - top_adapt_deadline, top_adapt_deadline_smallcell and
+       top_adapt_deadline_l16 once they expect the fallback between
+       S + D and S + D_w. No test yet.
+   * - SR-ADL-4
+     - medium
+     - At list size 1 only one slot is finite, so a job that passes its
+       first attempt at first list size 1 reports a gap of 32767, the most
+       reliable value, where the same job at a fixed L = 8 reports a finite
+       gap. A false pass at attempt 1 looks fully reliable.
+     - The gap is that of the last attempt, and a pass at list size 1
+       reports 32767 as a fixed-list job at L = 1 does. A host that screens
+       passes by their gap uses a first list size of 2 or more (interface
+       specification, section 3.7). First list size 1 stays legal.
+     - model_adaptive (every pass at list size 1 has gap 32767);
+       top_adapt_first, top_adapt_first_smallcell and top_adapt_first_l16
+       (passes at list size 1 and 2, records with their gap against the
+       model)
+   * - SR-ADL-5
+     - medium
+     - On LLRs without a codeword every attempt checks its slots, so with
+       L = 8 and first list size 1 the CRC is checked on 15 paths and not
+       8. For CRC-6 UCI (A = 12 to 19) the chance of a false pass rises
+       from about 11.8 % toward 21.0 %, for CRC-11 from 0.39 % toward
+       0.73 %, and nothing measured it.
+     - The specification bounds the false-pass probability by the sum of
+       the attempt list sizes times the RNTI count times 2^-c (interface
+       specification, section 3.7). ``make bler`` measures the false-pass
+       rate on noise-only input, fixed list against adaptive.
+     - model_adaptive (noise-only CRC-6 and CRC-11 frames, the adaptive
+       decoder passes wherever the fixed list does); ``make bler
+       BLER_FIRST=1`` (false-pass rates on noise-only frames with the
+       bound)
+   * - SR-ADL-6
+     - medium
+     - The two segments of a UCI job can run on different cores and end
+       at different attempts. Segment 1 at S = 100 and segment 2 at
+       S = 1,100, both with D_w = 9,612, are predicted to finish at 9,712
+       and 10,712. When segment 2 passes its first attempt (finish 3,500)
+       and segment 1 its fourth (finish 9,712), the segment predicted to
+       finish later is not the one that finishes later, so the finish of
+       the record was undefined.
+     - Word 1 holds the later predicted finish and word 2 and the
+       completion entry the later actual finish, each taken on its own.
+       The record is written after both segments have finished (interface
+       specification, section 5.3).
+     - top_adapt_segmented_smallcell and top_adapt_segmented_l16 (segments
+       ending at different attempts in both orders, and one or both
+       failing every attempt)
+   * - SR-ADL-7
+     - low
+     - The plan's assertion that the scheduler never starts a job on a
+       core before the worst-case finish of the job before it plus 4 fails
+       on legal traffic. A job with S = 0, D = 1,000 and a = 4 passes at
+       cycle 1,000, and a job admitted at 1,200 starts at 1,208, long
+       before 4,016.
+     - The attempt unit asserts that no scheduler start arrives while it
+       holds a job or a restart is pending (interface specification,
+       section 6.5).
+     - Assertions start_busy_a and start_in_gap_a of gw_core_attempt in
+       the core_*_adaptive tests and in top_adapt_early_admit,
+       top_adapt_early_admit_smallcell and top_adapt_early_admit_l16 (a
+       job admitted after an early finish starts before the worst-case
+       finish)
+   * - SR-ADL-8
+     - low
+     - A job with a = 4 that passes at attempt 1 reports a predicted
+       finish of S + 4 D + 12 and an actual finish of S + D, so the
+       check that the two agree, and CNT_MISS, which counted every
+       difference, fail on a correct job.
+     - Word 2 must equal word 1 minus (a - k) (D + 4), with k from the
+       list size of the last attempt, a from the descriptor and D from
+       word 5. It reduces to word 1 = word 2 for fixed-list jobs and for
+       jobs of the fallback. CNT_MISS counts a record that breaks it
+       (interface specification, sections 4.4 and 5.3).
+     - The record check of the top-level testbench on every decode of the
+       top_adapt tests, with CNT_MISS read as 0 at the end of each
+   * - SR-ADL-9
+     - low
+     - An encode descriptor with a nonzero first list size had no defined
+       outcome, because an encode job has no L to compare it with.
+     - Encode jobs ignore the field, as they ignore the list field
+       (interface specification, section 5.1).
+     - top_adapt_invalid, top_adapt_invalid_smallcell and
+       top_adapt_invalid_l16 (encode jobs with random values in bits
+       [31:28] give OK); top_adapt_mixed
