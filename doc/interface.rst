@@ -1209,10 +1209,10 @@ eight are shared, so waiting jobs on one ring cannot lock out another.
 On entry the code parameters are derived (section 3.1). A descriptor with a
 field out of range, a list size above the build's limit or a first list
 size not below L included (section 5.1), or with a deadline 2^30 cycles or
-more after the current cycle, is rejected with INVALID. Every job in the pool, in every cycle,
-is compared with the current cycle plus 8 (the admission latency) plus the
-shortest decode time of its N, 2 op(n) + 10 cycles (or the encoder's compute
-time for an encode job). A job that can no longer finish by its deadline is
+more after the current cycle, is rejected with INVALID. Every job in the
+pool, in every cycle, is compared with the current cycle plus 8 (the
+admission latency) plus the shortest decode time of its N, 2 op(n) + 10
+cycles (or the encoder's compute time for an encode job). A job that can no longer finish by its deadline is
 rejected with DEADLINE at once, whether it has just arrived or has waited
 for its tag.
 
@@ -1328,8 +1328,8 @@ decode time D_w of section 3.8 (D for a fixed-list job). An adaptive job
 with S + D_w later than its deadline, but S + D not, runs as a fixed-list
 job with one attempt at L instead, so F = S + D and its list_used is L. A
 job with S + D later than its deadline is rejected with DEADLINE and never
-runs. Otherwise the core starts the job in the cycle in which cycle_count_i equals S, and the
-selection of its last attempt completes in the cycle in which
+runs. Otherwise the core starts the job in the cycle in which
+cycle_count_i equals S, and the selection of its last attempt completes in the cycle in which
 cycle_count_i equals F_k. That cycle is the job's actual finish. It equals
 F for a fixed-list job and for an adaptive job that runs all its attempts.
 D follows the cost table of the build (section 3.8),
