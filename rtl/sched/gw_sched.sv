@@ -148,6 +148,7 @@ module gw_sched
   logic         [POOL_IDX_W-1:0]                              adm_idx_q;
   logic                                                       commit_valid;
   logic                                                       commit_late;
+  logic                                                       commit_fixed;
   logic         [           1:0][   CYCLE_W-1:0]              commit_start;
   logic         [           1:0][   CYCLE_W-1:0]              commit_finish;
   logic         [ NUM_UNITS-1:0]                              unit_free_valid;
@@ -446,6 +447,7 @@ module gw_sched
       .precedes_i       (precedes),
       .half_state_i     (half_state),
       .slot_state_i     (slot_state),
+      .slot_cycles_i    (slot_cycles),
       .slot_worst_i     (slot_worst),
       .res_ctx_free_i   (res_ctx_free_i),
       .res_enc_free_i   (res_enc_free_i),
@@ -461,6 +463,7 @@ module gw_sched
       .adm_idx_o        (adm_idx_q),
       .commit_valid_o   (commit_valid),
       .commit_late_o    (commit_late),
+      .commit_fixed_o   (commit_fixed),
       .commit_admit_o   (commit_admit),
       .commit_reject_o  (commit_reject),
       .commit_enc_o     (commit_enc),
@@ -490,6 +493,7 @@ module gw_sched
       .is_enc_i       (is_enc),
       .commit_valid_i (commit_valid),
       .commit_late_i  (commit_late),
+      .commit_fixed_i (commit_fixed),
       .commit_admit_i (commit_admit),
       .commit_reject_i(commit_reject),
       .commit_enc_i   (commit_enc),
@@ -518,9 +522,11 @@ module gw_sched
   // ==========================================================================
 
   always_comb begin
-    binding_t  binding;
-    core_job_t job;
-    logic      lane;
+    binding_t               binding;
+    core_job_t              job;
+    logic                   lane;
+    logic      [LIST_W-1:0] first_list;
+    first_list       = commit_fixed ? '0 : LIST_W'(job_q[adm_idx_q].first_list);
     binding          = '0;
     job              = '0;
     lane             = 1'b0;
@@ -534,7 +540,7 @@ module gw_sched
           job.slot                             = binding.slot;
           job.half                             = binding.half;
           job.list_size                        = list_size_of(job_q[adm_idx_q].list_size);
-          job.first_list                       = LIST_W'(job_q[adm_idx_q].first_list);
+          job.first_list                       = first_list;
           job.rnti_count                       = job_q[adm_idx_q].rnti_count;
           job.rnti                             = job_q[adm_idx_q].rnti;
           lane                                 = (s == 1) && queue_push[binding.core][0];

@@ -30,6 +30,7 @@ module gw_sched_admit
     // resources
     input half_state_e [           NUM_HALF-1:0]               half_state_i,
     input slot_state_e [           NUM_SLOT-1:0]               slot_state_i,
+    input logic        [           NUM_SLOT-1:0][CYCLES_W-1:0] slot_cycles_i,
     input logic        [           NUM_SLOT-1:0][CYCLES_W-1:0] slot_worst_i,
     input logic        [NUM_CORES*JOB_SLOTS-1:0]               res_ctx_free_i,
     input logic                                                res_enc_free_i,
@@ -49,6 +50,7 @@ module gw_sched_admit
     output logic [POOL_IDX_W-1:0]              adm_idx_o,
     output logic                               commit_valid_o,
     output logic                               commit_late_o,
+    output logic                               commit_fixed_o,
     output logic                               commit_admit_o,
     output logic                               commit_reject_o,
     output logic                               commit_enc_o,
@@ -77,6 +79,7 @@ module gw_sched_admit
   logic                                     pick_two;
   logic      [           1:0][  UNIT_W-1:0] pick_unit;
   logic      [           1:0][CYCLES_W-1:0] pick_cycles;
+  logic      [           1:0][CYCLES_W-1:0] pick_single;
   logic                                     commit_valid;
   logic                                     commit_late;
   logic      [ NUM_UNITS-1:0]               unit_done;
@@ -109,16 +112,19 @@ module gw_sched_admit
   assign adm_pick_idx = onehot_index(grant_adm);
 
   always_comb begin
-    pick_two = is_seg_i[adm_pick_idx];
+    logic [SLOT_W-1:0] pick_slot;
+    pick_slot = '0;
+    pick_two  = is_seg_i[adm_pick_idx];
     for (int s = 0; s < NUM_SEGS; s++) begin
       if (is_enc_i[adm_pick_idx]) begin
         pick_unit[s]   = UNIT_W'(NUM_CORES);
         pick_cycles[s] = derived_i[adm_pick_idx].cost;
+        pick_single[s] = derived_i[adm_pick_idx].cost;
       end else begin
-        pick_unit[s] = UNIT_W'(bind_i[adm_pick_idx][s].core);
-        pick_cycles[s] = slot_worst_i[SLOT_W'({
-          bind_i[adm_pick_idx][s].core, bind_i[adm_pick_idx][s].slot
-        })];
+        pick_unit[s]   = UNIT_W'(bind_i[adm_pick_idx][s].core);
+        pick_slot      = SLOT_W'({bind_i[adm_pick_idx][s].core, bind_i[adm_pick_idx][s].slot});
+        pick_cycles[s] = slot_worst_i[pick_slot];
+        pick_single[s] = slot_cycles_i[pick_slot];
       end
     end
   end
@@ -139,10 +145,12 @@ module gw_sched_admit
       .pick_two_i     (pick_two),
       .pick_unit_i    (pick_unit),
       .pick_cycles_i  (pick_cycles),
+      .pick_single_i  (pick_single),
       .pick_deadline_i(job_i[adm_pick_idx].deadline),
       .busy_o         (adm_busy),
       .commit_valid_o (commit_valid),
       .commit_late_o  (commit_late),
+      .commit_fixed_o (commit_fixed_o),
       .commit_start_o (commit_start_o),
       .commit_finish_o(commit_finish_o),
       .done_i         (unit_done),

@@ -17,12 +17,14 @@ module gw_sched_predict
     input  logic                             pick_two_i,
     input  logic [        1:0][  UNIT_W-1:0] pick_unit_i,
     input  logic [        1:0][CYCLES_W-1:0] pick_cycles_i,
+    input  logic [        1:0][CYCLES_W-1:0] pick_single_i,
     input  logic [CYCLE_W-1:0]               pick_deadline_i,
     output logic                             busy_o,
 
     // decision
     output logic                    commit_valid_o,
     output logic                    commit_late_o,
+    output logic                    commit_fixed_o,
     output logic [1:0][CYCLE_W-1:0] commit_start_o,
     output logic [1:0][CYCLE_W-1:0] commit_finish_o,
 
@@ -36,6 +38,8 @@ module gw_sched_predict
 
   localparam int unsigned OUT_W = 2;
   localparam int unsigned SUM_W = CYCLES_W + 2;
+  localparam int unsigned WORST = 0;
+  localparam int unsigned SINGLE = 1;
 
   // unit timing
   logic [  CYCLE_W-1:0]               now8_q;
@@ -48,6 +52,7 @@ module gw_sched_predict
   logic                               two_q;
   logic [          1:0][  UNIT_W-1:0] unit_q;
   logic [          1:0][CYCLES_W-1:0] cycles_q;
+  logic [          1:0][CYCLES_W-1:0] single_q;
   logic [  CYCLE_W-1:0]               deadline_q;
 
   // second stage: earliest starts
@@ -56,7 +61,8 @@ module gw_sched_predict
   logic                               same_q;
   logic [          1:0][  UNIT_W-1:0] base_unit_q;
   logic [          1:0][ CYCLE_W-1:0] base_q;
-  logic [          1:0][ CYCLE_W-1:0] limit_q;
+  logic                               late_q;
+  logic                               fixed_q;
   logic [    SUM_W-1:0]               first_p4_q;
   logic [    SUM_W-1:0]               second_end_q;
   logic [    SUM_W-1:0]               second_p4_q;
@@ -65,9 +71,17 @@ module gw_sched_predict
   logic [ CYCLES_W-1:0]               first_cycles_q;
 
   logic [          1:0][ CYCLE_W-1:0] base_d;
+  logic [          1:0]               use_free;
   logic                               same_d;
-  logic [    SUM_W-1:0]               chain_end_d;
-  logic [          1:0]               late;
+  logic [          1:0][CYCLES_W-1:0] first_span_d;
+  logic [          1:0][CYCLES_W-1:0] second_span_d;
+  logic [          1:0]               late_d;
+  logic [          1:0][   SUM_W-1:0] first_p4_d;
+  logic [          1:0][   SUM_W-1:0] second_p4_d;
+  logic [          1:0][   SUM_W-1:0] chain_end_d;
+  logic [          1:0][   SUM_W-1:0] chain_p4_d;
+  logic                               fixed_d;
+  logic                               choice;
   logic [          1:0][ CYCLE_W-1:0] free_next;
   logic [NUM_UNITS-1:0][   OUT_W-1:0] added;
   logic [NUM_UNITS-1:0]               free_update;
@@ -103,6 +117,7 @@ module gw_sched_predict
       two_q      <= pick_two_i;
       unit_q     <= pick_unit_i;
       cycles_q   <= pick_cycles_i;
+      single_q   <= pick_single_i;
       deadline_q <= pick_deadline_i;
     end
   end
@@ -121,18 +136,57 @@ module gw_sched_predict
     end
   end
 
-  assign same_d      = two_q && (unit_q[0] == unit_q[1]);
-  assign chain_end_d = SUM_W'(cycles_q[0]) + SUM_W'(COST_TURNAROUND) + SUM_W'(cycles_q[1]);
+  assign same_d = two_q && (unit_q[0] == unit_q[1]);
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      if (free_valid[unit_q[k]] && cycle_after(free_time_q[unit_q[k]], now8_q)) begin
-        base_d[k] = free_time_q[unit_q[k]];
-      end else begin
-        base_d[k] = now8_q;
-      end
+      use_free[k] = free_valid[unit_q[k]] && cycle_after(free_time_q[unit_q[k]], now8_q);
+      base_d[k]   = use_free[k] ? free_time_q[unit_q[k]] : now8_q;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Deadline check
+  // --------------------------------------------------------------------------
+
+  // Finish less deadline less one, formed from both possible starts at once
+  // so the sum does not wait for the start choice. Its sign differs from
+  // cycle_after only at a distance of exactly 2^31, which deadlines never
+  // reach.
+  function automatic logic past(input logic [CYCLE_W-1:0] start, input logic [CYCLE_W-1:0] deadline,
+                                input logic chained, input logic [CYCLES_W-1:0] first,
+                                input logic [CYCLES_W-1:0] cycles);
+    logic [CYCLE_W-1:0] over;
+    over = start + (chained ? CYCLE_W'(first) + CYCLE_W'(COST_TURNAROUND) : '0) + CYCLE_W'(cycles) +
+           ~deadline;
+    return !over[CYCLE_W-1];
+  endfunction
+
+  // A decode whose worst case misses the deadline while one attempt at L
+  // meets it runs at the fixed list size. Both segments of a pair take the
+  // same choice.
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      logic [1:0][CYCLES_W-1:0] span;
+      logic [1:0]               late;
+      span = (v == WORST) ? cycles_q : single_q;
+      for (int k = 0; k < 2; k++) begin
+        late[k] = use_free[k] ?
+            past(free_time_q[unit_q[k]], deadline_q, (k == 1) && same_d, span[0], span[k]) :
+            past(now8_q, deadline_q, (k == 1) && same_d, span[0], span[k]);
+      end
+      late_d[v]        = late[0] || (two_q && late[1]);
+      first_span_d[v]  = span[0];
+      second_span_d[v] = span[1];
+      first_p4_d[v]    = SUM_W'(span[0]) + SUM_W'(COST_TURNAROUND);
+      second_p4_d[v]   = SUM_W'(span[1]) + SUM_W'(COST_TURNAROUND);
+      chain_end_d[v]   = SUM_W'(span[0]) + SUM_W'(COST_TURNAROUND) + SUM_W'(span[1]);
+      chain_p4_d[v]    = SUM_W'(span[0]) + SUM_W'(2 * COST_TURNAROUND) + SUM_W'(span[1]);
+    end
+  end
+
+  assign fixed_d = late_d[WORST] && !late_d[SINGLE];
+  assign choice  = fixed_d ? 1'(SINGLE) : 1'(WORST);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,24 +202,23 @@ module gw_sched_predict
       same_q         <= same_d;
       base_unit_q    <= unit_q;
       base_q         <= base_d;
-      first_cycles_q <= cycles_q[0];
-      first_p4_q     <= SUM_W'(cycles_q[0]) + SUM_W'(COST_TURNAROUND);
-      second_end_q   <= SUM_W'(cycles_q[1]);
-      second_p4_q    <= SUM_W'(cycles_q[1]) + SUM_W'(COST_TURNAROUND);
-      chain_end_q    <= chain_end_d;
-      chain_p4_q     <= chain_end_d + SUM_W'(COST_TURNAROUND);
-      limit_q[0]     <= deadline_q - CYCLE_W'(cycles_q[0]);
-      limit_q[1]     <= deadline_q - (same_d ? CYCLE_W'(chain_end_d) : CYCLE_W'(cycles_q[1]));
+      late_q         <= late_d[SINGLE];
+      fixed_q        <= fixed_d;
+      first_cycles_q <= first_span_d[choice];
+      first_p4_q     <= first_p4_d[choice];
+      second_end_q   <= SUM_W'(second_span_d[choice]);
+      second_p4_q    <= second_p4_d[choice];
+      chain_end_q    <= chain_end_d[choice];
+      chain_p4_q     <= chain_p4_d[choice];
     end
   end
 
   // --------------------------------------------------------------------------
-  // Finish and deadline check
+  // Start and finish
   // --------------------------------------------------------------------------
 
   // Every add below starts from a registered base, so the stage holds one
-  // 32-bit adder level. Lateness compares the start with the deadline less
-  // the cycles, which has the same difference as finish against deadline.
+  // 32-bit adder level.
   always_comb begin
     commit_start_o[0]  = base_q[0];
     commit_finish_o[0] = base_q[0] + CYCLE_W'(first_cycles_q);
@@ -174,18 +227,16 @@ module gw_sched_predict
       commit_start_o[1]  = base_q[0] + CYCLE_W'(first_p4_q);
       commit_finish_o[1] = base_q[0] + CYCLE_W'(chain_end_q);
       free_next[1]       = base_q[0] + CYCLE_W'(chain_p4_q);
-      late[1]            = cycle_after(base_q[0], limit_q[1]);
     end else begin
       commit_start_o[1]  = base_q[1];
       commit_finish_o[1] = base_q[1] + CYCLE_W'(second_end_q);
       free_next[1]       = base_q[1] + CYCLE_W'(second_p4_q);
-      late[1]            = cycle_after(base_q[1], limit_q[1]);
     end
-    late[0] = cycle_after(base_q[0], limit_q[0]);
   end
 
   assign commit_valid_o = base_valid_q;
-  assign commit_late_o  = late[0] || (base_two_q && late[1]);
+  assign commit_late_o  = late_q;
+  assign commit_fixed_o = fixed_q;
   assign busy_o         = pick_q || base_valid_q;
 
   // --------------------------------------------------------------------------

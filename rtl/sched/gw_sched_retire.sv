@@ -27,6 +27,7 @@ module gw_sched_retire
     // admission decision
     input logic                               commit_valid_i,
     input logic                               commit_late_i,
+    input logic                               commit_fixed_i,
     input logic                               commit_admit_i,
     input logic                               commit_reject_i,
     input logic                               commit_enc_i,
@@ -155,9 +156,14 @@ module gw_sched_retire
     return record;
   endfunction
 
+  // A job that falls back to the fixed list size reports one attempt.
   always_comb begin
-    binding_t binding;
+    binding_t                 binding;
+    logic     [   LIST_W-1:0] first_list;
+    logic     [ATTEMPT_W-1:0] attempts;
     binding       = '0;
+    first_list    = commit_fixed_i ? '0 : LIST_W'(job_i[adm_idx_i].first_list);
+    attempts      = commit_fixed_i ? ATTEMPT_W'(1) : derived_i[adm_idx_i].attempts;
     res_push      = '0;
     res_push_data = '0;
     if (commit_valid_i) begin
@@ -183,8 +189,8 @@ module gw_sched_retire
           res_push_data[s].slot             = binding.slot;
           res_push_data[s].seg2             = (s == 1);
           res_push_data[s].cycles           = slot_cycles_i[SLOT_W'({binding.core, binding.slot})];
-          res_push_data[s].first_list       = LIST_W'(job_i[adm_idx_i].first_list);
-          res_push_data[s].attempts         = derived_i[adm_idx_i].attempts;
+          res_push_data[s].first_list       = first_list;
+          res_push_data[s].attempts         = attempts;
           res_push_data[s].predicted_finish = commit_finish_i[s];
         end
       end

@@ -226,6 +226,7 @@ module tb_sched;
     int          first;
     int          attempts;
     int          core;
+    bit          fixed;
   } book_t;
 
   book_t        book           [int];
@@ -252,6 +253,7 @@ module tb_sched;
     bit          slot;
     int          seg;
     int          cycles;
+    bit          fixed;
   } start_t;
 
   start_t expected_start[NUM_CORES+1][$];
@@ -312,6 +314,7 @@ module tb_sched;
         order: 0,
         list: ref_list(int'(entry.desc[7:4])),
         core: -1,
+        fixed: 0,
         first: int'(entry.desc[31:28]),
         attempts: is_encode(shape.jt) ? 1 : ref_attempts(int'(entry.desc[31:28]), ref_list(
             int'(entry.desc[7:4])))
@@ -481,7 +484,7 @@ module tb_sched;
                    core_job[c].list_size,
                    book[head.id].list
                    ));
-            if (int'(core_job[c].first_list) != book[head.id].first)
+            if (int'(core_job[c].first_list) != (head.fixed ? 0 : book[head.id].first))
               fail($sformatf(
                    "core %0d job %0d started with first list size %0d, expected %0d",
                    c,
@@ -496,7 +499,8 @@ module tb_sched;
               seg  = head.seg;
               last = end_attempt[head.id][seg];
               if (last == 0) last = $urandom_range(1, book[head.id].attempts);
-              if (head.finish != cyc + 32'(ref_attempt_end(head.cycles, book[head.id].attempts)))
+              if (head.fixed) last = 1;
+              if (head.finish != cyc + 32'(ref_attempt_end(head.cycles, head.fixed ? 1 : book[head.id].attempts)))
                 fail($sformatf("core %0d job %0d predicted finish %08h for %0d attempts", c,
                                head.id, head.finish, book[head.id].attempts));
               core_id_of[c]   = head.id;
@@ -582,12 +586,25 @@ module tb_sched;
   // record is offered one cycle later, when no other record is queued.
   localparam int EXPIRY_TO_RECORD = 2;
 
+  // worst-case and single-attempt finishes of segment 1, kept for segment 2
+  typedef struct {
+    logic [31:0] worst;
+    logic [31:0] single;
+    int          core;
+    bit          fixed;
+  } first_seg_t;
+
+  first_seg_t first_seg[int];
+
   task automatic check_admit(input int id, input res_job_t record, input logic [31:0] admit_cycle);
     int            unit;
     int            cost;
     int            worst;
+    bit            fixed;
+    bit            want_fixed;
     logic   [31:0] start;
-    logic   [31:0] earliest;
+    logic   [31:0] end_worst;
+    logic   [31:0] end_single;
     start_t        entry;
 
     unit = (record.kind == RES_ADMIT_ENC) ? NUM_CORES : int'(record.core);
@@ -600,21 +617,62 @@ module tb_sched;
     end
     if (int'(record.cycles) != cost)
       fail($sformatf("job %0d cycles %0d, expected %0d", id, record.cycles, cost));
-    start = record.predicted_finish - 32'(worst);
 
-    earliest = admit_cycle + 32'(ADMIT_LATENCY);
+    start = admit_cycle + 32'(ADMIT_LATENCY);
     // The last finish counts until the cycle of its done, which may fall
     // between the admission cycle and the record.
     if (unit_busy[unit] && (!unit_seen[unit] || (unit_done_cycle[unit] - admit_cycle < 32'd8))) begin
-      earliest = later_of(earliest, unit_finish[unit] + 32'(COST_TURNAROUND));
+      start = later_of(start, unit_finish[unit] + 32'(COST_TURNAROUND));
     end
-    if (start != earliest) begin
+    end_worst  = start + 32'(worst);
+    end_single = start + 32'(cost);
+    fixed      = (worst != cost) && (record.predicted_finish == end_single);
+    if (!fixed && (record.predicted_finish != end_worst)) begin
       fail($sformatf(
-           "job %0d start %08h, rule gives %08h (admitted %08h)", id, start, earliest, admit_cycle
+           "job %0d predicted %08h, rule gives start %08h and finish %08h or %08h (admitted %08h)",
+           id,
+           record.predicted_finish,
+           start,
+           end_worst,
+           end_single,
+           admit_cycle
            ));
+    end
+
+    // A job runs at the fixed list size when its worst case misses the
+    // deadline and one attempt meets it, judged on the later segment.
+    if (!record.segmented) begin
+      want_fixed = later(end_worst, book[id].deadline) && !later(end_single, book[id].deadline);
+      if (fixed != want_fixed) fail($sformatf("job %0d fixed-list choice %0d", id, fixed));
+    end else if (!record.seg2) begin
+      first_seg[id] = '{end_worst, end_single, int'(record.core), fixed};
+    end else begin
+      logic [31:0] second_worst;
+      logic [31:0] second_single;
+      second_worst  = end_worst;
+      second_single = end_single;
+      if (first_seg[id].core == int'(record.core)) begin
+        second_worst  = first_seg[id].worst + 32'(COST_TURNAROUND + worst);
+        second_single = first_seg[id].single + 32'(COST_TURNAROUND + cost);
+      end
+      want_fixed = (later(first_seg[id].worst, book[id].deadline) ||
+                    later(second_worst, book[id].deadline)) &&
+                   !later(first_seg[id].single, book[id].deadline) &&
+                   !later(second_single, book[id].deadline);
+      if ((fixed != first_seg[id].fixed) || (fixed != want_fixed))
+        fail($sformatf("job %0d fixed-list choice %0d and %0d", id, first_seg[id].fixed, fixed));
     end
     if (later(record.predicted_finish, book[id].deadline))
       fail($sformatf("job %0d admitted past its deadline", id));
+    if ((int'(record.first_list) != (fixed ? 0 : (record.kind == RES_ADMIT_ENC) ? 0 : book[id].first)) ||
+        (int'(record.attempts) != (fixed ? 1 : book[id].attempts)))
+      fail($sformatf(
+           "job %0d record first list size %0d and %0d attempts",
+           id,
+           record.first_list,
+           record.attempts
+           ));
+    book[id].fixed = fixed;
 
     unit_busy[unit]     = 1;
     unit_seen[unit]     = 0;
@@ -627,6 +685,7 @@ module tb_sched;
     entry.slot          = record.slot;
     entry.seg           = int'(record.seg2);
     entry.cycles        = cost;
+    entry.fixed         = fixed;
     expected_start[unit].push_back(entry);
   endtask
 
@@ -977,24 +1036,30 @@ module tb_sched;
     foreach (firsts[f]) begin
       first_field = 4'(firsts[f]);
       worst = ref_attempt_end(cost, ref_attempts(firsts[f], ref_list(int'(list_field))));
-      for (int pass = 0; pass < 3; pass++) begin
+      for (int pass = 0; pass < 4; pass++) begin
         int          id;
+        int          wanted;
         logic [31:0] deadline;
         id = new_id();
         ctrl.enable = 1'b0;
         enable_at = cyc + 400;
-        // both segments land on core 0, so the second starts after the first
+        // Both segments land on core 0, so the second starts after the first.
+        // One cycle short of the worst case falls back to the fixed list size.
         deadline = enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(2 * worst + COST_TURNAROUND);
         if (pass == 0) deadline = deadline + 32'd5000;
         if (pass == 2) deadline = deadline - 32'd1;
+        if (pass == 3) deadline = enable_at + 32'(ADMIT_LATENCY + 2 * cost + COST_TURNAROUND);
+        wanted = ((pass == 3) || ((pass == 2) && (firsts[f] == 0))) ? ST_DEADLINE : ADMIT;
         // segment 1 passes at its first attempt, segment 2 runs them all
         end_attempt[id] = '{1, 0};
         if (firsts[f] != 0) end_attempt[id][1] = ref_attempts(firsts[f], ref_list(int'(list_field)));
-        submit(id, UCI2, 1, deadline, addr_of(id), 0, 0, 0, pass == 2 ? ST_DEADLINE : ADMIT);
+        submit(id, UCI2, 1, deadline, addr_of(id), 0, 0, 0, wanted);
         while (cyc != enable_at) @(negedge clk);
         ctrl.enable = 1'b1;
         wait_resolved(id, 5000);
-        if (book[id].records != (pass == 2 ? 1 : 2))
+        if ((wanted == ADMIT) && (book[id].fixed != ((pass == 2) && (firsts[f] != 0))))
+          fail($sformatf("segmented job %0d fixed-list choice %0d", id, book[id].fixed));
+        if (book[id].records != (wanted == ADMIT ? 2 : 1))
           fail($sformatf("segmented job %0d gave %0d records", id, book[id].records));
         if (!rec_count.exists(addr_of(id) + 32'(UCI2.e_seg)))
           fail("second segment not recovered from in_addr + E_r");
@@ -1104,7 +1169,8 @@ module tb_sched;
   // ==========================================================================
 
   // Each attempt count is admitted on a deadline equal to its worst-case
-  // finish and refused one cycle earlier, where a single attempt still fits.
+  // finish. One cycle earlier the job falls back to the fixed list size, down
+  // to a deadline equal to the finish of one attempt.
   task automatic scenario_attempts();
     int field;
     int firsts[$];
@@ -1121,29 +1187,44 @@ module tb_sched;
       attempts = ref_attempts(firsts[f], ref_list(field));
       worst = ref_attempt_end(cost, attempts);
       first_field = 4'(firsts[f]);
-      for (int pass = 0; pass < 3; pass++) begin
+      for (int pass = 0; pass < 5; pass++) begin
         int          id;
+        int          wanted;
         logic [31:0] enable_at;
+        logic [31:0] start;
         logic [31:0] deadline;
         id = new_id();
         ctrl.enable = 1'b0;
         enable_at = cyc + 400;
-        deadline = enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(worst);
-        if (pass == 1) deadline = deadline - 32'd1;
-        if (pass == 2) deadline = deadline + 32'd3000;
+        start = enable_at + 1 + 32'(ADMIT_LATENCY);
+        case (pass)
+          0: deadline = start + 32'(worst);
+          1: deadline = start + 32'(worst) - 32'd1;
+          2: deadline = start + 32'(worst) + 32'd3000;
+          3: deadline = start + 32'(cost);
+          default: deadline = start + 32'(cost) - 32'd1;
+        endcase
+        wanted = later(start + 32'(cost), deadline) ? ST_DEADLINE : ADMIT;
         end_attempt[id] = '{(pass == 0) ? attempts : 1, 0};
-        submit(id, DEC, 0, deadline, addr_of(id), 0, 0, 0, (pass == 1) ? ST_DEADLINE : ADMIT);
+        submit(id, DEC, 0, deadline, addr_of(id), 0, 0, 0, wanted);
         while (cyc != enable_at) @(negedge clk);
         ctrl.enable = 1'b1;
         wait_resolved(id, 3000);
-        if ((pass == 0) && (book[id].finish != enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(worst)))
-          fail($sformatf(
-               "job %0d with %0d attempts predicted %08h, rule gives %08h",
-               id,
-               attempts,
-               book[id].finish,
-               enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(worst)
-               ));
+        if (wanted == ADMIT) begin
+          bit fixed;
+          fixed = later(start + 32'(worst), deadline);
+          if (book[id].fixed != fixed)
+            fail($sformatf("job %0d with %0d attempts fixed-list choice %0d", id, attempts,
+                           book[id].fixed));
+          if (book[id].finish != start + 32'(fixed ? cost : worst))
+            fail($sformatf(
+                 "job %0d with %0d attempts predicted %08h, rule gives %08h",
+                 id,
+                 attempts,
+                 book[id].finish,
+                 start + 32'(fixed ? cost : worst)
+                 ));
+        end
         wait_quiet(5000);
       end
     end
