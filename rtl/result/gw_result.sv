@@ -104,13 +104,12 @@ module gw_result
 
   // A job that ends at attempt k of a finishes (a - k) (D + 4) cycles ahead
   // of its prediction. k follows from the list size the core reports.
-  function automatic logic finish_matches(input res_job_t job, input logic [CYCLE_W-1:0] ahead,
-                                          input logic [STEP_W-1:0] step,
-                                          input logic [STEP_W-1:0] step3,
-                                          input logic [LIST_W-1:0] list_used);
+  function automatic logic finish_matches(
+      input res_job_t job, input logic [CYCLE_W-1:0] ahead, input logic [STEP_W-1:0] step,
+      input logic [STEP_W-1:0] step3, input logic [LIST_W-1:0] list_used);
     logic [ATTEMPT_W-1:0] last;
     logic [ATTEMPT_W-1:0] left;
-    logic [  STEP_W-1:0] span;
+    logic [   STEP_W-1:0] span;
     logic                 known;
     last  = attempt_count(job.first_list, list_used);
     left  = job.attempts - last;
@@ -333,15 +332,16 @@ module gw_result
       end
       if (core_done_i[CORE] && (done_slot[CORE] == SLOT)) begin
         actual_q[ctx] <= cycle_count_i;
-        ahead_q[ctx]  <= job_q[ctx].predicted_finish - cycle_count_i;
-        step_q[ctx]   <= STEP_W'(job_q[ctx].cycles) + STEP_W'(COST_TURNAROUND);
+        ahead_q[ctx] <= job_q[ctx].predicted_finish - cycle_count_i;
+        step_q[ctx] <= STEP_W'(job_q[ctx].cycles) + STEP_W'(COST_TURNAROUND);
         step3_q[ctx]  <= STEP_W'(job_q[ctx].cycles) + (STEP_W'(job_q[ctx].cycles) << 1) +
                          STEP_W'(3 * COST_TURNAROUND);
       end
       if (core_res_valid_i[CORE] && (head_slot[CORE] == SLOT)) begin
         res_q[ctx] <= core_res_i[CORE];
-        missed_q[ctx] <= !finish_matches(job_q[ctx], ahead_q[ctx], step_q[ctx], step3_q[ctx],
-                                         core_res_i[CORE].list_used);
+        missed_q[ctx] <= !finish_matches(
+            job_q[ctx], ahead_q[ctx], step_q[ctx], step3_q[ctx], core_res_i[CORE].list_used
+        );
       end
     end
 
@@ -498,17 +498,17 @@ module gw_result
         build.record.gap2       = res2.gap;
         build.record.cycles2    = job2.cycles;
       end
-      build.has_payload = 1'b1;
-      build.segmented = segmented;
-      build.filler = segmented && job1.filler;
-      build.a_seg = segmented ? A_W'((job1.a_len + A_W'(1)) >> 1) : job1.a_len;
-      build.a_len = job1.a_len;
-      build.src1_core = job1.core;
-      build.src1_slot = job1.slot;
-      build.src2_core = job2.core;
-      build.src2_slot = job2.slot;
-      build_miss        = missed_q[ctx1] || (segmented && missed_q[ctx2]);
-      build.cpl.desc_index = job1.desc_index;
+      build.has_payload     = 1'b1;
+      build.segmented       = segmented;
+      build.filler          = segmented && job1.filler;
+      build.a_seg           = segmented ? A_W'((job1.a_len + A_W'(1)) >> 1) : job1.a_len;
+      build.a_len           = job1.a_len;
+      build.src1_core       = job1.core;
+      build.src1_slot       = job1.slot;
+      build.src2_core       = job2.core;
+      build.src2_slot       = job2.slot;
+      build_miss            = missed_q[ctx1] || (segmented && missed_q[ctx2]);
+      build.cpl.desc_index  = job1.desc_index;
       build.cpl.result_addr = job1.result_addr;
     end else if (32'(pick) == SRC_ENC) begin
       build.record.status           = enc_status_q;
@@ -538,11 +538,11 @@ module gw_result
     // 16-byte boundary below it
     build.cpl.result_addr[3:0] = 4'd0;
 
-    build.cpl.job_id        = build.record.job_id;
-    build.cpl.status        = build.record.status;
-    build.cpl.job_type      = build.record.job_type;
-    build.cpl.ring          = build.record.ring;
-    build.cpl.actual_finish = build.record.actual_finish;
+    build.cpl.job_id           = build.record.job_id;
+    build.cpl.status           = build.record.status;
+    build.cpl.job_type         = build.record.job_type;
+    build.cpl.ring             = build.record.ring;
+    build.cpl.actual_finish    = build.record.actual_finish;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
