@@ -528,3 +528,85 @@ Below s = 3 the 6-bit channel LLRs are too coarse, and at s = 8 those of
 the rate-1/2 code often saturate at 31. The rule uses s = 4, which gave the
 fewest errors at both lengths. An earlier `make bler` run at s = 3 gave
 gaps of 0.004 dB (N = 512) and 0.007 dB (N = 1024) to `float`.
+
+### 9.5 Adaptive list size
+
+`make bler BLER_FIRST=1` adds the decoder `adaptive`, the fixed-point
+model with first list size 1 (`--first-list 1`), and drops `exact`. It
+decodes the same frames as `fixed` and `float`. Because its attempt at L
+gives exactly the result of `fixed`, it takes that result and decodes only
+the smaller attempts of the frames that have not yet passed. Beside the
+frame errors, every point reports the mean number of attempts per frame
+and the number of frames that passed an attempt below L with a wrong
+payload. The run writes `first1/` below the folder of its list size.
+
+The figures below were measured with the following commands (2 processes,
+s = 4). The runs decoded 78,400 frames in 139 s of CPU at L = 8 and
+120,000 frames in 434 s at L = 16.
+
+```
+make bler BLER_FIRST=1 BLER_PROCESSES=2 BLER_MINUTES=20
+make bler BLER_FIRST=1 BLER_L=16 BLER_PROCESSES=2 BLER_MINUTES=20
+```
+
+The frame errors, the mean attempt count and the early wrong passes are
+given in the following table.
+
+| L  | N    | Eb/N0 (dB) | Frames | `fixed` | `float` | `adaptive` | Attempts per frame | Early wrong passes |
+|----|------|------------|--------|---------|---------|------------|--------------------|--------------------|
+| 8  | 512  | 1.60       | 2,400  | 103     | 102     | 103        | 1.655              | 0                  |
+| 8  | 512  | 1.80       | 4,600  | 101     | 102     | 101        | 1.465              | 0                  |
+| 8  | 512  | 2.00       | 9,600  | 100     | 106     | 100        | 1.322              | 0                  |
+| 8  | 512  | 2.20       | 19,800 | 108     | 102     | 106        | 1.217              | 0                  |
+| 8  | 1024 | 1.40       | 1,800  | 110     | 111     | 109        | 1.872              | 0                  |
+| 8  | 1024 | 1.55       | 4,000  | 106     | 104     | 106        | 1.613              | 1                  |
+| 8  | 1024 | 1.70       | 8,400  | 103     | 103     | 104        | 1.423              | 1                  |
+| 8  | 1024 | 1.85       | 27,800 | 105     | 108     | 108        | 1.264              | 5                  |
+| 16 | 512  | 1.50       | 3,600  | 111     | 107     | 111        | 1.779              | 0                  |
+| 16 | 512  | 1.70       | 7,000  | 105     | 102     | 103        | 1.585              | 0                  |
+| 16 | 512  | 1.90       | 14,200 | 105     | 101     | 105        | 1.408              | 0                  |
+| 16 | 512  | 2.10       | 34,600 | 108     | 101     | 108        | 1.278              | 0                  |
+| 16 | 1024 | 1.35       | 2,400  | 109     | 111     | 108        | 2.082              | 2                  |
+| 16 | 1024 | 1.50       | 6,600  | 107     | 101     | 111        | 1.728              | 9                  |
+| 16 | 1024 | 1.65       | 13,400 | 101     | 101     | 103        | 1.499              | 3                  |
+| 16 | 1024 | 1.80       | 38,200 | 103     | 102     | 106        | 1.320              | 8                  |
+
+The Eb/N0 at 1 % BLER and the gaps are given in the following table. Every
+crossing lies between two points with at least 100 errors.
+
+| L  | N    | `fixed` (dB) | `float` (dB) | `adaptive` (dB) | `adaptive` to `float` (target 0.25 dB) | `adaptive` to `fixed` |
+|----|------|--------------|--------------|-----------------|----------------------------------------|-----------------------|
+| 8  | 512  | 2.013        | 2.026        | 2.012           | -0.014 dB                              | -0.000 dB             |
+| 8  | 1024 | 1.726        | 1.727        | 1.728           | 0.001 dB                               | 0.002 dB              |
+| 16 | 512  | 1.815        | 1.805        | 1.812           | 0.007 dB                               | -0.002 dB             |
+| 16 | 1024 | 1.595        | 1.590        | 1.600           | 0.009 dB                               | 0.005 dB              |
+
+The adaptive decoder therefore meets the 0.25 dB bound at both lengths and
+both list sizes. Its only loss against `fixed` comes from frames that pass
+the 11-bit CRC of the UCI code at a small list size with a wrong payload,
+which stay well below 10 % of the errors. The 24-bit CRC of the DCI code
+gave none.
+
+### 9.6 False passes on noise-only input
+
+With `BLER_FIRST` set, `make bler` also decodes `BLER_NOISE` frames
+(default 40,000) of Gaussian noise without a codeword for each of three
+codes, at the noise level of Eb/N0 = 2 dB, and counts the frames that
+`fixed` and `adaptive` report as OK. The bound of the interface
+specification (section 3.7) is computed with M slots checked, M = L for
+`fixed` and the sum of the attempt list sizes for `adaptive`. The L = 8
+run above gave the rates of the following table.
+
+| Code                      | CRC bits | `fixed` passes | `adaptive` passes | `fixed` bound (M = 8) | `adaptive` bound (M = 15) |
+|---------------------------|----------|----------------|-------------------|-----------------------|---------------------------|
+| UCI, A = 12, E = 256      | 6        | 4,833 (12.1 %) | 5,167 (12.9 %)    | 11.8 %                | 21.0 %                    |
+| UCI, A = 501, E = 1,024   | 11       | 142 (0.355 %)  | 252 (0.630 %)     | 0.390 %               | 0.730 %                   |
+| DCI, A = 100, E = 512     | 24       | 0              | 0                 | 4.8e-7                | 8.9e-7                    |
+
+The bounds are 1 - (1 - 2^-c)^M for c CRC bits, and M 2^-c differs from
+them by less than 12 % of their value. The CRC-11 code comes close to its
+adaptive bound, while the CRC-6 code stays near its fixed-list rate. Its
+lists at L = 8 hold most of the paths of the smaller attempts, so the
+syndromes checked by successive attempts are far from independent. The
+adaptive decoder passes every frame that `fixed` passes, because it runs
+the attempt at L whenever the smaller attempts fail.
