@@ -592,20 +592,22 @@ gave none.
 With `BLER_FIRST` set, `make bler` also decodes `BLER_NOISE` frames
 (default 40,000) of Gaussian noise without a codeword for each of three
 codes, at the noise level of Eb/N0 = 2 dB, and counts the frames that
-`fixed` and `adaptive` report as OK. The bound of the interface
-specification (section 3.7) is computed with M slots checked, M = L for
-`fixed` and the sum of the attempt list sizes for `adaptive`. The L = 8
-run above gave the rates of the following table.
+`fixed` and `adaptive` report as OK. With M slots checked (M = L for
+`fixed` and the sum of the attempt list sizes for `adaptive`) and c CRC
+bits, the union bound M 2^-c and the estimate 1 - (1 - 2^-c)^M of the
+interface specification (section 3.7) are reported beside each rate. The
+L = 8 run above gave the rates of the following table, with the union
+bound.
 
 | Code                      | CRC bits | `fixed` passes | `adaptive` passes | `fixed` bound (M = 8) | `adaptive` bound (M = 15) |
 |---------------------------|----------|----------------|-------------------|-----------------------|---------------------------|
-| UCI, A = 12, E = 256      | 6        | 4,833 (12.1 %) | 5,167 (12.9 %)    | 11.8 %                | 21.0 %                    |
-| UCI, A = 501, E = 1,024   | 11       | 142 (0.355 %)  | 252 (0.630 %)     | 0.390 %               | 0.730 %                   |
+| UCI, A = 12, E = 256      | 6        | 4,833 (12.1 %) | 5,167 (12.9 %)    | 12.5 %                | 23.4 %                    |
+| UCI, A = 501, E = 1,024   | 11       | 142 (0.355 %)  | 252 (0.630 %)     | 0.391 %               | 0.732 %                   |
 | DCI, A = 100, E = 512     | 24       | 0              | 0                 | 4.8e-7                | 8.9e-7                    |
 
-The bounds are 1 - (1 - 2^-c)^M for c CRC bits, and M 2^-c differs from
-them by less than 12 % of their value. The CRC-11 code comes close to its
-adaptive bound, while the CRC-6 code stays near its fixed-list rate. Its
+The estimates are 11.8 % and 21.0 % (CRC-6) and 0.390 % and 0.730 %
+(CRC-11). The CRC-11 code comes close to its adaptive bound, while the
+CRC-6 code stays near its fixed-list rate. Its
 lists at L = 8 hold most of the paths of the smaller attempts, so the
 syndromes checked by successive attempts are far from independent. The
 adaptive decoder passes every frame that `fixed` passes, because it runs
