@@ -54,6 +54,7 @@ rtl/scl/gw_scl_node.sv
 rtl/scl/gw_scl_spc.sv
 rtl/scl/gw_scl_psum.sv
 rtl/scl/gw_scl.sv
+rtl/core/gw_core_attempt.sv
 rtl/core/gw_core.sv
 rtl/enc/gw_enc_xform.sv
 rtl/enc/gw_enc_ilv.sv

@@ -20,4 +20,5 @@ rtl/scl/gw_scl_node.sv
 rtl/scl/gw_scl_spc.sv
 rtl/scl/gw_scl_psum.sv
 rtl/scl/gw_scl.sv
+rtl/core/gw_core_attempt.sv
 rtl/core/gw_core.sv

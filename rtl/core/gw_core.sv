@@ -38,6 +38,31 @@ module gw_core
   `include "gw_assert.svh"
 
   // --------------------------------------------------------------------------
+  // List size attempts
+  // --------------------------------------------------------------------------
+
+  logic      attempt_start;
+  core_job_t attempt_job;
+  logic      last_attempt;
+  logic      attempt_pass;
+  logic      attempt_retry;
+  logic      attempt_busy;
+
+  gw_core_attempt u_attempt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .job_i  (job_i),
+      .busy_o (busy_o),
+      .start_o(attempt_start),
+      .job_o  (attempt_job),
+      .last_o (last_attempt),
+      .done_i (done_o),
+      .retry_i(attempt_retry),
+      .pass_i (attempt_pass)
+  );
+
+  // --------------------------------------------------------------------------
   // SCL datapath and tree walker
   // --------------------------------------------------------------------------
 
@@ -65,8 +90,8 @@ module gw_core
       .slot_wr_i      (slot_wr_i),
       .llr_wr_valid_i (llr_wr_valid_i),
       .llr_wr_i       (llr_wr_i),
-      .start_i        (start_i),
-      .job_i          (job_i),
+      .start_i        (attempt_start),
+      .job_i          (attempt_job),
       .evt_valid_o    (evt_valid),
       .evt_o          (evt),
       .pen0_o         (pen0),
@@ -106,8 +131,8 @@ module gw_core
   ) u_path (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (start_i),
-      .job_i          (job_i),
+      .start_i        (attempt_start),
+      .job_i          (attempt_job),
       .evt_valid_i    (evt_valid),
       .evt_i          (evt),
       .pen0_i         (pen0),
@@ -141,11 +166,14 @@ module gw_core
       .rst_ni         (rst_ni),
       .slot_wr_valid_i(slot_wr_valid_i),
       .slot_wr_i      (slot_wr_i),
-      .start_i        (start_i),
-      .job_i          (job_i),
+      .start_i        (attempt_start),
+      .job_i          (attempt_job),
       .walk_done_i    (walk_done),
       .done_o         (done_o),
-      .busy_o         (busy_o),
+      .busy_o         (attempt_busy),
+      .last_attempt_i (last_attempt),
+      .pass_o         (attempt_pass),
+      .retry_o        (attempt_retry),
       .evt_valid_i    (evt_valid),
       .evt_i          (evt),
       .surv_valid_i   (surv_valid),
@@ -177,8 +205,9 @@ module gw_core
   // Assertions
   // --------------------------------------------------------------------------
 
-  `GW_ASSERT_NEVER(walk_done_idle_a, walk_done && !busy_o, clk_i, rst_ni)
-  `GW_ASSERT_NEVER(scl_busy_idle_a, scl_busy && !busy_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(walk_done_idle_a, walk_done && !attempt_busy, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(scl_busy_idle_a, scl_busy && !attempt_busy, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(attempt_busy_idle_a, attempt_busy && !busy_o, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(busy_known_a, busy_o, clk_i, rst_ni)
 
 endmodule

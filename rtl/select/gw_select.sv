@@ -23,6 +23,11 @@ module gw_select
     output logic      done_o,
     output logic      busy_o,
 
+    // attempt outcome
+    input  logic last_attempt_i,
+    output logic pass_o,
+    output logic retry_o,
+
     // walker events and survivor map
     input logic                 evt_valid_i,
     input dec_evt_t             evt_i,
@@ -63,6 +68,10 @@ module gw_select
 
   if ((LMAX != gw_cfg_pkg::LMAX) || (NMAX_DEC != gw_cfg_pkg::NMAX_DEC)) begin : g_param_check
     $error("gw_select: parameters must match gw_cfg_pkg");
+  end
+
+  if (SelDelay < 4) begin : g_delay_check
+    $error("gw_select: the selection pipeline needs at least four cycles");
   end
 
   // --------------------------------------------------------------------------
@@ -109,7 +118,7 @@ module gw_select
       end
       if (start_i) begin
         busy_q <= 1'b1;
-      end else if (done_o) begin
+      end else if (done_o || retry_o) begin
         busy_q <= 1'b0;
       end
     end
@@ -405,13 +414,24 @@ module gw_select
   assign abs_sum = {1'b0, s1_offset_q} + (PM_ABS_W + 1)'(s3_metric_q);
   assign gap     = s3_has_other_q ? (GAP_W'(s3_other_q) - GAP_W'(s3_metric_q)) : GAP_NONE;
 
-  logic [SelDelay-1:0] sel_pipe_q;
+  logic [SelDelay-2:0] sel_pipe_q;
+  logic                done_q;
+  logic                retry_q;
+  logic                sel_end;
+
+  // The last stage splits into done and retry one cycle ahead, so done_o
+  // stays a flop output with the same timing as for a fixed list size.
+  assign sel_end = sel_pipe_q[SelDelay-2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_pipe_q <= '0;
+      done_q     <= 1'b0;
+      retry_q    <= 1'b0;
     end else begin
-      sel_pipe_q <= {sel_pipe_q[SelDelay-2:0], walk_done_i};
+      sel_pipe_q <= (SelDelay - 1)'({sel_pipe_q, walk_done_i});
+      done_q     <= sel_end && (s2_found_q || last_attempt_i);
+      retry_q    <= sel_end && !s2_found_q && !last_attempt_i;
     end
   end
 
@@ -427,20 +447,23 @@ module gw_select
       s3_has_other_q <= has_other;
     end
     if (sel_pipe_q[2]) begin
-      ctx_q.slot     <= job_slot_q;
-      ctx_q.status   <= s2_found_q ? ST_OK : ST_CRC_FAIL;
-      ctx_q.rnti_idx <= s2_rnti_q;
-      ctx_q.metric   <= abs_sum[PM_ABS_W] ? {PM_ABS_W{1'b1}} : abs_sum[PM_ABS_W-1:0];
-      ctx_q.gap      <= gap;
-      ctx_q.a_seg    <= params.params.a_seg;
+      ctx_q.slot      <= job_slot_q;
+      ctx_q.status    <= s2_found_q ? ST_OK : ST_CRC_FAIL;
+      ctx_q.rnti_idx  <= s2_rnti_q;
+      ctx_q.metric    <= abs_sum[PM_ABS_W] ? {PM_ABS_W{1'b1}} : abs_sum[PM_ABS_W-1:0];
+      ctx_q.gap       <= gap;
+      ctx_q.a_seg     <= params.params.a_seg;
       ctx_q.list_used <= list_q;
-      ctx_q.chosen   <= s2_chosen_q;
-      ctx_q.rows     <= rows_i;
-      ctx_q.decided  <= decided_q;
+      ctx_q.chosen    <= s2_chosen_q;
+      ctx_q.rows      <= rows_i;
+      ctx_q.decided   <= decided_q;
     end
   end
 
-  assign done_o = sel_pipe_q[SelDelay-1];
+  // attempt outcome
+  assign done_o  = done_q;
+  assign retry_o = retry_q;
+  assign pass_o  = (done_q || retry_q) && s2_found_q;
 
   // --------------------------------------------------------------------------
   // Traceback and result
