@@ -85,6 +85,11 @@ module tb_core;
     int                  cycles;
     int                  a_seg;
     logic [      1023:0] payload;
+    int                  first_list;
+    int                  list_used;
+    int                  attempt;
+    int                  attempt_count;
+    int                  attempt_cycles;
   endclass
 
   core_case cases  [$];
@@ -110,6 +115,7 @@ module tb_core;
         "job": begin
           item = new();
           void'($sscanf(line, "job %d", item.index));
+          item.attempt = 0;
         end
         "slot": begin
           int slot;
@@ -161,11 +167,34 @@ module tb_core;
             errors++;
           end
         end
+        "adaptive": begin
+          if ($sscanf(
+                  line,
+                  "adaptive %d %d %d %d %d",
+                  item.first_list,
+                  item.list_used,
+                  item.attempt,
+                  item.attempt_count,
+                  item.attempt_cycles
+              ) != 5) begin
+            $display("%%Error: bad line %s", line);
+            errors++;
+          end
+        end
         "payload": begin
           item.payload = '0;
           void'($sscanf(line, "payload %h", item.payload));
         end
-        "end": cases.push_back(item);
+        "end": begin
+          if (item.attempt == 0) begin
+            item.first_list     = 0;
+            item.list_used      = item.list;
+            item.attempt        = 1;
+            item.attempt_count  = 1;
+            item.attempt_cycles = item.cycles;
+          end
+          cases.push_back(item);
+        end
         default: begin
           $display("%%Error: unknown line %s", line);
           errors++;
@@ -185,8 +214,15 @@ module tb_core;
   int       half_user   [2];
   int       running;
   int       last_done;
+  int       last_worst;
+  int       quiet_until;
   core_case started     [$];
   int       due         [$];
+  string    spacing;
+  string    reset_mode;
+  int       spaced;
+  int       on_target;
+  bit       reset_done;
 
   task automatic write_slot(input core_case item);
     foreach (item.writes[i]) begin
@@ -208,7 +244,7 @@ module tb_core;
   endtask
 
   // groups go in a random order, one per cycle at most
-  task automatic write_llrs(input core_case item);
+  task automatic write_llrs(input core_case item, input bit half);
     int order[$];
     foreach (item.groups[i]) order.push_back(i);
     order.shuffle();
@@ -221,7 +257,7 @@ module tb_core;
         @(negedge clk);
       end
       llr_wr_valid = 1'b1;
-      llr_wr.half  = item.half;
+      llr_wr.half  = half;
       llr_wr.addr  = GROUP_ADDR_W'(item.groups[order[i]]);
       llr_wr.data  = item.llrs[order[i]];
     end
@@ -229,37 +265,114 @@ module tb_core;
     llr_wr_valid = 1'b0;
   endtask
 
-  task automatic run_all();
-    foreach (cases[n]) begin
-      core_case item;
-      item = cases[n];
+  function automatic int worst_cycles(input core_case item);
+    return item.attempt_count * item.attempt_cycles + int'(COST_TURNAROUND) * (item.attempt_count - 1);
+  endfunction
 
-      // tables go into a slot whose previous result has been handed over
-      while (slot_pending[item.slot]) @(negedge clk);
-      write_slot(item);
+  // Early spacing starts 4 cycles after the previous done, worst spacing 4
+  // cycles after the previous worst-case finish. Both put consecutive jobs
+  // on different LLR halves, so the next LLRs are written in time.
+  task automatic run_job(input core_case item, input int n, input bit abort);
+    string mode;
+    bit    half;
+    int    target;
 
-      // the half is refilled only once the job reading it is done
-      while (running >= 0 && half_user[item.half] == running) @(negedge clk);
-      write_llrs(item);
+    mode = spacing;
+    if (mode == "mixed") begin
+      case ($urandom_range(0, 2))
+        0:       mode = "early";
+        1:       mode = "worst";
+        default: mode = "random";
+      endcase
+    end
+    half = (mode == "random") ? item.half : 1'(n);
 
+    // tables go into a slot whose previous result has been handed over
+    while (slot_pending[item.slot]) @(negedge clk);
+    write_slot(item);
+
+    // the half is refilled only once the job reading it is done
+    while (running >= 0 && half_user[half] == running) @(negedge clk);
+    write_llrs(item, half);
+
+    // an aborted job runs alone, so no other result is pending at reset
+    if (abort) begin
+      while (running >= 0 || jobs_done < started.size()) @(negedge clk);
+    end
+
+    if (mode == "random") begin
       while (running >= 0 || (cycles - last_done) < int'(COST_TURNAROUND)) @(negedge clk);
       repeat ($urandom_range(0, 3)) @(negedge clk);
+    end else begin
+      while (running >= 0) @(negedge clk);
+      target = ((mode == "early") ? last_done : last_worst) + int'(COST_TURNAROUND);
+      while (cycles < target) @(negedge clk);
+      spaced++;
+      if (cycles == target) on_target++;
+    end
 
-      job            = '0;
-      job.slot       = item.slot;
-      job.half       = item.half;
-      job.list_size  = LIST_W'(item.list);
-      job.rnti_count = 3'(item.rnti_count);
-      for (int k = 0; k < NUM_RNTI; k++) job.rnti[k] = item.rnti[k];
-      start                   = 1'b1;
-      slot_pending[item.slot] = 1'b1;
-      half_user[item.half]    = n;
-      running                 = n;
-      started.push_back(item);
-      due.push_back(cycles + item.cycles);
-      @(negedge clk);
-      start = 1'b0;
-      job   = '0;
+    job            = '0;
+    job.slot       = item.slot;
+    job.half       = half;
+    job.list_size  = LIST_W'(item.list);
+    job.first_list = LIST_W'(item.first_list);
+    job.rnti_count = 3'(item.rnti_count);
+    for (int k = 0; k < NUM_RNTI; k++) job.rnti[k] = item.rnti[k];
+    start                   = 1'b1;
+    slot_pending[item.slot] = 1'b1;
+    half_user[half]         = n;
+    running                 = n;
+    last_worst              = cycles + worst_cycles(item);
+    started.push_back(item);
+    due.push_back(cycles + item.cycles);
+    @(negedge clk);
+    start = 1'b0;
+    job   = '0;
+
+    if (abort) abort_job(item, cycles - 1);
+  endtask
+
+  // Reset inside a failed attempt or inside the gap that follows it. The
+  // attempt is drawn from those that fail, and attempt j ends at
+  // S + j D + 4 (j - 1).
+  task automatic abort_job(input core_case item, input int start_cycle);
+    int failed;
+    int at;
+    failed = $urandom_range(1, item.attempt - 1);
+    at     = start_cycle + (failed - 1) * (item.attempt_cycles + int'(COST_TURNAROUND));
+    if (reset_mode == "gap") begin
+      at += item.attempt_cycles + $urandom_range(1, int'(COST_TURNAROUND));
+    end else begin
+      at += $urandom_range(1, item.attempt_cycles - 1);
+    end
+    while (cycles < at) @(negedge clk);
+    $display("reset in %s of attempt %0d of job %0d at cycle %0d", reset_mode, failed, item.index, cycles);
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    void'(started.pop_back());
+    void'(due.pop_back());
+    slot_pending[item.slot] = 1'b0;
+    half_user[0]            = -1;
+    half_user[1]            = -1;
+    running                 = -1;
+    last_done               = cycles;
+    last_worst              = cycles;
+    quiet_until             = cycles + worst_cycles(item) + 8;
+    rst_n                   = 1'b1;
+    while (cycles < quiet_until) @(negedge clk);
+    reset_done = 1'b1;
+  endtask
+
+  task automatic run_all();
+    bit pending_abort;
+    pending_abort = (reset_mode != "none");
+    foreach (cases[n]) begin
+      if (pending_abort && (cases[n].attempt > 1)) begin
+        run_job(cases[n], n, 1'b1);
+        pending_abort = 1'b0;
+      end
+      run_job(cases[n], n, 1'b0);
     end
   endtask
 
@@ -267,7 +380,7 @@ module tb_core;
   // Checkers
   // --------------------------------------------------------------------------
 
-  // done exactly D cycles after start, busy from start to done
+  // done exactly at the finish of the last attempt, busy from start to done
   int done_count;
 
   always @(posedge clk) begin
@@ -298,6 +411,14 @@ module tb_core;
       $display("%%Error: busy low while a job runs");
       errors++;
     end
+    if (rst_n && (running < 0) && busy) begin
+      $display("%%Error: busy high at cycle %0d with no job", cycles);
+      errors++;
+    end
+    if (rst_n && (cycles < quiet_until) && (busy || done || res_valid || pay_valid || slot_free)) begin
+      $display("%%Error: core active at cycle %0d after reset", cycles);
+      errors++;
+    end
   end
 
   always @(posedge clk) begin
@@ -317,15 +438,18 @@ module tb_core;
       if (res_valid && res_ready) begin
         item = started[jobs_done];
         if (log_results) begin
-          $display("log: job %0d result slot %0d status %0d rnti %0d metric %h gap %h a %0d", item.index,
-                   res.slot, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg);
+          $display("log: job %0d result slot %0d status %0d rnti %0d metric %h gap %h a %0d list %0d",
+                   item.index, res.slot, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg,
+                   res.list_used);
         end
         if (res.slot !== item.slot || int'(res.status) != item.status || int'(res.rnti_idx) != item.rnti_idx ||
-            res.metric !== item.metric || res.gap !== item.gap || int'(res.a_seg) != item.a_seg) begin
-          $display("%%Error: job %0d result status %0d rnti %0d metric %h gap %h a %0d",
-                   item.index, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg);
-          $display("%%Error: job %0d expected status %0d rnti %0d metric %h gap %h a %0d",
-                   item.index, item.status, item.rnti_idx, item.metric, item.gap, item.a_seg);
+            res.metric !== item.metric || res.gap !== item.gap || int'(res.a_seg) != item.a_seg ||
+            int'(res.list_used) != item.list_used) begin
+          $display("%%Error: job %0d result status %0d rnti %0d metric %h gap %h a %0d list %0d",
+                   item.index, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg, res.list_used);
+          $display("%%Error: job %0d expected status %0d rnti %0d metric %h gap %h a %0d list %0d",
+                   item.index, item.status, item.rnti_idx, item.metric, item.gap, item.a_seg,
+                   item.list_used);
           errors++;
         end
         beats = (item.a_seg + MEM_DATA_W - 1) / MEM_DATA_W;
@@ -356,6 +480,13 @@ module tb_core;
     int    seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     log_results = $test$plusargs("log");
+    if (!$value$plusargs("spacing=%s", spacing)) spacing = "random";
+    if (!$value$plusargs("reset=%s", reset_mode)) reset_mode = "none";
+    if (!(spacing inside {"random", "early", "worst", "mixed"}) ||
+        !(reset_mode inside {"none", "attempt", "gap"})) begin
+      $display("TEST FAILED: unknown +spacing=%s or +reset=%s", spacing, reset_mode);
+      $finish;
+    end
     void'($urandom(seed));
     rst_n         = 1'b0;
     slot_wr_valid = 1'b0;
@@ -366,6 +497,8 @@ module tb_core;
     job           = '0;
     running       = -1;
     last_done     = -100;
+    last_worst    = -100;
+    quiet_until   = 0;
     half_user[0]  = -1;
     half_user[1]  = -1;
     if (!$value$plusargs("cases=%s", path)) begin
@@ -384,7 +517,14 @@ module tb_core;
     run_all();
     while (jobs_done < cases.size()) @(negedge clk);
     repeat (5) @(negedge clk);
-    if (errors != 0 || done_count != cases.size()) begin
+    if (spacing != "random") begin
+      $display("spacing %s: %0d of %0d jobs started on target", spacing, on_target, spaced);
+    end
+    if ((spacing != "random") && (on_target == 0)) begin
+      $display("TEST FAILED: no job started on its %s spacing target", spacing);
+    end else if ((reset_mode != "none") && !reset_done) begin
+      $display("TEST FAILED: no job with a failed attempt for +reset=%s", reset_mode);
+    end else if (errors != 0 || done_count != cases.size()) begin
       $display("TEST FAILED: %0d errors, %0d of %0d jobs done", errors, done_count, cases.size());
     end else begin
       $display("TEST PASSED: %0d jobs", jobs_done);
