@@ -538,9 +538,16 @@ first passing attempt is attempt k finishes at
 which is exact and known from the data, so the testbench checks the actual
 finish against F_k and never against a range. The record reports the
 predicted finish S + D_w, the actual finish and the list size of the last
-attempt. A job admitted later on the same core sees the early finish,
-because the previous finish counts only while that job has not finished.
-A job already admitted keeps its start cycle.
+attempt, from which k follows.
+
+Two admission rules keep the early finish useful and the worst case from
+costing jobs that a fixed list would run. While the last job admitted on a
+core is an unfinished adaptive job, the next job for that core is held. The
+hold ends at that job's done, or when admitting would give S = F + 4 with F
+its predicted finish, so a held job never starts later than without the
+hold and after an early finish starts about 9 cycles after it. A job whose
+S + D_w misses its deadline while S + D meets it runs as a fixed-list job
+with one attempt at L.
 
 9.2 Decoder core
 ----------------
@@ -557,9 +564,11 @@ SCL datapath, the path manager and selection on the same start and job
 signals as a job start, so no unit other than the attempt unit and
 gw_select knows about attempts.
 
-The scheduler never starts a job on a core before the worst-case finish of
-the job before it plus 4, so a restart never meets a scheduler start. The
-attempt unit asserts this.
+The scheduler never starts a job on a core while the attempt unit holds
+one, from its start to 4 cycles after its last done, because the next job's
+S is at least the predicted finish plus 4 while a job is unfinished. The
+attempt unit asserts this, and a restart therefore never meets a scheduler
+start.
 
 9.3 Scheduler and result
 ------------------------
@@ -578,9 +587,11 @@ The model decodes attempt by attempt with the fixed-point SCL and gives the
 last list size, the result and F_k. The tests cover the first attempt
 passing, each later attempt passing, every attempt failing (CRC_FAIL from
 the attempt at L), DCI with several RNTI entries, segmented UCI with the
-two segments ending at different attempts, a job rejected with DEADLINE on
-D_w but acceptable on D, a job admitted after an early finish on the same
-core, reset during a failed attempt and during the restart gap, and
+two segments ending at different attempts, a job whose deadline lies
+between S + D and S + D_w, back-to-back jobs behind an early finish on the
+same core, reset during a failed attempt and during the restart gap, and
 INVALID first list sizes. The attempt unit's sequencing is proven with
 SymbiYosys. make bler measures the adaptive decoder against fixed-list
-CA-SCL at L and reports the mean number of attempts.
+CA-SCL at L and reports the mean number of attempts and the false-pass
+rate on noise. The design review of this section is kept as rows SR-ADL-1
+to SR-ADL-9 of the design review.
