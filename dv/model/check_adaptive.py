@@ -95,11 +95,24 @@ for cycles in (160, 1071, 2617):
             check(job.actual_finish(start, cycles, attempt) == end, "actual finish D {} k {}".format(cycles, attempt))
 check(prm.attempt_cycles(1000, 1) == 1000 and prm.COST_TURNAROUND == 4, "one attempt takes D")
 
-# admission of the N = 1024 code of the small-cell build against a deadline 3,500 cycles after S
-for fallback, wanted in ((False, (prm.ST_DEADLINE, 4, 4214)), (True, (prm.ST_OK, 0, 2105))):
-    check(job.admit(0, 3500, 2105, 4, 8, fallback) == wanted, "admission with fallback {}".format(fallback))
+# admission of the N = 1024 code of the small-cell build, D_w 4,214 at first list size 4
 check(job.admit(0, 4214, 2105, 4, 8) == (prm.ST_OK, 4, 4214), "admission on the deadline")
-check(job.admit(0, 2104, 2105, 4, 8, True)[0] == prm.ST_DEADLINE, "admission past D")
+check(job.admit(0, 3500, 2105, 4, 8) == (prm.ST_OK, 0, 2105), "fallback to one attempt")
+check(job.admit(0, 2104, 2105, 4, 8)[0] == prm.ST_DEADLINE, "admission past D")
+check(job.admit(0, 2104, 2105, 0, 8) == (prm.ST_DEADLINE, 0, 2105), "fixed-list job past D")
+
+# segmented, D 1,000 and D_w 4,012 at first list size 1 and L 8
+segmented = {
+    (8128, None): (prm.ST_OK, 1, (100, 4116), (4112, 8128)),
+    (8127, None): (prm.ST_OK, 0, (100, 1104), (1100, 2104)),
+    (2103, None): (prm.ST_DEADLINE, 1, (100, 4116), (4112, 8128)),
+    (4132, 120):  (prm.ST_OK, 1, (100, 120), (4112, 4132)),
+    (4131, 120):  (prm.ST_OK, 0, (100, 120), (1100, 1120)),
+    (1119, 120):  (prm.ST_DEADLINE, 1, (100, 120), (4112, 4132)),
+}
+for (deadline, second), wanted in segmented.items():
+    got = job.admit_segmented(100, deadline, 1000, 1, 8, second)
+    check(got == wanted, "segmented admission by {} with segment 2 at {}: {}".format(deadline, second, got))
 
 # ----------------------------------------------------------------------------
 # Descriptor and record fields against the register header

@@ -104,15 +104,36 @@ def actual_finish(start, cycles, attempt):
     return start + prm.finish_offset(cycles, attempt)
 
 
-def admit(start, deadline, cycles, first_list, list_size, fallback=False):
-    """Status, first list size run and predicted finish of one segment at admission.
+def admit(start, deadline, cycles, first_list, list_size):
+    """Status, first list size run and predicted finish of a job that is not segmented.
 
-    With fallback set, an adaptive segment whose D_w misses the deadline
-    while one attempt of D cycles meets it runs as a fixed-list job at L.
+    An adaptive job whose D_w misses the deadline while one attempt of D
+    cycles meets it runs as a fixed-list job at L.
     """
     finish = predicted_finish(start, cycles, first_list, list_size)
     if finish <= deadline:
         return prm.ST_OK, first_list, finish
-    if fallback and first_list and start + cycles <= deadline:
+    if start + cycles <= deadline:
         return prm.ST_OK, 0, start + cycles
     return prm.ST_DEADLINE, first_list, finish
+
+
+def admit_segmented(start, deadline, cycles, first_list, list_size, second_start=None):
+    """Status, first list size run, starts and predicted finishes of both segments.
+
+    Without second_start, segment 2 runs on the core of segment 1 and
+    starts 4 cycles after its predicted finish. Both segments take the
+    same decision on the later finish.
+    """
+    def plan(first):
+        finish = predicted_finish(start, cycles, first, list_size)
+        second = finish + prm.COST_TURNAROUND if second_start is None else second_start
+        return (start, second), (finish, predicted_finish(second, cycles, first, list_size))
+
+    starts, finishes = plan(first_list)
+    if max(finishes) <= deadline:
+        return prm.ST_OK, first_list, starts, finishes
+    fixed_starts, fixed_finishes = plan(0)
+    if max(fixed_finishes) <= deadline:
+        return prm.ST_OK, 0, fixed_starts, fixed_finishes
+    return prm.ST_DEADLINE, first_list, starts, finishes

@@ -99,9 +99,13 @@ by the field names of the register header (`first_list`, `list_used`,
 `list_used2` among them), and `job.predicted_finish(S, D, L_1, L)` and
 `job.actual_finish(S, D, k)` give the finish cycles of a segment started
 at cycle S. `job.admit(S, deadline, D, L_1, L)` returns the status at
-admission (OK or DEADLINE), the first list size the segment runs with and
-its predicted finish. With `fallback=True` a segment whose D_w misses the
-deadline while D meets it runs as a fixed-list job at L.
+admission (OK or DEADLINE), the first list size the job runs with and its
+predicted finish. A job whose D_w misses the deadline while D meets it
+runs as a fixed-list job at L, so the first list size returned is 0. For a
+segmented job, `job.admit_segmented(S, deadline, D, L_1, L, second_start)`
+takes the same decision for both segments on the later finish and returns
+both starts and finishes. Without `second_start`, segment 2 runs on the
+core of segment 1 and starts 4 cycles after its predicted finish.
 
 The case generators are run as follows.
 
