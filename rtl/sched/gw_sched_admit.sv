@@ -83,6 +83,7 @@ module gw_sched_admit
   logic                                     commit_valid;
   logic                                     commit_late;
   logic      [ NUM_UNITS-1:0]               unit_done;
+  logic      [ NUM_UNITS-1:0]               unit_hold;
 
   always_comb begin
     for (int i = 0; i < POOL_SIZE; i++) begin
@@ -96,7 +97,8 @@ module gw_sched_admit
           if (s == 0 || is_seg_i[i]) begin
             ready = ready && (half_state_i[{bind_i[i][s].core, bind_i[i][s].half}] == HALF_FULL) &&
                     (slot_state_i[SLOT_W'({bind_i[i][s].core, bind_i[i][s].slot})] == SLOT_BUILT) &&
-                    res_ctx_free_i[{bind_i[i][s].core, bind_i[i][s].slot}];
+                    res_ctx_free_i[{bind_i[i][s].core, bind_i[i][s].slot}] &&
+                    !unit_hold[UNIT_W'(bind_i[i][s].core)];
           end
         end
       end
@@ -155,7 +157,8 @@ module gw_sched_admit
       .commit_finish_o(commit_finish_o),
       .done_i         (unit_done),
       .free_valid_o   (unit_free_valid_o),
-      .free_time_o    (unit_free_time_o)
+      .free_time_o    (unit_free_time_o),
+      .hold_o         (unit_hold)
   );
 
   assign grant_adm_o     = grant_adm;

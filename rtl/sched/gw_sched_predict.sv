@@ -31,7 +31,8 @@ module gw_sched_predict
     // unit timing
     input  logic [NUM_UNITS-1:0]              done_i,
     output logic [NUM_UNITS-1:0]              free_valid_o,
-    output logic [NUM_UNITS-1:0][CYCLE_W-1:0] free_time_o
+    output logic [NUM_UNITS-1:0][CYCLE_W-1:0] free_time_o,
+    output logic [NUM_UNITS-1:0]              hold_o
 );
 
   `include "gw_assert.svh"
@@ -40,12 +41,16 @@ module gw_sched_predict
   localparam int unsigned SUM_W = CYCLES_W + 2;
   localparam int unsigned WORST = 0;
   localparam int unsigned SINGLE = 1;
+  localparam int unsigned HOLD_LEAD = 8;
 
   // unit timing
   logic [  CYCLE_W-1:0]               now8_q;
   logic [NUM_UNITS-1:0][ CYCLE_W-1:0] free_time_q;
   logic [NUM_UNITS-1:0][   OUT_W-1:0] outstanding_q;
   logic [NUM_UNITS-1:0]               free_valid;
+  logic [NUM_UNITS-1:0]               adaptive_q;
+  logic [NUM_UNITS-1:0]               hold_q;
+  logic [  CYCLE_W-1:0]               release_q;
 
   // first stage: picked job
   logic                               pick_q;
@@ -63,6 +68,7 @@ module gw_sched_predict
   logic [          1:0][ CYCLE_W-1:0] base_q;
   logic                               late_q;
   logic                               fixed_q;
+  logic [          1:0]               multi_q;
   logic [    SUM_W-1:0]               first_p4_q;
   logic [    SUM_W-1:0]               second_end_q;
   logic [    SUM_W-1:0]               second_p4_q;
@@ -86,6 +92,8 @@ module gw_sched_predict
   logic [NUM_UNITS-1:0][   OUT_W-1:0] added;
   logic [NUM_UNITS-1:0]               free_update;
   logic [NUM_UNITS-1:0][ CYCLE_W-1:0] free_time_d;
+  logic [NUM_UNITS-1:0]               adaptive_d;
+  logic [NUM_UNITS-1:0]               hold_d;
 
   // --------------------------------------------------------------------------
   // Unit timing
@@ -204,6 +212,8 @@ module gw_sched_predict
       base_q         <= base_d;
       late_q         <= late_d[SINGLE];
       fixed_q        <= fixed_d;
+      multi_q[0]     <= (cycles_q[0] != single_q[0]);
+      multi_q[1]     <= (cycles_q[1] != single_q[1]);
       first_cycles_q <= first_span_d[choice];
       first_p4_q     <= first_p4_d[choice];
       second_end_q   <= SUM_W'(second_span_d[choice]);
@@ -248,16 +258,19 @@ module gw_sched_predict
       added[u]       = '0;
       free_update[u] = 1'b0;
       free_time_d[u] = free_time_q[u];
+      adaptive_d[u]  = adaptive_q[u];
       if (base_valid_q && !commit_late_o) begin
         if (base_unit_q[0] == UNIT_W'(u)) begin
           added[u]       = added[u] + OUT_W'(1);
           free_update[u] = 1'b1;
           free_time_d[u] = free_next[0];
+          adaptive_d[u]  = multi_q[0] && !fixed_q;
         end
         if (base_two_q && (base_unit_q[1] == UNIT_W'(u))) begin
           added[u]       = added[u] + OUT_W'(1);
           free_update[u] = 1'b1;
           free_time_d[u] = free_next[1];
+          adaptive_d[u]  = multi_q[1] && !fixed_q;
         end
       end
     end
@@ -267,13 +280,54 @@ module gw_sched_predict
     if (!rst_ni) begin
       outstanding_q <= '0;
       free_time_q   <= '0;
+      adaptive_q    <= '0;
     end else begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         outstanding_q[u] <= outstanding_q[u] + added[u] - OUT_W'(done_i[u]);
         if (free_update[u]) free_time_q[u] <= free_time_d[u];
       end
+      adaptive_q <= adaptive_d;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Admission hold
+  // --------------------------------------------------------------------------
+
+  // While the last job admitted on a unit runs several attempts, the next
+  // job for that unit waits for its done, which may come well before the
+  // worst case. It is let go HOLD_LEAD cycles before a pick would first see
+  // the worst-case start, so the wait never moves its start later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q <= cycle_i + CYCLE_W'(ADMIT_LATENCY + 3 + HOLD_LEAD);
+    end
+  end
+
+  // A job just admitted ends far beyond the release point, so its hold is
+  // set without the compare.
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (free_update[u]) begin
+        hold_d[u] = adaptive_d[u];
+      end else begin
+        hold_d[u] = adaptive_q[u] && ((outstanding_q[u] - OUT_W'(done_i[u])) != '0) &&
+            cycle_after(free_time_q[u], release_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+    end
+  end
+
+  assign hold_o = hold_q;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -1232,8 +1232,7 @@ module tb_sched;
     list_field  = 4'd8;
   endtask
 
-  // A job admitted after an early finish starts from it, a job admitted
-  // before it keeps the start planned on the worst case.
+  // A job admitted after an early finish starts from it.
   task automatic scenario_early();
     int          early;
     int          after;
@@ -1264,26 +1263,52 @@ module tb_sched;
       fail($sformatf("job %0d start %08h waited for the worst case of job %0d", after, start, early));
     wait_quiet(5000);
 
-    // the second job shares the first one's half, so it runs on the same core
-    shared_addr = 32'h2400_0000;
+    // A job sharing the half of a running adaptive job waits for its early
+    // done. When the job runs every attempt, the wait ends in time for the
+    // start planned on the worst case.
+    for (int pass = 0; pass < 2; pass++) begin
+      shared_addr = 32'h2400_0000 + 32'(pass) * 32'h1_0000;
+      first_field = 4'd1;
+      lead = new_id();
+      end_attempt[lead] = '{(pass == 0) ? 2 : ref_attempts(1, 8), 0};
+      submit(lead, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+      wait_resolved(lead, 3000);
+      first_field = 4'd0;
+      follow = new_id();
+      submit(follow, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+      wait_resolved(follow, 3000);
+      wait_quiet(5000);
+      start = book[follow].finish - 32'(cost);
+      if (book[follow].core != book[lead].core)
+        fail($sformatf("job %0d did not share the core of job %0d", follow, lead));
+      if (pass == 0) begin
+        if (!later(book[follow].admit_cycle, done_of[lead][0]))
+          fail($sformatf("job %0d admitted at %08h ahead of the done of job %0d at %08h", follow,
+                         book[follow].admit_cycle, lead, done_of[lead][0]));
+        if (!later(book[lead].finish + 32'(COST_TURNAROUND), start))
+          fail($sformatf("job %0d start %08h not ahead of the worst case of job %0d", follow,
+                         start, lead));
+      end else if (start != book[lead].finish + 32'(COST_TURNAROUND)) begin
+        fail($sformatf("job %0d start %08h, job %0d ends at %08h", follow, start, lead,
+                       book[lead].finish));
+      end
+    end
+
+    // a job for the other core is not held
     first_field = 4'd1;
     lead = new_id();
-    end_attempt[lead] = '{2, 0};
-    submit(lead, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    end_attempt[lead] = '{ref_attempts(1, 8), 0};
+    submit(lead, DEC, 1, cyc + 8000, addr_of(lead), 0, 0, 0, ADMIT);
     wait_resolved(lead, 3000);
     first_field = 4'd0;
     follow = new_id();
-    submit(follow, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    submit(follow, DEC, 1, cyc + 8000, addr_of(follow), 0, 0, 0, ADMIT);
     wait_resolved(follow, 3000);
     wait_quiet(5000);
-    start = book[follow].finish - 32'(cost);
-    if (book[follow].core != book[lead].core)
-      fail($sformatf("job %0d did not share the core of job %0d", follow, lead));
-    if (start != book[lead].finish + 32'(COST_TURNAROUND))
-      fail($sformatf("job %0d start %08h, planned after job %0d at %08h", follow, start, lead,
-                     book[lead].finish + 32'(COST_TURNAROUND)));
-    if (!done_of.exists(lead) || !later(start, done_of[lead][0] + 32'(COST_TURNAROUND)))
-      fail($sformatf("job %0d did not finish early ahead of job %0d", lead, follow));
+    if ((NUM_CORES > 1) && ((book[follow].core == book[lead].core) ||
+                            !later(done_of[lead][0], book[follow].admit_cycle)))
+      fail($sformatf("job %0d on core %0d held behind job %0d on core %0d", follow,
+                     book[follow].core, lead, book[lead].core));
   endtask
 
   typedef struct {
