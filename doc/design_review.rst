@@ -380,9 +380,11 @@ following table.
        case misses its deadline runs at a fixed list instead of being
        rejected.
      - top_dr9_pdcch48 and top_dr9_pdcch48_spc (first list size 0);
-       top_adapt_fail (handset DCI with a wrong RNTI runs every attempt,
-       CRC_FAIL with list_used = L and finish S + D_w); model_adaptive.
-       No test runs the 48 candidates with an adaptive list size.
+       top_adapt_fail, top_adapt_fail_smallcell and top_adapt_fail_l16
+       (DCI candidates, or UCI jobs, on noise alone at first list sizes 1
+       and 2 run every attempt and end with CRC_FAIL, list_used = L and
+       finish S + D_w); model_adaptive. No test runs the 48 candidates
+       with an adaptive list size.
    * - SR-ADL-2
      - medium
      - Under load an early finish saved no time. In the small-cell build
@@ -396,9 +398,9 @@ following table.
        job's finish, or when the current cycle plus 8 reaches its
        predicted finish plus 4, so no held job starts later than without
        the hold (interface specification, section 6.5).
-     - Planned top-level test of back-to-back adaptive jobs on one core
-       that all pass at attempt 1, each starting about 9 cycles after the
-       finish before it. No test yet.
+     - top_adapt_hold, top_adapt_hold_smallcell and top_adapt_hold_l16
+       (back-to-back adaptive jobs on one core, each starting 8 to 20
+       cycles after the actual finish before it)
    * - SR-ADL-3
      - medium
      - No first list size lets the rate-1/2 UCI code of N = 1,024
@@ -413,8 +415,12 @@ following table.
        decide once, on the later finishes. DEADLINE is given only when
        S + D misses (interface specification, sections 3.8 and 6.5).
      - top_adapt_deadline, top_adapt_deadline_smallcell and
-       top_adapt_deadline_l16 once they expect the fallback between
-       S + D and S + D_w. No test yet.
+       top_adapt_deadline_l16 (deadlines that D_w meets, deadlines between
+       S + D and S + D_w that run once at L, and deadlines before S + D
+       that give DEADLINE, with the N = 1,024 code at S + 3,500 in the
+       small-cell and L=16 builds and the DCI code of A = 140 and E = 864
+       at S + 2,000 in the handset build); model_adaptive (admission
+       outcome of the model)
    * - SR-ADL-4
      - medium
      - At list size 1 only one slot is finite, so a job that passes its
@@ -458,8 +464,12 @@ following table.
        The record is written after both segments have finished (interface
        specification, section 5.3).
      - top_adapt_segmented_smallcell and top_adapt_segmented_l16 (segments
-       ending at different attempts in both orders, and one or both
-       failing every attempt)
+       on two cores behind one fixed-list job each, ending at attempts
+       (a, 1) and (1, a), words 1 and 2 checked exactly, and segments
+       ending at other attempts or failing every attempt);
+       result_writer_smallcell, result_writer_handset and
+       result_writer_l16 (segmented adaptive jobs on two cores whose later
+       predicted and later actual finish come from different segments)
    * - SR-ADL-7
      - low
      - The plan's assertion that the scheduler never starts a job on a
@@ -467,14 +477,16 @@ following table.
        on legal traffic. A job with S = 0, D = 1,000 and a = 4 passes at
        cycle 1,000, and a job admitted at 1,200 starts at 1,208, long
        before 4,016.
-     - The attempt unit asserts that no scheduler start arrives while it
-       holds a job or a restart is pending (interface specification,
-       section 6.5).
-     - Assertions start_busy_a and start_in_gap_a of gw_core_attempt in
-       the core_*_adaptive tests and in top_adapt_early_admit,
-       top_adapt_early_admit_smallcell and top_adapt_early_admit_l16 (a
-       job admitted after an early finish starts before the worst-case
-       finish)
+     - The attempt unit asserts that no scheduler start arrives from a
+       job's start to 4 cycles after its final done, or while a restart
+       is pending (interface specification, section 6.5).
+     - Assertions start_busy_a and start_in_gap_a of gw_core_attempt,
+       proven by ``make formal`` (gw_core_attempt.sby, tasks prove,
+       prove_l16, bmc_l16 and cover_l16) and checked in
+       formal_core_attempt_check, the core_*_adaptive tests and
+       top_adapt_early_admit, top_adapt_early_admit_smallcell and
+       top_adapt_early_admit_l16 (a job admitted after an early finish
+       starts before the worst-case finish)
    * - SR-ADL-8
      - low
      - A job with a = 4 that passes at attempt 1 reports a predicted
@@ -487,7 +499,9 @@ following table.
        jobs of the fallback. CNT_MISS counts a record that breaks it
        (interface specification, sections 4.4 and 5.3).
      - The record check of the top-level testbench on every decode of the
-       top_adapt tests, with CNT_MISS read as 0 at the end of each
+       top_adapt tests, with CNT_MISS read as 0 at the end of each;
+       result_writer_smallcell, result_writer_handset and
+       result_writer_l16 (CNT_MISS against the relation)
    * - SR-ADL-9
      - low
      - An encode descriptor with a nonzero first list size had no defined
@@ -495,5 +509,8 @@ following table.
      - Encode jobs ignore the field, as they ignore the list field
        (interface specification, section 5.1).
      - top_adapt_invalid, top_adapt_invalid_smallcell and
-       top_adapt_invalid_l16 (encode jobs with random values in bits
-       [31:28] give OK); top_adapt_mixed
+       top_adapt_invalid_l16 (encode jobs with 1, 8 and 15 in bits [31:28]
+       complete with OK); top_adapt_mixed_s1, top_adapt_mixed_s2 and their
+       small-cell and L=16 runs (random values on encode jobs);
+       host_regs_rings_arb_handset and its other builds (all 16 values
+       reach the pool unchanged)
