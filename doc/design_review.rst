@@ -395,9 +395,9 @@ following table.
        list, although every job passed its first attempt.
      - While the job admitted last on a core is an unfinished adaptive
        job, the next job for that core is held. The hold ends at that
-       job's finish, or when the current cycle plus 8 reaches its
-       predicted finish plus 4, so no held job starts later than without
-       the hold (interface specification, section 6.5).
+       job's finish, or a few cycles before the current cycle plus 8
+       reaches its predicted finish plus 4, so no held job starts later
+       than without the hold (interface specification, section 6.5).
      - top_adapt_hold, top_adapt_hold_smallcell and top_adapt_hold_l16
        (back-to-back adaptive jobs on one core, each starting 8 to 20
        cycles after the actual finish before it)

@@ -1339,7 +1339,7 @@ come after it and are not part of the timed decode.
 
 While the job admitted last on a core is an unfinished adaptive job, the
 next job for that core is held and not admitted. The hold ends when that
-job finishes, or in the cycle in which the current cycle plus 8 equals its
+job finishes, or a few cycles before the current cycle plus 8 reaches its
 predicted finish plus 4, whichever comes first. A held job therefore never
 starts later than it would without the hold, and after an early finish it
 is admitted with the finished job no longer counted. A held job does not
