@@ -37,7 +37,7 @@ ERR_TAG_REARM, ERR_RESULT, ERR_ENC_MEM, ERR_REG = 1 << 4, 1 << 5, 1 << 6, 1 << 7
 
 FLAG_FIELDS, FLAG_NORECORD, FLAG_EXPIRE = 1 << 0, 1 << 1, 1 << 2
 FLAG_OPTIONAL, FLAG_CYCLES, FLAG_SEGMENT, FLAG_NEVER = 1 << 3, 1 << 4, 1 << 5, 1 << 6
-FLAG_ALT_TAG = 1 << 7
+FLAG_ALT_TAG, FLAG_SEGTIME = 1 << 7, 1 << 8
 
 EV_NOW, EV_AW, EV_W, EV_AR, EV_R, EV_B, EV_S = range(7)
 EV_R_INNER, EV_W_INNER, EV_S_INNER = 7, 8, 9
@@ -45,6 +45,7 @@ RM_REPEAT, RM_PUNCT, RM_SHORTEN = 0, 1, 2
 ID_DESC, ID_INTAKE, ID_REC, ID_ENC, ID_RESULT = range(5)
 
 ADMIT_LATENCY = 8
+ATTEMPT_GAP = 4
 LANES = 64
 FAR_DEADLINE = 1 << 29
 CCE_LLRS = 108
@@ -78,6 +79,19 @@ def list_of_field(field, list_max):
     if field == 0:
         return 16 if list_max >= 16 else 0
     return field if field <= list_max else 0
+
+
+def attempt_sizes(first_list, list_size):
+    if first_list == 0:
+        return [list_size]
+    sizes = [first_list]
+    while sizes[-1] < list_size:
+        sizes.append(min(2 * sizes[-1], list_size))
+    return sizes
+
+
+def attempt_cycles(cycles, count):
+    return count * cycles + ATTEMPT_GAP * (count - 1)
 
 
 def pack_bits(bits):
@@ -122,6 +136,8 @@ class Scenario:
         self.generation = {}
         self.track_ids = False
         self.statuses = []
+        self.adaptive = False
+        self.attempt_log = []
 
     # low-level commands
 
@@ -223,13 +239,13 @@ class Scenario:
         return value
 
     def descriptor(self, job_type, job_id, a, e, list_size=0, tag=None, gen=0, shift=0, rntis=(), deadline=FAR_DEADLINE,
-                   in_addr=0, result_addr=0, out_addr=0, rnti_count=None):
+                   in_addr=0, result_addr=0, out_addr=0, rnti_count=None, first_list=0):
         rnti_list = list(rntis) + [0] * (4 - len(rntis))
         if rnti_count is None:
             rnti_count = len(rntis)
         words = [0] * 16
         words[0] = ((job_type & 0xF) | (list_size & 0xF) << 4 | (tag is not None) << 8 | ((tag or 0) & 0xF) << 9
-                    | (gen & 0xFF) << 16 | (shift & 7) << 24)
+                    | (gen & 0xFF) << 16 | (shift & 7) << 24 | (first_list & 0xF) << 28)
         words[1] = (a & 0x7FF) | (e & 0x3FFF) << 16
         words[2] = (job_id & 0xFFFF) | (rnti_count & 7) << 16
         words[3] = deadline & 0xFFFFFFFF
@@ -267,7 +283,8 @@ class Scenario:
 
     def decode(self, job_type, a, e, list_size=8, ring=0, llrs=None, rntis=(), shift=0, tag=None, gen=0,
                deadline=FAR_DEADLINE, relative=True, kick=True, status=None, in_addr=None, snr_db=4.0, flags=0,
-               bound=0, rnti_count=None, result_addr=None, post=True, before_post=None, alternatives=()):
+               bound=0, rnti_count=None, result_addr=None, post=True, before_post=None, alternatives=(),
+               first_list=0, once=False):
         job_id = self.job_id()
         if job_type == DEC_DCI and not rntis:
             rntis = (int(self.rng.integers(1, 0xFFF0)),)
@@ -282,11 +299,15 @@ class Scenario:
         self.window(ID_REC, False, in_addr, in_addr + e)
         self.window(ID_RESULT, True, result_addr, result_addr + 32 + 16 * ((a + 127) // 128))
         words = self.descriptor(job_type, job_id, a, e, list_size, tag, gen, shift, rntis, deadline, in_addr,
-                                result_addr, rnti_count=rnti_count)
+                                result_addr, rnti_count=rnti_count, first_list=first_list)
         if status is None:
             from gwmodel import decoder
+            # release 1.2 scenarios keep the call without the first list size, and
+            # a job expected to run once at L is decoded as a fixed-list job
+            model_first = 0 if once else first_list
+            adaptive = {"first_list": model_first} if model_first else {}
             result = decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, list_size, list(rntis),
-                                    llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork)
+                                    llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork, **adaptive)
             result = {key: (int(value) if np.isscalar(value) else value) for key, value in result.items()}
             code = gwparams.code_params(job_type, a, e)
             self.check_fork_cost(job_type, a, e, code, result["cycles"])
@@ -295,13 +316,46 @@ class Scenario:
                         bits=np.asarray(result["payload"], dtype=np.uint8))
             if alternatives:
                 self.alternatives(job_id, job_type, llrs, a, e, list_size, rntis, shift, result, alternatives)
+            if self.adaptive or first_list:
+                self.attempts(job_id, job_type, llrs, a, e, list_size, rntis, shift, model_first, result)
         else:
             self.expect(job_id, status, flags, bound=bound)
+            if self.adaptive or first_list:
+                self.emit("adapt", job_id, 0, 0, 0, 0, 0)
         if before_post:
             before_post(words)
         if post:
             self.post(ring, words, relative, kick)
         return job_id, words
+
+    def attempts(self, job_id, job_type, llrs, a, e, list_size, rntis, shift, first_list, result):
+        # The model's attempts are redone here as fixed-list decodes, each
+        # segment stopping at its first pass, before the record is trusted.
+        from gwmodel import decoder
+        sizes = attempt_sizes(first_list, list_size)
+        code = gwparams.code_params(job_type, a, e)
+        fixed = [decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, size, list(rntis),
+                                llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork) for size in sizes]
+        segments = 2 if code["segmented"] else 1
+        ends = []
+        for index in range(segments):
+            passing = [k for k, run in enumerate(fixed) if int(run["segments"][index]["status"]) == ST_OK]
+            last = passing[0] if passing else len(sizes) - 1
+            ends.append(last)
+            model = result["segments"][index] if "segments" in result else None
+            if model is None or int(model["list_used"]) != sizes[last] or int(model["attempt"]) != last + 1:
+                raise RuntimeError(f"job {job_id}: model attempts disagree with fixed-list decodes "
+                                   f"(segment {index + 1}, sizes {sizes}, attempt {last + 1})")
+            for field in ("status", "rnti_idx", "metric", "gap"):
+                if int(model[field]) != int(fixed[last]["segments"][index][field]):
+                    raise RuntimeError(f"job {job_id}: model {field} differs from the decode at L = {sizes[last]}")
+        if first_list and int(result["worst"]) != attempt_cycles(int(result["cycles"]), len(sizes)):
+            raise RuntimeError(f"job {job_id}: model D_w {result['worst']} for D = {result['cycles']}")
+        second = ends[1] if segments == 2 else 0
+        self.emit("adapt", job_id, sizes[ends[0]], sizes[second] if segments == 2 else 0, ends[0] + 1,
+                  second + 1 if segments == 2 else 0, len(sizes))
+        self.attempt_log.append((job_id, len(sizes), ends[0] + 1, int(result["status"])))
+        return ends
 
     def check_fork_cost(self, job_type, a, e, code, cycles):
         # every information bit takes one fork, so each added fork cycle costs K cycles per segment
@@ -2753,6 +2807,527 @@ def scenario_list_field(sc):
     sc.finish()
 
 
+# ----------------------------------------------------------------------------
+# Adaptive list size
+# ----------------------------------------------------------------------------
+
+def adapt_start(sc, **setup):
+    sc.adaptive = True
+    sc.start()
+    sc.setup(**setup)
+
+
+def adapt_code(sc):
+    """Smallest decode code of the build with a CRC long enough that noise fails it."""
+    if sc.build == "handset":
+        return DEC_DCI, 12, 64
+    return DEC_UCI, 30, 100
+
+
+def adapt_pairs(sc):
+    """List size and first list size pairs, a = 2 to 5."""
+    pairs = [(2, 1), (4, 1), (4, 2), (4, 3), (8, 1), (8, 2), (8, 3), (8, 4), (8, 5), (8, 7)]
+    if sc.list_max >= 16:
+        pairs += [(16, 1), (16, 2), (16, 4), (16, 8), (16, 15), (12, 5), (9, 8), (15, 1)]
+    return pairs
+
+
+def adapt_model(sc, job_type, llrs, a, e, list_size, first_list, rntis=(), shift=0):
+    from gwmodel import decoder
+    return decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, list_size, list(rntis), llr_shift=shift,
+                          shortcuts=sc.shortcuts, fork=sc.fork, first_list=first_list)
+
+
+def adapt_search(sc, job_type, a, e, list_size, first_list, attempt, status=ST_OK, rntis=(), sent=0, rnti_idx=None,
+                 snr=(-3.0, 3.0), tries=6000):
+    """LLRs whose first passing attempt is the given one, or that fail every attempt."""
+    for _ in range(tries):
+        if status == ST_CRC_FAIL and job_type != DEC_DCI:
+            llrs = noise_llrs(sc, e)
+        else:
+            low, high = (6.0, 12.0) if attempt == 1 and status == ST_OK else snr
+            _, llrs = sc.noisy_job(job_type, a, e, float(sc.rng.uniform(low, high)), rnti=sent)
+        result = adapt_model(sc, job_type, llrs, a, e, list_size, first_list, rntis)
+        if int(result["attempt"]) != attempt or int(result["status"]) != status:
+            continue
+        if rnti_idx is not None and int(result["rnti_idx"]) != rnti_idx:
+            continue
+        return llrs
+    raise RuntimeError(f"no LLRs of type {job_type} A={a} E={e} end at attempt {attempt} of L_1 = {first_list}, "
+                       f"L = {list_size} with status {status}")
+
+
+def adapt_job(sc, list_size, first_list, attempt, status=ST_OK, ring=None, code=None, **extra):
+    job_type, a, e = code or adapt_code(sc)
+    rntis, sent = (), 0
+    if job_type == DEC_DCI:
+        rntis = (int(sc.rng.integers(1, 0xFFF0)),)
+        sent = rntis[0] if status == ST_OK else rntis[0] ^ 0x0101
+    llrs = adapt_search(sc, job_type, a, e, list_size, first_list, attempt, status, rntis, sent)
+    ring = int(sc.rng.integers(0, 4)) if ring is None else ring
+    return sc.decode(job_type, a, e, list_size, ring, llrs=llrs, rntis=rntis, first_list=first_list, **extra)
+
+
+def scenario_adapt_first(sc):
+    adapt_start(sc)
+    for list_size, first_list in adapt_pairs(sc):
+        sc.comment(f"L = {list_size}, L_1 = {first_list}: the first attempt passes")
+        adapt_job(sc, list_size, first_list, 1)
+        adapt_job(sc, list_size, first_list, 1)
+    sc.comment("fixed-list jobs among them report L")
+    for list_size in sorted({pair[0] for pair in adapt_pairs(sc)}):
+        adapt_job(sc, list_size, 0, 1)
+    sc.finish()
+
+
+def adapt_later_cases(sc):
+    cases = [(8, 1), (8, 3), (4, 1), (8, 4)]
+    if sc.list_max >= 16:
+        cases += [(16, 1), (16, 3), (12, 5)]
+    return cases
+
+
+def scenario_adapt_later(sc):
+    adapt_start(sc)
+    for list_size, first_list in adapt_later_cases(sc):
+        count = len(attempt_sizes(first_list, list_size))
+        for attempt in range(2, count + 1):
+            sc.comment(f"L = {list_size}, L_1 = {first_list}: attempts 1 to {attempt - 1} fail, attempt {attempt} "
+                       f"passes")
+            for _ in range(2):
+                adapt_job(sc, list_size, first_list, attempt)
+    sc.finish()
+
+
+def scenario_adapt_fail(sc):
+    adapt_start(sc)
+    if sc.build == "handset":
+        sc.comment("DCI candidates on noise run every attempt")
+        for list_size, first_list in ((8, 1), (8, 2), (4, 1)):
+            count = len(attempt_sizes(first_list, list_size))
+            for _ in range(2):
+                rntis = [int(x) for x in sc.rng.integers(1, 0xFFFF, 4)]
+                llrs = noise_llrs(sc, 108)
+                result = adapt_model(sc, DEC_DCI, llrs, 30, 108, list_size, first_list, rntis)
+                if int(result["status"]) != ST_CRC_FAIL or int(result["attempt"]) != count:
+                    raise RuntimeError("noise passes CRC in the model")
+                sc.decode(DEC_DCI, 30, 108, list_size, 3, llrs=llrs, rntis=rntis, first_list=first_list)
+    for list_size, first_list in adapt_pairs(sc) + [(8, 0), (sc.list_max, 0)]:
+        count = len(attempt_sizes(first_list, list_size))
+        sc.comment(f"L = {list_size}, L_1 = {first_list}: every attempt fails, CRC_FAIL from the attempt at L")
+        adapt_job(sc, list_size, first_list, count, ST_CRC_FAIL)
+    sc.done()
+    sc.comment("a passing job between failing ones on each core")
+    for _ in range(2):
+        adapt_job(sc, 8, 1, 4, ST_CRC_FAIL, ring=0)
+        adapt_job(sc, 8, 1, 1, ring=0)
+        adapt_job(sc, 8, 2, 3, ST_CRC_FAIL, ring=0)
+    sc.finish()
+
+
+def scenario_adapt_dci(sc):
+    # a pass for any RNTI entry stops the job
+    adapt_start(sc)
+    a, e = 40, 200
+    rntis = (0x1A01, 0x2B02, 0x3C03, 0x4D04)
+    for count in (4, 3, 2):
+        for index in range(count):
+            for list_size, first_list, attempt in ((8, 1, 1), (8, 1, 2 + (index + count) % 3), (4, 2, 2)):
+                sc.comment(f"{count} RNTI entries, entry {index} sent, L = {list_size}, L_1 = {first_list}, "
+                           f"attempt {attempt} passes")
+                llrs = adapt_search(sc, DEC_DCI, a, e, list_size, first_list, attempt, ST_OK, rntis[:count],
+                                    rntis[index], rnti_idx=index)
+                sc.decode(DEC_DCI, a, e, list_size, index, llrs=llrs, rntis=rntis[:count], first_list=first_list)
+    sc.comment("RNTI outside the list: every attempt fails")
+    for list_size, first_list in ((8, 1), (8, 3), (4, 1)):
+        count = len(attempt_sizes(first_list, list_size))
+        llrs = adapt_search(sc, DEC_DCI, a, e, list_size, first_list, count, ST_CRC_FAIL, rntis, 0x7777)
+        sc.decode(DEC_DCI, a, e, list_size, 1, llrs=llrs, rntis=rntis, first_list=first_list)
+    sc.finish()
+
+
+def scenario_adapt_pbch(sc):
+    adapt_start(sc)
+    code = (DEC_PBCH, 32, 864)
+    for list_size, first_list in ((8, 1), (8, 2), (4, 1)):
+        count = len(attempt_sizes(first_list, list_size))
+        for attempt in range(1, count + 1):
+            sc.comment(f"PBCH, L = {list_size}, L_1 = {first_list}, attempt {attempt} passes")
+            llrs = adapt_search(sc, *code, list_size, first_list, attempt, snr=(-7.0, -2.0))
+            sc.decode(*code, list_size, attempt % 4, llrs=llrs, first_list=first_list)
+        sc.comment(f"PBCH, L = {list_size}, L_1 = {first_list}, every attempt fails")
+        llrs = adapt_search(sc, *code, list_size, first_list, count, ST_CRC_FAIL)
+        sc.decode(*code, list_size, 2, llrs=llrs, first_list=first_list)
+    sc.finish()
+
+
+def segment_search(sc, a, e, list_size, first_list, targets):
+    """Segmented UCI LLRs whose segments end at the given attempts (0 for every attempt failing)."""
+    from gwmodel import encoder
+    code = gwparams.code_params(DEC_UCI, a, e)
+    half = code["e_seg"]
+    payload = sc.rng.integers(0, 2, a)
+    bits = np.asarray(encoder.encode(ENC_UCI, payload, e), dtype=np.int64)
+    llrs = noise_llrs(sc, e)
+    count = len(attempt_sizes(first_list, list_size))
+    for index, target in enumerate(targets):
+        part = slice(index * half, (index + 1) * half)
+        for _ in range(6000):
+            if target == 0:
+                llrs[part] = noise_llrs(sc, half)
+            else:
+                snr = float(sc.rng.uniform(6.0, 12.0) if target == 1 else sc.rng.uniform(-3.0, 3.0))
+                llrs[part] = sc.channel(bits[part], snr, 16.0)
+            piece = adapt_model(sc, DEC_UCI, llrs, a, e, list_size, first_list)["segments"][index]
+            want = (count, ST_CRC_FAIL) if target == 0 else (target, ST_OK)
+            if (int(piece["attempt"]), int(piece["status"])) == want:
+                break
+        else:
+            raise RuntimeError(f"no segment {index + 1} LLRs end at attempt {target}")
+    return llrs
+
+
+def scenario_adapt_segmented(sc):
+    # Each segment makes its own attempts at the same first list size. The
+    # two segments may run on one core, one after the other, so the record's
+    # finish may belong to either of them.
+    adapt_start(sc)
+    a, e = 360, 1088
+    cases = [(8, 1, (1, 3)), (8, 1, (3, 1)), (8, 1, (2, 4)), (8, 1, (4, 2)), (8, 1, (1, 0)), (8, 1, (0, 2)),
+             (8, 2, (1, 2)), (8, 2, (3, 1)), (8, 1, (1, 1)), (8, 1, (0, 0))]
+    if sc.list_max >= 16:
+        cases += [(16, 1, (1, 5)), (16, 1, (5, 1)), (16, 1, (2, 4)), (16, 1, (3, 0)), (16, 4, (3, 1))]
+    for list_size, first_list, targets in cases:
+        sc.comment(f"L = {list_size}, L_1 = {first_list}, segments end at attempts {targets} (0: all fail)")
+        llrs = segment_search(sc, a, e, list_size, first_list, targets)
+        sc.decode(DEC_UCI, a, e, list_size, int(sc.rng.integers(0, 4)), llrs=llrs, first_list=first_list)
+        sc.done()
+
+    # Two fixed-list jobs of different lengths, one per core, make the
+    # segments start at known and different cycles. With the later segment
+    # passing first, the record's predicted finish is that of one segment
+    # and its actual finish that of the other.
+    list_size = sc.list_max
+    count = len(attempt_sizes(1, list_size))
+    for targets in ((count, 1), (1, count), (0, 2), (2, 0)):
+        sc.comment(f"segments on two cores behind fixed-list jobs, ending at attempts {targets} (0: all fail)")
+        blockers = [sc.decode(DEC_UCI, 400, 1200, list_size, 0, snr_db=10.0)[0],
+                    sc.decode(DEC_UCI, 501, 1024, list_size, 0, snr_db=10.0)[0]]
+        llrs = segment_search(sc, a, e, list_size, 1, targets)
+        job_id, _ = sc.decode(DEC_UCI, a, e, list_size, 0, llrs=llrs, first_list=1, flags=FLAG_SEGTIME)
+        sc.done()
+        sc.emit("segtime", job_id, *blockers)
+    sc.finish()
+
+
+def timed_setup(sc):
+    # an idle block with fixed memory latency repeats a job's timing to within a few cycles
+    sc.adaptive = True
+    sc.start()
+    sc.emit("lat", 0xFFFFFFFF, 6, 6)
+    sc.emit("cfg", "irqwait", 0x7FFFFFFF)
+    sc.setup()
+
+
+def settle(sc):
+    # the consumer's register writes after a completion would delay the next kick
+    sc.done()
+    sc.wait(300)
+
+
+def timed_code(sc):
+    if sc.build == "handset":
+        return DEC_DCI, 30, 108, (0x2468,)
+    return DEC_UCI, 30, 100, ()
+
+
+def scenario_adapt_deadline(sc):
+    # Deadlines are set from a fixed-list reference job of the same code. A
+    # deadline that D_w misses and D meets runs the job once at L, and one
+    # that D misses gives DEADLINE.
+    jitter = 4
+    timed_setup(sc)
+    codes = [timed_code(sc)]
+    codes.append((DEC_DCI, 140, 864, (0x1357,)) if sc.build == "handset" else (DEC_UCI, 501, 1024, ()))
+    rejected = 0
+    for job_type, a, e, rntis in codes:
+        from gwmodel import decoder
+        cycles = decoder.decode_cycles(job_type, a, e, sc.shortcuts, fork=sc.fork)
+        _, clean = sc.noisy_job(job_type, a, e, 10.0, rnti=rntis[0] if rntis else 0)
+        in_addr = sc.alloc(max(e, 16))
+        sc.mem(in_addr, pack_bytes(clean))
+
+        def probe(list_size, first_list, ref, delta, status=None, once=False):
+            job_id, words = sc.decode(job_type, a, e, list_size, 0, llrs=clean, rntis=rntis, in_addr=in_addr,
+                                      post=False, status=status, first_list=first_list, once=once)
+            sc.emit("postrel", 0, ref, delta & 0xFFFFFFFF, *words)
+            settle(sc)
+            return job_id
+
+        pairs = [(8, 1), (8, 4), (4, 2)] + ([(16, 1), (16, 15)] if sc.list_max >= 16 else [])
+        for list_size, first_list in pairs[:2] if a > 100 else pairs:
+            count = len(attempt_sizes(first_list, list_size))
+            extra = attempt_cycles(cycles, count) - cycles
+            sc.comment(f"type {job_type} A={a} E={e} L={list_size} L_1={first_list}: D = {cycles}, "
+                       f"D_w = {cycles + extra}")
+            ref, _ = sc.decode(job_type, a, e, list_size, 0, llrs=clean, rntis=rntis, in_addr=in_addr)
+            settle(sc)
+            sc.comment("D_w fits with a few cycles to spare")
+            sc.emit("slack", probe(list_size, first_list, ref, extra + jitter), 0, 2 * jitter)
+            sc.comment("D fits and D_w does not, so the job runs once at L")
+            for delta in (jitter, extra // 2, extra - jitter - 1):
+                sc.emit("slack", probe(list_size, first_list, ref, delta, once=True), delta - jitter, delta + jitter)
+            sc.comment("the same deadline is met by the fixed-list job")
+            sc.emit("slack", probe(list_size, 0, ref, extra // 2), extra // 2 - jitter, extra // 2 + jitter)
+            sc.comment("D does not fit")
+            probe(list_size, first_list, ref, -jitter - 1, ST_DEADLINE)
+            rejected += 1
+        if a > 100:
+            budget = 3500 if sc.build != "handset" else 2000
+            sc.comment(f"a budget of {budget} cycles after S that only a single attempt meets")
+            ref, _ = sc.decode(job_type, a, e, sc.list_max, 0, llrs=clean, rntis=rntis, in_addr=in_addr)
+            settle(sc)
+            delta = budget - cycles
+            sc.emit("slack", probe(sc.list_max, 1, ref, delta, once=True), delta - jitter, delta + jitter)
+    sc.rd(REG_CNT["DEADLINE"], rejected)
+    sc.finish()
+
+
+def long_failing(sc, ring):
+    """Adaptive job that fails every attempt and holds its core for D_w."""
+    code = (DEC_DCI, 140, 864) if sc.build == "handset" else (DEC_UCI, 100, 400)
+    count = len(attempt_sizes(1, sc.list_max))
+    return adapt_job(sc, sc.list_max, 1, count, ST_CRC_FAIL, ring=ring, code=code)[0]
+
+
+def clean_timed_job(sc):
+    job_type, a, e, rntis = timed_code(sc)
+    _, clean = sc.noisy_job(job_type, a, e, 10.0, rnti=rntis[0] if rntis else 0)
+    in_addr = sc.alloc(max(e, 16))
+    sc.mem(in_addr, pack_bytes(clean))
+    return (job_type, a, e), rntis, clean, in_addr
+
+
+def scenario_adapt_early_admit(sc):
+    # A long failing job holds one core while the jobs under test use the
+    # other. A job posted after job A's early finish meets a deadline that
+    # A's worst-case finish would miss, and starts before it.
+    jitter = 4
+    timed_setup(sc)
+    code, rntis, clean, in_addr = clean_timed_job(sc)
+    ref, _ = sc.decode(*code, sc.list_max, 0, llrs=clean, rntis=rntis, in_addr=in_addr)
+    settle(sc)
+
+    for first_list in (1, 2):
+        sc.comment(f"admitted after the early finish of a job with L_1 = {first_list}")
+        sc.rd(REG_CNT["DONE"], 0, 0)
+        hold = long_failing(sc, 0)
+        sc.wait(600)
+        early, _ = adapt_job(sc, sc.list_max, first_list, 1, ring=0, code=code)
+        sc.poll(REG_CNT["DONE"], 0, equal=False)
+        job_id, words = sc.decode(*code, sc.list_max, 0, llrs=clean, rntis=rntis, in_addr=in_addr, post=False)
+        sc.emit("postrel", 0, ref, jitter, *words)
+        settle(sc)
+        sc.emit("slack", job_id, 0, 2 * jitter)
+        sc.emit("core", hold, early, 0)
+        sc.emit("core", early, job_id, 1)
+        sc.emit("startgap", early, job_id, 1, ADMIT_LATENCY, 2000)
+        sc.emit("startgap", early, job_id, 0, -100000, -1)
+
+    sc.comment("a job queued behind one that runs every attempt starts 4 cycles after its finish")
+    count = len(attempt_sizes(1, sc.list_max))
+    for status in (ST_CRC_FAIL, ST_OK):
+        hold = long_failing(sc, 0)
+        sc.wait(600)
+        last, _ = adapt_job(sc, sc.list_max, 1, count, status, ring=0, code=code)
+        queued, _ = adapt_job(sc, sc.list_max, 1, 1, ring=0, code=code)
+        settle(sc)
+        sc.emit("core", hold, last, 0)
+        sc.emit("core", last, queued, 1)
+        sc.emit("startgap", last, queued, 0, ATTEMPT_GAP, ATTEMPT_GAP)
+    sc.finish()
+
+
+def scenario_adapt_hold(sc):
+    # Back-to-back adaptive jobs on one core that pass at their first
+    # attempt. Each next job is admitted once the one before it is done, so
+    # it starts a few cycles after that job's actual finish and not after
+    # its worst-case finish.
+    timed_setup(sc)
+    code, rntis, clean, in_addr = clean_timed_job(sc)
+    for first_list in (1, 2, 4):
+        sc.comment(f"L_1 = {first_list}, every job passes at its first attempt")
+        hold = long_failing(sc, 0)
+        sc.wait(600)
+        chain = [adapt_job(sc, sc.list_max, first_list, 1, ring=0, code=code)[0] for _ in range(4)]
+        settle(sc)
+        for before, after in zip(chain, chain[1:]):
+            sc.emit("core", hold, before, 0)
+            sc.emit("core", before, after, 1)
+            sc.emit("startgap", before, after, 1, ADMIT_LATENCY, 20)
+    sc.finish()
+
+
+def adapt_random_job(sc, ring=None):
+    """Random decode, adaptive most of the time, with random SNR and LLR shift."""
+    ring = int(sc.rng.integers(0, 4)) if ring is None else ring
+    list_size = int(sc.rng.integers(2, sc.list_max + 1))
+    first_list = int(sc.rng.integers(1, list_size)) if sc.rng.random() < 0.75 else 0
+    snr_db = float(sc.rng.choice([-2.0, 0.0, 1.0, 3.0, 8.0]))
+    shift = int(sc.rng.choice([0, 0, 1, 2]))
+    if sc.build == "handset":
+        if sc.rng.random() < 0.15:
+            return sc.decode(DEC_PBCH, 32, 864, list_size, ring, snr_db=snr_db - 4.0, shift=shift,
+                             first_list=first_list)
+        a, e = dci_code(sc, int(sc.rng.integers(6, 9)))
+        rntis = [int(x) for x in sc.rng.integers(1, 0xFFFF, int(sc.rng.integers(1, 5)))]
+        sent = rntis[int(sc.rng.integers(0, len(rntis)))] if sc.rng.random() < 0.8 else 0x1234
+        _, llrs = sc.noisy_job(DEC_DCI, a, e, snr_db, rnti=sent)
+        return sc.decode(DEC_DCI, a, e, list_size, ring, llrs=llrs, rntis=rntis, shift=shift, first_list=first_list)
+    if sc.rng.random() < 0.15:
+        a, e = (360, 1088)
+    else:
+        a, e = uci_code(sc, int(sc.rng.integers(5, 9)))
+    return sc.decode(DEC_UCI, a, e, list_size, ring, snr_db=snr_db, shift=shift, first_list=first_list)
+
+
+def adapt_encode(sc, first_list=None):
+    # encode jobs ignore the first list size
+    first_list = int(sc.rng.integers(0, 16)) if first_list is None else first_list
+
+    def set_field(words):
+        words[0] |= first_list << 28
+    return random_encode(sc, before_post=set_field)
+
+
+def scenario_adapt_mixed(sc):
+    sc.adaptive = True
+    sc.start(near_wrap=bool(sc.rng.random() < 0.3))
+    gaps = [int(x) for x in sc.rng.integers(5, 40, 5)]
+    sc.emit("bp", *gaps)
+    sc.emit("lat", 0xFFFFFFFF, 1, int(sc.rng.integers(4, 40)))
+    sc.emit("cfg", "litebp", int(sc.rng.integers(0, 30)))
+    sc.setup(coalesce=int(sc.rng.integers(1, 5)))
+    for round_index in range(4):
+        for _ in range(int(sc.rng.integers(8, 14))):
+            if sc.rng.random() < 0.1:
+                adapt_encode(sc)
+            else:
+                adapt_random_job(sc)
+        if round_index % 2:
+            sc.done()
+    sc.finish()
+
+
+def adapt_traffic(sc, count):
+    for _ in range(count):
+        list_size = sc.list_max
+        first_list = int(sc.rng.integers(1, 3))
+        attempts = len(attempt_sizes(first_list, list_size))
+        adapt_job(sc, list_size, first_list, int(sc.rng.integers(1, attempts + 1)))
+    adapt_job(sc, sc.list_max, 1, len(attempt_sizes(1, sc.list_max)), ST_CRC_FAIL)
+    adapt_encode(sc)
+
+
+def after_reset(sc, written=None):
+    sc.generation = {}
+    sc.rd(REG_CTRL, 0 if written is None else written)
+    sc.rd(REG_STATUS, 0x10, 0x1F1F)
+    sc.rd(REG_ERR_STATUS, 0)
+    sc.setup()
+
+
+def scenario_adapt_reset(sc):
+    # Random resets under backpressure first, each followed by an access in
+    # the first cycle after release. Timed resets on an idle block follow,
+    # placed from a reference job at the end of a failed first attempt,
+    # where the 4-cycle restart gap lies, and in the middle of it.
+    from gwmodel import decoder
+    sc.adaptive = True
+    sc.start()
+    sc.emit("bp", 10, 10, 10, 10, 10)
+    sc.setup()
+    events = [(EV_NOW, 0), (EV_AR, None), (EV_R, None), (EV_B, None), (EV_R_INNER, None), (EV_W_INNER, None)]
+    for round_index, (event, nth) in enumerate(events):
+        busy = REG_CNT["BUSY0"] if round_index % 2 else REG_CNT["BUSY1"]
+        sc.rd(busy, 0, 0)
+        adapt_traffic(sc, 4)
+        sc.poll(busy, 0, equal=False)
+        if event == EV_NOW:
+            sc.wait(int(sc.rng.integers(0, 400)))
+        nth = int(sc.rng.integers(1, 12)) if nth is None else nth
+        hold = int(sc.rng.integers(1, 8))
+        if round_index % 2:
+            sc.emit("resetw", event, nth, hold, REG_IRQ_COALESCE, 3)
+            sc.rd(REG_IRQ_COALESCE, 3)
+            after_reset(sc)
+        else:
+            sc.reset(event, nth, hold)
+            after_reset(sc)
+        adapt_traffic(sc, 3)
+        sc.done()
+
+    sc.comment("timed resets around the end of a failed first attempt")
+    sc.emit("bp", 0, 0, 0, 0, 0)
+    sc.emit("lat", 0xFFFFFFFF, 6, 6)
+    sc.emit("cfg", "irqwait", 0x7FFFFFFF)
+    job_type, a, e, rntis = timed_code(sc)
+    cycles = decoder.decode_cycles(job_type, a, e, sc.shortcuts, fork=sc.fork)
+    worst = attempt_cycles(cycles, len(attempt_sizes(1, sc.list_max)))
+    margin = 100
+    in_addr = sc.alloc(max(e, 16))
+    llrs = adapt_search(sc, job_type, a, e, sc.list_max, 1, 3, ST_OK, rntis, rntis[0] if rntis else 0)
+    sc.mem(in_addr, pack_bytes(llrs))
+    ref, _ = sc.decode(job_type, a, e, sc.list_max, 0, llrs=llrs, rntis=rntis, in_addr=in_addr)
+    settle(sc)
+    for offset in (-cycles // 2, -3, -1, 0, 1, 2, 3, 5, cycles // 2):
+        job_id, words = sc.decode(job_type, a, e, sc.list_max, 0, llrs=llrs, rntis=rntis, in_addr=in_addr,
+                                  post=False, first_list=1)
+        sc.emit("postrel", 0, ref, worst - cycles + margin, *words)
+        # the first attempt ends about D_w - D + margin cycles before the deadline
+        sc.emit("at", job_id, (offset - (worst - cycles) - margin) & 0xFFFFFFFF)
+        sc.reset(EV_NOW, 0, int(sc.rng.integers(1, 4)))
+        after_reset(sc)
+        sc.comment(f"reset {offset} cycles from the end of the first attempt, then the same job again")
+        sc.decode(job_type, a, e, sc.list_max, 0, llrs=llrs, rntis=rntis, in_addr=in_addr, first_list=1)
+        settle(sc)
+    sc.finish()
+
+
+def scenario_adapt_invalid(sc):
+    adapt_start(sc)
+    job_type, a, e = adapt_code(sc)
+    rntis = (0x5A5A,) if job_type == DEC_DCI else ()
+    cases = [(1, 1), (2, 2), (4, 4), (8, 8), (2, 3), (4, 5), (1, 15), (8, 9), (8, 12), (8, 15)]
+    if sc.list_max >= 16:
+        cases += [(15, 15), (12, 13), (9, 9)]
+    rejected = 0
+    for list_size, first_list in cases:
+        if gwparams.fields_ok(job_type, a, e, list_size, len(rntis) or 1, sc.build, first_list=first_list):
+            raise RuntimeError(f"model accepts L_1 = {first_list} with L = {list_size}")
+        sc.comment(f"L = {list_size}, L_1 = {first_list}: INVALID")
+        sc.decode(job_type, a, e, list_size, rejected % 4, rntis=rntis, status=ST_INVALID, first_list=first_list)
+        rejected += 1
+    if sc.list_max >= 16:
+        sc.comment("list field 0 stands for L = 16, so L_1 = 15 is legal")
+        adapt_job(sc, 16, 15, 1)
+        adapt_job(sc, 16, 15, 2, ST_CRC_FAIL)
+    else:
+        sc.comment("list field 0 is INVALID whatever the first list size")
+        for first_list in (0, 1, 15):
+            sc.decode(job_type, a, e, 0, 1, rntis=rntis, status=ST_INVALID, first_list=first_list)
+            rejected += 1
+    sc.comment("the largest legal first list size, L - 1")
+    adapt_job(sc, 8, 7, 1)
+    adapt_job(sc, 8, 7, 2, ST_CRC_FAIL)
+    sc.comment("encode jobs ignore the field")
+    for first_list in (1, 15, 8):
+        adapt_encode(sc, first_list)
+    sc.done()
+    sc.rd(REG_CNT["REJECT"], rejected)
+    sc.finish()
+
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -2813,6 +3388,18 @@ SCENARIOS = {
     "list_ties":             scenario_list_ties,
     "list_discriminate":     scenario_list_discriminate,
     "list_field":            scenario_list_field,
+    "adapt_first":           scenario_adapt_first,
+    "adapt_later":           scenario_adapt_later,
+    "adapt_fail":            scenario_adapt_fail,
+    "adapt_dci":             scenario_adapt_dci,
+    "adapt_pbch":            scenario_adapt_pbch,
+    "adapt_segmented":       scenario_adapt_segmented,
+    "adapt_deadline":        scenario_adapt_deadline,
+    "adapt_early_admit":     scenario_adapt_early_admit,
+    "adapt_hold":            scenario_adapt_hold,
+    "adapt_mixed":           scenario_adapt_mixed,
+    "adapt_reset":           scenario_adapt_reset,
+    "adapt_invalid":         scenario_adapt_invalid,
 }
 
 

@@ -21,8 +21,12 @@ module tb_top;
   localparam int unsigned FLAG_SEGMENT = 1 << 5;
   localparam int unsigned FLAG_NEVER = 1 << 6;
   localparam int unsigned FLAG_ALT_TAG = 1 << 7;
+  localparam int unsigned FLAG_SEGTIME = 1 << 8;
 
   localparam int unsigned EXPIRE_SLACK = 2000;
+
+  // cycles from a failed attempt to the next one
+  localparam int unsigned ATTEMPT_GAP = 4;
 
   // reset trigger events
   localparam int unsigned EV_NOW = 0;
@@ -278,10 +282,17 @@ module tb_top;
     logic [31:0] predicted;
     logic [31:0] actual;
     int unsigned record_cycles;
+    int unsigned record_cycles2;
     int unsigned core;
     bit          entered;
     logic [31:0] entered_by;
     bit          took_tag;
+    bit          adaptive;
+    int unsigned list_used;
+    int unsigned list_used2;
+    int unsigned attempt;
+    int unsigned attempt2;
+    int unsigned attempt_count;
   } job_t;
 
   job_t               jobs                 [int];
@@ -331,6 +342,8 @@ module tb_top;
   longint             checked = 0;
   longint             ran = 0;
   longint             finish_equal = 0;
+  longint             finish_early = 0;
+  longint             attempts_seen        [int];
   longint             lost_at_reset = 0;
   longint             resets = 0;
   logic        [31:0] mark_cycle = '0;
@@ -369,10 +382,17 @@ module tb_top;
     job.predicted     = '0;
     job.actual        = '0;
     job.record_cycles = 0;
+    job.record_cycles2 = 0;
     job.core          = 0;
     job.entered       = 1'b0;
     job.entered_by    = '0;
     job.took_tag      = 1'b0;
+    job.adaptive      = 1'b0;
+    job.list_used     = 0;
+    job.list_used2    = 0;
+    job.attempt       = 0;
+    job.attempt2      = 0;
+    job.attempt_count = 0;
     for (int i = 0; i < 16; i++) job.desc[i] = '0;
     return job;
   endfunction
@@ -868,12 +888,22 @@ module tb_top;
     jobs[id].predicted     = record[1];
     jobs[id].actual        = record[2];
     jobs[id].record_cycles = int'(record[5][31:16]);
+    jobs[id].record_cycles2 = int'(record[7][31:16]);
     jobs[id].core          = int'(record[0][8]);
 
     if (did_run) begin
       ran++;
-      if (record[1] == record[2]) finish_equal++;
+      if (jobs[id].adaptive) check_attempts(id, record);
+      else if (record[1] == record[2]) finish_equal++;
       else fail($sformatf("job %0d: predicted finish %08h, actual %08h", id, record[1], record[2]));
+      if (cycle_after(record[1], jobs[id].deadline)) begin
+        fail($sformatf(
+             "job %0d: admitted with predicted finish %08h after its deadline %08h",
+             id,
+             record[1],
+             jobs[id].deadline
+             ));
+      end
       if (cycle_after(record[2], jobs[id].deadline)) begin
         fail($sformatf(
              "job %0d: finished at %08h after its deadline %08h", id, record[2], jobs[id].deadline
@@ -890,6 +920,14 @@ module tb_top;
         fail($sformatf("job %0d: predicted finish %08h, actual %08h", id, record[1], record[2]));
       end
     end else begin
+      if (jobs[id].adaptive && (record[3][24:20] != '0 || record[6][24:20] != '0)) begin
+        fail($sformatf(
+             "job %0d: rejected job has list sizes %0d %0d, expected 0",
+             id,
+             record[3][24:20],
+             record[6][24:20]
+             ));
+      end
       if (record[1] != '0 || record[2] != '0) begin
         fail($sformatf(
              "job %0d: rejected job has finish cycles %08h %08h, expected 0",
@@ -937,6 +975,124 @@ module tb_top;
       if (encode) check_payload(id, jobs[id].desc[6], "coded bits");
       else check_payload(id, base + 32, "payload");
     end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Adaptive list size
+  // --------------------------------------------------------------------------
+
+  function automatic int unsigned list_of_field(logic [3:0] field);
+    return (field == '0) ? 16 : int'(field);
+  endfunction
+
+  function automatic int unsigned attempts_of(int unsigned first, int unsigned list_size);
+    automatic int unsigned size = first;
+    automatic int unsigned count = 1;
+    if (first == 0) return 1;
+    while (size < list_size) begin
+      size = (2 * size < list_size) ? 2 * size : list_size;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // cycles that a job finishing at attempt k runs short of its predicted finish
+  function automatic logic [31:0] early_by(int unsigned count, int unsigned attempt,
+                                           int unsigned decode);
+    return 32'((count - attempt) * (decode + ATTEMPT_GAP));
+  endfunction
+
+  function automatic void check_attempts(int id, logic [31:0] record[8]);
+    automatic int unsigned count = attempts_of(int'(jobs[id].desc[0][31:28]),
+                                               list_of_field(jobs[id].desc[0][7:4]));
+    automatic bit segmented = (jobs[id].flags & FLAG_SEGMENT) != 0;
+    automatic int unsigned decode = int'(record[5][31:16]);
+    automatic int unsigned decode2 = int'(record[7][31:16]);
+    automatic logic [31:0] observed = record[1] - record[2];
+    logic [31:0] short1;
+    logic [31:0] short2;
+
+    // a count of 1 on an adaptive descriptor is a job expected to run once at L
+    if (jobs[id].attempt_count == 1 && count > 1) begin
+      $display("job %0d: one attempt at L in place of %0d attempts", id, count);
+      count = 1;
+    end
+    if (count != jobs[id].attempt_count) begin
+      fail($sformatf("job %0d: scenario gives %0d attempts, the descriptor %0d", id, jobs[id].attempt_count,
+                     count));
+    end
+    short1 = early_by(count, jobs[id].attempt, decode);
+    short2 = early_by(count, jobs[id].attempt2, decode2);
+    if (record[3][24:20] != 5'(jobs[id].list_used)) begin
+      fail($sformatf("job %0d: list size of the last attempt %0d, expected %0d", id, record[3][24:20],
+                     jobs[id].list_used));
+    end
+    if (segmented && record[6][24:20] != 5'(jobs[id].list_used2)) begin
+      fail($sformatf("job %0d: segment 2 list size of the last attempt %0d, expected %0d", id,
+                     record[6][24:20], jobs[id].list_used2));
+    end
+
+    // Segment 2 may start after segment 1 on the same core, so the later
+    // finish of a segmented job can belong to either segment.
+    if ((jobs[id].flags & FLAG_SEGTIME) != 0) begin
+      $display("job %0d: finish left to segtime", id);
+    end else if (observed == short1 || (segmented && observed == short2)) begin
+      if (observed == '0) finish_equal++;
+      else finish_early++;
+      if (!attempts_seen.exists(jobs[id].attempt)) attempts_seen[jobs[id].attempt] = 0;
+      attempts_seen[jobs[id].attempt]++;
+    end else if (segmented) begin
+      fail($sformatf(
+           "job %0d: predicted finish %08h, actual %08h, expected %0d (attempt %0d of %0d) or %0d (attempt %0d) cycles early",
+           id, record[1], record[2], short1, jobs[id].attempt, count, short2, jobs[id].attempt2));
+    end else begin
+      fail($sformatf(
+           "job %0d: predicted finish %08h, actual %08h, expected %0d cycles early (attempt %0d of %0d, D %0d)",
+           id, record[1], record[2], short1, jobs[id].attempt, count, decode));
+    end
+  endfunction
+
+  // Both segments were admitted behind jobs first and second, one on each
+  // core, so each segment starts 4 cycles after the predicted finish of
+  // the job on its core and the record's finish cycles follow exactly.
+  function automatic void check_segment_times(int id, int first, int second);
+    automatic int unsigned count = attempts_of(int'(jobs[id].desc[0][31:28]),
+                                               list_of_field(jobs[id].desc[0][7:4]));
+    automatic int same = (jobs[first].core == jobs[id].core) ? first : second;
+    automatic int other = (same == first) ? second : first;
+    automatic logic [31:0] start1 = jobs[same].predicted + ATTEMPT_GAP;
+    automatic logic [31:0] start2 = jobs[other].predicted + ATTEMPT_GAP;
+    automatic int unsigned decode1 = jobs[id].record_cycles;
+    automatic int unsigned decode2 = jobs[id].record_cycles2;
+    automatic logic [31:0] worst1 = start1 + 32'(count * decode1 + ATTEMPT_GAP * (count - 1));
+    automatic logic [31:0] worst2 = start2 + 32'(count * decode2 + ATTEMPT_GAP * (count - 1));
+    automatic logic [31:0] end1 = worst1 - early_by(count, jobs[id].attempt, decode1);
+    automatic logic [31:0] end2 = worst2 - early_by(count, jobs[id].attempt2, decode2);
+    automatic logic [31:0] predicted = cycle_after(worst2, worst1) ? worst2 : worst1;
+    automatic logic [31:0] actual = cycle_after(end2, end1) ? end2 : end1;
+
+    if (jobs[first].core == jobs[second].core) begin
+      fail($sformatf("segment check of job %0d: jobs %0d and %0d share core %0d", id, first, second,
+                     jobs[first].core));
+      return;
+    end
+    $display("job %0d: segments start at %08h and %08h, end at %08h and %08h", id, start1, start2, end1,
+             end2);
+    if (jobs[id].predicted != predicted || jobs[id].actual != actual) begin
+      fail($sformatf("job %0d: finish %08h predicted and %08h actual, expected %08h and %08h", id,
+                     jobs[id].predicted, jobs[id].actual, predicted, actual));
+    end
+  endfunction
+
+  function automatic bit ran_job(int id);
+    return jobs.exists(id) && jobs[id].seen && jobs[id].actual != '0;
+  endfunction
+
+  // predicted start, the predicted finish less the worst-case decode time
+  function automatic logic [31:0] start_cycle(int id);
+    automatic int unsigned count = attempts_of(int'(jobs[id].desc[0][31:28]),
+                                               list_of_field(jobs[id].desc[0][7:4]));
+    return jobs[id].predicted - 32'(count * jobs[id].record_cycles + ATTEMPT_GAP * (count - 1));
   endfunction
 
   function automatic bit alt_fits(int id, alt_c alt, logic [3:0] status);
@@ -1454,6 +1610,25 @@ module tb_top;
           jobs[id] = job;
         end
 
+        "adapt": begin
+          automatic int id = int'(next_value());
+          automatic int unsigned list_used = next_value();
+          automatic int unsigned list_used2 = next_value();
+          automatic int unsigned attempt = next_value();
+          automatic int unsigned attempt2 = next_value();
+          automatic int unsigned count = next_value();
+          if (!jobs.exists(id) || !jobs[id].expected || jobs[id].posted) begin
+            fail($sformatf("attempts of job %0d given outside its expectation", id));
+          end else begin
+            jobs[id].adaptive      = 1'b1;
+            jobs[id].list_used     = list_used;
+            jobs[id].list_used2    = list_used2;
+            jobs[id].attempt       = attempt;
+            jobs[id].attempt2      = attempt2;
+            jobs[id].attempt_count = count;
+          end
+        end
+
         "alt": begin
           automatic int id = int'(next_value());
           automatic alt_c alt = new();
@@ -1694,6 +1869,48 @@ module tb_top;
                  ));
           end else if (cycle_after(jobs[first].cpl_cycle, jobs[second].cpl_cycle)) begin
             fail($sformatf("job %0d completed after job %0d", first, second));
+          end
+        end
+
+        "core": begin
+          automatic int first = int'(next_value());
+          automatic int second = int'(next_value());
+          automatic bit same = next_value() != 0;
+          if (!ran_job(first) || !ran_job(second)) begin
+            fail($sformatf("core check of jobs %0d and %0d without both records", first, second));
+          end else if ((jobs[first].core == jobs[second].core) != same) begin
+            fail($sformatf("jobs %0d and %0d ran on cores %0d and %0d, expected %s", first, second,
+                           jobs[first].core, jobs[second].core, same ? "the same core" : "different cores"));
+          end
+        end
+
+        "segtime": begin
+          automatic int id = int'(next_value());
+          automatic int first = int'(next_value());
+          automatic int second = int'(next_value());
+          if (!ran_job(id) || !ran_job(first) || !ran_job(second)) begin
+            fail($sformatf("segment check of job %0d without the records of jobs %0d and %0d", id, first,
+                           second));
+          end else begin
+            check_segment_times(id, first, second);
+          end
+        end
+
+        "startgap": begin
+          automatic int first = int'(next_value());
+          automatic int second = int'(next_value());
+          automatic bit from_actual = next_value() != 0;
+          automatic int low = int'(signed'(next_value()));
+          automatic int high = int'(signed'(next_value()));
+          if (!ran_job(first) || !ran_job(second)) begin
+            fail($sformatf("start check of jobs %0d and %0d without both records", first, second));
+          end else begin
+            automatic logic [31:0] reference = from_actual ? jobs[first].actual : jobs[first].predicted;
+            automatic int gap = int'(signed'(start_cycle(second) - reference));
+            $display("job %0d: starts %0d cycles after the %s finish of job %0d", second, gap,
+                     from_actual ? "actual" : "predicted", first);
+            if (gap < low || gap > high)
+              fail($sformatf("job %0d: start gap %0d, expected %0d to %0d", second, gap, low, high));
           end
         end
 
@@ -2179,6 +2396,10 @@ module tb_top;
     $display(
         "summary: %0d completions checked, %0d jobs ran, %0d with predicted equal to actual, %0d lost at %0d resets",
         checked, ran, finish_equal, lost_at_reset, resets);
+    $display("summary: %0d adaptive jobs finished early", finish_early);
+    foreach (attempts_seen[k]) begin
+      $display("summary: %0d jobs passed or ended at attempt %0d", attempts_seen[k], k);
+    end
     $display("summary: %0d memory error bursts injected, %0d cycles", u_mem.error_bursts, cycles);
     if (total_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", total_errors);
