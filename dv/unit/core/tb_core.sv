@@ -421,8 +421,18 @@ module tb_core;
     end
   end
 
+  // one slot free per finished job, none for a failed attempt
+  int slot_frees;
+
   always @(posedge clk) begin
-    if (rst_n && slot_free) slot_pending[slot_free_idx] <= 1'b0;
+    if (rst_n && slot_free) begin
+      slot_pending[slot_free_idx] <= 1'b0;
+      slot_frees++;
+      if (slot_frees > done_count) begin
+        $display("%%Error: slot free at cycle %0d before the job is done", cycles);
+        errors++;
+      end
+    end
   end
 
   // result writer with backpressure
@@ -524,8 +534,9 @@ module tb_core;
       $display("TEST FAILED: no job started on its %s spacing target", spacing);
     end else if ((reset_mode != "none") && !reset_done) begin
       $display("TEST FAILED: no job with a failed attempt for +reset=%s", reset_mode);
-    end else if (errors != 0 || done_count != cases.size()) begin
-      $display("TEST FAILED: %0d errors, %0d of %0d jobs done", errors, done_count, cases.size());
+    end else if (errors != 0 || done_count != cases.size() || slot_frees != done_count) begin
+      $display("TEST FAILED: %0d errors, %0d of %0d jobs done, %0d slots freed", errors, done_count,
+               cases.size(), slot_frees);
     end else begin
       $display("TEST PASSED: %0d jobs", jobs_done);
     end
