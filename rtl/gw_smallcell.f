@@ -32,6 +32,7 @@ rtl/intake/gw_intake_pack.sv
 rtl/intake/gw_intake_write.sv
 rtl/intake/gw_intake.sv
 rtl/recovery/gw_recovery_fetch.sv
+rtl/recovery/gw_recovery_merge.sv
 rtl/recovery/gw_recovery_fold.sv
 rtl/recovery/gw_recovery.sv
 rtl/construct/gw_construct_pkg.sv

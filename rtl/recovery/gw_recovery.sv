@@ -33,7 +33,7 @@ module gw_recovery #(
 
   localparam int unsigned CODE_MAX = gw_cfg_pkg::NMAX_DEC;
   localparam int unsigned POS_W = $clog2(CODE_MAX);
-  localparam int unsigned BANKS = 32;
+  localparam int unsigned BANKS = 64;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned LANES = MEM_DATA_W / LLR_MEM_W;
   localparam int unsigned TAKE_W = $clog2(LANES + 1);
@@ -113,6 +113,7 @@ module gw_recovery #(
   logic                                  job_end;
   logic                                  drain_done;
   logic      [    E_W-1:0]               mask_q;
+  logic                                  single_row_q;
 
   // triangle of the channel interleaver
   logic      [   SIDE_W:0]               side_q;
@@ -223,12 +224,15 @@ module gw_recovery #(
     end
   end
 
-  // lanes up to the first one whose bank an earlier lane already uses
+  // Lanes up to the first one whose bank an earlier lane already uses. Up
+  // to N = 64 a bank holds a single position, and lanes that meet there are
+  // merged in the fold. Above it they stop the take, because comparing whole
+  // positions would put the top carries of the lane positions on this path.
   always_comb begin
     distinct = TAKE_W'(LANES);
     for (int k = LANES - 1; k > 0; k--) begin
       for (int j = 0; j < k; j++) begin
-        if (lane_pos[k][BANK_W-1:0] == lane_pos[j][BANK_W-1:0]) begin
+        if (!single_row_q && (lane_pos[k][BANK_W-1:0] == lane_pos[j][BANK_W-1:0])) begin
           distinct = TAKE_W'(k);
         end
       end
@@ -398,6 +402,7 @@ module gw_recovery #(
       state_q      <= ST_IDLE;
       req_q        <= '0;
       mask_q       <= '0;
+      single_row_q <= 1'b0;
       side_q       <= '0;
       last_row_q   <= '0;
       last_len_q   <= '0;
@@ -462,14 +467,15 @@ module gw_recovery #(
       endcase
 
       if (launch) begin
-        state_q    <= ST_LOAD;
-        req_q      <= head_job.req;
-        mask_q     <= head_mask;
-        side_q     <= head_job.side;
-        last_row_q <= head_job.last_row;
-        last_len_q <= head_job.last_len;
-        e_left_q   <= head_job.req.e_len;
-        col_q      <= '0;
+        state_q      <= ST_LOAD;
+        req_q        <= head_job.req;
+        mask_q       <= head_mask;
+        single_row_q <= (head_job.req.n_log2 <= NLOG_W'(BANK_W));
+        side_q       <= head_job.side;
+        last_row_q   <= head_job.last_row;
+        last_len_q   <= head_job.last_len;
+        e_left_q     <= head_job.req.e_len;
+        col_q        <= '0;
         for (int m = 0; m <= LANES; m++) begin
           row_start_q[m] <= E_W'(m) * E_W'(head_job.side) - E_W'(m * (m - 1) / 2);
         end

@@ -53,9 +53,10 @@ module gw_recovery_fold #(
   localparam int unsigned SMALL_GROUP_W = $clog2(SMALL_GROUPS);
   localparam int unsigned SETS = 3;
   localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned SUM_W = LLR_CH_W + 1;
+  localparam int unsigned WIDE_W = LLR_CH_W + 2;
 
   localparam logic signed [LLR_CH_W:0] CH_HIGH = (LLR_CH_W + 1)'(LLR_CH_MAX);
-  localparam logic signed [LLR_CH_W:0] CH_LOW = -CH_HIGH;
 
   // --------------------------------------------------------------------------
   // Short-code tables
@@ -213,24 +214,67 @@ module gw_recovery_fold #(
   end
 
   // --------------------------------------------------------------------------
+  // Lane merge
+  // --------------------------------------------------------------------------
+
+  // Lanes of one chunk that fold onto one position are reduced to the last
+  // of them, which carries the saturating-add map of all of them in order.
+  logic                           merge_valid;
+  logic                           merge_last;
+  logic [SET_W-1:0]               merge_set;
+  logic [LANES-1:0]               merge_mask;
+  logic [LANES-1:0][   POS_W-1:0] merge_pos;
+  logic [LANES-1:0][   SUM_W-1:0] merge_sum;
+  logic [LANES-1:0][LLR_CH_W-1:0] merge_low;
+  logic [LANES-1:0][LLR_CH_W-1:0] merge_high;
+
+  gw_recovery_merge #(
+      .LANES(LANES),
+      .POS_W(POS_W),
+      .TAG_W(SET_W + 1)
+  ) u_merge (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_q),
+      .tag_i  ({in_last_q, in_set_q}),
+      .mask_i (in_mask_q),
+      .pos_i  (in_pos_q),
+      .data_i (in_data_q),
+      .valid_o(merge_valid),
+      .tag_o  ({merge_last, merge_set}),
+      .mask_o (merge_mask),
+      .pos_o  (merge_pos),
+      .sum_o  (merge_sum),
+      .low_o  (merge_low),
+      .high_o (merge_high)
+  );
+
+  // --------------------------------------------------------------------------
   // Lane to bank crossbar
   // --------------------------------------------------------------------------
 
-  // The chunk source never sends two lanes to one bank in a cycle.
+  // The chunk source never sends two positions of one bank in a cycle, so a
+  // bank takes at most one merged lane and the select is an OR.
   logic [BANKS-1:0]               map_valid;
   logic [BANKS-1:0][   ROW_W-1:0] map_row;
-  logic [BANKS-1:0][LLR_CH_W-1:0] map_data;
+  logic [BANKS-1:0][   SUM_W-1:0] map_sum;
+  logic [BANKS-1:0][LLR_CH_W-1:0] map_low;
+  logic [BANKS-1:0][LLR_CH_W-1:0] map_high;
 
   always_comb begin
     map_valid = '0;
     map_row   = '0;
-    map_data  = '0;
+    map_sum   = '0;
+    map_low   = '0;
+    map_high  = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (in_mask_q[lane] && (in_pos_q[lane][BANK_W-1:0] == BANK_W'(bank))) begin
+        if (merge_mask[lane] && (merge_pos[lane][BANK_W-1:0] == BANK_W'(bank))) begin
           map_valid[bank] = 1'b1;
-          map_row[bank]   = in_pos_q[lane][POS_W-1:BANK_W];
-          map_data[bank]  = in_data_q[lane];
+          map_row[bank]   = map_row[bank] | merge_pos[lane][POS_W-1:BANK_W];
+          map_sum[bank]   = map_sum[bank] | merge_sum[lane];
+          map_low[bank]   = map_low[bank] | merge_low[lane];
+          map_high[bank]  = map_high[bank] | merge_high[lane];
         end
       end
     end
@@ -245,7 +289,9 @@ module gw_recovery_fold #(
   logic [SET_W-1:0]                         a_set_q;
   logic [BANKS-1:0]                         a_valid_q;
   logic [BANKS-1:0][   ROW_W-1:0]           a_row_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0]           a_data_q;
+  logic [BANKS-1:0][   SUM_W-1:0]           a_sum_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]           a_low_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]           a_high_q;
   logic [BANKS-1:0]                         a_add;
 
   logic                                     b_last_q;
@@ -253,7 +299,9 @@ module gw_recovery_fold #(
   logic [BANKS-1:0]                         b_valid_q;
   logic [BANKS-1:0]                         b_add_q;
   logic [BANKS-1:0][   ROW_W-1:0]           b_row_q;
-  logic [BANKS-1:0][LLR_CH_W-1:0]           b_data_q;
+  logic [BANKS-1:0][   SUM_W-1:0]           b_sum_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]           b_low_q;
+  logic [BANKS-1:0][LLR_CH_W-1:0]           b_high_q;
   logic [BANKS-1:0]                         b_forward_q;
   logic [BANKS-1:0][LLR_CH_W-1:0]           b_forward_data_q;
   logic [BANKS-1:0][LLR_CH_W-1:0]           bank_wdata;
@@ -272,27 +320,35 @@ module gw_recovery_fold #(
       a_set_q          <= '0;
       a_valid_q        <= '0;
       a_row_q          <= '0;
-      a_data_q         <= '0;
+      a_sum_q          <= '0;
+      a_low_q          <= '0;
+      a_high_q         <= '0;
       b_last_q         <= 1'b0;
       b_set_q          <= '0;
       b_valid_q        <= '0;
       b_add_q          <= '0;
       b_row_q          <= '0;
-      b_data_q         <= '0;
+      b_sum_q          <= '0;
+      b_low_q          <= '0;
+      b_high_q         <= '0;
       b_forward_q      <= '0;
       b_forward_data_q <= '0;
     end else begin
-      a_last_q  <= in_last_q;
-      a_set_q   <= in_set_q;
+      a_last_q  <= merge_valid && merge_last;
+      a_set_q   <= merge_set;
       a_valid_q <= map_valid;
       a_row_q   <= map_row;
-      a_data_q  <= map_data;
+      a_sum_q   <= map_sum;
+      a_low_q   <= map_low;
+      a_high_q  <= map_high;
       b_last_q  <= a_last_q;
       b_set_q   <= a_set_q;
       b_valid_q <= a_valid_q;
       b_add_q   <= a_add;
       b_row_q   <= a_row_q;
-      b_data_q  <= a_data_q;
+      b_sum_q   <= a_sum_q;
+      b_low_q   <= a_low_q;
+      b_high_q  <= a_high_q;
       for (int bank = 0; bank < BANKS; bank++) begin
         b_forward_q[bank] <= b_valid_q[bank] && (b_set_q == a_set_q) &&
                              (b_row_q[bank] == a_row_q[bank]);
@@ -319,19 +375,21 @@ module gw_recovery_fold #(
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
 
     logic        [LLR_CH_W-1:0]               old_value;
-    logic signed [  LLR_CH_W:0]               sum;
+    logic signed [  WIDE_W-1:0]               prior;
+    logic signed [  WIDE_W-1:0]               sum;
     logic        [    SETS-1:0][LLR_CH_W-1:0] set_rdata;
 
+    // A position not yet written starts from 0, which equals taking its
+    // first LLR as is, because channel LLRs lie within the saturation bounds.
     assign old_value = b_forward_q[bank] ? b_forward_data_q[bank] : set_rdata[b_set_q];
-    assign sum = (LLR_CH_W + 1)'(signed'(old_value)) + (LLR_CH_W + 1)'(signed'(b_data_q[bank]));
+    assign prior = b_add_q[bank] ? WIDE_W'(signed'(old_value)) : '0;
+    assign sum = prior + WIDE_W'(signed'(b_sum_q[bank]));
 
     always_comb begin
-      if (!b_add_q[bank]) begin
-        bank_wdata[bank] = b_data_q[bank];
-      end else if (sum > CH_HIGH) begin
-        bank_wdata[bank] = CH_HIGH[LLR_CH_W-1:0];
-      end else if (sum < CH_LOW) begin
-        bank_wdata[bank] = CH_LOW[LLR_CH_W-1:0];
+      if (sum < WIDE_W'(signed'(b_low_q[bank]))) begin
+        bank_wdata[bank] = b_low_q[bank];
+      end else if (sum > WIDE_W'(signed'(b_high_q[bank]))) begin
+        bank_wdata[bank] = b_high_q[bank];
       end else begin
         bank_wdata[bank] = sum[LLR_CH_W-1:0];
       end
@@ -363,7 +421,7 @@ module gw_recovery_fold #(
 
   end
 
-  assign busy_o = in_valid_q || (a_valid_q != '0) || (b_valid_q != '0);
+  assign busy_o = in_valid_q || merge_valid || (a_valid_q != '0) || (b_valid_q != '0);
 
   // --------------------------------------------------------------------------
   // Set states
@@ -399,7 +457,7 @@ module gw_recovery_fold #(
   end
 
   // A set can be filled again from the cycle of its last read, because the
-  // new job's first write comes three cycles later and the returning read
+  // new job's first write comes four cycles later and the returning read
   // keeps its settings in flops.
   assign start_ready_o = (set_state_q[fill_next_q] == SET_FREE) ||
                          (dump_release && (dump_set_q == fill_next_q));
@@ -634,14 +692,28 @@ module gw_recovery_fold #(
   // Checks
   // --------------------------------------------------------------------------
 
+  logic [LANES-1:0] lane_clash;
   logic [BANKS-1:0] bank_hits;
   logic [BANKS-1:0] group_banks;
 
   always_comb begin
+    lane_clash = '0;
+    for (int lane = 1; lane < LANES; lane++) begin
+      for (int other = 0; other < lane; other++) begin
+        if (chunk_mask_i[lane] && chunk_mask_i[other] &&
+            (chunk_pos_i[lane][BANK_W-1:0] == chunk_pos_i[other][BANK_W-1:0]) &&
+            (chunk_pos_i[lane] != chunk_pos_i[other])) begin
+          lane_clash[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
     bank_hits = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (chunk_valid_i && chunk_mask_i[lane]) begin
-        bank_hits[chunk_pos_i[lane][BANK_W-1:0]] = 1'b1;
+      if (merge_mask[lane]) begin
+        bank_hits[merge_pos[lane][BANK_W-1:0]] = 1'b1;
       end
     end
   end
@@ -660,8 +732,9 @@ module gw_recovery_fold #(
   `GW_ASSERT_NEVER(last_not_filling, b_last_q && (set_state_q[b_set_q] != SET_FILL), clk_i, rst_ni)
   `GW_ASSERT_NEVER(chunk_not_filling, chunk_valid_i && (set_state_q[fill_set_q] != SET_FILL),
                    clk_i, rst_ni)
-  `GW_ASSERT_NEVER(bank_collision, chunk_valid_i && ($countones(bank_hits) != $countones
-                   (chunk_mask_i)), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(bank_collision, chunk_valid_i && (lane_clash != '0), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(merged_bank_shared, $countones(bank_hits) != $countones(merge_mask), clk_i,
+                   rst_ni)
   `GW_ASSERT_NEVER(group_bank_clash, ret_valid_q && ($countones(group_banks) != GROUP), clk_i,
                    rst_ni)
   `GW_ASSERT_NEVER(group_past_code,
