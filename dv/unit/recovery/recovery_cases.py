@@ -120,6 +120,9 @@ def rate_set(build, kind):
     elif kind == "uplink_repeat":
         configs = [(5, 34, RM_REPEAT, 1), (5, 67, RM_REPEAT, 1), (6, 67, RM_REPEAT, 1),
                    (6, 95, RM_REPEAT, 1)]
+    elif kind == "uplink_sweep":
+        configs = [(5, e_len, RM_REPEAT, 1) for e_len in range(33, 129)]
+        configs += [(6, e_len, RM_REPEAT, 1) for e_len in range(65, 257)]
     else:
         ibil = 1 if kind == "uplink" else 0
         configs = [(8, 256, RM_REPEAT, ibil)] if kind == "downlink" else []
@@ -127,6 +130,26 @@ def rate_set(build, kind):
                     (nmax_log2, 1 << nmax_log2, RM_REPEAT, ibil), (nmax_log2, EMAX, RM_REPEAT, ibil),
                     (8, EMAX, RM_REPEAT, ibil)]
     return [config for config in configs for _ in range(4)]
+
+
+def merge_set():
+    """Repetition with the channel interleaver where three or four lanes of one
+    take fold onto one position, each with LLRs that pin the sums at +31, at
+    -31, or swing between them."""
+    configs = [(5, 500, RM_REPEAT, 1), (5, 700, RM_REPEAT, 1), (5, 8192, RM_REPEAT, 1),
+               (6, 3000, RM_REPEAT, 1), (6, 6000, RM_REPEAT, 1), (6, 8192, RM_REPEAT, 1)]
+    return [config + (style,) for config in configs for style in ("high", "low", "swing")]
+
+
+def draw_stream(rng, e_len, style):
+    if style == "high":
+        return [min(127, max(-128, int(rng.gauss(90, 60)))) for _ in range(e_len)]
+    if style == "low":
+        return [min(127, max(-128, int(rng.gauss(-90, 60)))) for _ in range(e_len)]
+    if style == "swing":
+        return [rng.choice([-1, 1]) * rng.randint(100, 127) for _ in range(e_len)]
+    scale = rng.choice([8, 40, 128])
+    return [max(-128, min(127, int(rng.gauss(0, scale)))) for _ in range(e_len)]
 
 
 def deep_set(build, count, rng):
@@ -156,7 +179,8 @@ def random_case(build, rng):
 
 
 def write_case(out, index, spec, rng):
-    n_log2, e_len, rm_mode, ibil = spec
+    n_log2, e_len, rm_mode, ibil = spec[:4]
+    style = spec[4] if len(spec) > 4 else "gauss"
     n_size = 1 << n_log2
     core = rng.randint(0, 1)
     half = rng.randint(0, 1)
@@ -166,8 +190,7 @@ def write_case(out, index, spec, rng):
         # start just below a 4 KB boundary
         base = (rng.randrange(1, 64) << 12) - 16 * rng.randint(1, 4)
     llr_addr = base + rng.randint(0, 15)
-    scale = rng.choice([8, 40, 128])
-    stream = [max(-128, min(127, int(rng.gauss(0, scale)))) for _ in range(e_len)]
+    stream = draw_stream(rng, e_len, style)
 
     out.append(f"case {index}")
     out.append(f"req {core} {half} {llr_addr:x} {e_len} {n_log2} {rm_mode} {ibil} {shift}")
@@ -195,8 +218,10 @@ def main():
     parser.add_argument("--build", required=True, choices=sorted(NMAX))
     parser.add_argument("--count", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--rate", choices=["downlink", "uplink", "uplink256", "uplink_repeat", "short"])
+    parser.add_argument("--rate", choices=["downlink", "uplink", "uplink256", "uplink_repeat", "uplink_sweep",
+                                           "short"])
     parser.add_argument("--deep", action="store_true")
+    parser.add_argument("--merge", action="store_true")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
@@ -205,6 +230,8 @@ def main():
         specs = rate_set(opts.build, opts.rate)
     elif opts.deep:
         specs = deep_set(opts.build, opts.count, rng)
+    elif opts.merge:
+        specs = merge_set()
     else:
         specs = directed(opts.build) + [random_case(opts.build, rng) for _ in range(opts.count)]
     lines = []
