@@ -378,8 +378,8 @@ module tb_gw_result;
 
   function automatic void plan_attempts(ref job_t item, input bit adaptive);
     int unsigned list;
-    list                = $urandom_range(1, gw_cfg_pkg::LMAX);
-    item.first_list     = 0;
+    list            = $urandom_range(1, gw_cfg_pkg::LMAX);
+    item.first_list = 0;
     if (adaptive && list > 1) begin
       item.first_list = $urandom_range(1, list - 1);
       item.cycles     = 16'($urandom_range(4, 40));
@@ -389,9 +389,9 @@ module tb_gw_result;
       list            = forced_list;
       item.first_list = forced_first;
     end
-    item.attempts   = attempts_of(item.first_list, list);
-    item.last       = $urandom_range(1, item.attempts);
-    item.last2      = $urandom_range(1, item.attempts);
+    item.attempts = attempts_of(item.first_list, list);
+    item.last     = $urandom_range(1, item.attempts);
+    item.last2    = $urandom_range(1, item.attempts);
     if (plan_forced) begin
       item.last  = forced_last;
       item.last2 = forced_last2;
@@ -469,18 +469,18 @@ module tb_gw_result;
           else jobs[id].actual = cycle;
           repeat ($urandom_range(3)) @(posedge clk);
           if (era != reset_era) continue;
-          header.slot     = second ? jobs[id].slot2[0] : jobs[id].slot[0];
-          header.status   = second ? jobs[id].status2 : jobs[id].status;
-          header.rnti_idx = jobs[id].rnti_idx;
-          header.metric   = second ? jobs[id].metric2 : jobs[id].metric;
-          header.gap      = second ? jobs[id].gap2 : jobs[id].gap;
+          header.slot      = second ? jobs[id].slot2[0] : jobs[id].slot[0];
+          header.status    = second ? jobs[id].status2 : jobs[id].status;
+          header.rnti_idx  = jobs[id].rnti_idx;
+          header.metric    = second ? jobs[id].metric2 : jobs[id].metric;
+          header.gap       = second ? jobs[id].gap2 : jobs[id].gap;
           header.list_used = LIST_W'(second ? jobs[id].list_used2 : jobs[id].list_used);
           if (misreport.exists(id) && !second) begin
-            header.list_used  = LIST_W'(misreport[id]);
+            header.list_used   = LIST_W'(misreport[id]);
             jobs[id].list_used = misreport[id];
           end
-          bits            = second ? jobs[id].payload2 : jobs[id].payload;
-          header.a_seg    = A_W'(bits.size());
+          bits         = second ? jobs[id].payload2 : jobs[id].payload;
+          header.a_seg = A_W'(bits.size());
           core_res[core]       <= header;
           core_res_valid[core] <= 1'b1;
           @(posedge clk);
@@ -585,23 +585,23 @@ module tb_gw_result;
                                           input int unsigned a_len);
     job_t        item;
     int unsigned id;
-    id                         = next_job_id++;
-    item.kind                  = kind;
-    item.job_id                = id;
-    item.ring                  = 2'($urandom_range(3));
-    item.desc_index            = 16'($urandom);
-    item.result_addr           = result_addr_of(id);
-    item.job_type              = job_type;
-    item.a_len                 = a_len;
-    item.status                = ($urandom_range(3) == 0) ? ST_CRC_FAIL : ST_OK;
-    item.status2               = ($urandom_range(3) == 0) ? ST_CRC_FAIL : ST_OK;
-    item.cycles                = 16'($urandom);
-    item.cycles2               = 16'($urandom);
-    item.metric                = 20'($urandom);
-    item.metric2               = 20'($urandom);
-    item.gap                   = 16'($urandom);
-    item.gap2                  = 16'($urandom);
-    item.rnti_idx              = (job_type == JOB_DEC_DCI) ? 2'($urandom_range(3)) : 2'd0;
+    id               = next_job_id++;
+    item.kind        = kind;
+    item.job_id      = id;
+    item.ring        = 2'($urandom_range(3));
+    item.desc_index  = 16'($urandom);
+    item.result_addr = result_addr_of(id);
+    item.job_type    = job_type;
+    item.a_len       = a_len;
+    item.status      = ($urandom_range(3) == 0) ? ST_CRC_FAIL : ST_OK;
+    item.status2     = ($urandom_range(3) == 0) ? ST_CRC_FAIL : ST_OK;
+    item.cycles      = 16'($urandom);
+    item.cycles2     = 16'($urandom);
+    item.metric      = 20'($urandom);
+    item.metric2     = 20'($urandom);
+    item.gap         = 16'($urandom);
+    item.gap2        = 16'($urandom);
+    item.rnti_idx    = (job_type == JOB_DEC_DCI) ? 2'($urandom_range(3)) : 2'd0;
     plan_attempts(item, (kind == KIND_DEC || kind == KIND_SEG) && $urandom_range(1) == 1);
     jobs[id]                   = item;
     owner_of[item.result_addr] = id;
@@ -630,14 +630,14 @@ module tb_gw_result;
     jobs[id].core = core;
     jobs[id].slot = slot;
     wait_ctx(core * 2 + slot);
-    jobs[id].finish_at     = finish_on(core);
-    jobs[id].predicted     = jobs[id].finish_at +
+    jobs[id].finish_at = finish_on(core);
+    jobs[id].predicted = jobs[id].finish_at +
         ahead_of(jobs[id].attempts, jobs[id].last, jobs[id].cycles);
-    value                  = base_job(id);
-    value.kind             = RES_ADMIT_CORE;
-    value.core             = 1'(core);
-    value.slot             = 1'(slot);
-    value.cycles           = jobs[id].cycles;
+    value = base_job(id);
+    value.kind = RES_ADMIT_CORE;
+    value.core = 1'(core);
+    value.slot = 1'(slot);
+    value.cycles = jobs[id].cycles;
     value.predicted_finish = jobs[id].predicted;
     if (slip != 0) begin
       miss_slip[id] = slip;
@@ -668,19 +668,19 @@ module tb_gw_result;
     jobs[id].slot2 = slot2;
     wait_ctx(core1 * 2 + slot1);
     wait_ctx(core2 * 2 + slot2);
-    jobs[id].finish_at     = finish_on(core1);
-    jobs[id].finish_at2    = finish_on(core2);
-    jobs[id].predicted     = jobs[id].finish_at +
+    jobs[id].finish_at = finish_on(core1);
+    jobs[id].finish_at2 = finish_on(core2);
+    jobs[id].predicted = jobs[id].finish_at +
         ahead_of(jobs[id].attempts, jobs[id].last, jobs[id].cycles);
-    jobs[id].predicted2    = jobs[id].finish_at2 +
+    jobs[id].predicted2 = jobs[id].finish_at2 +
         ahead_of(jobs[id].attempts, jobs[id].last2, jobs[id].cycles2);
-    value                  = base_job(id);
-    value.kind             = RES_ADMIT_CORE;
-    value.segmented        = 1'b1;
-    value.filler           = a_len[0];
-    value.core             = 1'(core1);
-    value.slot             = 1'(slot1);
-    value.cycles           = jobs[id].cycles;
+    value = base_job(id);
+    value.kind = RES_ADMIT_CORE;
+    value.segmented = 1'b1;
+    value.filler = a_len[0];
+    value.core = 1'(core1);
+    value.slot = 1'(slot1);
+    value.cycles = jobs[id].cycles;
     value.predicted_finish = jobs[id].predicted;
     port_take();
     send(value);
@@ -793,7 +793,7 @@ module tb_gw_result;
         if (jobs[id].actual != jobs[id].actual2) begin
           bit actual_second;
           bit predicted_second;
-          actual_second    = (want.actual_finish == jobs[id].actual2);
+          actual_second = (want.actual_finish == jobs[id].actual2);
           predicted_second = (want.predicted_finish == jobs[id].predicted2) &&
                              (jobs[id].predicted != jobs[id].predicted2);
           seg_seen[actual_second]++;
@@ -1054,10 +1054,10 @@ module tb_gw_result;
 
     // so do an early finish at the attempt before the one reported and a
     // reported list size beyond the job's own
-    plan_forced  = 1;
+    plan_forced = 1;
     forced_first = 1;
-    forced_list  = gw_cfg_pkg::LMAX;
-    forced_last  = 2;
+    forced_list = gw_cfg_pkg::LMAX;
+    forced_last = 2;
     forced_last2 = 2;
     misreport[next_job_id] = list_at(1, gw_cfg_pkg::LMAX, 3);
     expect_miss++;

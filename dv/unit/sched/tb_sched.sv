@@ -232,8 +232,8 @@ module tb_sched;
   book_t        book           [int];
 
   // attempt that ends each segment's decode (0 draws one), and its done cycle
-  int           end_attempt    [int][2];
-  logic  [31:0] done_of        [int][2];
+  int           end_attempt    [int]         [2];
+  logic  [31:0] done_of        [int]         [2];
   int           admit_order    [          $];
   int           next_id = 1;
 
@@ -256,12 +256,12 @@ module tb_sched;
     bit          fixed;
   } start_t;
 
-  start_t expected_start[NUM_CORES+1][$];
+  start_t        expected_start     [NUM_CORES+1]         [$];
 
   // recovery requests per LLR address
-  int rec_count[logic [31:0]];
-  bit rec_error_addr[logic [31:0]];
-  int rec_slow_addr[logic [31:0]];
+  int            rec_count          [logic        [31:0]];
+  bit            rec_error_addr     [logic        [31:0]];
+  int            rec_slow_addr      [logic        [31:0]];
 
   // ==========================================================================
   // Descriptor driver
@@ -269,10 +269,10 @@ module tb_sched;
 
   // List field of the next descriptors. With word0_raw set, word 0 is taken
   // whole from word0 in place of the fields given to submit.
-  logic [ 3:0] list_field = 4'd8;
-  logic [ 3:0] first_field = 4'd0;
-  bit          word0_raw = 0;
-  logic [31:0] word0 = '0;
+  logic   [ 3:0] list_field = 4'd8;
+  logic   [ 3:0] first_field = 4'd0;
+  bit            word0_raw = 0;
+  logic   [31:0] word0 = '0;
 
   task automatic submit(input int id, input shape_t shape, input int ring,
                         input logic [31:0] deadline, input logic [31:0] in_addr, input bit tag_en,
@@ -316,8 +316,17 @@ module tb_sched;
         core: -1,
         fixed: 0,
         first: int'(entry.desc[31:28]),
-        attempts: is_encode(shape.jt) ? 1 : ref_attempts(int'(entry.desc[31:28]), ref_list(
-            int'(entry.desc[7:4])))
+        attempts:
+        is_encode
+        (
+            shape.jt
+        ) ?
+        1
+        :
+        ref_attempts
+        (
+            int'(entry.desc[31:28]), ref_list(int'(entry.desc[7:4]))
+        )
     };
     if (!end_attempt.exists(id)) end_attempt[id] = '{0, 0};
 
@@ -457,8 +466,8 @@ module tb_sched;
             unit_done_cycle[c] = cyc;
           end
           done_of[core_id_of[c]][core_seg_of[c]] = cyc;
-          free_pending[c][core_slot_of[c]] = 1;
-          free_at[c][core_slot_of[c]]      = cyc + 32'($urandom_range(2, 25));
+          free_pending[c][core_slot_of[c]]       = 1;
+          free_at[c][core_slot_of[c]]            = cyc + 32'($urandom_range(2, 25));
           if (free_pending[c][!core_slot_of[c]] && (free_at[c][!core_slot_of[c]] == free_at[c][core_slot_of[c]])) begin
             free_at[c][core_slot_of[c]] += 1;
           end
@@ -490,19 +499,26 @@ module tb_sched;
                    c,
                    head.id,
                    core_job[c].first_list,
-                   book[head.id].first
+                   head.fixed ? 0 : book[head.id].first
                    ));
             if (core_run[c]) fail($sformatf("core %0d started while busy", c));
             begin
               int seg;
               int last;
+              int planned;
               seg  = head.seg;
               last = end_attempt[head.id][seg];
               if (last == 0) last = $urandom_range(1, book[head.id].attempts);
               if (head.fixed) last = 1;
-              if (head.finish != cyc + 32'(ref_attempt_end(head.cycles, head.fixed ? 1 : book[head.id].attempts)))
-                fail($sformatf("core %0d job %0d predicted finish %08h for %0d attempts", c,
-                               head.id, head.finish, book[head.id].attempts));
+              planned = head.fixed ? 1 : book[head.id].attempts;
+              if (head.finish != cyc + 32'(ref_attempt_end(head.cycles, planned)))
+                fail($sformatf(
+                     "core %0d job %0d predicted finish %08h for %0d attempts",
+                     c,
+                     head.id,
+                     head.finish,
+                     planned
+                     ));
               core_id_of[c]   = head.id;
               core_seg_of[c]  = seg;
               core_done_at[c] = cyc + 32'(ref_attempt_end(head.cycles, last));
@@ -656,9 +672,8 @@ module tb_sched;
         second_single = first_seg[id].single + 32'(COST_TURNAROUND + cost);
       end
       want_fixed = (later(first_seg[id].worst, book[id].deadline) ||
-                    later(second_worst, book[id].deadline)) &&
-                   !later(first_seg[id].single, book[id].deadline) &&
-                   !later(second_single, book[id].deadline);
+                    later(second_worst, book[id].deadline)) && !later(
+          first_seg[id].single, book[id].deadline) && !later(second_single, book[id].deadline);
       if ((fixed != first_seg[id].fixed) || (fixed != want_fixed))
         fail($sformatf("job %0d fixed-list choice %0d and %0d", id, first_seg[id].fixed, fixed));
     end
@@ -672,7 +687,7 @@ module tb_sched;
            record.first_list,
            record.attempts
            ));
-    book[id].fixed = fixed;
+    book[id].fixed      = fixed;
 
     unit_busy[unit]     = 1;
     unit_seen[unit]     = 0;
@@ -1029,7 +1044,7 @@ module tb_sched;
   task automatic scenario_segmented();
     int          cost;
     int          worst;
-    int          firsts[2] = '{0, 2};
+    int          firsts    [2] = '{0, 2};
     logic [31:0] enable_at;
     $display("scenario: segmented pair");
     cost = ref_con_cycles(UCI2.k, UCI2.n);
@@ -1052,7 +1067,8 @@ module tb_sched;
         wanted = ((pass == 3) || ((pass == 2) && (firsts[f] == 0))) ? ST_DEADLINE : ADMIT;
         // segment 1 passes at its first attempt, segment 2 runs them all
         end_attempt[id] = '{1, 0};
-        if (firsts[f] != 0) end_attempt[id][1] = ref_attempts(firsts[f], ref_list(int'(list_field)));
+        if (firsts[f] != 0)
+          end_attempt[id][1] = ref_attempts(firsts[f], ref_list(int'(list_field)));
         submit(id, UCI2, 1, deadline, addr_of(id), 0, 0, 0, wanted);
         while (cyc != enable_at) @(negedge clk);
         ctrl.enable = 1'b1;
@@ -1115,8 +1131,8 @@ module tb_sched;
       for (int field = 0; field < 16; field += 12) begin
         ids[field] = new_id();
         list_field = 4'(field);
-        submit(ids[field], UCI2, 1, cyc + 8000, addr_of(ids[field]), 0, 0, 0,
-               ref_list_ok(field) ? ADMIT : ST_INVALID);
+        submit(ids[field], UCI2, 1, cyc + 8000, addr_of(ids[field]), 0, 0, 0, ref_list_ok(field
+               ) ? ADMIT : ST_INVALID);
       end
     end
     list_field = 4'd8;
@@ -1140,7 +1156,7 @@ module tb_sched;
 
   task automatic scenario_list_tag();
     tag_case_t cases[$];
-    int        ids[$];
+    int        ids  [$];
     $display("scenario: release 1.1 word 0 with the tag enable");
     tags[6] = '{gen: 8'd3, armed: 1'b1, writing: 1'b0, error: 1'b0};
     cases.push_back('{8, 1, 3, ADMIT});
@@ -1214,8 +1230,8 @@ module tb_sched;
           bit fixed;
           fixed = later(start + 32'(worst), deadline);
           if (book[id].fixed != fixed)
-            fail($sformatf("job %0d with %0d attempts fixed-list choice %0d", id, attempts,
-                           book[id].fixed));
+            fail($sformatf(
+                 "job %0d with %0d attempts fixed-list choice %0d", id, attempts, book[id].fixed));
           if (book[id].finish != start + 32'(fixed ? cost : worst))
             fail($sformatf(
                  "job %0d with %0d attempts predicted %08h, rule gives %08h",
@@ -1257,10 +1273,11 @@ module tb_sched;
     wait_resolved(after, 3000);
     start = book[after].finish - 32'(cost);
     if (book[after].core != book[early].core)
-      fail($sformatf("job %0d ran on core %0d, not on the core of job %0d", after, book[after].core,
-                     early));
+      fail($sformatf(
+           "job %0d ran on core %0d, not on the core of job %0d", after, book[after].core, early));
     if (!later(book[early].finish + 32'(COST_TURNAROUND), start))
-      fail($sformatf("job %0d start %08h waited for the worst case of job %0d", after, start, early));
+      fail($sformatf("job %0d start %08h waited for the worst case of job %0d", after, start, early
+           ));
     wait_quiet(5000);
 
     // A job sharing the half of a running adaptive job waits for its early
@@ -1283,14 +1300,19 @@ module tb_sched;
         fail($sformatf("job %0d did not share the core of job %0d", follow, lead));
       if (pass == 0) begin
         if (!later(book[follow].admit_cycle, done_of[lead][0]))
-          fail($sformatf("job %0d admitted at %08h ahead of the done of job %0d at %08h", follow,
-                         book[follow].admit_cycle, lead, done_of[lead][0]));
+          fail($sformatf(
+               "job %0d admitted at %08h ahead of the done of job %0d at %08h",
+               follow,
+               book[follow].admit_cycle,
+               lead,
+               done_of[lead][0]
+               ));
         if (!later(book[lead].finish + 32'(COST_TURNAROUND), start))
-          fail($sformatf("job %0d start %08h not ahead of the worst case of job %0d", follow,
-                         start, lead));
+          fail($sformatf(
+               "job %0d start %08h not ahead of the worst case of job %0d", follow, start, lead));
       end else if (start != book[lead].finish + 32'(COST_TURNAROUND)) begin
-        fail($sformatf("job %0d start %08h, job %0d ends at %08h", follow, start, lead,
-                       book[lead].finish));
+        fail($sformatf(
+             "job %0d start %08h, job %0d ends at %08h", follow, start, lead, book[lead].finish));
       end
     end
 
@@ -1305,10 +1327,16 @@ module tb_sched;
     submit(follow, DEC, 1, cyc + 8000, addr_of(follow), 0, 0, 0, ADMIT);
     wait_resolved(follow, 3000);
     wait_quiet(5000);
-    if ((NUM_CORES > 1) && ((book[follow].core == book[lead].core) ||
-                            !later(done_of[lead][0], book[follow].admit_cycle)))
-      fail($sformatf("job %0d on core %0d held behind job %0d on core %0d", follow,
-                     book[follow].core, lead, book[lead].core));
+    if ((NUM_CORES > 1) && ((book[follow].core == book[lead].core) || !later(
+            done_of[lead][0], book[follow].admit_cycle
+        )))
+      fail($sformatf(
+           "job %0d on core %0d held behind job %0d on core %0d",
+           follow,
+           book[follow].core,
+           lead,
+           book[lead].core
+           ));
   endtask
 
   typedef struct {
@@ -1341,6 +1369,7 @@ module tb_sched;
     cases.push_back('{15, 14, DEC});
     cases.push_back('{8, 15, ENC});
     cases.push_back('{0, 12, ENC});
+    cases.push_back('{3, 1, ENC});
     foreach (cases[k]) begin
       int id;
       int wanted;
