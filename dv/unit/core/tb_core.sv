@@ -266,7 +266,9 @@ module tb_core;
   endtask
 
   function automatic int worst_cycles(input core_case item);
-    return item.attempt_count * item.attempt_cycles + int'(COST_TURNAROUND) * (item.attempt_count - 1);
+    int turnaround;
+    turnaround = int'(COST_TURNAROUND);
+    return item.attempt_count * (item.attempt_cycles + turnaround) - turnaround;
   endfunction
 
   // Early spacing starts 4 cycles after the previous done, worst spacing 4
@@ -346,7 +348,8 @@ module tb_core;
       at += $urandom_range(1, item.attempt_cycles - 1);
     end
     while (cycles < at) @(negedge clk);
-    $display("reset in %s of attempt %0d of job %0d at cycle %0d", reset_mode, failed, item.index, cycles);
+    $display("reset in %s of attempt %0d of job %0d at cycle %0d", reset_mode, failed, item.index,
+             cycles);
 
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -415,7 +418,8 @@ module tb_core;
       $display("%%Error: busy high at cycle %0d with no job", cycles);
       errors++;
     end
-    if (rst_n && (cycles < quiet_until) && (busy || done || res_valid || pay_valid || slot_free)) begin
+    if (rst_n && (cycles < quiet_until) &&
+        (busy || done || res_valid || pay_valid || slot_free)) begin
       $display("%%Error: core active at cycle %0d after reset", cycles);
       errors++;
     end
@@ -448,15 +452,16 @@ module tb_core;
       if (res_valid && res_ready) begin
         item = started[jobs_done];
         if (log_results) begin
-          $display("log: job %0d result slot %0d status %0d rnti %0d metric %h gap %h a %0d list %0d",
-                   item.index, res.slot, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg,
-                   res.list_used);
+          $display("log: job %0d result slot %0d status %0d rnti %0d metric %h gap %h a %0d",
+                   item.index, res.slot, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg);
+          $display("log: job %0d list used %0d", item.index, res.list_used);
         end
         if (res.slot !== item.slot || int'(res.status) != item.status || int'(res.rnti_idx) != item.rnti_idx ||
             res.metric !== item.metric || res.gap !== item.gap || int'(res.a_seg) != item.a_seg ||
             int'(res.list_used) != item.list_used) begin
           $display("%%Error: job %0d result status %0d rnti %0d metric %h gap %h a %0d list %0d",
-                   item.index, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg, res.list_used);
+                   item.index, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg,
+                   res.list_used);
           $display("%%Error: job %0d expected status %0d rnti %0d metric %h gap %h a %0d list %0d",
                    item.index, item.status, item.rnti_idx, item.metric, item.gap, item.a_seg,
                    item.list_used);
