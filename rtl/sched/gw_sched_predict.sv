@@ -297,7 +297,7 @@ module gw_sched_predict
   // While the last job admitted on a unit runs several attempts, the next
   // job for that unit waits for its done, which may come well before the
   // worst case. It is let go HOLD_LEAD cycles before a pick would first see
-  // the worst-case start, so the wait never moves its start later.
+  // the worst-case start, so the wait does not delay its start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= '0;
@@ -334,6 +334,8 @@ module gw_sched_predict
   // --------------------------------------------------------------------------
 
   `GW_ASSERT(predict_one_at_a_time, pick_valid_i |-> !busy_o, clk_i, rst_ni)
+  `GW_ASSERT(predict_pick_not_held,
+             pick_q |-> (!hold_q[unit_q[0]] && !(two_q && hold_q[unit_q[1]])), clk_i, rst_ni)
   `GW_ASSERT(predict_start_ahead, commit_valid_o |-> cycle_after(commit_start_o[0],
                                                                  cycle_i + CYCLE_W'(2)), clk_i,
              rst_ni)
