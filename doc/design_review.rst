@@ -400,7 +400,12 @@ following table.
        than without the hold (interface specification, section 6.5).
      - top_adapt_hold, top_adapt_hold_smallcell and top_adapt_hold_l16
        (back-to-back adaptive jobs on one core, each starting 8 to 20
-       cycles after the actual finish before it)
+       cycles after the actual finish before it); sched_unit_handset,
+       sched_unit_smallcell and sched_unit_l16 (a held job admitted after
+       an early done with S 8 cycles after its admission, a held job
+       starting at the predicted finish plus 4 when every attempt runs, a
+       job for the other core admitted meanwhile, and every start of the
+       random traffic checked against the rule)
    * - SR-ADL-3
      - medium
      - No first list size lets the rate-1/2 UCI code of N = 1,024
@@ -419,7 +424,11 @@ following table.
        S + D and S + D_w that run once at L, and deadlines before S + D
        that give DEADLINE, with the N = 1,024 code at S + 3,500 in the
        small-cell and L=16 builds and the DCI code of A = 140 and E = 864
-       at S + 2,000 in the handset build); model_adaptive (admission
+       at S + 2,000 in the handset build); sched_unit_handset,
+       sched_unit_smallcell and sched_unit_l16 (deadlines at S + D_w,
+       S + D_w - 1, S + D and S + D - 1 for every attempt count, a
+       segmented pair on one core deciding once, and every admission
+       record checked against the rule); model_adaptive (admission
        outcome of the model)
    * - SR-ADL-4
      - medium
