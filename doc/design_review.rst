@@ -455,10 +455,10 @@ following table.
        the attempt list sizes times the RNTI count times 2^-c (interface
        specification, section 3.7). ``make bler`` measures the false-pass
        rate on noise-only input, fixed list against adaptive.
-     - model_adaptive (noise-only CRC-6 and CRC-11 frames, the adaptive
-       decoder passes wherever the fixed list does); ``make bler
-       BLER_FIRST=1`` (false-pass rates on noise-only frames with the
-       bound)
+     - model_adaptive (noise-only CRC-6 and CRC-11 frames counted one by
+       one, the adaptive decoder passing wherever the fixed list does,
+       and the terms of the bound); ``make bler BLER_FIRST=1`` (false-pass
+       rates on noise-only frames next to the bound, run outside CI)
    * - SR-ADL-6
      - medium
      - The two segments of a UCI job can run on different cores and end
