@@ -79,8 +79,14 @@ $(ELAB_CORNERS): corner-%:
 # Simulation tests
 # ----------------------------------------------------------------------------
 
+# A full run keeps only the executable of each image, and the objects of the
+# images that the mutants copy until they have run. KEEP_OBJECTS=1 keeps
+# every image whole for quick rebuilds.
+KEEP_OBJECTS ?= 0
+PRUNE         = $(if $(filter 1,$(KEEP_OBJECTS)),,--prune)
+
 test:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(TESTS)
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(PRUNE) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Coverage of rtl/ over the simulation tests, outside CI
@@ -212,7 +218,7 @@ bler:
 	  --out $(BLER_DIR)/summary.json | tee $(BLER_DIR)/table.txt
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run $(PRUNE)
 
 # ----------------------------------------------------------------------------
 # Formal: every SymbiYosys proof, at most three solver processes at once

@@ -263,6 +263,16 @@ def seed_images(test_name, build_dir):
             shutil.copytree(source, build_dir / run_tests.image_name(key), symlinks=True, dirs_exist_ok=True)
 
 
+def prune_seeds():
+    """Reduce the clean images that seeded the mutant trees to their executables."""
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import run_tests
+    clean = pathlib.Path(os.environ.get("GW_BUILD_DIR", ROOT / "build" / "sim")).resolve()
+    for name in sorted(run_tests.mutant_images()):
+        if (clean / name).is_dir():
+            run_tests.prune_image(clean / name)
+
+
 def mutate(row, tree):
     target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
@@ -427,6 +437,8 @@ def run(opts):
     proofs = [outcome[row["id"]] for row in waived]
     HISTORY.parent.mkdir(parents=True, exist_ok=True)
     HISTORY.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+    if opts.prune:
+        prune_seeds()
 
     # a row recorded as killed must stay killed; listed survivors are reported
     killed = survived = regressions = 0
@@ -498,6 +510,8 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("-j", "--jobs", type=int, default=0, help="mutants at a time")
     run_parser.add_argument("--compile-jobs", type=int, default=4, help="C++ jobs per mutant image build")
+    run_parser.add_argument("--prune", action="store_true",
+                            help="afterwards keep only the executables of the clean images the mutants copied")
     sub.add_parser("relocate")
     opts = parser.parse_args()
     if opts.command == "draw":

@@ -8,8 +8,11 @@ import hashlib
 import json
 import os
 import pathlib
+import re
+import shutil
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 import tomllib
@@ -59,15 +62,90 @@ def load_tests(selection, exact=False):
     return tests
 
 
+def filelist_entries(path):
+    """Entries of a file list with its nested lists read in place."""
+    entries = []
+    for line in (ROOT / path).read_text().splitlines():
+        words = line.split("//", 1)[0].split()
+        while words:
+            if words[0] == "-f" and len(words) > 1:
+                entries += filelist_entries(words[1])
+                words = words[2:]
+            else:
+                entries.append(words.pop(0))
+    return entries
+
+
 def image_key(test):
+    """Build, top and the file list entries of a test's image.
+
+    Tests whose lists name the same files in the same order share one image,
+    even when one list only includes the other."""
     if test.get("kind") == "script":
         return ("script", "", ())
-    return (test["build"], test["top"], tuple(test["filelists"]))
+    entries = []
+    for filelist in test["filelists"]:
+        entries += filelist_entries(filelist.format(build=test["build"]))
+    return (test["build"], test["top"], tuple(entries))
 
 
 def image_name(key):
-    build, top, filelists = key
-    return f"{build}/{top}_{hashlib.sha1(' '.join(filelists).encode()).hexdigest()[:8]}"
+    build, top, entries = key
+    return f"{build}/{top}_{hashlib.sha1(' '.join(entries).encode()).hexdigest()[:8]}"
+
+
+# ----------------------------------------------------------------------------
+# Verilator runtime shared between images
+# ----------------------------------------------------------------------------
+
+# Every image compiles the same Verilator runtime (verilated.cpp and the
+# timing and thread support), about 5 s of CPU each. The first image that
+# builds it leaves a copy under runtime/, keyed by everything that reaches
+# its compile lines, and later images take that copy.
+RUNTIME = BUILD / "runtime"
+
+
+def runtime_setup(mdir, top):
+    classes = (mdir / f"V{top}_classes.mk").read_text()
+    makefile = (mdir / f"V{top}.mk").read_text()
+    switches = re.findall(r"^VM_\w+ = .*$", classes, re.M)
+    names = []
+    for group in ("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW"):
+        block = re.search(rf"^{group} \+= \\\n((?:  \S+ \\\n)*)", classes, re.M)
+        names += block.group(1).split()[::2] if block else []
+    flags = re.search(r"^VM_USER_CFLAGS = \\\n((?:  .*\\\n)*)", makefile, re.M)
+    root = re.search(r"^VERILATOR_ROOT = .*$", makefile, re.M)
+    text = "\n".join([*switches, *names, flags.group(1) if flags else "", root.group(0) if root else "",
+                      *MAKE_OPTIONS])
+    return hashlib.sha1(text.encode()).hexdigest()[:12], [f"{name}.o" for name in names]
+
+
+def take_runtime(mdir, top):
+    key, objects = runtime_setup(mdir, top)
+    cache = RUNTIME / key
+    if not objects or not all((cache / name).is_file() for name in objects):
+        return False
+    # The copies must be newer than the makefile that Verilator has just
+    # written, else make compiles them again.
+    for name in objects:
+        shutil.copy2(cache / name, mdir / name)
+        os.utime(mdir / name)
+    return True
+
+
+def keep_runtime(mdir, top):
+    key, objects = runtime_setup(mdir, top)
+    cache = RUNTIME / key
+    if not objects or cache.is_dir() or not all((mdir / name).is_file() for name in objects):
+        return
+    RUNTIME.mkdir(parents=True, exist_ok=True)
+    staging = pathlib.Path(tempfile.mkdtemp(dir=RUNTIME))
+    for name in objects:
+        shutil.copy2(mdir / name, staging / name)
+    try:
+        staging.rename(cache)
+    except OSError:
+        shutil.rmtree(staging)
 
 
 # ----------------------------------------------------------------------------
@@ -96,8 +174,9 @@ def keep_stamps(mdir, before):
     return kept
 
 
-def compile_image(key, jobs):
-    build, top, filelists = key
+
+def compile_image(key, filelists, jobs, prune=False):
+    build, top, _ = key
     if build == "script":
         return "script", ""
     mdir = BUILD / image_name(key)
@@ -113,13 +192,46 @@ def compile_image(key, jobs):
     if result.returncode == 0:
         kept = keep_stamps(mdir, before)
         log += f"\n{kept} generated files unchanged\n"
+        if take_runtime(mdir, top):
+            log += "runtime objects taken from the shared copy\n"
         make = ["make", "-j", str(jobs), "-C", str(mdir), "-f", f"V{top}.mk", *MAKE_OPTIONS, f"V{top}"]
         result = subprocess.run(make, cwd=ROOT, capture_output=True, text=True)
         log += result.stdout + result.stderr
+        if result.returncode == 0:
+            keep_runtime(mdir, top)
     (mdir / "compile.log").write_text(log)
     if result.returncode != 0:
         return None, log[-6000:]
+    if prune:
+        prune_image(mdir)
     return mdir / f"V{top}", ""
+
+
+def prune_image(mdir):
+    """Delete all but the executable and the compile log of a linked image.
+
+    The precompiled headers alone take about 190 MB per image, and the
+    objects are only worth keeping for a rebuild of a slightly changed tree."""
+    for path in mdir.iterdir():
+        if path.name == "compile.log" or (path.name.startswith("V") and not path.suffix and path.is_file()):
+            continue
+        if path.is_dir():
+            shutil.rmtree(path)
+        else:
+            path.unlink()
+
+
+def mutant_images():
+    """Images that scripts/mutants.py copies as seeds for its mutant trees."""
+    import mutants
+    names = set()
+    for row in mutants.load():
+        if not row["test"] or row["state"].startswith("waived"):
+            continue
+        for test in load_tests([row["test"]], exact=True):
+            if test.get("kind") != "script":
+                names.add(image_name(image_key(test)))
+    return names
 
 
 # ----------------------------------------------------------------------------
@@ -222,6 +334,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--exact", action="store_true", help="match whole test names")
     parser.add_argument("--compile-jobs", type=int, default=None, help="C++ jobs per image build")
+    parser.add_argument("--prune", action="store_true",
+                        help="keep only the executable of each image that no mutant copies")
     opts = parser.parse_args()
 
     tests = load_tests(opts.select, opts.exact)
@@ -231,6 +345,7 @@ def main():
 
     started = time.monotonic()
     history = load_history()
+    seeds = mutant_images() if opts.prune else set()
     def compile_jobs(key):
         if opts.compile_jobs:
             return opts.compile_jobs
@@ -259,7 +374,8 @@ def main():
     def start_image(key, members):
         def action():
             begin = time.monotonic()
-            binary, error = compile_image(key, compile_jobs(key))
+            prune = opts.prune and image_name(key) not in seeds
+            binary, error = compile_image(key, members[0]["filelists"], compile_jobs(key), prune)
             with record:
                 durations["compile " + image_name(key)] = time.monotonic() - begin
             if binary is None:
