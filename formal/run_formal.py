@@ -4,7 +4,7 @@
 # ============================================================================
 
 import argparse
-import concurrent.futures
+import json
 import os
 import pathlib
 import re
@@ -15,6 +15,27 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+# Seconds of the longest proofs on the shared machine. They only order the
+# first run in a build folder, later runs take the times it recorded.
+EXPECTED_SECONDS = {
+    "path/gw_path_sort:select16":     228,
+    "path/gw_path_sort:order16_high": 182,
+    "path/gw_path_sort:order16_low":  168,
+    "path/gw_path_sort:count16":      136,
+    "path/gw_path_sort:best16_high":  111,
+    "path/gw_path_sort:best16_low":   110,
+    "path/gw_path_sort:compare16":     89,
+    "sched/gw_sched_pool:counts16":    42,
+    "scl/gw_scl:reads_l16":            41,
+    "path/gw_path:metric16":           37,
+    "scl/gw_scl:prove_l16":            32,
+    "scl/gw_scl:cover":                30,
+    "path/gw_path:slots16":            26,
+    "path/gw_path_sort:order8":        25,
+    "path/gw_path:bmc8":               24,
+}
+DEFAULT_SECONDS = 10
 
 
 # ----------------------------------------------------------------------------
@@ -68,7 +89,7 @@ def task_setup(sby_file, labels):
     engines = [text for text in (applies(line, labels) for line in found.get("engines", [])) if text]
     mode = options.get("mode", "bmc")
     depth = options.get("depth", "20")
-    return f"{mode} depth {depth}", " / ".join(engines)
+    return mode, int(depth), " / ".join(engines)
 
 
 # ----------------------------------------------------------------------------
@@ -128,10 +149,14 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=3, help="proofs run at once")
     opts = parser.parse_args()
 
-    # The longest proofs sit in scl and sched, so those folders start first.
-    units = opts.units or sorted((p.name for p in (ROOT / "formal").iterdir()
-                                  if p.is_dir() and any(p.glob("*.sby"))), reverse=True)
+    units = opts.units or sorted(p.name for p in (ROOT / "formal").iterdir() if p.is_dir() and any(p.glob("*.sby")))
     build = pathlib.Path(os.environ.get("GW_BUILD_DIR", ROOT / "build" / "sim")).resolve()
+
+    history_file = build / "formal" / "durations.json"
+    try:
+        history = json.loads(history_file.read_text())
+    except (OSError, ValueError):
+        history = {}
 
     proofs = []
     for unit in units:
@@ -147,42 +172,59 @@ def main():
                 key = sby_file.stem + (f":{task}" if task else "")
                 if opts.only and sby_file.stem not in opts.only and key not in opts.only:
                     continue
-                kind, engine = task_setup(sby_file, labels)
-                proofs.append((unit, sby_file, task, out_dir, kind, engine))
+                mode, depth, engine = task_setup(sby_file, labels)
+                name = f"{unit}/{key}"
+                seconds = history.get(name, EXPECTED_SECONDS.get(name, DEFAULT_SECONDS))
+                proofs.append((seconds, name, unit, sby_file, task, out_dir, mode, depth, engine))
 
     if not proofs:
         print("no proof matched")
         print("FORMAL FAILED")
         return 1
 
-    # Every task runs one engine, and smtbmc proves with two solvers at once
-    # (base case and induction step), so such a task takes two of the jobs.
-    budget = threading.Condition()
+    # The longest proofs start first. An smtbmc proof runs its base case and
+    # its induction step as two solvers at once, but up to depth 3 the base
+    # case ends within seconds, so only deeper proofs take two of the jobs.
+    proofs.sort(key=lambda proof: -proof[0])
+    lock = threading.Condition()
     free = [opts.jobs]
-
-    def run_weighted(unit, sby_file, task, out_dir, kind, engine):
-        weight = min(opts.jobs, 2 if (kind.startswith("prove") and "smtbmc" in engine) else 1)
-        with budget:
-            budget.wait_for(lambda: free[0] >= weight)
-            free[0] -= weight
-        try:
-            return run_proof(unit, sby_file, task, out_dir, opts.limit)
-        finally:
-            with budget:
-                free[0] += weight
-                budget.notify_all()
-
-    start = time.monotonic()
+    running = [0]
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(proofs)) as pool:
-        futures = {pool.submit(run_weighted, *proof): proof[4:] for proof in proofs}
-        for future in concurrent.futures.as_completed(futures):
-            kind, engine = futures[future]
-            name, status, elapsed, work = future.result()
+
+    def weight(mode, depth, engine):
+        return min(opts.jobs, 2 if mode == "prove" and "smtbmc" in engine and depth > 3 else 1)
+
+    def run_one(proof, cost):
+        _, name, unit, sby_file, task, out_dir, mode, depth, engine = proof
+        try:
+            name, status, elapsed, work = run_proof(unit, sby_file, task, out_dir, opts.limit)
+        except Exception as error:
+            name, status, elapsed, work = name, "ERROR", 0.0, f"{out_dir} ({error})"
+        with lock:
             results.append((name, status))
-            print(f"{name:34} {kind:16} {engine:22} {status:8} {elapsed:7.1f} s", flush=True)
+            history[name] = round(elapsed, 1)
+            print(f"{name:34} {f'{mode} depth {depth}':16} {engine:22} {status:8} {elapsed:7.1f} s", flush=True)
             if status != "PASS":
                 print(f"{'':34} see {work}", flush=True)
+            free[0] += cost
+            running[0] -= 1
+            lock.notify_all()
+
+    start = time.monotonic()
+    pending = list(proofs)
+    with lock:
+        while pending or running[0]:
+            chosen = next((proof for proof in pending if weight(*proof[6:]) <= free[0]), None)
+            if chosen is None:
+                lock.wait()
+                continue
+            pending.remove(chosen)
+            cost = weight(*chosen[6:])
+            free[0] -= cost
+            running[0] += 1
+            threading.Thread(target=run_one, args=(chosen, cost), daemon=True).start()
+
+    history_file.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
     failed = [r for r in results if r[1] != "PASS"]
     total = time.monotonic() - start
