@@ -768,7 +768,8 @@ The following table lists the registers. Ring r (r = 0 to 3) sits at
    * - 0x050
      - CNT_MISS
      - RC
-     - Jobs whose actual finish differed from F_k (4.4)
+     - Jobs whose actual finish differed from the one their record gives
+       (4.4)
    * - 0x054
      - CNT_BUSY0
      - RC
