@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all setup lint lint-layout elab test coverage mutants formal tables synth-check synth synth-top pnr gatesim bler clean
+.PHONY: all setup lint lint-layout elab test coverage mutants mutant-proofs mutant-runs formal tables synth-check synth synth-top pnr gatesim bler clean
 
 all: lint elab test
 
@@ -217,8 +217,16 @@ bler:
 	    --noise-frames $(BLER_NOISE)) \
 	  --out $(BLER_DIR)/summary.json | tee $(BLER_DIR)/table.txt
 
+# The equivalence proofs of the waived rows do not need the test images, so
+# CI starts them beside the tests and runs the mutants afterwards.
 mutants:
 	$(PYTHON) scripts/mutants.py run $(PRUNE)
+
+mutant-proofs:
+	$(PYTHON) scripts/mutants.py run --part proofs
+
+mutant-runs:
+	$(PYTHON) scripts/mutants.py run --part runs $(PRUNE)
 
 # ----------------------------------------------------------------------------
 # Formal: every SymbiYosys proof, at most three solver processes at once

@@ -412,6 +412,10 @@ def run(opts):
               if (units is None or row["unit"] in units) and (ids is None or row["id"] in ids)]
     selected = [row for row in chosen if row["test"] and not row["state"].startswith("waived")]
     waived = [row for row in chosen if row["state"].startswith("waived")]
+    if opts.part == "proofs":
+        selected = []
+    elif opts.part == "runs":
+        waived = []
     if not selected and not waived:
         print("no mutant selected")
         return 1
@@ -435,8 +439,12 @@ def run(opts):
         outcome = {key: future.result() for key, future in futures.items()}
     states = [outcome[row["id"]] for row in selected]
     proofs = [outcome[row["id"]] for row in waived]
+    # the proofs and the runs may finish in separate processes
+    recorded = {row["id"] for row in selected + waived}
+    merged = load_history()
+    merged.update({key: value for key, value in history.items() if key in recorded})
     HISTORY.parent.mkdir(parents=True, exist_ok=True)
-    HISTORY.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+    HISTORY.write_text(json.dumps(merged, indent=1, sort_keys=True) + "\n")
     if opts.prune:
         prune_seeds()
 
@@ -510,6 +518,8 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("-j", "--jobs", type=int, default=0, help="mutants at a time")
     run_parser.add_argument("--compile-jobs", type=int, default=4, help="C++ jobs per mutant image build")
+    run_parser.add_argument("--part", choices=["all", "proofs", "runs"], default="all",
+                            help="only the equivalence proofs of the waived rows, or only the mutant runs")
     run_parser.add_argument("--prune", action="store_true",
                             help="afterwards keep only the executables of the clean images the mutants copied")
     sub.add_parser("relocate")
