@@ -3003,16 +3003,21 @@ def scenario_adapt_segmented(sc):
         sc.decode(DEC_UCI, a, e, list_size, int(sc.rng.integers(0, 4)), llrs=llrs, first_list=first_list)
         sc.done()
 
-    # Two fixed-list jobs of different lengths, one per core, make the
-    # segments start at known and different cycles. With the later segment
-    # passing first, the record's predicted finish is that of one segment
-    # and its actual finish that of the other.
+    # Two long fixed-list jobs, one per core, each leave one job slot free,
+    # so the segments are placed on different cores and start 4 cycles
+    # after the job on their core. The blockers are posted 500 cycles apart
+    # because a job placed before the first is admitted can share its core.
+    # With the earlier segment running every attempt and the later one
+    # passing at once, the predicted finish of the record is that of one
+    # segment and the actual finish that of the other.
     list_size = sc.list_max
     count = len(attempt_sizes(1, list_size))
     for targets in ((count, 1), (1, count), (0, 2), (2, 0)):
         sc.comment(f"segments on two cores behind fixed-list jobs, ending at attempts {targets} (0: all fail)")
-        blockers = [sc.decode(DEC_UCI, 400, 1200, list_size, 0, snr_db=10.0)[0],
-                    sc.decode(DEC_UCI, 501, 1024, list_size, 0, snr_db=10.0)[0]]
+        blockers = []
+        for _ in range(2):
+            blockers.append(sc.decode(DEC_UCI, 501, 1024, list_size, 0, snr_db=10.0)[0])
+            sc.wait(500)
         llrs = segment_search(sc, a, e, list_size, 1, targets)
         job_id, _ = sc.decode(DEC_UCI, a, e, list_size, 0, llrs=llrs, first_list=1, flags=FLAG_SEGTIME)
         sc.done()
@@ -3120,7 +3125,7 @@ def scenario_adapt_early_admit(sc):
 
     for first_list in (1, 2):
         sc.comment(f"admitted after the early finish of a job with L_1 = {first_list}")
-        sc.rd(REG_CNT["DONE"], 0, 0)
+        sc.wr(REG_CNT["DONE"], 0)
         hold = long_failing(sc, 0)
         sc.wait(600)
         early, _ = adapt_job(sc, sc.list_max, first_list, 1, ring=0, code=code)
@@ -3149,22 +3154,22 @@ def scenario_adapt_early_admit(sc):
 
 
 def scenario_adapt_hold(sc):
-    # Back-to-back adaptive jobs on one core that pass at their first
-    # attempt. Each next job is admitted once the one before it is done, so
-    # it starts a few cycles after that job's actual finish and not after
-    # its worst-case finish.
+    # Two adaptive jobs on the same LLRs share a half, so the second runs on
+    # the core of the first. Both pass at their first attempt, and the
+    # second is admitted once the first is done, a few cycles after its
+    # actual finish and long before its worst-case finish.
     timed_setup(sc)
     code, rntis, clean, in_addr = clean_timed_job(sc)
-    for first_list in (1, 2, 4):
-        sc.comment(f"L_1 = {first_list}, every job passes at its first attempt")
-        hold = long_failing(sc, 0)
-        sc.wait(600)
-        chain = [adapt_job(sc, sc.list_max, first_list, 1, ring=0, code=code)[0] for _ in range(4)]
+    for first_list in (1, 2, 4, 1, 2, 4):
+        job_type, a, e = code
+        if int(adapt_model(sc, job_type, clean, a, e, sc.list_max, first_list, rntis)["attempt"]) != 1:
+            raise RuntimeError("the clean job does not pass at its first attempt")
+        sc.comment(f"L_1 = {first_list}, both jobs pass at their first attempt")
+        first, second = (sc.decode(*code, sc.list_max, 0, llrs=clean, rntis=rntis, in_addr=in_addr,
+                                   first_list=first_list)[0] for _ in range(2))
         settle(sc)
-        for before, after in zip(chain, chain[1:]):
-            sc.emit("core", hold, before, 0)
-            sc.emit("core", before, after, 1)
-            sc.emit("startgap", before, after, 1, ADMIT_LATENCY, 20)
+        sc.emit("core", first, second, 1)
+        sc.emit("startgap", first, second, 1, ADMIT_LATENCY, 20)
     sc.finish()
 
 
@@ -3247,15 +3252,17 @@ def scenario_adapt_reset(sc):
     sc.start()
     sc.emit("bp", 10, 10, 10, 10, 10)
     sc.setup()
-    events = [(EV_NOW, 0), (EV_AR, None), (EV_R, None), (EV_B, None), (EV_R_INNER, None), (EV_W_INNER, None)]
-    for round_index, (event, nth) in enumerate(events):
+    # A beat event counts from the end of the posts, which the block has
+    # barely started on, so a small beat number is always reached.
+    events = [EV_NOW, EV_AR, EV_NOW, EV_R, EV_NOW, EV_B, EV_R_INNER, EV_NOW, EV_W_INNER]
+    for round_index, event in enumerate(events):
         busy = REG_CNT["BUSY0"] if round_index % 2 else REG_CNT["BUSY1"]
-        sc.rd(busy, 0, 0)
+        sc.wr(busy, 0)
+        nth = int(sc.rng.integers(1, 5))
         adapt_traffic(sc, 4)
-        sc.poll(busy, 0, equal=False)
         if event == EV_NOW:
-            sc.wait(int(sc.rng.integers(0, 400)))
-        nth = int(sc.rng.integers(1, 12)) if nth is None else nth
+            sc.poll(busy, 0, equal=False)
+            sc.wait(int(sc.rng.integers(0, 600)))
         hold = int(sc.rng.integers(1, 8))
         if round_index % 2:
             sc.emit("resetw", event, nth, hold, REG_IRQ_COALESCE, 3)

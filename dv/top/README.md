@@ -41,6 +41,31 @@ for an encode job the cycle count and the coded bits at out_addr. A record
 or completion entry that the memory never received is an error, because
 the testbench forgets each line after checking it.
 
+A decode job may ask for adaptive list size with a first list size L_1
+in descriptor word 0, bits [31:28]. It then runs a attempts at L_1,
+min(2 L_1, L) and so on up to L, and stops at the first attempt k that
+passes CRC, or at k = a. Its record carries the predicted finish S + D_w,
+with D_w = a D + 4 (a - 1), and the actual finish S + k D + 4 (k - 1), so
+the testbench checks
+
+    predicted - actual = (a - k) (D + 4)
+
+with k from the model and D from record word 5, which the model checks as
+well. The testbench counts a itself from the descriptor's first list size
+and list field and fails when the scenario's count differs. The list size
+of the last attempt (record word 3, bits [24:20], and word 6, bits [24:20],
+for segment 2) must match the model, and it is L for a fixed-list job. A
+rejected job must have both list size fields zero, and no job may be
+admitted with a predicted finish after its deadline. A job whose deadline
+D_w misses and D meets runs once at L, which the scenario states with an
+attempt count of 1. The two segments of a segmented UCI job can run one
+after the other on one core, so its finish is accepted when it fits the
+attempt of either segment, each with its own D. When the scenario has
+placed the segments behind two known jobs, `segtime` checks both finish
+cycles exactly in place of this rule. These checks apply to jobs that the
+scenario gives an `adapt` line, and every other job keeps the rule that
+its predicted finish equals its actual finish.
+
 The consumer waits for `irq_o`. Completion entries that are found after a
 wait longer than one slot period plus 5,000 cycles without an interrupt
 are an error. At the end, any ERR_STATUS bit outside the scenario's allowed
@@ -146,6 +171,10 @@ the following table.
 | `slack` | id low high | Check deadline minus predicted finish of a job that ran against a range |
 | `areset` | hold | Stop the clock low, pull rst_ni low, check that every READY and VALID output of the block is low before the next edge, restart the clock and release reset as `reset` does |
 | `resetw` | event nth hold addr data | As `reset`, with a register write to `addr` (all strobes) as the first access after release |
+| `adapt` | id list list2 attempt attempt2 count | Attempts of a job given after its `exp`: list size of the last attempt of each segment, the attempt that ended each segment and the attempt count a (1 for a single attempt at L, all zero for a job expected to be rejected) |
+| `segtime` | id first second | Check the finish cycles of segmented job id, whose segments were admitted behind jobs first and second on different cores, so that each segment starts 4 cycles after the predicted finish of the job on its core (the record's core names the core of segment 1) |
+| `core` | first second same | Check that two jobs ran on the same core (1) or on different cores (0) |
+| `startgap` | first second actual low high | Check the predicted start of job second (its predicted finish less D_w) against the predicted (0) or actual (1) finish of job first, as a signed range |
 | `end` | | Final checks |
 
 The `exp` flags are: 1 check the model fields and payload, 2 no record
@@ -154,7 +183,16 @@ earlier than `bound` cycles before the deadline, 8 completion optional,
 16 check the encoder cycle count, 32 segmented record, 64 no completion
 allowed (record write failed), 128 LLR_TAG accepted in place of the
 decode (checked as a rejection, and the timing rule of `tagrule` decides
-whether it was allowed).
+whether it was allowed), 256 finish cycles of a segmented adaptive job
+left to `segtime`.
+
+A decode with a first list size is decoded by the model attempt by
+attempt. The generator decodes the job again at each attempt's list size
+with a fixed list and fails unless every segment stops at the same
+attempt with the same status, RNTI index, metric and gap, and unless the
+model's D_w equals a D + 4 (a - 1). LLRs that end a job at a given attempt
+are found by drawing noisy codewords at random SNR until the model
+reports that attempt.
 
 The cycle count jump stands in for more than 2^31 idle cycles, which no
 simulation can afford. It is used only while STATUS reports idle.
@@ -236,6 +274,18 @@ and "all" for these and the L=16 build.
 | `top_spc_features_l16` | L=16 | The `top_spc_features_smallcell` scenario with L from 1 to 16 |
 | `top_spc_deadline_l16` | L=16 | The `top_spc_deadline` scenario, whose deadlines come from reference jobs timed at fork cost 4 |
 | `top_cover_result_backpressure_l16` | L=16 | The result backpressure scenario, with A = 11 in place of list field 0 for the rejected jobs |
+| `top_adapt_first`, `_smallcell`, `_l16` | all | Clean LLRs at every (L, L_1) pair with a = 2 to 5 (to L = 16 and L_1 = 15 in the L=16 build), two jobs each, and fixed-list jobs at each L reporting L |
+| `top_adapt_later`, `_smallcell`, `_l16` | all | Noisy LLRs chosen with the model so that each attempt from 2 to a is the first to pass, two jobs each, for L_1 = 1, 3 and 4 at L = 4 and 8 (and L_1 = 1, 3 and 5 at L = 12 and 16) |
+| `top_adapt_fail`, `_smallcell`, `_l16` | all | Every attempt failing at every (L, L_1) pair (pure noise, or a foreign RNTI for DCI, and DCI candidates on noise in the handset build): CRC_FAIL from the attempt at L, list size L. Then failing and passing jobs back to back on one ring (design review SR-ADL-1) |
+| `top_adapt_dci` | handset | Two to four RNTI entries, each entry sent and passing at attempts 1 to 4, and an RNTI outside the list failing every attempt |
+| `top_adapt_pbch` | handset | PBCH passing at each attempt for L_1 = 1 and 2 at L = 8 and L_1 = 1 at L = 4, and failing every attempt |
+| `top_adapt_segmented_smallcell`, `_l16` | small-cell, L=16 | Segmented UCI (A = 360, E = 1,088) with the two segments ending at different attempts, one or both segments failing every attempt, on an idle block. Then the segments behind two fixed-list jobs of different lengths, one per core, ending at attempts a and 1 in both orders, so that the predicted and the actual finish can come from different segments (design review SR-ADL-6) |
+| `top_adapt_deadline`, `_smallcell`, `_l16` | all | Fixed memory latency, deadlines from a fixed-list reference job of the same code: D_w with 4 cycles to spare admitted, deadlines between D and D_w run once at L, the fixed-list job admitted at the middle one, and a deadline 5 cycles short of D rejected. Then the longest code of the build with L_1 = 1 and a budget after S (2,000 cycles in the handset build, 3,500 in the others) that only one attempt meets (design review SR-ADL-3) |
+| `top_adapt_early_admit`, `_smallcell`, `_l16` | all | A long job failing every attempt holds one core while job A passes its first attempt on the other. A job posted after A's completion starts at least 8 cycles after A's actual finish and before its predicted finish, and meets a deadline 4 cycles past the reference time. A job queued behind one that runs every attempt starts 4 cycles after its predicted finish |
+| `top_adapt_hold`, `_smallcell`, `_l16` | all | Two adaptive jobs on the same LLRs, which share a half and so a core, both passing at their first attempt, twice for each L_1 of 1, 2 and 4: the second starts 8 to 20 cycles after the actual finish of the first (design review SR-ADL-2) |
+| `top_adapt_mixed_s1`, `_s2`, `_smallcell_s1`, `_smallcell_s2`, `_l16_s1`, `_l16_s2` | all | Adaptive and fixed-list decodes of random L, L_1, SNR and LLR shift on all rings, PBCH or segmented UCI among them, encodes with a random first list field, random latency and backpressure on every channel and the register port |
+| `top_adapt_reset`, `_smallcell`, `_l16` | all | Nine resets while adaptive jobs run, four at a random cycle of a running decode and the others at an early beat of AR, R, B or inside a read or write burst, with a read of ID or a write of IRQ_COALESCE in the first cycle after release. Then resets on an idle block timed from half a decode before to half a decode after the end of a failed first attempt, each followed by the same job decoding against the model |
+| `top_adapt_invalid`, `_smallcell`, `_l16` | all | L_1 equal to L, above L and above the build's limit give INVALID with list size fields zero. L_1 = 15 with list field 0 decodes in the L=16 build, and list field 0 is INVALID in the others. L_1 = L - 1 decodes, encode jobs with the field at 1, 8 and 15 complete OK, CNT_REJECT at the end |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
