@@ -3173,6 +3173,52 @@ def scenario_adapt_hold(sc):
     sc.finish()
 
 
+def scenario_adapt_pdcch48(sc):
+    # A blind search of 48 candidates with L_1 = 1 and L = 8, each due a
+    # budget of cycles after its post. Candidates without a codeword run
+    # every attempt and give the record of the attempt at L, which a single
+    # attempt at L after the fallback gives too, so each may also get
+    # DEADLINE once the cores fall behind. The two sent candidates of each
+    # CORESET have far deadlines and run adaptively. The tight budget
+    # leaves part of the search rejected.
+    sc.adaptive = True
+    sc.start()
+    sc.emit("cfg", "irqwait", 0x7FFFFFFF)
+    sc.setup()
+    sizes = (40, 70)
+    count = len(attempt_sizes(1, 8))
+    for budget in (48000, 20000):
+        sc.comment(f"48 candidates, budget {budget} cycles")
+        for coreset in range(4):
+            rnti = 0x4000 + coreset
+            llrs = noise_llrs(sc, 16 * CCE_LLRS)
+            sent = {(0, 8, sizes[0]), (8, 4, sizes[1])}
+            for start, level, a in sent:
+                _, bits = sc.codeword(DEC_DCI, a, level * CCE_LLRS, rnti=rnti)
+                llrs[start * CCE_LLRS:(start + level) * CCE_LLRS] = sc.channel(bits, 3.0, 12.0)
+            buffer = sc.alloc(16 * CCE_LLRS)
+            sc.mem(buffer, pack_bytes(llrs))
+            for start, level in ((0, 8), (8, 8), (0, 4), (4, 4), (8, 4), (12, 4)):
+                e = level * CCE_LLRS
+                offset = start * CCE_LLRS
+                for a in sizes:
+                    piece = llrs[offset:offset + e]
+                    if (start, level, a) in sent:
+                        sc.decode(DEC_DCI, a, e, 8, 1, llrs=piece, in_addr=buffer + offset, rntis=(rnti, 0xFFFF),
+                                  first_list=1)
+                        continue
+                    result = adapt_model(sc, DEC_DCI, piece, a, e, 8, 1, (rnti, 0xFFFF))
+                    if int(result["status"]) != ST_CRC_FAIL or int(result["attempt"]) != count:
+                        raise RuntimeError(f"candidate at CCE {start}, level {level}, A = {a} passes in the model")
+                    job_id, words = sc.decode(DEC_DCI, a, e, 8, 1, llrs=piece, in_addr=buffer + offset,
+                                              rntis=(rnti, 0xFFFF), first_list=1, deadline=budget, post=False)
+                    sc.emit("alt", job_id, ST_DEADLINE, 0, 0, 0, 0, 0, 0, 0, 0)
+                    sc.post(1, words)
+        sc.done()
+        sc.emit("altsummary")
+    sc.finish()
+
+
 def adapt_random_job(sc, ring=None):
     """Random decode, adaptive most of the time, with random SNR and LLR shift."""
     ring = int(sc.rng.integers(0, 4)) if ring is None else ring
@@ -3404,6 +3450,7 @@ SCENARIOS = {
     "adapt_deadline":        scenario_adapt_deadline,
     "adapt_early_admit":     scenario_adapt_early_admit,
     "adapt_hold":            scenario_adapt_hold,
+    "adapt_pdcch48":         scenario_adapt_pdcch48,
     "adapt_mixed":           scenario_adapt_mixed,
     "adapt_reset":           scenario_adapt_reset,
     "adapt_invalid":         scenario_adapt_invalid,
