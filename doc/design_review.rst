@@ -383,8 +383,10 @@ following table.
        top_adapt_fail, top_adapt_fail_smallcell and top_adapt_fail_l16
        (DCI candidates, or UCI jobs, on noise alone at first list sizes 1
        and 2 run every attempt and end with CRC_FAIL, list_used = L and
-       finish S + D_w); model_adaptive. No test runs the 48 candidates
-       with an adaptive list size.
+       finish S + D_w); top_adapt_pdcch48 (the 48 candidates at first
+       list size 1 and L = 8 under budgets of 48,000 and 20,000 cycles,
+       each noise candidate run adaptively, once at L or rejected with
+       DEADLINE, and the DEADLINE records counted); model_adaptive
    * - SR-ADL-2
      - medium
      - Under load an early finish saved no time. In the small-cell build
@@ -495,7 +497,9 @@ following table.
        formal_core_attempt_check, the core_*_adaptive tests and
        top_adapt_early_admit, top_adapt_early_admit_smallcell and
        top_adapt_early_admit_l16 (a job admitted after an early finish
-       starts before the worst-case finish)
+       starts before the worst-case finish, and a job queued behind one
+       that runs every attempt starts 4 cycles after its predicted
+       finish)
    * - SR-ADL-8
      - low
      - A job with a = 4 that passes at attempt 1 reports a predicted
