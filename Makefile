@@ -229,7 +229,7 @@ mutant-runs:
 	$(PYTHON) scripts/mutants.py run --part runs $(PRUNE)
 
 # ----------------------------------------------------------------------------
-# Formal: every SymbiYosys proof, at most three solver processes at once
+# Formal: every SymbiYosys proof, three at once and the longest first
 # ----------------------------------------------------------------------------
 
 FORMAL_JOBS  ?= 3

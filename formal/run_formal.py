@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import concurrent.futures
 import json
 import os
 import pathlib
@@ -11,7 +12,6 @@ import re
 import signal
 import subprocess
 import sys
-import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -19,21 +19,21 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # Seconds of the longest proofs on the shared machine. They only order the
 # first run in a build folder, later runs take the times it recorded.
 EXPECTED_SECONDS = {
-    "path/gw_path_sort:select16":     228,
-    "path/gw_path_sort:order16_high": 182,
-    "path/gw_path_sort:order16_low":  168,
-    "path/gw_path_sort:count16":      136,
-    "path/gw_path_sort:best16_high":  111,
-    "path/gw_path_sort:best16_low":   110,
-    "path/gw_path_sort:compare16":     89,
-    "sched/gw_sched_pool:counts16":    42,
-    "scl/gw_scl:reads_l16":            41,
-    "path/gw_path:metric16":           37,
-    "scl/gw_scl:prove_l16":            32,
-    "scl/gw_scl:cover":                30,
-    "path/gw_path:slots16":            26,
-    "path/gw_path_sort:order8":        25,
-    "path/gw_path:bmc8":               24,
+    "path/gw_path_sort:select16":     174,
+    "path/gw_path_sort:order16_low":  157,
+    "path/gw_path_sort:order16_high": 152,
+    "path/gw_path_sort:best16_high":   84,
+    "path/gw_path_sort:best16_low":    81,
+    "path/gw_path_sort:count16":       48,
+    "path/gw_path:metric16":           32,
+    "path/gw_path_sort:compare16":     32,
+    "scl/gw_scl:reads_l16":            30,
+    "scl/gw_scl:prove_l16":            27,
+    "path/gw_path_sort:order8":        24,
+    "sched/gw_sched_pool:counts16":    21,
+    "path/gw_path:bmc8":               19,
+    "scl/gw_scl:cover":                16,
+    "path/gw_path_sort:best8":         14,
 }
 DEFAULT_SECONDS = 10
 
@@ -182,47 +182,26 @@ def main():
         print("FORMAL FAILED")
         return 1
 
-    # The longest proofs start first. An smtbmc proof runs its base case and
-    # its induction step as two solvers at once, but up to depth 3 the base
-    # case ends within seconds, so only deeper proofs take two of the jobs.
+    # The longest proofs start first. sby runs the base case and the induction
+    # step of an smtbmc proof at once, but the base case ends early. Over all
+    # proofs the process time is about 10 % above the clock time, so a proof
+    # takes one job.
     proofs.sort(key=lambda proof: -proof[0])
-    lock = threading.Condition()
-    free = [opts.jobs]
-    running = [0]
+    start = time.monotonic()
     results = []
-
-    def weight(mode, depth, engine):
-        return min(opts.jobs, 2 if mode == "prove" and "smtbmc" in engine and depth > 3 else 1)
-
-    def run_one(proof, cost):
-        _, name, unit, sby_file, task, out_dir, mode, depth, engine = proof
-        try:
-            name, status, elapsed, work = run_proof(unit, sby_file, task, out_dir, opts.limit)
-        except Exception as error:
-            name, status, elapsed, work = name, "ERROR", 0.0, f"{out_dir} ({error})"
-        with lock:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs)) as pool:
+        futures = {pool.submit(run_proof, *proof[2:6], opts.limit): proof for proof in proofs}
+        for future in concurrent.futures.as_completed(futures):
+            _, name, _, _, _, out_dir, mode, depth, engine = futures[future]
+            try:
+                name, status, elapsed, work = future.result()
+            except Exception as error:
+                status, elapsed, work = "ERROR", 0.0, f"{out_dir} ({error})"
             results.append((name, status))
             history[name] = round(elapsed, 1)
             print(f"{name:34} {f'{mode} depth {depth}':16} {engine:22} {status:8} {elapsed:7.1f} s", flush=True)
             if status != "PASS":
                 print(f"{'':34} see {work}", flush=True)
-            free[0] += cost
-            running[0] -= 1
-            lock.notify_all()
-
-    start = time.monotonic()
-    pending = list(proofs)
-    with lock:
-        while pending or running[0]:
-            chosen = next((proof for proof in pending if weight(*proof[6:]) <= free[0]), None)
-            if chosen is None:
-                lock.wait()
-                continue
-            pending.remove(chosen)
-            cost = weight(*chosen[6:])
-            free[0] -= cost
-            running[0] += 1
-            threading.Thread(target=run_one, args=(chosen, cost), daemon=True).start()
 
     history_file.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 

@@ -48,7 +48,7 @@ cover2: smtbmc yices
 slots8: smtbmc yices
 metric8: smtbmc bitwuzla
 cover8: smtbmc yices
-slots16: smtbmc yices
+slots16: smtbmc bitwuzla
 metric16: smtbmc bitwuzla
 cover16: smtbmc yices
 

@@ -64,8 +64,8 @@ select8: smtbmc bitwuzla
 order8: smtbmc bitwuzla
 best8: smtbmc bitwuzla
 prove4_l16: smtbmc bitwuzla
-compare16: smtbmc yices
-count16: smtbmc yices
+compare16: smtbmc bitwuzla
+count16: smtbmc bitwuzla
 select16: smtbmc bitwuzla
 order16_low: smtbmc bitwuzla
 order16_high: smtbmc bitwuzla

@@ -208,16 +208,24 @@ below, with the time of one run of the path proofs under
 | `gw_path metric8`           | L up to 8, sorter contract, full metric                          | smtbmc bitwuzla | k-induction, depth 3 | 7 s   |
 | `gw_path cover8`            | L up to 8, sorter contract                                       | smtbmc yices    | cover, depth 12      | 3 s   |
 | `gw_path_sort prove4_l16`   | LMAX 4, fork cost 4, full metric                                 | smtbmc bitwuzla | k-induction, depth 3 | 7 s   |
-| `gw_path_sort compare16`    | LMAX 16, full metric                                             | smtbmc yices    | k-induction, depth 2 | 89 s  |
-| `gw_path_sort count16`      | LMAX 16, `ahead` cut                                             | smtbmc yices    | k-induction, depth 1 | 136 s |
+| `gw_path_sort compare16`    | LMAX 16, full metric                                             | smtbmc bitwuzla | k-induction, depth 2 | 32 s  |
+| `gw_path_sort count16`      | LMAX 16, `ahead` cut                                             | smtbmc bitwuzla | k-induction, depth 1 | 48 s  |
 | `gw_path_sort select16`     | LMAX 16, `rank` cut, 64 metric values, no order or best          | smtbmc bitwuzla | k-induction, depth 3 | 228 s |
 | `gw_path_sort order16_low`  | LMAX 16, `rank` cut, 64 metric values, order, slots below 8      | smtbmc bitwuzla | k-induction, depth 2 | 168 s |
 | `gw_path_sort order16_high` | LMAX 16, `rank` cut, 64 metric values, order, slots from 8       | smtbmc bitwuzla | k-induction, depth 2 | 182 s |
 | `gw_path_sort best16_low`   | LMAX 16, `rank` cut, 64 metric values, best, candidates below 16 | smtbmc bitwuzla | k-induction, depth 2 | 110 s |
 | `gw_path_sort best16_high`  | LMAX 16, `rank` cut, 64 metric values, best, candidates from 16  | smtbmc bitwuzla | k-induction, depth 2 | 111 s |
-| `gw_path slots16`           | L up to 16, sorter contract, slot properties                     | smtbmc yices    | k-induction, depth 7 | 26 s  |
+| `gw_path slots16`           | L up to 16, sorter contract, slot properties                     | smtbmc bitwuzla | k-induction, depth 7 | 8 s   |
 | `gw_path metric16`          | L up to 16, sorter contract, full metric                         | smtbmc bitwuzla | k-induction, depth 4 | 37 s  |
 | `gw_path cover16`           | L up to 16, sorter contract                                      | smtbmc yices    | cover, depth 14      | 11 s  |
+
+`compare16`, `count16` and `slots16` use bitwuzla because smtbmc yices
+took about twice as long when both ran side by side (80 s against 35 s,
+119 s against 60 s and 30 s against 13 s). abc pdr did not get past frame 3
+of `select16`, `order16_high` and `count16` in 7 minutes. Boolector ran out
+of 7 minutes on `select16`, `order16_low` and `best16_low`, and yices on
+`select16` and `best16_low`, so the other 32-to-16 sorter parts stay with
+bitwuzla.
 
 In the bounded `gw_path` runs, depth 8 reaches the state after one fork that
 follows a job start, depth 9 the survivor map of a second fork and depth 12
@@ -228,7 +236,7 @@ run of depth 5 (abc bmc3) before.
 ## 7. Running
 
 `make formal` runs every task of every `.sby` file under `formal/` through
-`formal/run_formal.py`, at most three solver processes at once. It prints one
+`formal/run_formal.py`, three proofs at once and the longest first. It prints one
 line per proof (name, mode and depth, engine, result, seconds) and fails on
 any result other than PASS, including a time-out (420 s per proof under
 `make formal`, `FORMAL_LIMIT`) or a crashed tool. Logs and work folders are placed under
