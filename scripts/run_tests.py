@@ -64,6 +64,9 @@ def load_tests(selection, exact=False):
 
 def filelist_entries(path):
     """Entries of a file list with its nested lists read in place."""
+    # a missing list is left for Verilator to report in the image build
+    if not (ROOT / path).is_file():
+        return ["-f", path]
     entries = []
     for line in (ROOT / path).read_text().splitlines():
         words = line.split("//", 1)[0].split()
