@@ -79,6 +79,8 @@ module gw_sched_dispatch
   logic      [ NUM_CORES-1:0]               free_half_idx;
   logic      [ NUM_CORES-1:0]               free_slot_idx;
   logic      [ NUM_CORES-1:0]               core_usable;
+  logic      [ NUM_CORES-1:0]               core_waiting;
+  logic      [ NUM_CORES-1:0]               core_free_now;
   logic                                     alloc_ok;
   logic                                     best_core;
   logic                                     partial_lock;
@@ -108,12 +110,33 @@ module gw_sched_dispatch
     end
   end
 
-  // The core whose last admitted job finishes first takes a new half. A core
-  // with nothing admitted counts as free now, and core 0 wins a tie.
+  // A bound job waiting for admission holds a slot in one of these states.
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_waiting[c] = 1'b0;
+      for (int k = 0; k < JOB_SLOTS; k++) begin
+        if (slot_state_i[c*JOB_SLOTS+k] inside {SLOT_ALLOC, SLOT_BUILDING, SLOT_BUILT}) begin
+          core_waiting[c] = 1'b1;
+        end
+      end
+      core_free_now[c] = !unit_free_valid_i[c] && !core_waiting[c];
+    end
+  end
+
+  // The core whose queue frees first takes a new half. A core is free now
+  // with nothing admitted and no bound job waiting, and core 0 wins a tie.
+  // Between busy cores the earlier last finish decides. A waiting job
+  // leaves its finish unknown, so core 0 takes the half then, because two
+  // usable busy cores hold one job each.
   always_comb begin
     logic core1_first;
-    core1_first = unit_free_valid_i[0] &&
-        (!unit_free_valid_i[1] || cycle_after(unit_free_time_i[0], unit_free_time_i[1]));
+    if (core_free_now[0] || core_free_now[1]) begin
+      core1_first = !core_free_now[0];
+    end else if (!core_waiting[0] && !core_waiting[1]) begin
+      core1_first = cycle_after(unit_free_time_i[0], unit_free_time_i[1]);
+    end else begin
+      core1_first = 1'b0;
+    end
     alloc_ok = |core_usable;
     if (core_usable[0] && core_usable[1]) best_core = core1_first;
     else best_core = core_usable[1];

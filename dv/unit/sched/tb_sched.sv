@@ -226,6 +226,7 @@ module tb_sched;
     int          first;
     int          attempts;
     int          core;
+    int          core2;
     bit          fixed;
   } book_t;
 
@@ -314,6 +315,7 @@ module tb_sched;
         order: 0,
         list: ref_list(int'(entry.desc[7:4])),
         core: -1,
+        core2: -1,
         fixed: 0,
         first: int'(entry.desc[31:28]),
         attempts:
@@ -783,6 +785,7 @@ module tb_sched;
         end else begin
           if (book[id].admits == 0) book[id].admit_cycle = cyc - 32'(ADMIT_TO_RECORD);
           if (!res.seg2) book[id].core = int'(res.core);
+          else book[id].core2 = int'(res.core);
           book[id].admits++;
           if (book[id].shape.seg && (res.seg2 != (book[id].admits == 2)))
             fail($sformatf("job %0d segment flag", id));
@@ -1058,12 +1061,12 @@ module tb_sched;
         id = new_id();
         ctrl.enable = 1'b0;
         enable_at = cyc + 400;
-        // Both segments land on core 0, so the second starts after the first.
-        // One cycle short of the worst case falls back to the fixed list size.
-        deadline = enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(2 * worst + COST_TURNAROUND);
+        // The segments run on both idle cores at once. One cycle short of the
+        // worst case falls back to the fixed list size.
+        deadline = enable_at + 1 + 32'(ADMIT_LATENCY) + 32'(worst);
         if (pass == 0) deadline = deadline + 32'd5000;
         if (pass == 2) deadline = deadline - 32'd1;
-        if (pass == 3) deadline = enable_at + 32'(ADMIT_LATENCY + 2 * cost + COST_TURNAROUND);
+        if (pass == 3) deadline = enable_at + 32'(ADMIT_LATENCY + cost);
         wanted = ((pass == 3) || ((pass == 2) && (firsts[f] == 0))) ? ST_DEADLINE : ADMIT;
         // segment 1 passes at its first attempt, segment 2 runs them all
         end_attempt[id] = '{1, 0};
@@ -1077,12 +1080,56 @@ module tb_sched;
           fail($sformatf("segmented job %0d fixed-list choice %0d", id, book[id].fixed));
         if (book[id].records != (wanted == ADMIT ? 2 : 1))
           fail($sformatf("segmented job %0d gave %0d records", id, book[id].records));
+        if ((wanted == ADMIT) && (NUM_CORES > 1) && (book[id].core == book[id].core2))
+          fail($sformatf("segmented job %0d ran both segments on core %0d", id, book[id].core));
         if (!rec_count.exists(addr_of(id) + 32'(UCI2.e_seg)))
           fail("second segment not recovered from in_addr + E_r");
         wait_quiet(5000);
       end
     end
     first_field = 4'd0;
+  endtask
+
+  // With one core full, both segments go to the other one, and segment 2
+  // keeps its start when segment 1 ends at its first attempt.
+  task automatic scenario_segment_chain();
+    int          blocker;
+    int          queued;
+    int          pair;
+    logic [31:0] shared_addr;
+    logic [31:0] second_start;
+    $display("scenario: segmented pair on one core");
+    shared_addr = 32'h2600_0000;
+    first_field = 4'd1;
+    blocker = new_id();
+    end_attempt[blocker] = '{ref_attempts(1, 8), 0};
+    submit(blocker, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    wait_resolved(blocker, 3000);
+    first_field = 4'd0;
+    queued = new_id();
+    submit(queued, DEC, 3, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    idle(20);
+    first_field = 4'd1;
+    pair = new_id();
+    end_attempt[pair] = '{1, 0};
+    submit(pair, UCI2, 1, cyc + 8000, addr_of(pair), 0, 0, 0, ADMIT);
+    wait_resolved(pair, 3000);
+    first_field = 4'd0;
+    wait_resolved(queued, 5000);
+    wait_quiet(5000);
+    second_start = book[pair].finish -
+        32'(ref_attempt_end(ref_con_cycles(UCI2.k, UCI2.n), book[pair].attempts));
+    if ((book[pair].core != book[pair].core2) || (book[pair].core == book[blocker].core))
+      fail($sformatf(
+           "segments of job %0d on cores %0d and %0d, job %0d on core %0d",
+           pair,
+           book[pair].core,
+           book[pair].core2,
+           blocker,
+           book[blocker].core
+           ));
+    if (!later(second_start, done_of[pair][0] + 32'(COST_TURNAROUND)))
+      fail($sformatf("segment 1 of job %0d did not finish early", pair));
   endtask
 
   // encode admitted, then one that cannot make its deadline
@@ -1339,6 +1386,24 @@ module tb_sched;
            ));
   endtask
 
+  // Two jobs posted back to back on an idle block run on both cores, since
+  // a core whose bound job still waits for admission is not free now.
+  task automatic scenario_placement();
+    int ids[2];
+    $display("scenario: placement of back-to-back jobs");
+    for (int pass = 0; pass < 2; pass++) begin
+      first_field = 4'(pass);
+      foreach (ids[k]) ids[k] = new_id();
+      foreach (ids[k]) submit(ids[k], DEC, 1, cyc + 8000, addr_of(ids[k]), 0, 0, 0, ADMIT);
+      foreach (ids[k]) wait_resolved(ids[k], 3000);
+      if ((NUM_CORES > 1) && (book[ids[0]].core == book[ids[1]].core))
+        fail($sformatf("jobs %0d and %0d both placed on core %0d", ids[0], ids[1], book[ids[0]].core
+             ));
+      wait_quiet(5000);
+    end
+    first_field = 4'd0;
+  endtask
+
   typedef struct {
     int     field;
     int     first;
@@ -1506,8 +1571,10 @@ module tb_sched;
       scenario_exact();
       scenario_encode();
       if (UPLINK) scenario_segmented();
+      if (UPLINK) scenario_segment_chain();
       scenario_attempts();
       scenario_early();
+      scenario_placement();
       scenario_first_list();
       scenario_gap();
       scenario_reject_credit();
