@@ -3381,6 +3381,30 @@ def scenario_adapt_invalid(sc):
     sc.finish()
 
 
+
+# ----------------------------------------------------------------------------
+# Core placement
+# ----------------------------------------------------------------------------
+
+def scenario_place_burst(sc):
+    # Jobs posted back to back on an idle block go to different cores, so
+    # the second starts within a few hundred cycles of the first.
+    sc.start()
+    sc.emit("lat", 0xFFFFFFFF, 6, 6)
+    sc.setup()
+    job_type = DEC_DCI if sc.build == "handset" else DEC_UCI
+    codes = [(140, 864), (60, 400)] if sc.build == "handset" else [(501, 1024), (450, 1000), (100, 400)]
+    for first_code in codes:
+        for second_code in codes:
+            rntis = (0x2222,) if job_type == DEC_DCI else ()
+            sc.comment(f"A, E = {first_code} then {second_code}, posted back to back")
+            first = sc.decode(job_type, *first_code, 8, 0, rntis=rntis, snr_db=10.0)[0]
+            second = sc.decode(job_type, *second_code, 8, 0, rntis=rntis, snr_db=10.0)[0]
+            settle(sc)
+            sc.emit("core", first, second, 0)
+            sc.emit("startgap", first, second, 2, -300, 300)
+    sc.finish()
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -3451,6 +3475,7 @@ SCENARIOS = {
     "adapt_early_admit":     scenario_adapt_early_admit,
     "adapt_hold":            scenario_adapt_hold,
     "adapt_pdcch48":         scenario_adapt_pdcch48,
+    "place_burst":           scenario_place_burst,
     "adapt_mixed":           scenario_adapt_mixed,
     "adapt_reset":           scenario_adapt_reset,
     "adapt_invalid":         scenario_adapt_invalid,

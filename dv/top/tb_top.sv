@@ -1901,16 +1901,31 @@ module tb_top;
         "startgap": begin
           automatic int first = int'(next_value());
           automatic int second = int'(next_value());
-          automatic bit from_actual = next_value() != 0;
+          automatic int unsigned mark = next_value();
           automatic int low = int'(signed'(next_value()));
           automatic int high = int'(signed'(next_value()));
           if (!ran_job(first) || !ran_job(second)) begin
             fail($sformatf("start check of jobs %0d and %0d without both records", first, second));
           end else begin
-            automatic logic [31:0] reference = from_actual ? jobs[first].actual : jobs[first].predicted;
-            automatic int gap = int'(signed'(start_cycle(second) - reference));
-            $display("job %0d: starts %0d cycles after the %s finish of job %0d", second, gap,
-                     from_actual ? "actual" : "predicted", first);
+            automatic logic [31:0] reference;
+            automatic string what;
+            automatic int gap;
+            case (mark)
+              0: begin
+                reference = jobs[first].predicted;
+                what = "predicted finish";
+              end
+              1: begin
+                reference = jobs[first].actual;
+                what = "actual finish";
+              end
+              default: begin
+                reference = start_cycle(first);
+                what = "start";
+              end
+            endcase
+            gap = int'(signed'(start_cycle(second) - reference));
+            $display("job %0d: starts %0d cycles after the %s of job %0d", second, gap, what, first);
             if (gap < low || gap > high)
               fail($sformatf("job %0d: start gap %0d, expected %0d to %0d", second, gap, low, high));
           end
