@@ -232,8 +232,11 @@ mutant-runs:
 # Formal: every SymbiYosys proof, three at once and the longest first
 # ----------------------------------------------------------------------------
 
+# The limit is wall-clock time per proof. The longest proof takes about
+# 170 s alone and passed 420 s once on a machine loaded by the tests, so the
+# limit leaves room for a loaded CI machine.
 FORMAL_JOBS  ?= 3
-FORMAL_LIMIT ?= 420
+FORMAL_LIMIT ?= 900
 
 formal:
 	$(PYTHON) formal/run_formal.py -j $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)
