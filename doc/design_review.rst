@@ -350,7 +350,8 @@ table.
      - ``make synth-top SYN_BUILD=l16`` with no negative setup slack, its
        peak memory recorded
 
-The cases of the review of the adaptive list size plan are listed in the
+The cases of the review of the adaptive list size plan, and one case that
+a top-level test found during that work (SR-ADL-10), are listed in the
 following table.
 
 .. list-table::
@@ -527,3 +528,21 @@ following table.
        small-cell and L=16 runs (random values on encode jobs);
        host_regs_rings_arb_handset and its other builds (all 16 values
        reach the pool unchanged)
+   * - SR-ADL-10
+     - medium
+     - Two jobs posted back to back on an idle block both went to core 0.
+       The first was bound but not yet admitted, so core 0 still counted
+       as free now. In the small-cell build the second rate-1/2 job of
+       N = 1,024 (D = 2,105) started after the finish of the first while
+       core 1 stayed idle, and the two segments of a segmented job chained
+       on core 0 likewise.
+     - A bound job waiting for admission counts in the queue of its core.
+       A free core is taken first, then the earlier predicted finish
+       decides, and core 0 is taken on a tie or when a bound job waits on
+       a busy core (interface specification, section 6.4). Fixed-list
+       jobs are placed by this rule too.
+     - top_place_burst_smallcell (jobs posted back to back start within
+       300 cycles of each other on different cores); sched_unit_handset,
+       sched_unit_smallcell and sched_unit_l16 (back-to-back jobs, fixed
+       and adaptive, on different cores, segments on two cores, and both
+       segments on the free core when the other is full)

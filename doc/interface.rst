@@ -1313,6 +1313,15 @@ whose queue frees first takes a free half and rate recovery fills it. A half
 becomes free again after its last sharer has finished or been rejected and
 its load is complete.
 
+A core is free now when it has no unfinished admitted job and no bound job
+waiting for admission. The queue of a core that is free now frees first,
+and core 0 is taken when both are free now. When neither is free now and
+neither has a bound job waiting, the core whose last admitted job has the
+earlier predicted finish is taken, and core 0 when the two finishes are
+equal. In every other case core 0 is taken. Jobs posted together on an
+idle block therefore run on both cores at once, and so can the two
+segments of a segmented job.
+
 Each core has two job slots. Code construction fills a slot with the job's
 node map, information table and parameters and returns the decode cycle
 count D (section 3.8).
@@ -1330,8 +1339,8 @@ with S + D_w later than its deadline, but S + D not, runs as a fixed-list
 job with one attempt at L instead, so F = S + D and its list_used is L. A
 job with S + D later than its deadline is rejected with DEADLINE and never
 runs. Otherwise the core starts the job in the cycle in which
-cycle_count_i equals S, and the selection of its last attempt completes in the cycle in which
-cycle_count_i equals F_k. That cycle is the job's actual finish. It equals
+cycle_count_i equals S, and the selection of its last attempt completes in
+the cycle in which cycle_count_i equals F_k. That cycle is the job's actual finish. It equals
 F for a fixed-list job and for an adaptive job that runs all its attempts.
 D follows the cost table of the build (section 3.8),
 so a job that meets its deadline in the small-cell build can be rejected
