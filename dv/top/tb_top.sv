@@ -891,6 +891,9 @@ module tb_top;
     jobs[id].record_cycles2 = int'(record[7][31:16]);
     jobs[id].core          = int'(record[0][8]);
 
+    if (!jobs[id].adaptive && jobs[id].desc[0][31:28] == '0) begin
+      check_fixed_list(id, record, did_run && !encode, segmented);
+    end
     if (did_run) begin
       ran++;
       if (jobs[id].adaptive) check_attempts(id, record);
@@ -1000,6 +1003,16 @@ module tb_top;
   function automatic logic [31:0] early_by(int unsigned count, int unsigned attempt,
                                            int unsigned decode);
     return 32'((count - attempt) * (decode + ATTEMPT_GAP));
+  endfunction
+
+  // L in word 3 and for segment 2 in word 6 of a decode that ran, 0 elsewhere
+  function automatic void check_fixed_list(int id, logic [31:0] record[8], bit decoded, bit segmented);
+    automatic logic [4:0] list_size = decoded ? 5'(list_of_field(jobs[id].desc[0][7:4])) : '0;
+    automatic logic [4:0] list_size2 = segmented ? list_size : '0;
+    if (record[3][24:20] != list_size || record[6][24:20] != list_size2) begin
+      fail($sformatf("job %0d: list sizes %0d and %0d in words 3 and 6, expected %0d and %0d", id,
+                     record[3][24:20], record[6][24:20], list_size, list_size2));
+    end
   endfunction
 
   function automatic void check_attempts(int id, logic [31:0] record[8]);

@@ -63,8 +63,10 @@ after the other on one core, so its finish is accepted when it fits the
 attempt of either segment, each with its own D. When the scenario has
 placed the segments behind two known jobs, `segtime` checks both finish
 cycles exactly in place of this rule. These checks apply to jobs that the
-scenario gives an `adapt` line, and every other job keeps the rule that
-its predicted finish equals its actual finish.
+scenario gives an `adapt` line. Every other job keeps the rule that its
+predicted finish equals its actual finish, and its list size fields must
+read L (word 6 only for a segmented job) for a decode that ran and 0 for
+any other record.
 
 The consumer waits for `irq_o`. Completion entries that are found after a
 wait longer than one slot period plus 5,000 cycles without an interrupt
