@@ -1340,12 +1340,13 @@ job with one attempt at L instead, so F = S + D and its list_used is L. A
 job with S + D later than its deadline is rejected with DEADLINE and never
 runs. Otherwise the core starts the job in the cycle in which
 cycle_count_i equals S, and the selection of its last attempt completes in
-the cycle in which cycle_count_i equals F_k. That cycle is the job's actual finish. It equals
-F for a fixed-list job and for an adaptive job that runs all its attempts.
-D follows the cost table of the build (section 3.8),
-so a job that meets its deadline in the small-cell build can be rejected
-with DEADLINE in the L=16 build, whatever its L. The traceback of the chosen path and the result writes
-come after it and are not part of the timed decode.
+the cycle in which cycle_count_i equals F_k. That cycle is the job's
+actual finish. It equals F for a fixed-list job and for an adaptive job
+that runs all its attempts. D follows the cost table of the build (section
+3.8), so a job that meets its deadline in the small-cell build can be
+rejected with DEADLINE in the L=16 build, whatever its L. The traceback of
+the chosen path and the result writes come after it and are not part of
+the timed decode.
 
 While the job admitted last on a core is an unfinished adaptive job, the
 next job for that core is held and not admitted. The hold ends when that
