@@ -3006,10 +3006,10 @@ def scenario_adapt_segmented(sc):
     # Two long fixed-list jobs, one per core, each leave one job slot free,
     # so the segments are placed on different cores and start 4 cycles
     # after the job on their core. The blockers are posted 500 cycles apart
-    # because a job placed before the first is admitted can share its core.
-    # With the earlier segment running every attempt and the later one
-    # passing at once, the predicted finish of the record is that of one
-    # segment and the actual finish that of the other.
+    # to give the segments different starts. With the earlier segment
+    # running every attempt and the later one passing at once, the
+    # predicted finish of the record is that of one segment and the actual
+    # finish that of the other.
     list_size = sc.list_max
     count = len(attempt_sizes(1, list_size))
     for targets in ((count, 1), (1, count), (0, 2), (2, 0)):
@@ -3145,6 +3145,8 @@ def scenario_adapt_early_admit(sc):
         hold = long_failing(sc, 0)
         sc.wait(600)
         last, _ = adapt_job(sc, sc.list_max, 1, count, status, ring=0, code=code)
+        # admitted first, so the earlier worst-case finish of its core decides where the next job goes
+        sc.wait(300)
         queued, _ = adapt_job(sc, sc.list_max, 1, 1, ring=0, code=code)
         settle(sc)
         sc.emit("core", hold, last, 0)

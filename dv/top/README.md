@@ -289,7 +289,7 @@ and "all" for these and the L=16 build.
 | `top_adapt_mixed_s1`, `_s2`, `_smallcell_s1`, `_smallcell_s2`, `_l16_s1`, `_l16_s2` | all | Adaptive and fixed-list decodes of random L, L_1, SNR and LLR shift on all rings, PBCH or segmented UCI among them, encodes with a random first list field, random latency and backpressure on every channel and the register port |
 | `top_adapt_reset`, `_smallcell`, `_l16` | all | Nine resets while adaptive jobs run, four at a random cycle of a running decode and the others at an early beat of AR, R, B or inside a read or write burst, with a read of ID or a write of IRQ_COALESCE in the first cycle after release. Then resets on an idle block timed from half a decode before to half a decode after the end of a failed first attempt, each followed by the same job decoding against the model |
 | `top_adapt_invalid`, `_smallcell`, `_l16` | all | L_1 equal to L, above L and above the build's limit give INVALID with list size fields zero. L_1 = 15 with list field 0 decodes in the L=16 build, and list field 0 is INVALID in the others. L_1 = L - 1 decodes, encode jobs with the field at 1, 8 and 15 complete OK, CNT_REJECT at the end |
-| `top_place_burst_smallcell` | small-cell | Pairs of long decodes posted back to back on an idle block, every order of three codes: the two must run on different cores and start within 300 cycles of each other (known issue: both go to core 0) |
+| `top_place_burst_smallcell` | small-cell | Pairs of long decodes posted back to back on an idle block, every order of three codes: the two must run on different cores and start within 300 cycles of each other |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
