@@ -3,10 +3,11 @@
 // ============================================================================
 
 module gw_sched_queue_check #(
-    parameter  int unsigned DEPTH  = gw_pkg::JOB_SLOTS,
-    parameter  int unsigned TIME_W = gw_pkg::CYCLE_W,
-    parameter  int unsigned DATA_W = 1,
-    localparam int unsigned PTR_W  = $clog2(DEPTH) + 1
+    parameter  int unsigned DEPTH      = gw_pkg::JOB_SLOTS,
+    parameter  int unsigned TIME_W     = gw_pkg::CYCLE_W,
+    parameter  int unsigned DATA_W     = 1,
+    parameter  int unsigned START_LEAD = 1,
+    localparam int unsigned PTR_W      = $clog2(DEPTH) + 1
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -40,12 +41,14 @@ module gw_sched_queue_check #(
   logic [ REF_W-1:0]             waiting;
   logic [ REF_W-1:0]             admitted;
   logic [TIME_W-1:0]             head_start;
+  logic [TIME_W-1:0]             head_launch;
   logic [DATA_W-1:0]             head_data;
   logic [DATA_W-1:0]             oldest_data;
 
   assign waiting     = pushed_q - started_q;
   assign admitted    = pushed_q - retired_q;
   assign head_start  = start_of_q[started_q];
+  assign head_launch = head_start - TIME_W'(START_LEAD);
   assign head_data   = data_of_q[started_q];
   assign oldest_data = data_of_q[retired_q];
 
@@ -79,10 +82,10 @@ module gw_sched_queue_check #(
     return (diff != '0) && (diff < TIME_W'(WINDOW));
   endfunction
 
-  // the oldest waiting job still lies ahead, or starts now
+  // the oldest waiting job still lies ahead, or is launched now
   logic on_time;
 
-  assign on_time = ahead(head_start, cycle_i) || (start_i && (cycle_i == head_start));
+  assign on_time = ahead(head_launch, cycle_i) || (start_i && (cycle_i == head_launch));
 
   // --------------------------------------------------------------------------
   // Properties
@@ -93,11 +96,11 @@ module gw_sched_queue_check #(
     start_i |-> ((waiting != '0) && (start_data_i == head_data)))
   else $error("%m: start is not the oldest waiting job");
   queue_start_cycle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (cycle_i == head_start))
-  else $error("%m: job started outside its start cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (cycle_i == head_launch))
+  else $error("%m: job launched outside the cycle ahead of its start");
   queue_start_late_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting != '0) |-> on_time)
-  else $error("%m: waiting job left behind its start cycle");
+  else $error("%m: waiting job left behind its launch cycle");
   queue_done_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_i |-> ((started_q != retired_q) && (done_data_i == oldest_data)))

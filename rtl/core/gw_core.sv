@@ -38,6 +38,30 @@ module gw_core
   `include "gw_assert.svh"
 
   // --------------------------------------------------------------------------
+  // Start register
+  // --------------------------------------------------------------------------
+
+  // The scheduler raises start_i one cycle ahead of the start cycle. It is
+  // registered here because the start fans out to the enables of most of
+  // the datapath and an input port path cannot carry that cone.
+  logic      start_q;
+  core_job_t job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      job_q <= job_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // List size attempts
   // --------------------------------------------------------------------------
 
@@ -51,8 +75,8 @@ module gw_core
   gw_core_attempt u_attempt (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .start_i(start_i),
-      .job_i  (job_i),
+      .start_i(start_q),
+      .job_i  (job_q),
       .busy_o (busy_o),
       .start_o(attempt_start),
       .job_o  (attempt_job),
@@ -205,6 +229,8 @@ module gw_core
   // Assertions
   // --------------------------------------------------------------------------
 
+  `GW_ASSERT_NEVER(start_repeat_a, start_i && start_q, clk_i, rst_ni)
+  `GW_ASSERT_KNOWN(start_in_known_a, start_i, clk_i, rst_ni)
   `GW_ASSERT_NEVER(walk_done_idle_a, walk_done && !attempt_busy, clk_i, rst_ni)
   `GW_ASSERT_NEVER(scl_busy_idle_a, scl_busy && !attempt_busy, clk_i, rst_ni)
   `GW_ASSERT_NEVER(attempt_busy_idle_a, attempt_busy && !busy_o, clk_i, rst_ni)

@@ -89,9 +89,8 @@ module gw_core_attempt
   // Attempt start
   // --------------------------------------------------------------------------
 
-  // The scheduler start goes straight through, because its input path has
-  // almost no slack left. The restart only adds an OR and a mux selected by
-  // restart_q.
+  // Both starts come from flops (start_i is registered in gw_core), so the
+  // merge below stays a short flop-to-flop path into the wide enable cone.
   always_comb begin
     if (restart_q) begin
       job_o           = job_q;

@@ -554,9 +554,10 @@ module gw_sched
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_queue
     gw_sched_core_queue #(
-        .DEPTH (JOB_SLOTS),
-        .TIME_W(CYCLE_W),
-        .DATA_W(QUEUE_W)
+        .DEPTH     (JOB_SLOTS),
+        .TIME_W    (CYCLE_W),
+        .DATA_W    (QUEUE_W),
+        .START_LEAD(1)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -584,9 +585,10 @@ module gw_sched
   assign enc_queue_push = {1'b0, commit_admit && commit_enc};
 
   gw_sched_core_queue #(
-      .DEPTH (2),
-      .TIME_W(CYCLE_W),
-      .DATA_W(1)
+      .DEPTH     (2),
+      .TIME_W    (CYCLE_W),
+      .DATA_W    (1),
+      .START_LEAD(0)
   ) u_enc_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -3,10 +3,11 @@
 // ============================================================================
 
 module gw_sched_core_queue #(
-    parameter  int unsigned DEPTH  = gw_pkg::JOB_SLOTS,
-    parameter  int unsigned TIME_W = gw_pkg::CYCLE_W,
-    parameter  int unsigned DATA_W = 1,
-    localparam int unsigned PTR_W  = $clog2(DEPTH) + 1
+    parameter  int unsigned DEPTH      = gw_pkg::JOB_SLOTS,
+    parameter  int unsigned TIME_W     = gw_pkg::CYCLE_W,
+    parameter  int unsigned DATA_W     = 1,
+    parameter  int unsigned START_LEAD = 1,
+    localparam int unsigned PTR_W      = $clog2(DEPTH) + 1
 ) (
     input logic              clk_i,
     input logic              rst_ni,
@@ -30,7 +31,7 @@ module gw_sched_core_queue #(
 
   localparam int unsigned IDX_W = PTR_W - 1;
 
-  logic [ DEPTH-1:0][TIME_W-1:0] start_m1_q;
+  logic [ DEPTH-1:0][TIME_W-1:0] launch_at_q;
   logic [ DEPTH-1:0][DATA_W-1:0] data_q;
   logic [ PTR_W-1:0]             wr_q;
   logic [ PTR_W-1:0]             next_q;
@@ -48,6 +49,10 @@ module gw_sched_core_queue #(
     $error("gw_sched_core_queue: DEPTH must be a power of two");
   end
 
+  if (START_LEAD > 1) begin : g_lead_check
+    $error("gw_sched_core_queue: START_LEAD must be 0 or 1");
+  end
+
   function automatic logic [IDX_W-1:0] slot_of(input logic [PTR_W-1:0] ptr);
     return ptr[IDX_W-1:0];
   endfunction
@@ -56,10 +61,11 @@ module gw_sched_core_queue #(
   // Start
   // --------------------------------------------------------------------------
 
-  // The compare runs one cycle ahead against start minus one, so the start
-  // pulse leaves a flop in the cycle whose count equals the start cycle.
+  // The compare runs against start - START_LEAD - 1, so the pulse leaves a
+  // flop START_LEAD cycles ahead of the start cycle. A decoder core registers
+  // its start and takes START_LEAD = 1. The encoder takes 0.
   assign pending = (next_q != wr_q);
-  assign launch  = pending && (start_m1_q[slot_of(next_q)] == cycle_i);
+  assign launch  = pending && (launch_at_q[slot_of(next_q)] == cycle_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,12 +103,12 @@ module gw_sched_core_queue #(
 
   always_ff @(posedge clk_i) begin
     if (push_i[0]) begin
-      start_m1_q[slot_of(wr_q)] <= push_start_i[0] - TIME_W'(1);
-      data_q[slot_of(wr_q)]     <= push_data_i[0];
+      launch_at_q[slot_of(wr_q)] <= push_start_i[0] - TIME_W'(START_LEAD + 1);
+      data_q[slot_of(wr_q)]      <= push_data_i[0];
     end
     if (push_i[1]) begin
-      start_m1_q[slot_of(wr_second)] <= push_start_i[1] - TIME_W'(1);
-      data_q[slot_of(wr_second)]     <= push_data_i[1];
+      launch_at_q[slot_of(wr_second)] <= push_start_i[1] - TIME_W'(START_LEAD + 1);
+      data_q[slot_of(wr_second)]      <= push_data_i[1];
     end
   end
 
@@ -121,10 +127,11 @@ module gw_sched_core_queue #(
   `GW_ASSERT(queue_no_overflow, (count_o + PTR_W'(push_count)) <= PTR_W'(DEPTH), clk_i, rst_ni)
   `GW_ASSERT(queue_done_started, done_i |-> (rd_q != next_q), clk_i, rst_ni)
   `GW_ASSERT(queue_order, (next_q - rd_q) <= (wr_q - rd_q), clk_i, rst_ni)
-  `GW_ASSERT(queue_push_future,
-             push_i[0] |-> (push_start_i[0] - cycle_i - TIME_W'(2) < TIME_W'(1 << (TIME_W - 1))),
-             clk_i, rst_ni)
-  `GW_ASSERT(queue_head_not_late, pending |-> (start_m1_q[slot_of(next_q
+  `GW_ASSERT(
+      queue_push_future,
+      push_i[0] |-> (push_start_i[0] - cycle_i - TIME_W'(START_LEAD + 2) < TIME_W'(1 << (TIME_W - 1))),
+      clk_i, rst_ni)
+  `GW_ASSERT(queue_head_not_late, pending |-> (launch_at_q[slot_of(next_q
                                   )] - cycle_i < TIME_W'(1 << (TIME_W - 1))), clk_i, rst_ni)
   `GW_ASSERT_KNOWN(queue_start_known, start_q, clk_i, rst_ni)
 

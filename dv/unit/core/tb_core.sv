@@ -302,15 +302,16 @@ module tb_core;
       while (running >= 0 || jobs_done < started.size()) @(negedge clk);
     end
 
+    // start_i goes high in the cycle before the start cycle
     if (mode == "random") begin
-      while (running >= 0 || (cycles - last_done) < int'(COST_TURNAROUND)) @(negedge clk);
+      while (running >= 0 || (cycles + 1 - last_done) < int'(COST_TURNAROUND)) @(negedge clk);
       repeat ($urandom_range(0, 3)) @(negedge clk);
     end else begin
       while (running >= 0) @(negedge clk);
       target = ((mode == "early") ? last_done : last_worst) + int'(COST_TURNAROUND);
-      while (cycles < target) @(negedge clk);
+      while (cycles + 1 < target) @(negedge clk);
       spaced++;
-      if (cycles == target) on_target++;
+      if (cycles + 1 == target) on_target++;
     end
 
     job            = '0;
@@ -320,18 +321,20 @@ module tb_core;
     job.first_list = LIST_W'(item.first_list);
     job.rnti_count = 3'(item.rnti_count);
     for (int k = 0; k < NUM_RNTI; k++) job.rnti[k] = item.rnti[k];
-    start                   = 1'b1;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    job   = '0;
+
+    // start cycle
     slot_pending[item.slot] = 1'b1;
     half_user[half]         = n;
     running                 = n;
     last_worst              = cycles + worst_cycles(item);
     started.push_back(item);
     due.push_back(cycles + item.cycles);
-    @(negedge clk);
-    start = 1'b0;
-    job   = '0;
 
-    if (abort) abort_job(item, cycles - 1);
+    if (abort) abort_job(item, cycles);
   endtask
 
   // Reset inside a failed attempt or inside the gap that follows it. The

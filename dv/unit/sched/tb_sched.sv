@@ -475,15 +475,19 @@ module tb_sched;
           end
         end
         if (core_run[c] && later(cyc, core_done_at[c])) core_run[c] = 0;
+        // the core start pulse comes one cycle ahead of the start cycle
         if (core_start[c]) begin
-          start_t head;
+          start_t      head;
+          logic [31:0] start_cycle;
+          start_cycle = cyc + 32'd1;
           if (expected_start[c].size() == 0) begin
             fail($sformatf("core %0d started with nothing admitted", c));
           end else begin
             head = expected_start[c].pop_front();
-            if (head.start != cyc)
+            if (head.start != start_cycle)
               fail($sformatf(
-                   "core %0d job %0d started at %08h, predicted %08h", c, head.id, cyc, head.start
+                   "core %0d job %0d started at %08h, predicted %08h", c, head.id, start_cycle,
+                   head.start
                    ));
             if (core_job[c].slot != head.slot)
               fail($sformatf("core %0d job %0d started on slot %0d", c, head.id, core_job[c].slot));
@@ -513,7 +517,7 @@ module tb_sched;
               if (last == 0) last = $urandom_range(1, book[head.id].attempts);
               if (head.fixed) last = 1;
               planned = head.fixed ? 1 : book[head.id].attempts;
-              if (head.finish != cyc + 32'(ref_attempt_end(head.cycles, planned)))
+              if (head.finish != start_cycle + 32'(ref_attempt_end(head.cycles, planned)))
                 fail($sformatf(
                      "core %0d job %0d predicted finish %08h for %0d attempts",
                      c,
@@ -523,7 +527,7 @@ module tb_sched;
                      ));
               core_id_of[c]   = head.id;
               core_seg_of[c]  = seg;
-              core_done_at[c] = cyc + 32'(ref_attempt_end(head.cycles, last));
+              core_done_at[c] = start_cycle + 32'(ref_attempt_end(head.cycles, last));
             end
             core_run[c]     = 1;
             core_slot_of[c] = head.slot;

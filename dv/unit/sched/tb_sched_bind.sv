@@ -23,9 +23,10 @@ bind gw_sched_pool gw_sched_pool_check #(
 );
 
 bind gw_sched_core_queue gw_sched_queue_check #(
-    .DEPTH (DEPTH),
-    .TIME_W(TIME_W),
-    .DATA_W(DATA_W)
+    .DEPTH     (DEPTH),
+    .TIME_W    (TIME_W),
+    .DATA_W    (DATA_W),
+    .START_LEAD(START_LEAD)
 ) u_queue_check (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
