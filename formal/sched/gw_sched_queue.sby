@@ -4,6 +4,7 @@
 
 [tasks]
 prove
+prove_encoder: prove
 cover
 
 [options]
@@ -16,7 +17,8 @@ cover: depth 24
 smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_core_queue.sv formal/sched/gw_sched_queue_formal.sv --top gw_sched_queue_formal
+~prove_encoder: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_core_queue.sv formal/sched/gw_sched_queue_formal.sv --top gw_sched_queue_formal
+prove_encoder: read_slang -G START_LEAD=0 -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/sched/gw_sched_core_queue.sv formal/sched/gw_sched_queue_formal.sv --top gw_sched_queue_formal
 prep -top gw_sched_queue_formal
 
 [files]

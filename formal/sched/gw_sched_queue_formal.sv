@@ -3,7 +3,8 @@
 // ============================================================================
 
 module gw_sched_queue_formal #(
-    parameter int unsigned TIME_W = 6
+    parameter int unsigned TIME_W     = 6,
+    parameter int unsigned START_LEAD = 1
 ) (
     input logic                          clk,
     input logic [TIME_W-1:0]             first_cycle,
@@ -40,8 +41,8 @@ module gw_sched_queue_formal #(
   // Admissions as the scheduler makes them
   // --------------------------------------------------------------------------
 
-  // Starts lie 2 to WINDOW - 1 cycles ahead and each is later than the one
-  // admitted before it, as the turnaround guarantees.
+  // Starts lie START_LEAD + 2 to WINDOW - 1 cycles ahead and each is later
+  // than the one admitted before it, as the turnaround guarantees.
   logic [TIME_W-1:0] last_start;
   logic [  ID_W-1:0] waiting;
   logic [  ID_W-1:0] pushed;
@@ -54,10 +55,11 @@ module gw_sched_queue_formal #(
 
   always_comb begin
     push[0] = rst_n && offer[0] && (count < PTR_W'(DEPTH)) &&
-        ahead(offer_start[0], cycle + TIME_W'(1)) &&
+        ahead(offer_start[0], cycle + TIME_W'(START_LEAD + 1)) &&
         ((waiting == '0) || ahead(offer_start[0], last_start));
     push[1] = push[0] && offer[1] && (count + PTR_W'(1) < PTR_W'(DEPTH)) &&
-        ahead(offer_start[1], offer_start[0]) && ahead(offer_start[1], cycle + TIME_W'(1));
+        ahead(offer_start[1], offer_start[0]) &&
+        ahead(offer_start[1], cycle + TIME_W'(START_LEAD + 1));
     push_start = offer_start;
     push_id[0] = pushed;
     push_id[1] = pushed + ID_W'(1);
@@ -66,9 +68,10 @@ module gw_sched_queue_formal #(
   assign done = rst_n && finish && running;
 
   gw_sched_core_queue #(
-      .DEPTH (DEPTH),
-      .TIME_W(TIME_W),
-      .DATA_W(ID_W)
+      .DEPTH     (DEPTH),
+      .TIME_W    (TIME_W),
+      .DATA_W    (ID_W),
+      .START_LEAD(START_LEAD)
   ) u_queue (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -115,14 +118,14 @@ module gw_sched_queue_formal #(
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      // every start is the oldest admitted job, exactly in its start cycle
+      // every start is the oldest admitted job, START_LEAD cycles ahead
       assert (!start || (waiting != '0));
       assert (!start || (start_id == started));
-      assert (!start || (cycle == start_of[started]));
-      // a waiting job is never left behind its start cycle
+      assert (!start || (cycle == start_of[started] - TIME_W'(START_LEAD)));
+      // a waiting job is never left behind its launch cycle
       assert ((waiting == '0) || ahead(
-          start_of[started], cycle
-      ) || (start && (cycle == start_of[started])));
+          start_of[started] - TIME_W'(START_LEAD), cycle
+      ) || (start && (cycle == start_of[started] - TIME_W'(START_LEAD))));
       // jobs finish in order, each once
       assert (!done || (done_id == retired));
       assert ((pushed - retired) <= ID_W'(DEPTH));
@@ -142,8 +145,8 @@ module gw_sched_queue_formal #(
       for (int k = 0; k < DEPTH; k++) begin
         if (PTR_W'(k) < PTR_W'(u_queue.wr_q - u_queue.rd_q)) begin
           assert (u_queue.data_q[(u_queue.rd_q+PTR_W'(k))%DEPTH] == retired + ID_W'(k));
-          assert (u_queue.start_m1_q[(u_queue.rd_q + PTR_W'(k)) % DEPTH] ==
-                  start_of[retired + ID_W'(k)] - TIME_W'(1));
+          assert (u_queue.launch_at_q[(u_queue.rd_q + PTR_W'(k)) % DEPTH] ==
+                  start_of[retired + ID_W'(k)] - TIME_W'(START_LEAD + 1));
         end
       end
       assert (!start || (u_queue.start_data_q == started));

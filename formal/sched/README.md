@@ -79,9 +79,11 @@ It also checks that the live entries change only by allocation and release.
 `gw_sched_queue_check` keeps the admitted jobs in a reference list with four
 times the queue depth, so that an overfilled queue shows as a count mismatch.
 It states the queue properties of `gw_sched_queue_formal` as concurrent
-assertions. A start is the oldest waiting job and comes exactly in its start
-cycle, a waiting job never falls behind its start cycle, jobs finish in order,
-and the count and running flag follow the reference. A planted fault that
+assertions. A start is the oldest waiting job and leaves the queue exactly
+`START_LEAD` cycles before its start cycle, a waiting job never falls behind
+that cycle, jobs finish in order, and the count and running flag follow the
+reference. The core queues use a lead of 1, because gw_core registers its
+start, and the encoder queue uses 0. A planted fault that
 takes the start data from the wrong slot, applied to a copy of the tree, fails
 `sched_unit_handset` on `queue_start_oldest_a`.
 
@@ -90,16 +92,17 @@ takes the start data from the wrong slot, applied to a copy of the tree, fails
 The proofs are listed below, with the time of one run under `make formal`
 on a shared machine (two solver processes).
 
-| Proof                    | Size                                  | Engine           | Kind                  | Time |
-|--------------------------|---------------------------------------|------------------|-----------------------|------|
-| `gw_sched_pool prove4`   | 4 entries, 2 rings, counts proven     | smtbmc boolector | k-induction, depth 8  | 2 s  |
-| `gw_sched_pool prove8`   | 8 entries, 4 rings                    | smtbmc boolector | k-induction, depth 8  | 17 s |
-| `gw_sched_pool groups16` | 16 entries, 4 rings, group counts     | smtbmc yices     | k-induction, depth 2  | 2 s  |
-| `gw_sched_pool counts16` | 16 entries, 4 rings, counts by groups | smtbmc bitwuzla  | k-induction, depth 2  | 42 s |
-| `gw_sched_pool prove16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | k-induction, depth 3  | 6 s  |
-| `gw_sched_pool cover16`  | 16 entries, 4 rings, counts assumed   | smtbmc yices     | cover, depth 20       | 3 s  |
-| `gw_sched_queue prove`   | depth 2, 6-bit cycle count            | smtbmc boolector | k-induction, depth 12 | 8 s  |
-| `gw_sched_queue cover`   | depth 2, 6-bit cycle count            | smtbmc boolector | cover, depth 24       | 1 s  |
+| Proof                          | Size                                  | Engine           | Kind                  | Time |
+|--------------------------------|---------------------------------------|------------------|-----------------------|------|
+| `gw_sched_pool prove4`         | 4 entries, 2 rings, counts proven     | smtbmc boolector | k-induction, depth 8  | 2 s  |
+| `gw_sched_pool prove8`         | 8 entries, 4 rings                    | smtbmc boolector | k-induction, depth 8  | 17 s |
+| `gw_sched_pool groups16`       | 16 entries, 4 rings, group counts     | smtbmc yices     | k-induction, depth 2  | 2 s  |
+| `gw_sched_pool counts16`       | 16 entries, 4 rings, counts by groups | smtbmc bitwuzla  | k-induction, depth 2  | 42 s |
+| `gw_sched_pool prove16`        | 16 entries, 4 rings, counts assumed   | smtbmc yices     | k-induction, depth 3  | 6 s  |
+| `gw_sched_pool cover16`        | 16 entries, 4 rings, counts assumed   | smtbmc yices     | cover, depth 20       | 3 s  |
+| `gw_sched_queue prove`         | depth 2, 6-bit cycle count, lead 1    | smtbmc boolector | k-induction, depth 12 | 5 s  |
+| `gw_sched_queue prove_encoder` | depth 2, 6-bit cycle count, lead 0    | smtbmc boolector | k-induction, depth 12 | 5 s  |
+| `gw_sched_queue cover`         | depth 2, 6-bit cycle count            | smtbmc boolector | cover, depth 24       | 1 s  |
 
 Earlier attempts to close 16 entries in one step did not finish. The harness
 with a lemma that ties `active_q` to the reset ran out of 5 minutes by
