@@ -46,8 +46,8 @@ OPERATORS = [
     ("xor_to_or", r"\^(?!\{)", "|"),
 ]
 
-# A widened part-select whose extra bits the assignment truncates, or a
-# resized cast of a literal that still fits, gives an equivalent mutant.
+# A widened part-select or cast whose extra bits the assignment truncates,
+# or a resized cast of a literal that still fits, gives an equivalent mutant.
 # The script cannot see the target width, so these forms are never drawn.
 LITERAL = re.compile(r"\s*(\d+|\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ]+)\s*")
 
@@ -86,6 +86,14 @@ def equivalent_form(code, name, match):
             inner = code[bracket + 1:end if end >= 0 else len(code)]
             colon = inner.find(":")
             if colon >= 0 and match.start() < bracket + 1 + colon:
+                return True
+
+    # width of a cast made wider, which the assignment truncates again
+    if name == "minus_to_plus":
+        paren = enclosing(code, match.start(), "(", ")")
+        if paren >= 0:
+            end = closing_of(code, paren, "(", ")")
+            if end >= 0 and code[end + 1:end + 3] == "'(":
                 return True
 
     # width of a cast of a literal
