@@ -3022,6 +3022,23 @@ def scenario_adapt_segmented(sc):
         job_id, _ = sc.decode(DEC_UCI, a, e, list_size, 0, llrs=llrs, first_list=1, flags=FLAG_SEGTIME)
         sc.done()
         sc.emit("segtime", job_id, *blockers)
+
+    # Two long jobs on the same LLRs fill both job slots of one core, so
+    # both segments go to the other core. Segment 2 keeps its start after
+    # segment 1 finishes early, so the record's finish is that of segment 2
+    # only when segment 2 has not moved up.
+    _, blocker_llrs = sc.noisy_job(DEC_UCI, 501, 1024, 10.0)
+    blocker_addr = sc.alloc(1024)
+    sc.mem(blocker_addr, pack_bytes(blocker_llrs))
+    for targets in ((1, count), (1, 2), (2, 0)):
+        sc.comment(f"segments on one core, ending at attempts {targets} (0: all fail)")
+        blockers = [sc.decode(DEC_UCI, 501, 1024, list_size, 0, llrs=blocker_llrs, in_addr=blocker_addr)[0]
+                    for _ in range(2)]
+        llrs = segment_search(sc, a, e, list_size, 1, targets)
+        job_id, _ = sc.decode(DEC_UCI, a, e, list_size, 0, llrs=llrs, first_list=1)
+        sc.done()
+        sc.emit("core", blockers[0], blockers[1], 1)
+        sc.emit("core", blockers[0], job_id, 0)
     sc.finish()
 
 

@@ -282,7 +282,7 @@ and "all" for these and the L=16 build.
 | `top_adapt_dci` | handset | Two to four RNTI entries, each entry sent and passing at attempts 1 to 4, and an RNTI outside the list failing every attempt |
 | `top_adapt_pbch` | handset | PBCH passing at each attempt for L_1 = 1 and 2 at L = 8 and L_1 = 1 at L = 4, and failing every attempt |
 | `top_adapt_pdcch48` | handset | 48 PDCCH candidates with L_1 = 1 and L = 8 over four CORESETs in memory, 40 on noise due a budget after their post and two sent per CORESET with far deadlines, first with a budget of 48,000 cycles and then of 20,000. A noise candidate may run adaptively, once at L or get DEADLINE, and the number of DEADLINE records is reported (design review SR-ADL-1) |
-| `top_adapt_segmented_smallcell`, `_l16` | small-cell, L=16 | Segmented UCI (A = 360, E = 1,088) with the two segments ending at different attempts, one or both segments failing every attempt, on an idle block. Then the segments behind two long fixed-list jobs posted 500 cycles apart, one per core, ending at attempts a and 1 in both orders and with one segment failing every attempt, so that the predicted and the actual finish can come from different segments (design review SR-ADL-6) |
+| `top_adapt_segmented_smallcell`, `_l16` | small-cell, L=16 | Segmented UCI (A = 360, E = 1,088) with the two segments ending at different attempts, one or both segments failing every attempt, on an idle block. Then the segments behind two long fixed-list jobs posted 500 cycles apart, one per core, ending at attempts a and 1 in both orders and with one segment failing every attempt, so that the predicted and the actual finish can come from different segments (design review SR-ADL-6). Last, two long jobs on the same LLRs fill both job slots of core 0, so both segments run on core 1, and segment 2 must keep its start after segment 1 passes at its first attempt |
 | `top_adapt_deadline`, `_smallcell`, `_l16` | all | Fixed memory latency, deadlines from a fixed-list reference job of the same code: D_w with 4 cycles to spare admitted, deadlines between D and D_w run once at L, the fixed-list job admitted at the middle one, and a deadline 5 cycles short of D rejected. Then the longest code of the build with L_1 = 1 and a budget after S (2,000 cycles in the handset build, 3,500 in the others) that only one attempt meets (design review SR-ADL-3) |
 | `top_adapt_early_admit`, `_smallcell`, `_l16` | all | A long job failing every attempt holds one core while job A passes its first attempt on the other. A job posted after A's completion starts at least 8 cycles after A's actual finish and before its predicted finish, and meets a deadline 4 cycles past the reference time. A job queued behind one that runs every attempt starts 4 cycles after its predicted finish |
 | `top_adapt_hold`, `_smallcell`, `_l16` | all | Two adaptive jobs on the same LLRs, which share a half and so a core, both passing at their first attempt, twice for each L_1 of 1, 2 and 4: the second starts 8 to 20 cycles after the actual finish of the first (design review SR-ADL-2) |
