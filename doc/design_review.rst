@@ -477,8 +477,10 @@ following table.
        specification, section 5.3).
      - top_adapt_segmented_smallcell and top_adapt_segmented_l16 (segments
        on two cores behind one fixed-list job each, ending at attempts
-       (a, 1) and (1, a), words 1 and 2 checked exactly, and segments
-       ending at other attempts or failing every attempt);
+       (a, 1) and (1, a), words 1 and 2 checked exactly, segments
+       ending at other attempts or failing every attempt, and both
+       segments on one core, where segment 2 keeps its start after segment
+       1 passes its first attempt);
        result_writer_smallcell, result_writer_handset and
        result_writer_l16 (segmented adaptive jobs on two cores whose later
        predicted and later actual finish come from different segments)
