@@ -204,7 +204,7 @@ with several reads outstanding, at a budget of 8 LLRs per cycle, which is its
 guaranteed share of the read channel when the intake also reads. It undoes
 the channel interleaver, the circular buffer and the sub-block interleaver
 and writes 8-LLR groups into the core buffer half. It takes up to one read
-beat (16 LLRs) per cycle, as far as the 32 staging banks allow, and with the
+beat (16 LLRs) per cycle, as far as the 64 staging banks allow, and with the
 channel deinterleaver a take can run on from one column of the interleaver
 triangle into the next. Up to four jobs wait behind the one that loads, and
 the reads of each are issued as soon as the reads of the one before it are
@@ -299,14 +299,14 @@ only while the intake leaves the read channel to recovery.
      - 64
      - 8.0
    * - Uplink, N = 1,024 or 256, E = 8,192
-     - 606
-     - 13.5
+     - 591
+     - 13.9
    * - Uplink, N = 1,024, E = 1,024
      - 128
      - 8.0
    * - Uplink, N = 512, E = 864
-     - 78
-     - 11.1
+     - 64
+     - 13.5
    * - Uplink, N = 256, E = 256
      - 32
      - 8.0
@@ -323,22 +323,31 @@ only while the intake leaves the read channel to recovery.
      - 16
      - 8.0
    * - Uplink, N = 32, E = 34
-     - 5
-     - 6.8
-   * - Uplink, N = 32 or 64, E = 67
-     - 11
-     - 6.1
+     - 4
+     - 8.5
+   * - Uplink, N = 32, E = 67
+     - 6
+     - 11.2
+   * - Uplink, N = 64, E = 67
+     - 8
+     - 8.4
    * - Uplink, N = 64, E = 95
-     - 12
-     - 7.9
+     - 8
+     - 11.9
 
-One case misses the budget, repetition with the channel deinterleaver at
-N = 32 or 64 and E between about 34 and 95
-(``recovery_rate_uplink_repeat_smallcell``). A column of the interleaver
-triangle there spans more than N circular-buffer positions, so lanes of one
-take often fold onto one position or one staging bank, and a take stops at
-the first such lane. Those LLRs would have to be summed ahead of the banks,
-which the datapath does not do.
+With the channel deinterleaver and repetition at N = 32 or 64, a column of
+the interleaver triangle spans more than N circular-buffer positions, so
+lanes of one take fold onto one position. A merge stage (gw_recovery_merge)
+sums the lanes of a take that share a position, in lane order and with the
+saturation of the fold, before the staging write, and the staging has 64
+banks, so up to N = 64 a take never stops on a bank. Above N = 64 a take
+still stops at the first lane whose bank is taken, because comparing whole
+positions there would lengthen the take path. Two cases stay below the
+budget (``recovery_rate_uplink_sweep_smallcell``, a known issue). At
+N = 32 with E of 37 to 39 a take spans at most two columns, so these jobs
+need five takes against four write-out cycles and reach 7.4 to 7.8 LLRs per
+cycle. At N = 32 and E = 34 a job whose LLRs start at byte 15 of a beat
+gets a first take of one LLR and reaches 7.85.
 
 7. Unit boundaries
 ==================
