@@ -377,8 +377,16 @@ are cut as follows.
      - One write register per core, loaded only by that core's writes, so no
        pre-placement net drives the inputs of both cores
      - None
+   * - Core start from gw_sched into gw_core
+     - The start and its job are registered where they enter gw_core, and
+       the scheduler's start queue launches them one cycle ahead of the
+       start cycle
+     - None
 
-Neither added latency is part of a timed decode or encode. Memory requests come
+The start register was added with the attempt unit of section 9, whose
+restart merge pushed the start port path of the L=16 core below zero in
+its own synthesis, because the start drives the enables of most of the
+datapath. Neither added latency is part of a timed decode or encode. Memory requests come
 before admission or after the finish, and gw_result takes the finish cycle
 from the core's done pulse, not from the job record.
 
