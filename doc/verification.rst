@@ -170,6 +170,67 @@ All of them pass, and none is marked as a known issue.
        ``top_spc_features_l16``, ``top_cover_result_backpressure_l16``
      - Scenarios of the small-cell build with L up to 16
 
+Adaptive list size (interface specification, sections 3.7, 3.8, 5.1,
+5.3 and 6.5) is tested in the handset, small-cell and L=16 builds by the
+tests of the following table. Every expected list size, attempt index and
+finish offset comes from the model's attempt-by-attempt decode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``model_adaptive``
+     - Attempt counts, D_w and F_k against a cycle timeline, descriptor
+       and record fields against sw/gw_regs.h, the INVALID rule in every
+       build, adaptive decodes against fixed-list decodes at each attempt,
+       CRC_FAIL at L, the gap after a pass at list size 1 (design review
+       SR-ADL-4), the fixed-list fallback at admission
+   * - ``core_handset_adaptive``, ``core_smallcell_adaptive``,
+       ``core_l16_adaptive`` and their ``_full_tree``, ``_shortcuts``,
+       ``_reset_attempt`` and ``_reset_gap`` variants, ``core_layout_adaptive``
+     - Done exactly k D + 4 (k - 1) cycles after the start, list size of
+       the last attempt, result and payload bit for bit, busy through the
+       restart gaps, one slot free per job, starts 4 cycles after an early
+       finish and at the worst-case finish plus 4, reset in an attempt and
+       in a restart gap. Case preparation fails unless a set holds a pass
+       at attempt 1, a later pass, a job failing every attempt and a
+       fixed-list job.
+   * - ``formal_core_attempt_check``
+     - The attempt unit's proven properties as assertions in the core
+       testbench
+   * - ``sched_unit_handset``, ``sched_unit_smallcell``, ``sched_unit_l16``
+     - Predicted finish with D_w for a = 1 to 5, DEADLINE only when S + D
+       misses, the fixed-list fallback, the admission hold, early finishes
+       followed by admissions, first list sizes equal to and above L
+   * - ``result_writer_*``
+     - list_used in records, segmented jobs on two cores whose later
+       predicted and later actual finish come from different segments,
+       the miss counter against the finish relation
+   * - ``top_adapt_first``, ``top_adapt_later``, ``top_adapt_fail``
+       (each in the three builds), ``top_adapt_dci``, ``top_adapt_pbch``
+     - A pass at attempt 1, at a later attempt and at no attempt, with
+       word 2 = word 1 - (a - k) (D + 4) and list_used checked on every
+       record
+   * - ``top_adapt_segmented_smallcell``, ``top_adapt_segmented_l16``
+     - Segments ending at different attempts (design review SR-ADL-6)
+   * - ``top_adapt_deadline`` (three builds)
+     - Deadlines between S + D and S + D_w run at a fixed list (SR-ADL-3)
+   * - ``top_adapt_early_admit``, ``top_adapt_hold`` (three builds)
+     - Admission after an early finish, and the hold that starts the next
+       job shortly after an early finish (SR-ADL-2)
+   * - ``top_adapt_pdcch48``
+     - 48 blind-search candidates with adaptive list size under two
+       deadline budgets (SR-ADL-1)
+   * - ``top_adapt_reset``, ``top_adapt_invalid``, ``top_adapt_mixed_*``
+       (three builds)
+     - Reset while adaptive jobs run with an access in the first cycle
+       after it, INVALID first list sizes, random mixes of adaptive and
+       fixed-list jobs on both cores under backpressure
+   * - ``top_place_burst_smallcell``
+     - Two decodes posted together on an idle block run on different
+       cores (interface specification, section 6.4)
+
 3. Cover points
 ===============
 
@@ -242,15 +303,16 @@ tree and runs its test. A mutant is killed only when the test fails in
 simulation or by its cycle watchdog. A mutant recorded as killed that
 survives fails the target.
 
-Six rows left the table because their lines are gone. Rows 11 and 12 (a
+Seven rows left the table because their lines are gone. Rows 11 and 12 (a
 re-pick guard and a payload mask of the result writer), row 26 (a reset
 value of the path-memory bank register that every job start overwrote) and
 row 31 were redundant logic, which was removed from the RTL. The lines of
 row 4 (the Rate-1 top search of gw_construct_info, which now also takes SPC
 nodes) and row 20 (the beat push of gw_recovery_fetch, rewritten for the
-read-ahead) were rewritten. They stay in the table as comment lines. Rows
-21 and 29 widen a part-select whose extra bits the assignment truncates,
-and they are waived as equivalent. ``make mutants`` proves each waived row
+read-ahead) and row 21 (the staging map of gw_recovery_fold, rewritten
+for the lane merge) were rewritten. They stay in the table as comment
+lines. Row 29 widens a part-select whose extra bits the assignment
+truncates, and it is waived as equivalent. ``make mutants`` proves each waived row
 equivalent to the original module with Yosys' equivalence passes and fails
 if a proof does not close.
 
@@ -262,11 +324,17 @@ Row 38 narrows the compare of the parity position, which only matters for
 positions 32 and above of a 64-leaf node, so its catching test is
 ``core_smallcell_spc``. The handset SPC test has no 64-leaf node and does
 not kill it, while ``core_handset_spc_wide`` does. Row 34 narrows the cast
-of a constant that still fits, and it is waived as equivalent, which makes
-three waived rows where the requirements allow two (section 6). The draw
+of a constant that still fits, and it is waived as equivalent. The draw
 no longer produces the forms of rows 21, 29 and 34 (a widened part-select
-and a resized cast of a literal), because the script cannot compare them
-with the width of their target.
+and a resized cast of a literal), nor a cast width made wider, because the
+script cannot compare them with the width of their target.
+
+Rows 54 to 63 were drawn over the lines changed by the adaptive list size,
+the registered core start, the placement rule and the lane merge of rate
+recovery (``mutants.py draw --since`` with the revision before that work,
+seed 1221), five in control and five in datapath logic. Nine are killed by
+the adaptive core test, the scheduler, result writer and recovery tests.
+Row 55 survives and is listed (section 6).
 
 Row 2 (the triangle-side search of gw_enc) left the table when the uplink
 channel interleaver moved to gw_enc_tri. Rows 39 to 44 were drawn over later
@@ -322,8 +390,16 @@ formal/. The following table summarizes them.
      - Same, without assumed facts
      - k-induction
    * - Core job queue
-     - Nothing lost or duplicated, order kept
+     - Nothing lost or duplicated, order kept, at a start lead of 1 (core
+       queues, start one cycle ahead) and of 0 (encoder queue)
      - k-induction
+   * - Attempt unit (gw_core_attempt), LMAX = 8 and 16
+     - Attempt list sizes in the series of the specification, at most
+       attempt_count attempts, restart exactly 4 cycles after a failed
+       attempt below L, one done per start, no scheduler start while a job
+       is held, nothing after reset
+     - k-induction at depth 4, and a bounded run to depth 40 and a cover
+       trace of a five-attempt job at LMAX = 16
    * - Path manager, L = 8
      - Exactly LMAX slots, each index once, parents valid, infinite flags
        consistent
@@ -583,18 +659,27 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   L=16 core 2,206,710 (about 2.8 times the small-cell core, most of it in
   gw_scl), all with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
   SYN_TOP=gw_scl_spc``). The page crossbar and the F/G lanes were not
-  narrowed. The four-job read-ahead, takes across columns and 32 staging
-  banks took gw_recovery (small-cell, ``make synth SYN_TOP=gw_recovery
-  SYNTH_ARGS=-noabc``) from 146,853 to 161,310 cells, with +424.5 ps of
-  slack. The 16-row channel interleaver grew gw_enc (handset) from 96,777 to
+  narrowed. The four-job read-ahead and takes across columns took
+  gw_recovery (small-cell, ``make synth SYN_TOP=gw_recovery
+  SYNTH_ARGS=-noabc``) from 146,853 to 161,310 cells, and the lane merge
+  and 64 staging banks of this release to 214,946 cells (20,870 of them in
+  gw_recovery_merge, most of the rest in the lane-to-bank crossbar), with
+  +366.9 ps of slack (+424.5 ps before). The 16-row channel interleaver grew gw_enc (handset) from 96,777 to
   134,353 cells.
-- Rate recovery with the channel deinterleaver and repetition at N = 32 or
-  64 with E of about 34 to 95 reaches 6.1 to 7.9 LLRs per cycle against the
-  budget of 8 (design review DR-9), because lanes of one take fold onto one
-  position or staging bank and the take stops there
-  (``recovery_rate_uplink_repeat_smallcell``, a known issue in its test
-  list). N = E = 32 on the uplink meets the budget with no margin. The rate
-  tests use a fixed read latency of 8 cycles without stalls.
+- Rate recovery with the channel deinterleaver and repetition now merges
+  the lanes of a take that fold onto one position and stages into 64
+  banks, so the four cases of ``recovery_rate_uplink_repeat_smallcell``
+  reach 8.4 to 11.9 LLRs per cycle (6.1 to 7.9 before) and that test
+  passes at three seeds. The sweep over every E from N + 1 to 4 N at
+  N = 32 and 64 (``recovery_rate_uplink_sweep_smallcell``, a known issue
+  in its test list) still finds two misses at N = 32. With E of 37 to 39 a
+  take spans at most two columns of the interleaver triangle, so these
+  jobs need five takes against four write-out cycles (7.4 to 7.8 LLRs per
+  cycle). With E = 34 a job whose LLRs start at byte 15 of a read beat gets
+  a first take of one LLR, because its second beat reaches the read window
+  a cycle late (7.85, one seed in about twenty). Above N = 64 a take still
+  stops at a shared staging bank. The rate tests use a fixed read latency
+  of 8 cycles without stalls.
 - The UCI encoder's channel interleaver reads 16 rows of one column per
   cycle, so it averages 14.1 bits per cycle at E = 8,192 (632 cycles for the
   whole encode) and not the 64 of the other encoder stages. It grew gw_enc
@@ -619,17 +704,24 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   is a strict total order.
 - The pool and start-queue checkers run in the scheduler unit tests only,
   not in the top-level tests, to avoid another tb_top build.
-- Mutants: three rows are waived as equivalent (21, 29 and 34), where the
-  requirements allow two. Row 34 narrows the cast of a constant that still
-  fits, and its equivalence is proven at the default parameters only. Row
-  41 survives with neither a test nor a proof (section 4) and is listed in
-  the table as a survivor. Row 32 is killed only by the scheduler's
-  assertion ``half_join_live``, so no check at the ports sees that fault.
-  Row 50 is killed only by the assertion ``sram_wr_early_a`` of gw_scl.
-  Its line was drawn from the design logic, but after the stage-memory
-  requests were moved a cycle ahead it became the simulation-only
-  reference of that assertion, so the row no longer mutates the design.
-  It stays in the table, because rows leave only when their line is gone.
+- Mutants: two rows are waived as equivalent (29 and 34). Row 34 narrows
+  the cast of a constant that still fits, and its equivalence is proven at
+  the default parameters only. Row 21 left the table, because the lane
+  merge rewrote its line. Two rows are listed survivors with neither a
+  test nor a proof. Row 41 changes a reset value seen only while its valid
+  is low (section 4). Row 55 mutates a signal that drives only the cover
+  property ``three_lanes_one_position`` of gw_recovery_merge, so no output
+  depends on it, and the proof script compares the mutated wire itself by
+  name, so its equivalence is not proven. The draw now skips a cast width
+  made wider, a form that the first draw of this release produced once
+  and that was withdrawn before any run. Row 32 is killed only by the
+  scheduler's assertion ``half_join_live``, so no check at the ports sees
+  that fault. Row 50 is killed only by the assertion ``sram_wr_early_a``
+  of gw_scl. Its line was drawn from the design logic, but after the
+  stage-memory requests were moved a cycle ahead it became the
+  simulation-only reference of that assertion, so the row no longer
+  mutates the design. It stays in the table, because rows leave only when
+  their line is gone.
 - Coverage (section 5) meets its target on this release, with six lines
   and seven branches never hit. The seven branches were not broken down. Toggle
   and expression coverage are not collected. Verilator never counts case
@@ -668,6 +760,14 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   flop takes the value its source flop gets on the same edge). Flop X
   behaviour is checked only by the Icarus reset check. The case has four
   jobs at L = 2 and no SPC node.
+- ``make gatesim`` was not run on this release. It needs the routed
+  netlist that ``make pnr`` writes, and the one of release 1.1 would no
+  longer fit the testbench. Since then core_job_t and core_res_t have
+  gained the first list size and the list size of the last attempt, and
+  gw_core registers start_i at its boundary, so that netlist no longer
+  matches the ports and start timing that the core testbench drives. A
+  new layout of the reduced core (``make pnr``, about two and a half hours
+  at 20 GB) is needed before the gate-level test can run again.
 - Build values are checked over their ranges (interface specification,
   section 10) by elaboration only (``make elab``). Simulation covers the
   handset, small-cell, L=16 and layout builds. The 16-lane layout values
@@ -691,13 +791,16 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
 - The 10-minute aim for CI is not met. A clean ``.ci/run`` with an empty
-  HOME passed in 23 minutes 26 seconds on 8 cores, while three synthesis
-  runs shared the machine (load average about 15). The proofs are the
-  longest step (23.4 minutes for 42 tasks on 3 solver processes, of which
-  the seven 32-to-16 sorter tasks take 83 to 216 s each), beside the tests
-  (10.2 minutes for 248 tests) and lint with elaboration (3.6 minutes),
-  and the mutants (4.2 minutes) follow the tests. An unloaded run was not
-  measured.
+  HOME passed in 14 minutes 57 seconds on 8 cores (76.5 CPU-minutes),
+  while ``make coverage`` with 3 jobs and a synthesis run shared the
+  machine: tests 12.7 minutes for 303 tests, lint and elaboration 5.7
+  minutes, proofs 6.5 minutes for 47 tasks, and the mutant runs 2.2
+  minutes after the tests. Release 1.2 took 23 minutes 26 seconds. The
+  proofs got faster with bitwuzla on three 32-to-16 sorter parts and one
+  job per proof, longest first, and the tests with shared Verilator
+  runtime objects. Each proof may take 900 s of wall-clock time, since
+  the longest proof once passed the earlier limit of 420 s on a loaded
+  machine. An unloaded run was not measured.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.
@@ -731,6 +834,43 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   model that the test runner also builds.
 - The SR-4 test jumps the cycle count by more than 2^31 while the block is
   idle instead of simulating that many cycles.
+- Adaptive list size: the requirements' invariant that predicted and
+  actual finish agree holds for fixed-list jobs, those that fall back to a
+  fixed list included. For an adaptive job the record's predicted finish
+  is the worst case S + D_w, and the actual finish is checked against the
+  exact relation word 2 = word 1 - (a - k) (D + 4) of the specification
+  (section 5.3, design review SR-ADL-8) on every record of every
+  top-level test, and against k D + 4 (k - 1) from the start in the core
+  tests.
+- An adaptive blind search is slower than one with a fixed list, because
+  a candidate without a codeword runs every attempt (design review
+  SR-ADL-1). ``top_adapt_pdcch48`` counts the DEADLINE records of 40
+  adaptive candidates (15 at a 20,000-cycle budget) but sets no limit on
+  them, and a candidate that fell back to a fixed list cannot be told at
+  the ports from one that ran every attempt.
+- The false-pass rate on noise rises with adaptive list size (design
+  review SR-ADL-5). ``make bler BLER_FIRST=1`` measured 12.9 % against
+  12.1 % for the CRC-6 UCI code and 0.630 % against 0.355 % for CRC-11 at
+  L = 8 (40,000 noise frames per code), and none for the CRC-24 DCI code.
+  The noise run was made at L = 8 only, and the error-rate sweep of the
+  adaptive decoder uses the two codes of the fixed-list sweep.
+- The admission hold releases a held job 8 cycles before it would first
+  get the worst-case start of the job ahead. The specification says that a
+  held job never starts later than without the hold. The scheduler meets
+  this unless more than four other admissions use the predictor in those 8
+  cycles, which was not shown to be impossible and is not proven. The
+  top-level hold tests check that a held job starts 8 to 20 cycles after
+  the early finish, a range rather than an exact cycle, because the
+  specification gives no exact figure.
+- On an idle block the top-level testbench accepts the finish of a
+  segmented adaptive job if it fits either segment, because the core of
+  each segment is not visible at the ports. The exact check runs only in
+  the rounds of ``top_adapt_segmented_*`` where both segments wait behind
+  known jobs. The resets of ``top_adapt_reset`` aim at a restart gap from
+  a reference job's timing, and whether one fell exactly in the gap is not
+  visible at the ports. The random adaptive mixes run two seeds per build.
+- Adaptive list size saves decode time at high SNR but no power yet: the
+  slots above the running attempt's list size are idle but not gated.
 - In the L=16 build every information bit costs one cycle more than in
   the small-cell build, whatever the job's L (interface specification,
   section 3.8). The rate-1/2 UCI decode of N = 1,024 takes 2,617 cycles

@@ -9,8 +9,10 @@ combining, code construction, an encoder and rate matcher, and the host,
 memory and result ports. Three builds come from one RTL tree: a handset
 build (DCI and PBCH decoding up to N = 512, UCI encoding), a small-cell
 build (UCI decoding up to N = 1,024, DCI and PBCH encoding) and the L=16
-build, which is the small-cell build with a list size limit of 16. This
-tree is release 1.2, which reads as 3 in BUILD[31:28]. Its changes are
+build, which is the small-cell build with a list size limit of 16. A
+decode job can use an adaptive list size, which stops at the first list
+size whose CRC passes while admission still plans for the worst case. This
+tree is release 1.3, which reads as 4 in BUILD[31:28]. Its changes are
 listed in section 5, and its open items in section 6.
 
 ```
@@ -52,11 +54,14 @@ build-value range with slang. Both run their jobs in one pool of
 `CHECK_JOBS` (the core count by default). `.ci/run` starts the tests and
 the proofs first, runs lint and elaboration beside them, then the mutants,
 and fails if any step fails. `make test TESTS=name` runs the tests whose
-names contain `name`. `make formal` runs every proof and fails on any
+names contain `name`, and keeps only the executables of the simulation
+images after a full run unless `KEEP_OBJECTS=1` is given. `make formal` runs every proof and fails on any
 failed, undecided or timed-out proof. `make mutants` applies each
 deliberate test bug of `dv/mutants/table.tsv` to a copy of the tree and
 runs its catching test, proves the waived rows equivalent, and reports the
-rows listed as survivors without failing on them. The following targets
+rows listed as survivors without failing on them (`make mutant-proofs` and
+`make mutant-runs` are its two halves, which CI starts at different
+times). The following targets
 run outside CI:
 
 | Target | Action |
@@ -66,7 +71,7 @@ run outside CI:
 | `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` (detailed routing holds about 20 GB) |
 | `make gatesim` | Reset check from X in Icarus and a core test on the layout netlist against the RTL run |
 | `make coverage` | Line, branch and cover-point coverage over every simulation test of every build, merged by `verilator_coverage` |
-| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_L=16` at list size 16, `BLER_SPC=1` with the SPC shortcut) |
+| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_L=16` at list size 16, `BLER_SPC=1` with the SPC shortcut, `BLER_FIRST=1` for the adaptive decoder from list size 1 with its mean attempt count and the false-pass rate on noise) |
 
 ## 3. Features
 
@@ -86,9 +91,14 @@ reference model and py3gpp:
 - CA-SCL decoding at L = 1 to 8 on two cores (L = 1 to 16 in the L=16
   build), bit-exact against the model in the full-tree walk and with
   shortcuts, with RNTI lists for DCI;
+- adaptive list size with CRC early stop: attempts at the first list size
+  and at twice the list size of the attempt before, up to L, ending at the
+  first attempt that passes, on the same core and recovered LLRs;
 - exact-time prediction and deadline admission, with the cost table of
-  the build, and the actual finish equal to the predicted finish on every
-  job of every top-level test;
+  the build. A fixed-list job finishes exactly at its predicted finish.
+  An adaptive job is admitted on the time of all its attempts and finishes
+  exactly (a - k) (D + 4) cycles before its predicted finish when attempt k
+  of a passes, on every job of every top-level test;
 - encoding of DCI, PBCH and UCI (N up to 1,024, PC bits, segmentation,
   channel interleaver at 16 rows per cycle), bit for bit against py3gpp and
   the model;
@@ -111,17 +121,19 @@ names the command that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,045 cycles, 9,609 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
+| 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,034 cycles, 9,599 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
 | N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles, 2,010 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
 | N = 1,024 rate-1/2 decode at L = 16 and at L = 8 (L=16 build) | 2,617 cycles at both list sizes, 2,522 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency_l16` (and `top_n1024_latency_l16_spc`) |
-| Jobs with actual finish different from predicted | 0 | 0 | `make test` (every core and top-level test, every build) |
-| Core utilization, 40 short UCI jobs (small-cell) | 90.9 % | none given | `make test TESTS=top_dr7_uci_utilization` |
+| Jobs with actual finish different from predicted (fixed list), or from predicted - (a - k) (D + 4) (adaptive) | 0 | 0 | `make test` (every core and top-level test, every build) |
+| Adaptive decoder from list size 1 at 1 % BLER, against floating-point CA-SCL at L | L = 8: -0.014 dB (N = 512), +0.001 dB (N = 1,024); L = 16: +0.007 dB and +0.009 dB; mean attempts per frame 1.22 to 1.87 at L = 8 and 1.28 to 2.08 at L = 16 over the points around 1 % | 0.25 dB | `make bler BLER_FIRST=1` and `make bler BLER_FIRST=1 BLER_L=16` (78,400 and 120,000 frames) |
+| False passes on noise, fixed L = 8 against adaptive from list size 1 | CRC-6 UCI 12.1 % and 12.9 %, CRC-11 UCI 0.355 % and 0.630 %, CRC-24 DCI 0 and 0 (union bounds 12.5 % / 23.4 %, 0.391 % / 0.732 %) | none given | `make bler BLER_FIRST=1` (40,000 noise frames per code) |
+| Core utilization, 40 short UCI jobs (small-cell) | 92.2 % (both cores, since jobs posted together are placed on different cores) | none given | `make test TESTS=top_dr7_uci_utilization` |
 | BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
 | The same gap at L = 16 | +0.008 dB (N = 512), +0.006 dB (N = 1,024); with SPC +0.007 dB and +0.007 dB; no path metric clipped (largest live metric 391 of 4,095) | 0.25 dB | `make bler BLER_L=16` and `make bler BLER_L=16 BLER_SPC=1` (137,800 frames each) |
 | Shortcuts against the full-tree walk (wide, non-saturating model), L = 1 to 16 | 0 mismatches on 301 tie-free random codes (Rate-0, Rate-1, repetition); SPC: 0 on 283 tie-free codes and 2,875 tie-free single nodes | 0 | `make test TESTS=model_equivalence` and `make test TESTS=model_spc` |
-| Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, except 6.1 to 7.9 for repetition with the channel deinterleaver at N = 32 or 64 and E of about 34 to 95 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs | 42 of 46 rows killed, 3 waived with an equivalence proof, 1 listed survivor (row 41); the 9 rows drawn over the L=16 changes are all killed | every one killed or proved equivalent, at most two waived | `make mutants` |
-| Proofs | 42 SymbiYosys tasks pass, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
+| Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
+| Deliberate test bugs | 51 of 55 rows killed, 2 waived with an equivalence proof, 2 listed survivors (rows 41 and 55); of the 10 rows drawn over this release's changes 9 are killed | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Proofs | 47 SymbiYosys tasks pass, among them the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | 99.9 % (4,687 of 4,693), 99.8 % (3,072 of 3,079) and 165 of 165 plan points, over 237 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
 | Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +421.6 ps and small-cell +353.1 ps (TNS 0, worst paths in gw_recovery), on commit a09606d, whose synthesized logic equals this tree's; L=16 +353.1 ps (TNS 0, worst path in gw_recovery) with gw_core from commit a09606d and the gw_enc, gw_sched and gw_top netlists of commit cc123f8, whose sources of those units equal this tree's | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
 | Worst setup slack of gw_core in its own run | handset +793.0 ps (+153.2 ps in release 1.1), small-cell +663.4 ps, L=16 +564.1 ps (-106.0 ps before the stage-memory requests were registered); in the L=16 core the worst path of its own run is +21.2 ps from the input port start_i under the SDC's 30 % input delay, timed at +661.0 ps across the boundary in gw_top | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
@@ -129,39 +141,43 @@ names the command that measured it.
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (44,186 cells, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization): setup +657.7 ps and hold +40.6 ps at WC, setup +820.1 ps and hold +14.6 ps at BC, on commit af534a2 of release 1.1 | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 | Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) pass on the routed netlist of release 1.1, with results and finish cycles equal to the RTL run | pass | `make gatesim` |
 
-## 5. Release 1.2
+## 5. Release 1.3
 
-Release 1.2 adds the L=16 build (`rtl/gw_l16.f`, BUILD[3:0] = 4), the
-small-cell build with a list size limit of 16 (interface specification,
-sections 1, 3.5, 3.8, 5.1 and 10). Every unit is the same RTL, sized by
-the list size limit. Its main points are these.
+Release 1.3 adds the adaptive list size with CRC early stop (interface
+specification, sections 3.7, 3.8, 5.1, 5.3 and 6.5; design review rows
+SR-ADL-1 to SR-ADL-10). Its main points are these.
 
-- A fork sorts 32 candidates to 16 exactly, with the tie rule of the
-  specification. The sorter registers its comparison matrix before the
-  rank count, so a fork takes 4 cycles in the L=16 build and 3 in the
-  others. The fork period is a build value of the cost table, so an
-  information leaf costs 4 cycles, a repetition node 6, a Rate-1 node of m
-  leaves 4 m + 1 and an SPC node 4 (m - 1) + 4 in the L=16 build. Jobs with
-  L of 8 or less therefore take longer in the L=16 build than in the
-  small-cell build (2,617 against 2,105 cycles for the rate-1/2 N = 1,024
-  code).
-- The list field of the descriptor (word 0, bits 7:4) and BUILD[19:16]
-  read 0 as 16 in the L=16 build. In the handset and small-cell builds a
-  list field of 0 or of 9 to 15 is rejected with INVALID, as before, so
-  release 1.1 descriptors keep their meaning in every build.
-- The stage memories of gw_scl take their requests, write enables and
-  addresses from flops set one cycle ahead, and their read issue is
-  decided from the executor's next state. No cost-table entry changed.
-  This moved the handset gw_core from +153.2 ps to +793.0 ps in its own
-  run, and it is what lets the L=16 core, whose stage memories drive 32
-  macro tiles per bank, close timing.
-- The handset and small-cell builds keep their cost tables, results and
-  figures.
+- Descriptor word 0, bits 31:28, give a first list size L_1 (0 keeps a
+  fixed list, so a release 1.2 descriptor keeps its meaning). The job runs
+  attempts at L_1, 2 L_1 and so on up to L, on the same core, job slot and
+  recovered LLRs, and ends at the first attempt in which a path passes its
+  CRC. A failed attempt below L has no traceback or result, and the next
+  one starts 4 cycles after its selection. The record gives the list size
+  of the last attempt in word 3, bits 24:20 (word 6 for segment 2).
+- Every attempt takes D cycles, so admission plans for the worst case
+  D_w = a D + 4 (a - 1) of a attempts, and an adaptive job finishes exactly
+  (a - k) (D + 4) cycles early when attempt k passes. A job whose worst
+  case misses its deadline while one attempt at L meets it runs with a
+  fixed list instead of being rejected. The next job of a core is held
+  while an adaptive job runs there, so that it starts about 9 cycles after
+  an early finish rather than at the worst case. CNT_MISS and CNT_BUSY
+  follow the new finish rule.
+- The core registers its start at its boundary, and the scheduler sends the
+  start one cycle ahead, so no decode time changed.
+- Two jobs posted together on an idle block now run on different cores
+  (interface specification, section 6.4). Release 1.2 placed both on
+  core 0.
+- Rate recovery merges the lanes of a take that fold onto one position and
+  stages into 64 banks, so uplink repetition at N = 32 and 64 reaches the
+  budget of 8 LLRs per cycle in the listed cases.
+- The handset, small-cell and L=16 builds keep their cost tables.
 
-Release 1.1 added the single-parity-check shortcut (CTRL bit 4), rate
-recovery in one pass for codes below N = 256 with read-ahead of four
-jobs, the 16-row channel interleaver of the UCI encoder and the reject
-credits between the scheduler and the result writer.
+Release 1.2 added the L=16 build (`rtl/gw_l16.f`, BUILD[3:0] = 4), with an
+exact 32-to-16 sorter and a fork period of 4. Release 1.1 added the
+single-parity-check shortcut (CTRL bit 4), rate recovery in one pass for
+codes below N = 256 with read-ahead of four jobs, the 16-row channel
+interleaver of the UCI encoder and the reject credits between the scheduler
+and the result writer.
 
 ## 6. Limits of this release
 
