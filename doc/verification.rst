@@ -476,10 +476,11 @@ Excluded regions and their reasons are listed in dv/cover/exclusions.txt. The me
 of each figure are given in dv/cover/README.md. Toggle and expression
 coverage are not collected.
 
-The figures below were measured with ``make coverage COV_JOBS=3`` on this
-release, with the tests of the L=16 build (it ran 237 simulation tests, 103
-of the handset build, 80 of the small-cell build, 45 of the L=16 build and
-9 of the layout build, in 25.8 minutes). The goal is 90 % of lines and of
+The figures below were measured with ``make coverage COV_JOBS=3`` on
+release 1.3 (commit a99fe97, before the release number and documents were
+changed). It ran 292 simulation tests, 122 of the handset build, 100 of
+the small-cell build, 60 of the L=16 build and 10 of the layout build, in
+31.4 minutes beside a CI run and a synthesis run. The goal is 90 % of lines and of
 branches. The exclusions cover lines that no build can reach: the unused
 subtract arms of the modulo-5 fold in gw_path, the saturation arms of the
 metric offset and the absolute metric (a path metric is at most 1024 times
@@ -488,9 +489,10 @@ gw_select, the elaboration functions and unused state arm of gw_recovery,
 and the return line of gw_pkg's list_size_of, which Verilator never counts
 (the cover point of the list field 0 read as 16 shows it is reached).
 
-The following table gives the figures per unit. gw_core and gw_top hold
-only instances and continuous assignments, so they have no line or branch
-records of their own.
+The following table gives the figures per unit. gw_top holds only
+instances and continuous assignments, so it has no line or branch records
+of its own. gw_core has them since it holds the start register and the
+attempt unit.
 
 .. list-table::
    :header-rows: 1
@@ -500,17 +502,17 @@ records of their own.
      - Branches
      - Cover points
    * - common
-     - 160 of 163
-     - 63 of 67
+     - 183 of 186
+     - 71 of 75
      - 1 of 1
    * - construct
      - 623 of 623
      - 320 of 320
      - 16 of 16
    * - core
-     - none
-     - none
-     - 20 of 20
+     - 52 of 52
+     - 50 of 50
+     - 22 of 22
    * - enc
      - 393 of 395
      - 252 of 254
@@ -528,42 +530,45 @@ records of their own.
      - 158 of 158
      - 19 of 19
    * - recovery
-     - 509 of 509
-     - 370 of 370
-     - 10 of 10
+     - 591 of 597
+     - 414 of 419
+     - 12 of 12
    * - result
-     - 427 of 427
-     - 288 of 288
+     - 452 of 452
+     - 294 of 294
      - 2 of 2
    * - sched
-     - 708 of 709
-     - 489 of 490
+     - 782 of 783
+     - 533 of 533
      - 3 of 3
    * - scl
      - 575 of 575
      - 347 of 347
      - 14 of 14
    * - select
-     - 326 of 326
-     - 242 of 242
+     - 332 of 332
+     - 247 of 247
      - 2 of 2
    * - top
      - none
      - none
      - 10 of 10
    * - All of rtl/
-     - 4,687 of 4,693 (99.9 %)
-     - 3,072 of 3,079 (99.8 %)
-     - 110 of 110
+     - 4,949 of 4,961 (99.8 %)
+     - 3,229 of 3,240 (99.7 %)
+     - 114 of 114
 
 Every unit meets the goal, all 165 plan cover points were hit at their
-place, and ``make coverage`` passed. The only test that failed in its
-coverage image is ``recovery_rate_uplink_repeat_smallcell``, a listed
-known issue. Counted over the tests of one build alone, every unit of the
-handset and small-cell builds reaches at least 90.8 %, and in the L=16
-build the lowest are the encoder (96.3 % of lines, 86.0 % of branches),
-the intake (93.9 %, 90.2 %) and the common files (96.1 %, 92.7 %), because the L=16
-build has few encode and intake tests of its own. Those per-build figures
+place, and ``make coverage`` passed. The verification plan has no cover
+point of its own for the adaptive list size. The attempt unit's cover
+properties (a restart, and a pass at an attempt after the first) were hit
+by 40 and 32 tests. The only test that failed in its coverage image is
+``recovery_rate_uplink_sweep_smallcell``, a listed known issue. Counted
+over the tests of one build alone, the lowest figures are the handset
+recovery unit (94.8 % of lines), the handset result unit (92.5 % of
+branches), and in the L=16 build the encoder (97.0 % of lines, 87.5 % of
+branches) and the intake (93.9 %, 90.2 %), because the L=16 build has few
+encode and intake tests of its own. Those per-build figures
 are given for information, and the goal applies to all builds together.
 
 The tests added for coverage in release 1.1 are the following. Their

@@ -36,7 +36,7 @@ The repository is organized as follows.
 | doc/ | Specification (`interface.rst`), architecture, design review, verification plan and known issues |
 | sw/ | Register header for software |
 | syn/ | ASAP7 synthesis flow (`make synth`) and layout flow (syn/pnr, `make pnr`) |
-| formal/ | SymbiYosys proofs of the pending pool, the core queue, the path manager, the sorter and the LLR page pointers and reads |
+| formal/ | SymbiYosys proofs of the pending pool, the core queue, the path manager, the sorter, the LLR page pointers and reads, and the attempt unit of the adaptive list size |
 | scripts/ | Test runner, elaboration check, table generator, mutant, coverage, layout report and gate-level scripts |
 
 ## 2. Use
@@ -134,7 +134,7 @@ names the command that measured it.
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
 | Deliberate test bugs | 51 of 55 rows killed, 2 waived with an equivalence proof, 2 listed survivors (rows 41 and 55); of the 10 rows drawn over this release's changes 9 are killed | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 47 SymbiYosys tasks pass, among them the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
-| Line, branch and cover-point coverage of rtl/ | 99.9 % (4,687 of 4,693), 99.8 % (3,072 of 3,079) and 165 of 165 plan points, over 237 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
+| Line, branch and cover-point coverage of rtl/ | 99.8 % (4,949 of 4,961), 99.7 % (3,229 of 3,240) and 165 of 165 plan points, over 292 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
 | Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +421.6 ps and small-cell +353.1 ps (TNS 0, worst paths in gw_recovery), on commit a09606d, whose synthesized logic equals this tree's; L=16 +353.1 ps (TNS 0, worst path in gw_recovery) with gw_core from commit a09606d and the gw_enc, gw_sched and gw_top netlists of commit cc123f8, whose sources of those units equal this tree's | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
 | Worst setup slack of gw_core in its own run | handset +793.0 ps (+153.2 ps in release 1.1), small-cell +663.4 ps, L=16 +564.1 ps (-106.0 ps before the stage-memory requests were registered); in the L=16 core the worst path of its own run is +21.2 ps from the input port start_i under the SDC's 30 % input delay, timed at +661.0 ps across the boundary in gw_top | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 (2,206,710 cells) 5.94 GB in 53 to 70 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
@@ -181,35 +181,38 @@ and the result writer.
 
 ## 6. Limits of this release
 
-The reduced layout build is routed and timed with positive setup and hold
-slack at both corners, and its gate-level test passes on the routed
-netlist, on the RTL of release 1.1. It was not routed again for this
-release. The full configurations have no layout, because one core is
-about 710,000 to 790,000 cells after synthesis (2.2 million at L = 16),
-so the full builds are timed hierarchically before placement and setup
-only (hold across unit boundaries is checked only where a layout runs,
-design review SR-TIM-2). In particular, the 32-to-16 sorter of the L=16
-build is timed before placement only. The open items are these.
+The reduced layout build was routed and timed with positive setup and hold
+slack at both corners on the RTL of release 1.1, and its gate-level test
+passed on that netlist. It was not routed again for releases 1.2 and 1.3.
+The full configurations have no layout, because one core is about 710,000
+to 790,000 cells after synthesis (2.2 million at L = 16), so the full
+builds are timed hierarchically before placement and setup only (hold
+across unit boundaries is checked only where a layout runs, design review
+SR-TIM-2). In particular, the 32-to-16 sorter of the L=16 build is timed
+before placement only. The open items are these.
 
-- The L=16 hierarchical timing reused the gw_enc, gw_sched and gw_top
-  netlists of an earlier commit whose sources of those units are the same,
-  and it checks setup only, before placement. In its own run the L=16
-  gw_core keeps only +21.2 ps from the input port start_i under the SDC's
-  30 % input delay, less than the 250 ps margin kept for placement (the
-  same path has +661.0 ps across the boundary in gw_top).
-- The reduced layout was not routed again on this release, and the
-  gate-level test runs on the release 1.1 netlist.
-- Three mutant rows are waived where two are allowed, and one survives
-  with neither a test nor a proof. Row 50 is now killed only by an
-  assertion, because its line became simulation-only code.
-- Rate recovery reaches 6.1 to 7.9 LLRs per cycle, against 8, for
-  repetition with the channel deinterleaver on uplink codes of N = 32 and
-  64.
+- SYNTH_ITEM
+- `make gatesim` was not run on this release. The release 1.1 netlist no
+  longer fits the core's job and result ports or its registered start, so
+  the gate-level test needs a new layout of the reduced core.
+- Adaptive list size: an adaptive job's predicted finish is its worst
+  case, so predicted and actual finish agree exactly only through the
+  relation word 2 = word 1 - (a - k) (D + 4). An adaptive blind search is
+  slower than a fixed-list one, the false-pass rate on noise rises (12.9 %
+  against 12.1 % for CRC-6 UCI at L = 8), and the idle slots of a small
+  attempt are not gated yet, so the early stop saves time but no power.
+- Two mutant rows survive with neither a test nor a proof (row 41, a reset
+  value seen only while its valid is low, and row 55, a signal that drives
+  only a cover property). Row 50 is killed only by an assertion, because
+  its line became simulation-only code.
+- Rate recovery still reaches only 7.4 to 7.85 LLRs per cycle, against 8,
+  for uplink repetition at N = 32 with E = 37 to 39 and for one start
+  offset at E = 34, and gw_recovery grew from 161,310 to 214,946 cells for
+  the lane merge and the 64 staging banks.
 - A fork period of 4 with a list size limit of 8 or less is legal but only
   elaborated, never simulated.
-- CI takes about 23 minutes (measured with synthesis runs beside it)
-  against the 10-minute aim, most of it in the proofs of the 32-to-16
-  sorter.
+- CI took 15 minutes on 8 cores with coverage and a synthesis run beside
+  it, against the 10-minute aim.
 
 The known-issues list in doc/verification.rst, section 6, gives these and
 every other unmet target, skipped check and open item with its reason.
