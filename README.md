@@ -191,7 +191,13 @@ across unit boundaries is checked only where a layout runs, design review
 SR-TIM-2). In particular, the 32-to-16 sorter of the L=16 build is timed
 before placement only. The open items are these.
 
-- SYNTH_ITEM
+- Timing is measured before placement and for setup only. The L=16
+  gw_core of this release has +429.8 ps in its own run (from the attempt
+  unit's restart flop to the SCL channel registers, a net of high fanout),
+  and its start port now meets the input budget with +1,459.6 ps left on
+  the worst input path. The hierarchical runs of this release are listed
+  in section 4 with the commit they timed. The small-cell build was not
+  timed hierarchically on this release.
 - `make gatesim` was not run on this release. The release 1.1 netlist no
   longer fits the core's job and result ports or its registered start, so
   the gate-level test needs a new layout of the reduced core.
