@@ -615,39 +615,30 @@ built.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- The L=16 hierarchical run (``make synth-top SYN_BUILD=l16``) failed
-  setup on commit cc123f8 by 106.0 ps in the gw_core run, from the SCL
-  pipeline register to the chip enables of the 32 fakeram7_64x256 tiles of
-  one stage-memory bank, through two unbuffered gates. Commit a09606d
-  registers the stage-memory requests, write enables and addresses one
-  cycle ahead. The second run, with the gw_core netlist of a09606d and the
-  gw_enc, gw_sched and gw_top netlists of cc123f8 (the sources of those
-  three units are the same in both commits and in this tree), has +353.1
-  ps, TNS 0, with its worst path inside gw_recovery, +564.1 ps inside
-  gw_core (register to register) and +661.0 ps across the gw_core
-  boundary. In its own run the L=16 gw_core keeps +21.2 ps from the input
-  port start_i under the SDC's 30 % input delay, through a gate with a
-  fanout of 56, which is timed with real delays in gw_top. The 32-to-16
-  sorter is timed before placement only, because the routed layout is of
-  the reduced layout build.
-- The hierarchical runs of the two L = 8 builds on commit a09606d (whose
-  synthesized logic equals this tree's, since later RTL changes touch only
-  simulation code) meet timing: ``make synth-top SYN_BUILD=smallcell``
-  has +353.1 ps, TNS 0, with its worst path inside gw_recovery
-  (col_top_q to u_fetch reserved_q), and its gw_core +663.4 ps in its own
-  run (793,365 cells). ``make synth-top SYN_BUILD=handset`` has +421.6 ps,
-  TNS 0, worst path also in gw_recovery, and its gw_core +793.0 ps in its
-  own run (707,260 cells). The handset gw_core had +153.2 ps in release
-  1.1, on the path from the SCL event register to the chip enable of a
-  stage LLR macro. The stage-memory read issue now comes from flops, and
-  the requests, write enables and addresses are registered one cycle
-  ahead, so that path is gone and the margin of 250 ps kept for placement
-  is met. gw_construct's slot write still drives both cores from one net,
-  with +2,016 ps of slack.
-- Synthesis memory (design review SR-L16-5): the L=16 gw_core (2,206,710
-  cells) took 53 minutes at a peak of 5.94 GB in one run (70 minutes on a
-  loaded machine), against 17.5 minutes at 2.77 GB for the small-cell
-  gw_core, so no split for synthesis was needed.
+- Hierarchical timing of this release (``make synth-top``, setup before
+  placement): the handset build on commit a0406f9 has +336.6 ps, TNS 0,
+  worst path inside gw_recovery (col_top_q to u_fetch reserved_q), and its
+  gw_core +780.8 ps in its own run (710,756 cells). The L=16 build on
+  commit f8bb674, whose synthesized logic differs from this tree only in
+  the release number read in BUILD, has +302.1 ps, TNS 0, worst path in
+  gw_recovery, and its gw_core +429.8 ps in its own run (2,180,573 cells),
+  from the attempt unit's restart flop to the channel registers of gw_scl
+  through a gate of high fanout. Before the core start was registered at
+  the gw_core boundary, the restart merge on the start port took the L=16
+  gw_core's own run to -271.1 ps on that port under the SDC's 30 % input
+  delay (commit 9d6bd54, where gw_top itself still had +302.1 ps and +401.0
+  ps across the scheduler boundary). Its worst input path now has
+  +1,459.6 ps. The small-cell build was not timed hierarchically on this
+  release. Its last run, on commit a09606d of release 1.2, had +353.1 ps,
+  and gw_recovery and gw_sched have changed since (gw_recovery alone
+  +366.9 ps, gw_sched alone +390.4 ps before the placement change, each
+  with ``make synth SYN_BUILD=smallcell``). The 32-to-16 sorter is timed
+  before placement only, because the routed layout is of the reduced
+  layout build.
+- Synthesis memory (design review SR-L16-5): the L=16 gw_core took 49 to
+  53 minutes at a peak of 5.9 GB in one run (70 minutes on a loaded
+  machine), against 17.5 minutes at 2.77 GB for the small-cell gw_core, so
+  no split for synthesis was needed.
 - ``make synth-top`` checks setup at the slow corner only. Hold across unit
   boundaries is checked only where a layout runs (design review, SR-TIM-2),
   because the models of write_timing_model keep one corner.

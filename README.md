@@ -135,9 +135,9 @@ names the command that measured it.
 | Deliberate test bugs | 51 of 55 rows killed, 2 waived with an equivalence proof, 2 listed survivors (rows 41 and 55); of the 10 rows drawn over this release's changes 9 are killed | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 47 SymbiYosys tasks pass, among them the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | 99.8 % (4,949 of 4,961), 99.7 % (3,229 of 3,240) and 165 of 165 plan points, over 292 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +421.6 ps and small-cell +353.1 ps (TNS 0, worst paths in gw_recovery), on commit a09606d, whose synthesized logic equals this tree's; L=16 +353.1 ps (TNS 0, worst path in gw_recovery) with gw_core from commit a09606d and the gw_enc, gw_sched and gw_top netlists of commit cc123f8, whose sources of those units equal this tree's | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
-| Worst setup slack of gw_core in its own run | handset +793.0 ps (+153.2 ps in release 1.1), small-cell +663.4 ps, L=16 +564.1 ps (-106.0 ps before the stage-memory requests were registered); in the L=16 core the worst path of its own run is +21.2 ps from the input port start_i under the SDC's 30 % input delay, timed at +661.0 ps across the boundary in gw_top | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
-| Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 (2,206,710 cells) 5.94 GB in 53 to 70 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +336.6 ps (TNS 0, worst path in gw_recovery) on commit a0406f9 of this release; L=16 +302.1 ps (TNS 0, worst path in gw_recovery) on commit f8bb674, whose synthesized logic differs from this release only in the release number of BUILD; the small-cell build was last timed on release 1.2 (+353.1 ps) and not rerun | 0 ps or more | `make synth-top SYN_BUILD=handset`, `l16` |
+| Worst setup slack of gw_core in its own run | handset +780.8 ps (710,756 cells), L=16 +429.8 ps (2,180,573 cells, from the attempt unit's restart flop to the SCL channel registers); the L=16 start port, which fell to -271.1 ps with the restart merge before the start was registered at the core boundary, now has +1,459.6 ps on the worst input path | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
+| Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 5.9 GB in 49 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (44,186 cells, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization): setup +657.7 ps and hold +40.6 ps at WC, setup +820.1 ps and hold +14.6 ps at BC, on commit af534a2 of release 1.1 | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 | Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) pass on the routed netlist of release 1.1, with results and finish cycles equal to the RTL run | pass | `make gatesim` |
 
@@ -191,13 +191,10 @@ across unit boundaries is checked only where a layout runs, design review
 SR-TIM-2). In particular, the 32-to-16 sorter of the L=16 build is timed
 before placement only. The open items are these.
 
-- Timing is measured before placement and for setup only. The L=16
-  gw_core of this release has +429.8 ps in its own run (from the attempt
-  unit's restart flop to the SCL channel registers, a net of high fanout),
-  and its start port now meets the input budget with +1,459.6 ps left on
-  the worst input path. The hierarchical runs of this release are listed
-  in section 4 with the commit they timed. The small-cell build was not
-  timed hierarchically on this release.
+- Timing is measured before placement and for setup only. The handset
+  and L=16 builds were timed hierarchically on this release (+336.6 ps
+  and +302.1 ps), the small-cell build was not, and its last figure is
+  that of release 1.2 (+353.1 ps).
 - `make gatesim` was not run on this release. The release 1.1 netlist no
   longer fits the core's job and result ports or its registered start, so
   the gate-level test needs a new layout of the reduced core.
