@@ -651,9 +651,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The default ``make synth`` does not finish on gw_sched, because yosys' own
   abc pass runs for more than 25 minutes on the pool. Every synthesis
   figure is taken with SYNTH_ARGS=-noabc.
-- Area: a small-cell core is 793,365 cells, a handset core 707,260 and an
-  L=16 core 2,206,710 (about 2.8 times the small-cell core, most of it in
-  gw_scl), all with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
+- Area: a handset core is 710,756 cells and an L=16 core 2,180,573 on
+  this release, and a small-cell core was 793,365 on release 1.2 (the L=16
+  core is about 2.8 times the small-cell core, most of it in gw_scl), all with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
   SYN_TOP=gw_scl_spc``). The page crossbar and the F/G lanes were not
   narrowed. The four-job read-ahead and takes across columns took
   gw_recovery (small-cell, ``make synth SYN_TOP=gw_recovery
