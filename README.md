@@ -139,7 +139,7 @@ names the command that measured it.
 | Worst setup slack of gw_core in its own run | handset +780.8 ps (710,756 cells), L=16 +429.8 ps (2,180,573 cells, from the attempt unit's restart flop to the SCL channel registers); the L=16 start port, which fell to -271.1 ps with the restart merge before the start was registered at the core boundary, now has +1,459.6 ps on the worst input path | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 5.9 GB in 49 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (44,186 cells, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization): setup +657.7 ps and hold +40.6 ps at WC, setup +820.1 ps and hold +14.6 ps at BC, on commit af534a2 of release 1.1 | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
-| Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) pass on the routed netlist of release 1.1, with results and finish cycles equal to the RTL run | pass | `make gatesim` |
+| Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) passed on the routed netlist of release 1.1, with results and finish cycles equal to the RTL run; not run on this release, whose core ports and start timing no longer fit that netlist (section 6) | pass | `make gatesim` |
 
 ## 5. Release 1.3
 
