@@ -796,7 +796,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   job per proof, longest first, and the tests with shared Verilator
   runtime objects. Each proof may take 900 s of wall-clock time, since
   the longest proof once passed the earlier limit of 420 s on a loaded
-  machine. An unloaded run was not measured.
+  machine. A second clean run with nothing else on the machine passed in
+  11 minutes 49 seconds.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.

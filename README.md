@@ -214,8 +214,9 @@ before placement only. The open items are these.
   the lane merge and the 64 staging banks.
 - A fork period of 4 with a list size limit of 8 or less is legal but only
   elaborated, never simulated.
-- CI took 15 minutes on 8 cores with coverage and a synthesis run beside
-  it, against the 10-minute aim.
+- CI took 11 minutes 49 seconds on 8 cores with nothing else running (15
+  minutes with coverage and a synthesis run beside it), against the
+  10-minute aim.
 
 The known-issues list in doc/verification.rst, section 6, gives these and
 every other unmet target, skipped check and open item with its reason.
