@@ -3,6 +3,7 @@ rtl/common/gw_cfg_layout_pkg.sv
 rtl/common/gw_pkg.sv
 rtl/construct/gw_tables_pkg.sv
 rtl/common/gw_rst_sync.sv
+rtl/common/gw_clk_gate.sv
 rtl/common/gw_ram_1p.sv
 rtl/common/gw_ram_1r1w.sv
 rtl/path/gw_path_pkg.sv

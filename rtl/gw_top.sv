@@ -484,6 +484,7 @@ module gw_top #(
       .llr_wr_i        (llr_wr[core]),
       .start_i         (core_start[core]),
       .job_i           (core_job[core]),
+      .clk_on_i        (ctrl.clk_on),
       .done_o          (core_done[core]),
       .busy_o          (core_busy[core]),
       .slot_free_o     (core_slot_free[core]),

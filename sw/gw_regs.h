@@ -96,12 +96,14 @@
 #define GW_CTRL_SC_RATE1_BIT    2u
 #define GW_CTRL_SC_REP_BIT      3u
 #define GW_CTRL_SC_SPC_BIT      4u
+#define GW_CTRL_CLK_ON_BIT      5u
 #define GW_CTRL_RING_EN_BIT     8u
 #define GW_CTRL_ENABLE          (1u << GW_CTRL_ENABLE_BIT)
 #define GW_CTRL_SC_RATE0        (1u << GW_CTRL_SC_RATE0_BIT)
 #define GW_CTRL_SC_RATE1        (1u << GW_CTRL_SC_RATE1_BIT)
 #define GW_CTRL_SC_REP          (1u << GW_CTRL_SC_REP_BIT)
 #define GW_CTRL_SC_SPC          (1u << GW_CTRL_SC_SPC_BIT)
+#define GW_CTRL_CLK_ON          (1u << GW_CTRL_CLK_ON_BIT)
 #define GW_CTRL_RING_EN(r)      (1u << (GW_CTRL_RING_EN_BIT + (r)))
 
 /* STATUS */

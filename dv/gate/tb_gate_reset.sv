@@ -36,6 +36,7 @@ module tb_gate_reset;
   gw_core dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .clk_on_i       (1'b0),
       .slot_wr_valid_i(slot_wr_valid),
       .slot_wr_i      (slot_wr),
       .llr_wr_valid_i (llr_wr_valid),

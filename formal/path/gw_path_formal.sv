@@ -40,6 +40,7 @@ module gw_path_formal
   gw_path u_path (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .clk_on_i       (1'b0),
       .start_i        (start_i),
       .job_i          (job_i),
       .evt_valid_i    (evt_valid_i),

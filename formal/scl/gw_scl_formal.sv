@@ -51,6 +51,7 @@ module gw_scl_formal
   gw_scl u_scl (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .clk_on_i       (1'b0),
       .slot_wr_valid_i(1'b0),
       .slot_wr_i      ('0),
       .llr_wr_valid_i (1'b0),

@@ -26,6 +26,9 @@ package gw_pkg;
   localparam int unsigned PM_ABS_W      = 20;
   localparam int unsigned GAP_W         = 16;
 
+  // column width of one RAM macro, the unit of a RAM column group
+  localparam int unsigned RAM_COL_W     = 256;
+
   localparam int signed   LLR_CH_MAX    = (1 <<< (LLR_CH_W - 1)) - 1;
   localparam int signed   LLR_MAX       = (1 <<< (LLR_W - 1)) - 1;
   localparam int unsigned PM_MAX        = (1 << PM_W) - 1;
@@ -290,6 +293,7 @@ package gw_pkg;
   localparam int unsigned CTRL_SC_RATE1 = 2;
   localparam int unsigned CTRL_SC_REP   = 3;
   localparam int unsigned CTRL_SC_SPC   = 4;
+  localparam int unsigned CTRL_CLK_ON   = 5;
   localparam int unsigned CTRL_RING_EN  = 8;
 
   // IRQ bits
@@ -332,6 +336,7 @@ package gw_pkg;
   // control register fields
   typedef struct packed {
     logic [NUM_RINGS-1:0]      ring_en;
+    logic                      clk_on;
     logic                      sc_spc;
     logic                      sc_rep;
     logic                      sc_rate1;

@@ -20,6 +20,7 @@ module gw_core
     // job control
     input logic start_i,
     input gw_pkg::core_job_t job_i,
+    input logic clk_on_i,
     output logic done_o,
     output logic busy_o,
     output logic slot_free_o,
@@ -58,6 +59,17 @@ module gw_core
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       job_q <= job_i;
+    end
+  end
+
+  // CTRL bit 5 holds every path-lane clock on
+  logic clk_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_on_q <= 1'b0;
+    end else begin
+      clk_on_q <= clk_on_i;
     end
   end
 
@@ -110,6 +122,7 @@ module gw_core
   ) u_scl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .clk_on_i       (clk_on_q),
       .slot_wr_valid_i(slot_wr_valid_i),
       .slot_wr_i      (slot_wr_i),
       .llr_wr_valid_i (llr_wr_valid_i),
@@ -155,6 +168,7 @@ module gw_core
   ) u_path (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .clk_on_i       (clk_on_q),
       .start_i        (attempt_start),
       .job_i          (attempt_job),
       .evt_valid_i    (evt_valid),
@@ -188,6 +202,7 @@ module gw_core
   ) u_select (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .clk_on_i       (clk_on_q),
       .slot_wr_valid_i(slot_wr_valid_i),
       .slot_wr_i      (slot_wr_i),
       .start_i        (attempt_start),

@@ -315,7 +315,7 @@ module gw_host_regs
 
   assign ctrl_word = merge(
       {
-        20'd0, ctrl_q.ring_en, 3'd0, ctrl_q.sc_spc, ctrl_q.sc_rep, ctrl_q.sc_rate1, ctrl_q.sc_rate0, ctrl_q.enable
+        20'd0, ctrl_q.ring_en, 2'd0, ctrl_q.clk_on, ctrl_q.sc_spc, ctrl_q.sc_rep, ctrl_q.sc_rate1, ctrl_q.sc_rate0, ctrl_q.enable
       },
       wdata_q,
       wstrb_q
@@ -351,6 +351,7 @@ module gw_host_regs
         ctrl_q.sc_rate1 <= ctrl_word[CTRL_SC_RATE1];
         ctrl_q.sc_rep   <= ctrl_word[CTRL_SC_REP];
         ctrl_q.sc_spc   <= ctrl_word[CTRL_SC_SPC];
+        ctrl_q.clk_on   <= ctrl_word[CTRL_CLK_ON];
         ctrl_q.ring_en  <= ctrl_word[CTRL_RING_EN+:NUM_RINGS];
       end
       if (we_irq_mask) begin
@@ -547,6 +548,7 @@ module gw_host_regs
         rdata[CTRL_SC_RATE1]           = ctrl_q.sc_rate1;
         rdata[CTRL_SC_REP]             = ctrl_q.sc_rep;
         rdata[CTRL_SC_SPC]             = ctrl_q.sc_spc;
+        rdata[CTRL_CLK_ON]             = ctrl_q.clk_on;
         rdata[CTRL_RING_EN+:NUM_RINGS] = ctrl_q.ring_en;
       end
       SEL_STATUS: begin

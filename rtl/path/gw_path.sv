@@ -11,6 +11,7 @@ module gw_path
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic clk_on_i,
 
     // job start
     input logic      start_i,
@@ -467,6 +468,7 @@ module gw_path
         .clk_i  (clk_i),
         .req_i  (row_we || row_re),
         .we_i   (row_we),
+        .group_en_i(1'b1),
         .addr_i (row_we ? row_cnt_q[ROW_AW-1:0] : tb_row_addr_i),
         .wdata_i(row_wdata),
         .rdata_o(row_rdata[b])
@@ -479,6 +481,7 @@ module gw_path
         .clk_i  (clk_i),
         .req_i  (uw_we || uw_re),
         .we_i   (uw_we),
+        .group_en_i(1'b1),
         .addr_i (uw_we ? uaddr_q[UWORD_AW-1:0] : tb_uword_addr_i),
         .wdata_i(uword_wdata),
         .rdata_o(uword_rdata[b])

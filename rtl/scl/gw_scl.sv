@@ -12,6 +12,7 @@ module gw_scl
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic clk_on_i,
 
     input logic     slot_wr_valid_i,
     input slot_wr_t slot_wr_i,
@@ -58,6 +59,22 @@ module gw_scl
   localparam logic [PHASE_W-1:0] PHASE_SURV = PHASE_W'(COST_FORK - 1);
 
   typedef logic [LMAX-1:0][LANES-1:0][LLR_W-1:0] bank_t;
+
+  // ---------------------------------------------------------------------------
+  // Slots of the running attempt
+  // ---------------------------------------------------------------------------
+
+  logic [LMAX-1:0] slot_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_en_q <= '0;
+    end else if (start_i) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        slot_en_q[slot] <= (LIST_W'(slot) < job_i.list_size);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Walker
@@ -354,6 +371,8 @@ module gw_scl
   ) u_sram (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .slot_en_i (slot_en_q),
+      .clk_on_i  (clk_on_i),
       .rd_valid_i(rd_next_valid),
       .rd_stage_i(rd_next_stage),
       .rd_row_i  (rd_next_row),
@@ -415,6 +434,8 @@ module gw_scl
   ) u_regs (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .slot_en_i (slot_en_q),
+      .clk_on_i  (clk_on_i),
       .wr_valid_i(wr_valid && !wr_sram),
       .wr_stage_i(wr_stage),
       .wr_data_i (lane_out),
@@ -485,6 +506,8 @@ module gw_scl
   ) u_node (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .slot_en_i   (slot_en_q),
+      .clk_on_i    (clk_on_i),
       .kind_i      (cur_op.kind),
       .leaf_type_i (cur_op.leaf_type),
       .node_llr_i  (node_llr_q),
@@ -509,6 +532,8 @@ module gw_scl
   ) u_spc (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .slot_en_i (slot_en_q),
+      .clk_on_i  (clk_on_i),
       .node_llr_i(node_llr_q),
       .stage_i   (cur_op.stage),
       .tree_a_i  (is_spc && (cur_cnt == CNT_W'(0))),
@@ -538,6 +563,8 @@ module gw_scl
   ) u_psum (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .slot_en_i   (slot_en_q),
+      .clk_on_i    (clk_on_i),
       .surv_valid_i(surv_valid_i),
       .surv_i      (surv_i),
       .done_valid_i(node_done),

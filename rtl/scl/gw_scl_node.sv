@@ -13,6 +13,10 @@ module gw_scl_node
     input logic clk_i,
     input logic rst_ni,
 
+    // slots of the running attempt, and CTRL bit 5
+    input logic [LMAX-1:0] slot_en_i,
+    input logic            clk_on_i,
+
     input op_kind_e                                  kind_i,
     input leaf_e                                     leaf_type_i,
     input logic     [LMAX-1:0][LANES-1:0][LLR_W-1:0] node_llr_i,

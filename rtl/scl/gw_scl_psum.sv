@@ -13,6 +13,10 @@ module gw_scl_psum
     input logic clk_i,
     input logic rst_ni,
 
+    // slots of the running attempt, and CTRL bit 5
+    input logic [LMAX-1:0] slot_en_i,
+    input logic            clk_on_i,
+
     input logic             surv_valid_i,
     input surv_t [LMAX-1:0] surv_i,
 

@@ -13,6 +13,10 @@ module gw_scl_regs
     input logic clk_i,
     input logic rst_ni,
 
+    // slots of the running attempt, and CTRL bit 5
+    input logic [LMAX-1:0] slot_en_i,
+    input logic            clk_on_i,
+
     input logic                                    wr_valid_i,
     input logic [NLOG_W-1:0]                       wr_stage_i,
     input logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] wr_data_i,

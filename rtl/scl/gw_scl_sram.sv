@@ -12,6 +12,10 @@ module gw_scl_sram
     input logic clk_i,
     input logic rst_ni,
 
+    // slots of the running attempt, and CTRL bit 5
+    input logic [LMAX-1:0] slot_en_i,
+    input logic            clk_on_i,
+
     // read and write requests of the next cycle
     input logic              rd_valid_i,
     input logic [NLOG_W-1:0] rd_stage_i,
@@ -166,6 +170,7 @@ module gw_scl_sram
           .clk_i  (clk_i),
           .req_i  (req_q),
           .we_i   (we_q),
+          .group_en_i(1'b1),
           .addr_i (addr_q),
           .wdata_i(wr_data_i),
           .rdata_o(rdata[group][bank])

@@ -11,6 +11,7 @@ module gw_select
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic clk_on_i,
 
     // job-slot tables
     input logic     slot_wr_valid_i,
@@ -165,6 +166,7 @@ module gw_select
         .clk_i  (clk_i),
         .req_i  (we || fetch || trace),
         .we_i   (we),
+        .group_en_i(1'b1),
         .addr_i (we ? slot_wr_i.addr[INFO_AW-1:0] : (fetch ? fetch_addr_q : trace_addr)),
         .wdata_i(info_wdata),
         .rdata_o(info_rdata[s])

@@ -15,6 +15,7 @@ module tb_core;
 
   logic                       clk;
   logic                       rst_n;
+  logic                       clk_on;
   logic                       slot_wr_valid;
   slot_wr_t                   slot_wr;
   logic                       llr_wr_valid;
@@ -36,6 +37,7 @@ module tb_core;
   gw_core dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .clk_on_i       (clk_on),
       .slot_wr_valid_i(slot_wr_valid),
       .slot_wr_i      (slot_wr),
       .llr_wr_valid_i (llr_wr_valid),
@@ -506,6 +508,7 @@ module tb_core;
       $finish;
     end
     void'($urandom(seed));
+    clk_on        = $test$plusargs("clk_on");
     rst_n         = 1'b0;
     slot_wr_valid = 1'b0;
     slot_wr       = '0;

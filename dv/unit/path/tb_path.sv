@@ -56,6 +56,7 @@ module tb_path;
   gw_path u_path (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .clk_on_i       (1'b0),
       .start_i        (start),
       .job_i          (job),
       .evt_valid_i    (evt_valid),
@@ -82,6 +83,7 @@ module tb_path;
   gw_select u_select (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .clk_on_i       (1'b0),
       .slot_wr_valid_i(slot_wr_valid),
       .slot_wr_i      (slot_wr),
       .start_i        (start),
