@@ -676,6 +676,37 @@ T = 16 q + s (0 <= s < 16), the number of groups is
 Groups that lie wholly beyond E_seg still take their cycle. The functions
 ``op_cost`` and ``enc_cycles`` of ``gw_pkg`` hold these formulas.
 
+3.9 Gating of idle path lanes
+-----------------------------
+
+Each core stops the clocks and holds the operands of the path-lane logic
+that has no work in a cycle. A slot at or above the list size of the
+running attempt is idle for the whole attempt, and every slot is idle
+while the core runs no decode, traceback and turnaround included. Inside a
+live slot, the lanes above the width of the current F or G operation
+(2^(s-1) pairs at stage s) are idle, and so is every lane in a cycle
+without F or G. Gating changes no decision, metric, record, payload, decode
+cycle count or finish cycle, and the cost tables of section 3.8 are those
+of release 1.3 in every build.
+
+At every job start and every restart of an adaptive job, all LMAX slots
+are initialized in the start cycle, whatever the list size. Slot 0 is
+finite with metric 0, the other slots are infinite, and every PC register
+and CRC syndrome is cleared. The sorter and the selection of section 3.7
+take only the slots below the list size of the attempt into account. A
+record therefore never depends on an earlier job or attempt on the same
+core.
+
+The stage LLR memories are read and written in column groups that hold
+whole slots. A group whose slots are all idle gets no read or write
+enable, and the memories keep their number of macros in every build.
+
+CTRL bit 5 holds every path-lane clock of both cores on. It is a debug
+setting and is clear after reset. A write takes effect in the cores from
+the second cycle after the cycle in which CTRL changes, at any time and
+also while a decode runs. Records, payloads, finish cycles and counters
+are the same with the bit set and clear.
+
 4. Registers
 ============
 
@@ -712,7 +743,7 @@ The following table lists the registers. Ring r (r = 0 to 3) sits at
    * - 0x008
      - CTRL
      - RW
-     - Enable, shortcut enables, ring enables (4.3)
+     - Enable, shortcut enables, clock hold, ring enables (4.3)
    * - 0x00C
      - STATUS
      - RO
@@ -850,7 +881,8 @@ The multi-field registers are laid out as follows.
      - Build (1 handset, 2 small-cell, 3 layout, 4 L=16), log2 of the
        largest decode N, log2 of the largest encode N, cores, list size
        limit (0 meaning 16), lanes, release (1 for version 1.0, 2 for
-       version 1.1, 3 for version 1.2, 4 for version 1.3)
+       version 1.1, 3 for version 1.2, 4 for version 1.3, 5 for version
+       1.4)
    * - CTRL
      - [0]
      - Enable. Descriptor fetch and admission run only while it is set.
@@ -860,6 +892,9 @@ The multi-field registers are laid out as follows.
        constructed after the write. The two segments of a segmented UCI
        job are constructed separately, so a write between them gives the
        segments different settings
+   * - CTRL
+     - [5]
+     - Path-lane clocks held on (section 3.9)
    * - CTRL
      - [11:8]
      - Ring enables, bit 8 + r for ring r
@@ -1524,6 +1559,9 @@ register, tag or resource in the same cycle.
      - Round robin per channel. The order is free.
    * - W1C write to IRQ_STATUS or ERR_STATUS in the cycle a bit sets
      - The new event wins and the bit stays set
+   * - CTRL bit 5 written while a decode runs
+     - The core's gating follows the new value from the second cycle
+       after the write. The job's record and finish do not change.
    * - Restart of an adaptive job and a scheduler start on the same core
      - Cannot occur (section 6.5)
    * - Early finish of an adaptive job while the next job for its core
