@@ -22,3 +22,5 @@ lint_off -rule UNUSEDSIGNAL
 lint_off -rule UNUSEDPARAM -file "*rtl/select/gw_select_trace.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/path/gw_path_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/construct/gw_construct_pkg.sv"
+// BITS of the clock gate is read only by the activity counters of the testbench.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/gw_clk_gate.sv"

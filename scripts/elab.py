@@ -22,7 +22,8 @@ hierarchy -check -top {top}
 proc
 opt_clean
 check
-select -list t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+tee -q -o {out}/latches.txt select -list t:$dlatch t:$adlatch %u t:$dlatchsr %u t:$sr %u a:src=*gw_clk_gate.sv:* %d
+tee -q -o {out}/gate_latches.txt select -list t:$dlatch a:src=*gw_clk_gate.sv:* %i
 tee -o {out}/stat.txt stat
 """
     (out / "elab.ys").write_text(script)
@@ -41,8 +42,18 @@ tee -o {out}/stat.txt stat
             findings.append(line.strip())
         if re.search(r"^\s*Warning:.*(undriven|combinatorial loop|logic loop)", line, re.I):
             findings.append(line.strip())
-    latches = [l for l in log.splitlines() if re.search(r"\$(ad)?dlatch|\$sr\b", l) and "/" in l]
-    findings += [f"latch: {l.strip()}" for l in latches]
+    # The enable latch of gw_clk_gate is the one intended latch, because the
+    # clock gate needs it to hold its enable while the clock is high. Every
+    # other latch is a finding.
+    listed = {}
+    for name in ("latches", "gate_latches"):
+        listing = out / f"{name}.txt"
+        if listing.exists():
+            listed[name] = [l.strip() for l in listing.read_text().splitlines() if "/" in l]
+        else:
+            findings.append(f"{listing.name} not written by Yosys")
+            listed[name] = []
+    findings += [f"latch: {l}" for l in listed["latches"]]
     found = re.search(r"Found and reported (\d+) problems", log)
     if found is None:
         findings.append("check summary line not found in the Yosys log")
@@ -52,7 +63,9 @@ tee -o {out}/stat.txt stat
     findings = sorted(set(findings))
     for finding in findings:
         print(f"elab {build}: {finding}")
-    print(f"elab {build}: {'clean' if not findings else f'{len(findings)} findings'}")
+    waived = len(listed["gate_latches"])
+    note = f", {waived} clock-gate enable latches waived" if waived else ""
+    print(f"elab {build}: {'clean' if not findings else f'{len(findings)} findings'}{note}")
     return 1 if findings else 0
 
 
