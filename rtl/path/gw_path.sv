@@ -246,6 +246,54 @@ module gw_path
   assign surv_valid_o = sort_valid;
 
   // --------------------------------------------------------------------------
+  // Slot clock gates
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned SlotBits = PM_W + 1 + PC_W + NODE_LEAVES + SLOT_W + 1;
+  localparam int unsigned UstageBits = NODE_LEAVES;
+
+  logic            node_end;
+  logic [LMAX-1:0] slot_live;
+  logic [LMAX-1:0] metric_we;
+  logic [LMAX-1:0] node_we;
+  logic [LMAX-1:0] ustage_we;
+  logic [LMAX-1:0] slot_gate_en;
+  logic [LMAX-1:0] ustage_gate_en;
+  logic [LMAX-1:0] slot_clk;
+  logic [LMAX-1:0] ustage_clk;
+
+  assign node_end = sort_valid && evt_last.node_last;
+
+  // The start writes every slot, so slots past the list size keep the start
+  // values (infinite) until the next start.
+  for (genvar p = 0; p < LMAX; p++) begin : g_gate
+    assign slot_live[p]      = (LIST_W'(p) < list_q);
+    assign metric_we[p]      = start_i || (slot_live[p] && (sort_valid || step_valid));
+    assign node_we[p]        = slot_live[p] && sort_valid;
+    assign ustage_we[p]      = slot_live[p] && node_end;
+    assign slot_gate_en[p]   = metric_we[p] || node_we[p];
+    assign ustage_gate_en[p] = ustage_we[p];
+
+    gw_clk_gate #(
+        .BITS(SlotBits)
+    ) u_slot_gate (
+        .clk_i  (clk_i),
+        .en_i   (slot_gate_en[p]),
+        .force_i(clk_on_i),
+        .clk_o  (slot_clk[p])
+    );
+
+    gw_clk_gate #(
+        .BITS(UstageBits)
+    ) u_ustage_gate (
+        .clk_i  (clk_i),
+        .en_i   (ustage_gate_en[p]),
+        .force_i(clk_on_i),
+        .clk_o  (ustage_clk[p])
+    );
+  end
+
+  // --------------------------------------------------------------------------
   // Metrics, normalization and PC registers
   // --------------------------------------------------------------------------
 
@@ -301,16 +349,32 @@ module gw_path
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pm_q     <= '0;
-      inf_q    <= {{(LMAX - 1) {1'b1}}, 1'b0};
       offset_q <= '0;
-      pc_q     <= '0;
     end else begin
-      pm_q     <= pm_d;
-      inf_q    <= inf_d;
       offset_q <= offset_d;
-      pc_q     <= pc_d;
     end
+  end
+
+  for (genvar p = 0; p < LMAX; p++) begin : g_metric
+    logic [PM_W-1:0] pm_slot_q;
+    logic            inf_slot_q;
+    logic [PC_W-1:0] pc_slot_q;
+
+    always_ff @(posedge slot_clk[p] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pm_slot_q  <= '0;
+        inf_slot_q <= (p != 0);
+        pc_slot_q  <= '0;
+      end else if (metric_we[p]) begin
+        pm_slot_q  <= pm_d[p];
+        inf_slot_q <= inf_d[p];
+        pc_slot_q  <= pc_d[p];
+      end
+    end
+
+    assign pm_q[p]  = pm_slot_q;
+    assign inf_q[p] = inf_slot_q;
+    assign pc_q[p]  = pc_slot_q;
   end
 
   // u value of a PC leaf issued now, after its one rotation
@@ -333,6 +397,7 @@ module gw_path
   logic [       LMAX-1:0][     SLOT_W-1:0] entry_q;
   logic [       LMAX-1:0][     SLOT_W-1:0] entry_d;
   logic [       LMAX-1:0]                  ubit_q;
+  logic [       LMAX-1:0][NODE_LEAVES-1:0] ustage_q;
   logic [NODE_LEAVES-1:0]                  xmask;
 
   assign xmask = g_row(xidx_last);
@@ -347,14 +412,31 @@ module gw_path
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (sort_valid) begin
-      u_q     <= u_d;
-      entry_q <= entry_d;
-      for (int r = 0; r < LMAX; r++) begin
-        ubit_q[r] <= surv_o[r].bit_value;
+  for (genvar r = 0; r < LMAX; r++) begin : g_node
+    logic [NODE_LEAVES-1:0] u_slot_q;
+    logic [     SLOT_W-1:0] entry_slot_q;
+    logic                   ubit_slot_q;
+    logic [NODE_LEAVES-1:0] ustage_slot_q;
+
+    always_ff @(posedge slot_clk[r]) begin
+      if (node_we[r]) begin
+        u_slot_q     <= u_d[r];
+        entry_slot_q <= entry_d[r];
+        ubit_slot_q  <= surv_o[r].bit_value;
       end
     end
+
+    // An SPC node keeps its code bits here and is transformed on the way out.
+    always_ff @(posedge ustage_clk[r]) begin
+      if (ustage_we[r]) begin
+        ustage_slot_q <= evt_last.spc ? spc_x_i[r] : u_d[r];
+      end
+    end
+
+    assign u_q[r]      = u_slot_q;
+    assign entry_q[r]  = entry_slot_q;
+    assign ubit_q[r]   = ubit_slot_q;
+    assign ustage_q[r] = ustage_slot_q;
   end
 
   // --------------------------------------------------------------------------
@@ -369,14 +451,11 @@ module gw_path
   logic        [UWORD_AW:0]                  uaddr_q;
   logic        [       3:0]                  ud_left_q;
   logic        [       2:0]                  ud_word_q;
-  logic        [  LMAX-1:0][NODE_LEAVES-1:0] ustage_q;
-  logic                                      node_end;
   logic                                      node_rate1;
   logic                                      uword_wr;
   path_row_t                                 row_wdata;
   path_uword_t                               uword_wdata;
 
-  assign node_end   = sort_valid && evt_last.node_last;
   assign node_rate1 = (evt_last.stage != '0) && !(evt_last.node_first && evt_last.node_last);
   assign uword_wr   = (ud_left_q != '0);
 
@@ -409,13 +488,11 @@ module gw_path
     end
   end
 
-  // An SPC node keeps its code bits here and is transformed on the way out.
   always_ff @(posedge clk_i) begin
     if (node_end) begin
       row_rate1_q <= node_rate1;
       row_spc_q   <= evt_last.spc;
       row_stage_q <= evt_last.stage;
-      ustage_q    <= evt_last.spc ? spc_x_i : u_d;
     end
   end
 
@@ -538,6 +615,21 @@ module gw_path
     `GW_ASSERT_NEVER(spc_even_a, node_end && evt_last.spc && !inf_d[r] && ^spc_x_i[r], clk_i,
                      rst_ni)
   end
+
+  // every write of a gated bank has its clock
+  `GW_ASSERT_NEVER(metric_gate_a, |(metric_we & ~slot_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(node_gate_a, |(node_we & ~slot_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(ustage_gate_a, |(ustage_we & ~ustage_gate_en), clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      metric_gate_f : assert (!(|(metric_we & ~slot_gate_en)));
+      node_gate_f : assert (!(|(node_we & ~slot_gate_en)));
+      ustage_gate_f : assert (!(|(ustage_we & ~ustage_gate_en)));
+    end
+  end
+`endif
 
   `GW_ASSERT_KNOWN(surv_valid_known_a, surv_valid_o, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(surv_known_a, surv_valid_o ? surv_o : '0, clk_i, rst_ni)
