@@ -285,16 +285,49 @@ module gw_select
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    col_p_q <= col_p_d;
-  end
+  // slot gates
+  localparam int unsigned SynBits = 2 * CRC_W;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      syn_q <= '0;
-    end else begin
-      syn_q <= syn_d;
+  logic [LMAX-1:0] slot_live;
+  logic [LMAX-1:0] syn_we;
+  logic [LMAX-1:0] col_p_we;
+  logic [LMAX-1:0] syn_gate_en;
+  logic [LMAX-1:0] syn_clk;
+
+  for (genvar r = 0; r < LMAX; r++) begin : g_syn
+    logic [CRC_W-1:0] syn_slot_q;
+    logic [CRC_W-1:0] col_p_slot_q;
+
+    assign slot_live[r]   = (LIST_W'(r) < list_q);
+    assign syn_we[r]      = start_i || (slot_live[r] && surv_valid_i);
+    assign col_p_we[r]    = slot_live[r] && surv_valid_i && spc_q;
+    assign syn_gate_en[r] = syn_we[r] || col_p_we[r];
+
+    gw_clk_gate #(
+        .BITS(SynBits)
+    ) u_syn_gate (
+        .clk_i  (clk_i),
+        .en_i   (syn_gate_en[r]),
+        .force_i(clk_on_i),
+        .clk_o  (syn_clk[r])
+    );
+
+    always_ff @(posedge syn_clk[r] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        syn_slot_q <= '0;
+      end else if (syn_we[r]) begin
+        syn_slot_q <= syn_d[r];
+      end
     end
+
+    always_ff @(posedge syn_clk[r]) begin
+      if (col_p_we[r]) begin
+        col_p_slot_q <= col_p_d[r];
+      end
+    end
+
+    assign syn_q[r]   = syn_slot_q;
+    assign col_p_q[r] = col_p_slot_q;
   end
 
   // --------------------------------------------------------------------------
@@ -514,6 +547,19 @@ module gw_select
   `GW_ASSERT_NEVER(evt_idle_a, evt_valid_i && !decoding_q, clk_i, rst_ni)
   `GW_ASSERT_NEVER(write_busy_slot_a, slot_wr_valid_i && busy_q && (slot_wr_i.slot == job_slot_q),
                    clk_i, rst_ni)
+  // every write of a gated bank has its clock
+  `GW_ASSERT_NEVER(syn_gate_a, |(syn_we & ~syn_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(col_p_gate_a, |(col_p_we & ~syn_gate_en), clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      syn_gate_f : assert (!(|(syn_we & ~syn_gate_en)));
+      col_p_gate_f : assert (!(|(col_p_we & ~syn_gate_en)));
+    end
+  end
+`endif
+
   `GW_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(res_valid_known_a, res_valid_o, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(pay_valid_known_a, pay_valid_o, clk_i, rst_ni)
