@@ -581,6 +581,86 @@ module gw_path
   assign tb_row_o   = row_rdata[row_rd_bank_q];
   assign tb_uword_o = uword_rdata[uword_rd_bank_q];
 
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Attempt tags
+  // --------------------------------------------------------------------------
+
+  // Each slot bank records the attempt of its last write on its own gated
+  // clock, so a write lost to a gate leaves an old tag for the next read.
+  // Attempt 0 is the time from reset to the first start, which no read uses.
+  int unsigned     attempt_q;
+  int unsigned     attempt_next;
+  int unsigned     metric_tag  [LMAX];
+  int unsigned     node_tag    [LMAX];
+  int unsigned     ustage_tag  [LMAX];
+  logic [LMAX-1:0] metric_stale;
+  logic [LMAX-1:0] node_stale;
+  logic [LMAX-1:0] ustage_stale;
+
+  assign attempt_next = start_i ? attempt_q + 1 : attempt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attempt_q <= 0;
+    end else begin
+      attempt_q <= attempt_next;
+    end
+  end
+
+  for (genvar p = 0; p < LMAX; p++) begin : g_tag
+    int unsigned metric_tag_q;
+    int unsigned node_tag_q;
+    int unsigned ustage_tag_q;
+
+    always_ff @(posedge slot_clk[p] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        metric_tag_q <= 0;
+        node_tag_q   <= 0;
+      end else begin
+        if (metric_we[p]) metric_tag_q <= attempt_next;
+        if (node_we[p]) node_tag_q <= attempt_next;
+      end
+    end
+
+    always_ff @(posedge ustage_clk[p] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ustage_tag_q <= 0;
+      end else if (ustage_we[p]) begin
+        ustage_tag_q <= attempt_next;
+      end
+    end
+
+    assign metric_tag[p] = metric_tag_q;
+    assign node_tag[p]   = node_tag_q;
+    assign ustage_tag[p] = ustage_tag_q;
+  end
+
+  // reads by live slots, a parent of a live slot is live
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      logic [PATH_W-1:0] parent;
+      parent          = surv_o[r].parent[PATH_W-1:0];
+      metric_stale[r] = 1'b0;
+      node_stale[r]   = 1'b0;
+      ustage_stale[r] = 1'b0;
+      if (slot_live[r]) begin
+        if ((fork_valid || step_valid) && (metric_tag[r] != attempt_q)) metric_stale[r] = 1'b1;
+        if (sort_valid && (metric_tag[parent] != attempt_q)) metric_stale[r] = 1'b1;
+        if (sort_valid && !evt_last.node_first && (node_tag[parent] != attempt_q)) begin
+          node_stale[r] = 1'b1;
+        end
+        if (row_wr_q && (node_tag[r] != attempt_q)) node_stale[r] = 1'b1;
+        if (uword_wr && (ustage_tag[r] != attempt_q)) ustage_stale[r] = 1'b1;
+      end
+    end
+  end
+
+  `GW_ASSERT_NEVER(metric_tag_a, metric_stale != '0, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(node_tag_a, node_stale != '0, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(ustage_tag_a, ustage_stale != '0, clk_i, rst_ni)
+`endif
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
