@@ -534,6 +534,74 @@ module gw_select
       .slot_free_idx_o(slot_free_idx_o)
   );
 
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Attempt tags
+  // --------------------------------------------------------------------------
+
+  // Each slot bank records the attempt of its last write on its own gated
+  // clock, so a write lost to a gate leaves an old tag for the next read.
+  // Attempt 0 is the time from reset to the first start, which no read uses.
+  int unsigned     attempt_q;
+  int unsigned     attempt_next;
+  int unsigned     syn_tag     [LMAX];
+  int unsigned     col_p_tag   [LMAX];
+  logic [LMAX-1:0] syn_stale;
+  logic [LMAX-1:0] col_p_stale;
+
+  assign attempt_next = start_i ? attempt_q + 1 : attempt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attempt_q <= 0;
+    end else begin
+      attempt_q <= attempt_next;
+    end
+  end
+
+  for (genvar r = 0; r < LMAX; r++) begin : g_tag
+    int unsigned syn_tag_q;
+    int unsigned col_p_tag_q;
+
+    always_ff @(posedge syn_clk[r] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        syn_tag_q   <= 0;
+        col_p_tag_q <= 0;
+      end else begin
+        if (syn_we[r]) syn_tag_q <= attempt_next;
+        if (col_p_we[r]) col_p_tag_q <= attempt_next;
+      end
+    end
+
+    assign syn_tag[r]   = syn_tag_q;
+    assign col_p_tag[r] = col_p_tag_q;
+  end
+
+  // The column of p is checked where it enters a syndrome, because a slot
+  // carries it from fork to fork before it is needed.
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      logic      [PATH_W-1:0] parent;
+      spc_fork_t              from;
+      parent         = surv_i[r].parent[PATH_W-1:0];
+      from           = spc_fork_i[parent];
+      syn_stale[r]   = 1'b0;
+      col_p_stale[r] = 1'b0;
+      if (slot_live[r]) begin
+        if (surv_valid_i && (syn_tag[parent] != attempt_q)) syn_stale[r] = 1'b1;
+        if (walk_done_i && (syn_tag[r] != attempt_q)) syn_stale[r] = 1'b1;
+        if (surv_valid_i && spc_q && spc_last_q && (from.xp ^ surv_i[r].bit_value) && !from.p_low &&
+            !from.p_high && (col_p_tag[parent] != attempt_q)) begin
+          col_p_stale[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `GW_ASSERT_NEVER(syn_tag_a, syn_stale != '0, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(col_p_tag_a, col_p_stale != '0, clk_i, rst_ni)
+`endif
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
