@@ -4,30 +4,36 @@
 
 The proofs cover the slot bookkeeping of the path manager: the rank select of
 the candidate sorter (`gw_path_sort`) and the survivor map, slot flags and
-normalization of `gw_path`. Each property is written twice. The harness holds
+normalization of `gw_path`. They also cover the clock gate enables of the
+per-slot banks of `gw_path` and `gw_select` (section 6). Each property is
+written twice. The harness holds
 an immediate assertion for Yosys, and the same check is written as a
 concurrent SVA for Verilator in the branch compiled without `FORMAL`. Both
 forms read the same check signals computed in the harness.
 
 The following files are placed in this folder.
 
-| File                     | Contents                                                   |
-|--------------------------|------------------------------------------------------------|
-| `gw_path_sort_spec.sv`   | Sorter contract against a delayed copy of the sorter input |
-| `gw_path_sort_formal.sv` | Sorter harness with the rank lemmas of the full-size proof |
-| `gw_path_check.sv`       | Survivor map and slot checker, bindable into `gw_path`     |
-| `gw_path_formal.sv`      | `gw_path` harness with the walker rules and lemmas         |
-| `gw_path_bind.sv`        | Binds `gw_path_check` into every `gw_path` instance        |
-| `gw_path_sort.sby`       | Sorter proofs                                              |
-| `gw_path.sby`            | `gw_path` proofs                                           |
+| File                       | Contents                                                   |
+|----------------------------|------------------------------------------------------------|
+| `gw_path_sort_spec.sv`     | Sorter contract against a delayed copy of the sorter input |
+| `gw_path_sort_formal.sv`   | Sorter harness with the rank lemmas of the full-size proof |
+| `gw_path_check.sv`         | Survivor map and slot checker, bindable into `gw_path`     |
+| `gw_path_formal.sv`        | `gw_path` harness with the walker rules and lemmas         |
+| `gw_path_bind.sv`          | Binds `gw_path_check` into every `gw_path` instance        |
+| `gw_path_sort.sby`         | Sorter proofs                                              |
+| `gw_path.sby`              | `gw_path` proofs                                           |
+| `gw_path_gate_formal.sv`   | `gw_path` harness with free inputs for the gate proofs     |
+| `gw_select_gate_formal.sv` | `gw_select` harness with free inputs for the gate proofs   |
+| `gw_select.sby`            | `gw_select` gate proofs                                    |
 
-Both harnesses read the RTL with `SYNTHESIS` and `FORMAL` defined, so the
+Every harness reads the RTL with `SYNTHESIS` and `FORMAL` defined, so the
 concurrent assertions inside the RTL itself are not part of the proofs. They
 still run in every simulation. The L = 8 proofs read the handset
 configuration package (fork cost 3), and the L = 16 proofs, whose task names
 end in 16 or `_l16`, read the L = 16 package (fork cost 4). The fork cost
 sets the sorter pipeline, two register stages at 3 and three at 4, and the
-harnesses follow it.
+harnesses follow it. The gate proofs whose task names end in 2 read the
+layout package.
 
 ## 2. Properties
 
@@ -180,7 +186,34 @@ survivor map after a job start. No such run is kept, so the slot and metric
 properties at L = 16 rest on the sorter contract and on the sorter proofs of
 section 3.
 
-## 6. Proofs
+## 6. Clock gates
+
+The per-slot banks of `gw_path` and `gw_select` are clocked through
+`gw_clk_gate`, which is transparent when `FORMAL` is defined. Each bank keeps
+its data enable in its own `always_ff`, so the proofs of sections 4 and 5
+hold for the gated banks as they behave with the clock forced on. They do
+not see a gate enable that misses a data enable, because such a write would
+be lost only on a real gate. That rule (design review row SR-GATE-2) is
+written in the RTL under `FORMAL` as one immediate assertion per bank, and
+the `gate` tasks prove it by k-induction at depth 1. Their harnesses leave
+every input of the unit free and assume no walker rule, so the rule holds
+for any input sequence. The assertions are also part of every other proof
+that reads `gw_path`.
+
+The banks and their data enables are listed below. Slot p is live when p is
+below the list size registered at the last start.
+
+| Unit        | Bank                       | Data enable of slot p                                         | Gate            |
+|-------------|----------------------------|---------------------------------------------------------------|-----------------|
+| `gw_path`   | `pm_q`, `inf_q`, `pc_q`    | `metric_we`: start, or p live with a survivor map or a step   | `u_slot_gate`   |
+| `gw_path`   | `u_q`, `entry_q`, `ubit_q` | `node_we`: p live with a survivor map                         | `u_slot_gate`   |
+| `gw_path`   | `ustage_q`                 | `ustage_we`: p live with the last survivor map of a node      | `u_ustage_gate` |
+| `gw_select` | `syn_q`                    | `syn_we`: start, or p live with a survivor map                | `u_syn_gate`    |
+| `gw_select` | `col_p_q`                  | `col_p_we`: p live with a survivor map of an SPC node         | `u_syn_gate`    |
+
+Each gate enable is the OR of the data enables of its banks.
+
+## 7. Proofs
 
 `PM_W` is a package constant, so the metric width is reduced by an assumption
 instead. With a penalty bound of w, every penalty of `gw_path` is below 2^w.
@@ -218,6 +251,12 @@ below, with the time of one run of the path proofs under
 | `gw_path slots16`           | L up to 16, sorter contract, slot properties                     | smtbmc bitwuzla | k-induction, depth 7 | 8 s   |
 | `gw_path metric16`          | L up to 16, sorter contract, full metric                         | smtbmc bitwuzla | k-induction, depth 4 | 37 s  |
 | `gw_path cover16`           | L up to 16, sorter contract                                      | smtbmc yices    | cover, depth 14      | 11 s  |
+| `gw_path gate2`             | LMAX 2 (layout), free inputs                                     | smtbmc yices    | k-induction, depth 1 | 1 s   |
+| `gw_path gate8`             | LMAX 8, free inputs                                              | smtbmc yices    | k-induction, depth 1 | 2 s   |
+| `gw_path gate16`            | LMAX 16, free inputs                                             | smtbmc yices    | k-induction, depth 1 | 4 s   |
+| `gw_select gate2`           | LMAX 2 (layout), free inputs                                     | smtbmc yices    | k-induction, depth 1 | 1 s   |
+| `gw_select gate8`           | LMAX 8, free inputs                                              | smtbmc yices    | k-induction, depth 1 | 1 s   |
+| `gw_select gate16`          | LMAX 16, free inputs                                             | smtbmc yices    | k-induction, depth 1 | 2 s   |
 
 `compare16`, `count16` and `slots16` use bitwuzla because smtbmc yices
 took about twice as long when both ran side by side (80 s against 35 s,
@@ -233,7 +272,7 @@ the state after three forks from reset. Each of these steps is one cycle
 later per fork at a fork cost of 4. `gw_path_sort prove4` was a bounded
 run of depth 5 (abc bmc3) before.
 
-## 7. Running
+## 8. Running
 
 `make formal` runs every task of every `.sby` file under `formal/` through
 `formal/run_formal.py`, three proofs at once and the longest first. It prints one
