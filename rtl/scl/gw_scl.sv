@@ -677,6 +677,7 @@ module gw_scl
              clk_i, rst_ni)
   `GW_ASSERT_NEVER(queue_starved_a, next_pop && !next_valid, clk_i, rst_ni)
   `GW_ASSERT_NEVER(start_busy_a, start_i && active_q, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(start_sram_a, start_i && (rd_next_valid || wr_next_valid), clk_i, rst_ni)
   `GW_ASSERT(surv_when_expected_a, surv_valid_i == surv_expected, clk_i, rst_ni)
   `GW_ASSERT_NEVER(write_clash_a, pipe_c_q.valid && reg_op, clk_i, rst_ni)
   `GW_ASSERT(

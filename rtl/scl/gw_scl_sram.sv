@@ -36,6 +36,13 @@ module gw_scl_sram
   localparam int unsigned NLOG_MAX = $clog2(NMAX_DEC);
   localparam int unsigned WORD_W = LMAX * LANES * LLR_W;
 
+  // Column groups are whole macro columns. A slot row of 512 bits makes one
+  // group per slot, and a word below one column makes a single group.
+  localparam int unsigned SLOT_W    = LANES * LLR_W;
+  localparam int unsigned COL_SLOTS = (SLOT_W >= RAM_COL_W)     ? 1 :
+                                      (WORD_W <= RAM_COL_W)     ? LMAX : RAM_COL_W / SLOT_W;
+  localparam int unsigned COLS      = LMAX / COL_SLOTS;
+
   // rows in one half of the largest stage
   localparam int unsigned TOP_ROWS = (NLOG_MAX > LANES_LOG2 + 2) ? 1 << (NLOG_MAX - 2 - LANES_LOG2) : 1;
 
@@ -128,6 +135,16 @@ module gw_scl_sram
 `endif
 
   // ---------------------------------------------------------------------------
+  // Column groups of the running attempt
+  // ---------------------------------------------------------------------------
+
+  logic [COLS-1:0] col_live;
+
+  for (genvar col = 0; col < COLS; col++) begin : g_col
+    assign col_live[col] = |slot_en_i[col*COL_SLOTS+:COL_SLOTS];
+  end
+
+  // ---------------------------------------------------------------------------
   // Memories
   // ---------------------------------------------------------------------------
 
@@ -144,39 +161,46 @@ module gw_scl_sram
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       logic          rd_hit;
       logic          wr_hit;
-      logic          req_q;
-      logic          we_q;
-      logic [AW-1:0] addr_q;
+      logic            req_q;
+      logic            we_q;
+      logic [  AW-1:0] addr_q;
+      logic [COLS-1:0] col_en_q;
 
       assign rd_hit = rd_valid_i && (rd_group == 1'(group));
       assign wr_hit = wr_valid_i && (wr_group == 1'(group)) && (wr_bank == 1'(bank));
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          req_q  <= 1'b0;
-          we_q   <= 1'b0;
-          addr_q <= '0;
+          req_q    <= 1'b0;
+          we_q     <= 1'b0;
+          addr_q   <= '0;
+          col_en_q <= '0;
         end else begin
-          req_q  <= rd_hit || wr_hit;
-          we_q   <= wr_hit;
-          addr_q <= AW'(wr_hit ? wr_addr : rd_addr);
+          req_q    <= rd_hit || wr_hit;
+          we_q     <= wr_hit;
+          addr_q   <= AW'(wr_hit ? wr_addr : rd_addr);
+          col_en_q <= col_live | {COLS{clk_on_i}};
         end
       end
 
+      // With CTRL bit 5 set, idle columns are written with the zero outputs
+      // of their held lanes. No live slot reads them.
       gw_ram_1p #(
-          .DEPTH(DEPTH),
-          .WIDTH(WORD_W)
+          .DEPTH (DEPTH),
+          .WIDTH (WORD_W),
+          .GROUPS(COLS)
       ) u_ram (
-          .clk_i  (clk_i),
-          .req_i  (req_q),
-          .we_i   (we_q),
-          .group_en_i(1'b1),
-          .addr_i (addr_q),
-          .wdata_i(wr_data_i),
-          .rdata_o(rdata[group][bank])
+          .clk_i     (clk_i),
+          .req_i     (req_q),
+          .we_i      (we_q),
+          .group_en_i(col_en_q),
+          .addr_i    (addr_q),
+          .wdata_i   (wr_data_i),
+          .rdata_o   (rdata[group][bank])
       );
 
       `GW_ASSERT_NEVER(port_clash_a, rd_hit && wr_hit, clk_i, rst_ni)
+      `GW_ASSERT_NEVER(col_miss_a, req_q && |(col_live & ~col_en_q), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
       // the early flops must equal the decode of the same-cycle request
@@ -233,6 +257,9 @@ module gw_scl_sram
   if ((LANES < GROUP_LLRS) || (LANES > 64) || (LANES != (1 << LANES_LOG2)) ||
       (NMAX_DEC > 16 * LANES)) begin : g_lanes_check
     $error("gw_scl_sram: LANES must be a power of two from 8 to 64 and at least NMAX_DEC / 16");
+  end
+  if ((COL_SLOTS * COLS != LMAX) || ((COLS > 1) && ((COL_SLOTS * SLOT_W) % RAM_COL_W != 0))) begin : g_col_check
+    $error("gw_scl_sram: a column group must hold whole slots and whole macro columns");
   end
   if ((NMAX_DEC < 32) || (NMAX_DEC > NMAX) || (NMAX_DEC != (1 << NLOG_MAX))) begin : g_nmax_check
     $error("gw_scl_sram: NMAX_DEC must be a power of two from 32 to 1024");
