@@ -225,22 +225,41 @@ module gw_scl
   assign own_stage_valid = cur_valid && cur_fg && ((cur_cnt == '0) || (cur_op.node == NODE_W'(1)));
   assign own_stage       = cur_op.stage - NLOG_W'(1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+  logic [LMAX-1:0] ptr_copy_en;
+  logic [LMAX-1:0] ptr_own_en;
+  logic [LMAX-1:0] ptr_gate_en;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_ptr
+    logic ptr_clk;
+
+    assign ptr_copy_en[slot] = surv_valid_i && slot_en_q[slot];
+    assign ptr_own_en[slot]  = own_stage_valid && slot_en_q[slot];
+    assign ptr_gate_en[slot] = ptr_copy_en[slot] || ptr_own_en[slot];
+
+    gw_clk_gate #(
+        .BITS(NLOG_MAX * PAGE_W)
+    ) u_gate (
+        .clk_i  (clk_i),
+        .en_i   (ptr_gate_en[slot]),
+        .force_i(clk_on_i),
+        .clk_o  (ptr_clk)
+    );
+
+    logic [NLOG_MAX-1:0][PAGE_W-1:0] slot_ptr_q;
+
+    always_ff @(posedge ptr_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
         for (int unsigned stage = 0; stage < NLOG_MAX; stage++) begin
-          ptr_q[slot][stage] <= PAGE_W'(slot);
+          slot_ptr_q[stage] <= PAGE_W'(slot);
         end
-      end
-    end else if (surv_valid_i) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        ptr_q[slot] <= ptr_q[PAGE_W'(surv_i[slot].parent)];
-      end
-    end else if (own_stage_valid) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        ptr_q[slot][own_stage] <= PAGE_W'(slot);
+      end else if (ptr_copy_en[slot]) begin
+        slot_ptr_q <= ptr_q[PAGE_W'(surv_i[slot].parent)];
+      end else if (ptr_own_en[slot]) begin
+        slot_ptr_q[own_stage] <= PAGE_W'(slot);
       end
     end
+
+    assign ptr_q[slot] = slot_ptr_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -384,24 +403,79 @@ module gw_scl
       .upper_o   (sram_upper)
   );
 
-  // page crossbar after the read
-  bank_t                       opnd_a_q;
-  bank_t                       opnd_b_q;
-  logic  [LMAX-1:0][LANES-1:0] beta_q;
-  logic  [LMAX-1:0][LANES-1:0] beta_row;
+  // ---------------------------------------------------------------------------
+  // Page crossbar after the read
+  // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i) begin
-    if (pipe_b_q.valid) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        if (pipe_b_q.chan) begin
-          opnd_a_q[slot] <= chan_a;
-          opnd_b_q[slot] <= chan_b;
-        end else begin
-          opnd_a_q[slot] <= sram_lower[ptr_q[slot][pipe_b_q.stage]];
-          opnd_b_q[slot] <= sram_upper[ptr_q[slot][pipe_b_q.stage]];
+  // A lane group is live when its first lane is inside the operation, which
+  // leaves groups idle only at the channel stage of N = 32 and 64.
+  localparam int unsigned OPND_LANES  = 8;
+  localparam int unsigned OPND_GROUPS = LANES / OPND_LANES;
+  localparam int unsigned OPND_BITS   = OPND_LANES * (2 * LLR_W + 1);
+
+  function automatic logic [OPND_GROUPS-1:0] groups_of(input logic [NLOG_W-1:0] stage);
+    for (int unsigned group = 0; group < OPND_GROUPS; group++) begin
+      groups_of[group] = (group * OPND_LANES < (32'(1) << stage) / 2);
+    end
+  endfunction
+
+  bank_t                                         opnd_a_q;
+  bank_t                                         opnd_b_q;
+  bank_t                                         opnd_a_d;
+  bank_t                                         opnd_b_d;
+  logic  [       LMAX-1:0][      LANES-1:0]      beta_q;
+  logic  [       LMAX-1:0][      LANES-1:0]      beta_row;
+  logic  [OPND_GROUPS-1:0]                       opnd_live;
+  logic  [       LMAX-1:0][OPND_GROUPS-1:0]      opnd_en;
+  logic  [       LMAX-1:0][OPND_GROUPS-1:0]      opnd_gate_en;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (pipe_b_q.chan) begin
+        opnd_a_d[slot] = chan_a;
+        opnd_b_d[slot] = chan_b;
+      end else begin
+        opnd_a_d[slot] = sram_lower[ptr_q[slot][pipe_b_q.stage]];
+        opnd_b_d[slot] = sram_upper[ptr_q[slot][pipe_b_q.stage]];
+      end
+    end
+  end
+
+  assign opnd_live = groups_of(pipe_b_q.stage);
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_opnd
+    for (genvar group = 0; group < OPND_GROUPS; group++) begin : g_group
+      localparam int unsigned LOW = group * OPND_LANES;
+
+      logic opnd_clk;
+
+      assign opnd_en[slot][group]      = pipe_b_q.valid && slot_en_q[slot] && opnd_live[group];
+      assign opnd_gate_en[slot][group] = opnd_en[slot][group];
+
+      gw_clk_gate #(
+          .BITS(OPND_BITS)
+      ) u_gate (
+          .clk_i  (clk_i),
+          .en_i   (opnd_gate_en[slot][group]),
+          .force_i(clk_on_i),
+          .clk_o  (opnd_clk)
+      );
+
+      logic [OPND_LANES-1:0][LLR_W-1:0] group_a_q;
+      logic [OPND_LANES-1:0][LLR_W-1:0] group_b_q;
+      logic [OPND_LANES-1:0]            group_beta_q;
+
+      always_ff @(posedge opnd_clk) begin
+        if (opnd_en[slot][group]) begin
+          group_a_q    <= opnd_a_d[slot][LOW+:OPND_LANES];
+          group_b_q    <= opnd_b_d[slot][LOW+:OPND_LANES];
+          group_beta_q <= beta_row[slot][LOW+:OPND_LANES];
         end
       end
-      beta_q <= beta_row;
+
+      assign opnd_a_q[slot][LOW+:OPND_LANES] = group_a_q;
+      assign opnd_b_q[slot][LOW+:OPND_LANES] = group_b_q;
+      assign beta_q[slot][LOW+:OPND_LANES]   = group_beta_q;
     end
   end
 
@@ -658,14 +732,37 @@ module gw_scl
     assign wr_mask[lane] = (32'(lane) < (32'(1) << wr_stage));
   end
 
-  always_ff @(posedge clk_i) begin
-    if (wr_valid && !wr_sram) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+  // The zeros above the node length feed the Rate-0 and repetition sums, so
+  // the copy is gated per slot and never per lane group.
+  logic [LMAX-1:0] node_en;
+  logic [LMAX-1:0] node_gate_en;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_node_llr
+    logic node_clk;
+
+    assign node_en[slot]      = wr_valid && !wr_sram && slot_en_q[slot];
+    assign node_gate_en[slot] = node_en[slot];
+
+    gw_clk_gate #(
+        .BITS(LANES * LLR_W)
+    ) u_gate (
+        .clk_i  (clk_i),
+        .en_i   (node_gate_en[slot]),
+        .force_i(clk_on_i),
+        .clk_o  (node_clk)
+    );
+
+    logic [LANES-1:0][LLR_W-1:0] slot_llr_q;
+
+    always_ff @(posedge node_clk) begin
+      if (node_en[slot]) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          node_llr_q[slot][lane] <= wr_mask[lane] ? lane_out[slot][lane] : '0;
+          slot_llr_q[lane] <= wr_mask[lane] ? lane_out[slot][lane] : '0;
         end
       end
     end
+
+    assign node_llr_q[slot] = slot_llr_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -690,6 +787,19 @@ module gw_scl
              start_i |-> ((start_n_log2 >= NLOG_W'(5)) && (32'(start_n_log2) <= NLOG_MAX)), clk_i,
              rst_ni)
   `GW_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o, clk_i, rst_ni)
+
+  // clock gates
+  `GW_ASSERT_NEVER(ptr_gate_a, |((ptr_copy_en | ptr_own_en) & ~ptr_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(opnd_gate_a, |(opnd_en & ~opnd_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(node_gate_a, |(node_en & ~node_gate_en), clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_comb begin
+    ptr_gate_f : assert (!(|((ptr_copy_en | ptr_own_en) & ~ptr_gate_en)));
+    opnd_gate_f : assert (!(|(opnd_en & ~opnd_gate_en)));
+    node_gate_f : assert (!(|(node_en & ~node_gate_en)));
+  end
+`endif
   `GW_ASSERT(pen_known_a, evt_valid_o |-> !$isunknown({pen0_o, pen1_o}), clk_i, rst_ni)
 
   // an event, a staging and a survivor cycle per fork
@@ -742,7 +852,8 @@ module gw_scl
       ram_tag_q <= '{default: 0};
     end else if (wr_valid) begin
       for (int unsigned page = 0; page < LMAX; page++) begin
-        if (wr_sram) begin
+        if (!slot_en_q[page]) begin
+        end else if (wr_sram) begin
           ram_tag_q[u_sram.cur_wr_group][u_sram.cur_wr_bank][int'(u_sram.cur_wr_addr)][page] <= value;
         end else begin
           reg_tag_q[int'(wr_stage)][page] <= value;
@@ -756,7 +867,7 @@ module gw_scl
     if (issue.valid && !issue.chan) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
         for (int unsigned bank = 0; bank < 2; bank++) begin
-          if (ram_tag_q[u_sram.cur_rd_group][bank][int'(u_sram.cur_rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
+          if (slot_en_q[slot] && ram_tag_q[u_sram.cur_rd_group][bank][int'(u_sram.cur_rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
             tag_ok = 1'b0;
           end
         end
@@ -764,12 +875,12 @@ module gw_scl
     end
     if (reg_op) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        if (reg_tag_q[int'(cur_op.stage)][reg_page[slot]] != int'(cur_op.node)) tag_ok = 1'b0;
+        if (slot_en_q[slot] && (reg_tag_q[int'(cur_op.stage)][reg_page[slot]] != int'(cur_op.node))) tag_ok = 1'b0;
       end
     end
     if (cur_valid && cur_node_op && (cur_cnt == '0)) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        if (reg_tag_q[int'(cur_op.stage)][slot] != int'(cur_op.node)) tag_ok = 1'b0;
+        if (slot_en_q[slot] && (reg_tag_q[int'(cur_op.stage)][slot] != int'(cur_op.node))) tag_ok = 1'b0;
       end
     end
   end
