@@ -525,9 +525,36 @@ module gw_scl
   assign sum_row   = pipe_b_q.valid ? pipe_b_q.row : '0;
 
   assign lane_g    = pipe_c_q.valid ? pipe_c_q.g_op : (cur_op.kind == OP_G);
-  assign lane_a    = pipe_c_q.valid ? opnd_a_q : reg_a;
-  assign lane_b    = pipe_c_q.valid ? opnd_b_q : reg_b;
-  assign lane_beta = pipe_c_q.valid ? beta_q : beta_row;
+
+  // Lane inputs of idle slots and lane groups, and of every lane outside F
+  // and G, are held at zero so the adders do not toggle. The two selects
+  // replace the source mux and add no logic level.
+  logic [OPND_GROUPS-1:0] pipe_live;
+  logic [OPND_GROUPS-1:0] reg_live;
+
+  assign pipe_live = pipe_c_q.valid ? groups_of(pipe_c_q.stage) : '0;
+  assign reg_live  = reg_op ? groups_of(cur_op.stage) : '0;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_hold
+    for (genvar group = 0; group < OPND_GROUPS; group++) begin : g_group
+      localparam int unsigned LOW = group * OPND_LANES;
+
+      logic pipe_sel;
+      logic reg_sel;
+
+      assign pipe_sel = slot_en_q[slot] && pipe_live[group];
+      assign reg_sel  = slot_en_q[slot] && reg_live[group];
+
+      for (genvar lane = LOW; lane < LOW + OPND_LANES; lane++) begin : g_lane
+        assign lane_a[slot][lane] = ({LLR_W{pipe_sel}} & opnd_a_q[slot][lane]) |
+                                    ({LLR_W{reg_sel}} & reg_a[slot][lane]);
+        assign lane_b[slot][lane] = ({LLR_W{pipe_sel}} & opnd_b_q[slot][lane]) |
+                                    ({LLR_W{reg_sel}} & reg_b[slot][lane]);
+        assign lane_beta[slot][lane] = (pipe_sel && beta_q[slot][lane]) ||
+                                       (reg_sel && beta_row[slot][lane]);
+      end
+    end
+  end
 
   gw_scl_lanes #(
       .LANES(LANES),
