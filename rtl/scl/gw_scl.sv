@@ -76,6 +76,28 @@ module gw_scl
     end
   end
 
+`ifndef SYNTHESIS
+  // Every slot bank records the attempt of its last write, and a live slot
+  // must find the running attempt there. The count starts once and never
+  // resets, so a tag written before a core reset cannot match.
+  int unsigned       attempt_q;
+  logic [LIST_W-1:0] list_q;
+  logic [  LMAX-1:0] live;
+
+  initial attempt_q = 0;
+
+  always @(posedge clk_i) begin
+    if (start_i) begin
+      attempt_q <= attempt_q + 1;
+      list_q    <= job_i.list_size;
+    end
+  end
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_live
+    assign live[slot] = (LIST_W'(slot) < list_q);
+  end
+`endif
+
   // ---------------------------------------------------------------------------
   // Walker
   // ---------------------------------------------------------------------------
@@ -225,6 +247,10 @@ module gw_scl
   assign own_stage_valid = cur_valid && cur_fg && ((cur_cnt == '0) || (cur_op.node == NODE_W'(1)));
   assign own_stage       = cur_op.stage - NLOG_W'(1);
 
+`ifndef SYNTHESIS
+  logic [LMAX-1:0][NLOG_MAX-1:0][31:0] ptr_tag;
+`endif
+
   logic [LMAX-1:0] ptr_copy_en;
   logic [LMAX-1:0] ptr_own_en;
   logic [LMAX-1:0] ptr_gate_en;
@@ -260,6 +286,21 @@ module gw_scl
     end
 
     assign ptr_q[slot] = slot_ptr_q;
+
+`ifndef SYNTHESIS
+    // a survivor copy carries the tags of the parent's pointers
+    logic [NLOG_MAX-1:0][31:0] slot_tag_q;
+
+    always @(posedge ptr_clk) begin
+      if (ptr_copy_en[slot]) begin
+        slot_tag_q <= ptr_tag[PAGE_W'(surv_i[slot].parent)];
+      end else if (ptr_own_en[slot]) begin
+        slot_tag_q[own_stage] <= attempt_q;
+      end
+    end
+
+    assign ptr_tag[slot] = slot_tag_q;
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -428,6 +469,9 @@ module gw_scl
   logic  [OPND_GROUPS-1:0]                       opnd_live;
   logic  [       LMAX-1:0][OPND_GROUPS-1:0]      opnd_en;
   logic  [       LMAX-1:0][OPND_GROUPS-1:0]      opnd_gate_en;
+`ifndef SYNTHESIS
+  logic  [       LMAX-1:0][OPND_GROUPS-1:0][31:0] opnd_tag;
+`endif
 
   always_comb begin
     for (int unsigned slot = 0; slot < LMAX; slot++) begin
@@ -476,6 +520,16 @@ module gw_scl
       assign opnd_a_q[slot][LOW+:OPND_LANES] = group_a_q;
       assign opnd_b_q[slot][LOW+:OPND_LANES] = group_b_q;
       assign beta_q[slot][LOW+:OPND_LANES]   = group_beta_q;
+
+`ifndef SYNTHESIS
+      logic [31:0] group_tag_q;
+
+      always @(posedge opnd_clk) begin
+        if (opnd_en[slot][group]) group_tag_q <= attempt_q;
+      end
+
+      assign opnd_tag[slot][group] = group_tag_q;
+`endif
     end
   end
 
@@ -763,6 +817,9 @@ module gw_scl
   // the copy is gated per slot and never per lane group.
   logic [LMAX-1:0] node_en;
   logic [LMAX-1:0] node_gate_en;
+`ifndef SYNTHESIS
+  logic [LMAX-1:0][31:0] node_tag;
+`endif
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_node_llr
     logic node_clk;
@@ -790,6 +847,16 @@ module gw_scl
     end
 
     assign node_llr_q[slot] = slot_llr_q;
+
+`ifndef SYNTHESIS
+    logic [31:0] slot_tag_q;
+
+    always @(posedge node_clk) begin
+      if (node_en[slot]) slot_tag_q <= attempt_q;
+    end
+
+    assign node_tag[slot] = slot_tag_q;
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -861,23 +928,28 @@ module gw_scl
   // Page tags
   // ---------------------------------------------------------------------------
 
-  // Every page location records the tree node whose LLRs it holds, keyed by
-  // its physical register stage or memory address. Reads through a pointer
-  // must find the node the walker expects there.
+  // Every page location records the attempt and the tree node whose LLRs it
+  // holds, keyed by its physical register stage or memory address. Reads
+  // through a pointer must find the node the walker expects there, written
+  // in the running attempt. Only live pages are written and checked.
   localparam int unsigned TAG_ROWS = (NMAX_DEC / LANES > 2) ? NMAX_DEC / LANES : 2;
 
-  int unsigned reg_tag_q[NUM_REG][LMAX];
-  int unsigned ram_tag_q[      2][   2] [TAG_ROWS][LMAX];
-  logic        tag_ok;
+  typedef struct packed {
+    logic [31:0] attempt;
+    logic [31:0] node;
+  } tag_t;
+
+  tag_t reg_tag_q[NUM_REG][LMAX];
+  tag_t ram_tag_q[      2][   2] [TAG_ROWS][LMAX];
+  logic tag_ok;
+  logic slot_tag_ok;
 
   always_ff @(posedge clk_i) begin
-    int unsigned value;
-    value = pipe_c_q.valid ? 2 * int'(pipe_c_q.node) + int'(pipe_c_q.g_op)
-                           : 2 * int'(cur_op.node) + int'(cur_op.kind == OP_G);
-    if (start_i) begin
-      reg_tag_q <= '{default: 0};
-      ram_tag_q <= '{default: 0};
-    end else if (wr_valid) begin
+    tag_t value;
+    value.attempt = attempt_q;
+    value.node    = pipe_c_q.valid ? 2 * 32'(pipe_c_q.node) + 32'(pipe_c_q.g_op)
+                                   : 2 * 32'(cur_op.node) + 32'(cur_op.kind == OP_G);
+    if (wr_valid) begin
       for (int unsigned page = 0; page < LMAX; page++) begin
         if (!slot_en_q[page]) begin
         end else if (wr_sram) begin
@@ -890,11 +962,16 @@ module gw_scl
   end
 
   always_comb begin
-    tag_ok = 1'b1;
+    tag_t want;
+    want.attempt = attempt_q;
+    want.node    = 32'(cur_op.node);
+    tag_ok       = 1'b1;
     if (issue.valid && !issue.chan) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
         for (int unsigned bank = 0; bank < 2; bank++) begin
-          if (slot_en_q[slot] && ram_tag_q[u_sram.cur_rd_group][bank][int'(u_sram.cur_rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
+          if (live[slot] &&
+              (ram_tag_q[u_sram.cur_rd_group][bank][int'(u_sram.cur_rd_addr)][ptr_q[slot][issue.stage]] !=
+               {attempt_q, 32'(issue.node)})) begin
             tag_ok = 1'b0;
           end
         end
@@ -902,17 +979,33 @@ module gw_scl
     end
     if (reg_op) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        if (slot_en_q[slot] && (reg_tag_q[int'(cur_op.stage)][reg_page[slot]] != int'(cur_op.node))) tag_ok = 1'b0;
+        if (live[slot] && (reg_tag_q[int'(cur_op.stage)][reg_page[slot]] != want)) tag_ok = 1'b0;
       end
     end
     if (cur_valid && cur_node_op && (cur_cnt == '0)) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        if (slot_en_q[slot] && (reg_tag_q[int'(cur_op.stage)][slot] != int'(cur_op.node))) tag_ok = 1'b0;
+        if (live[slot] && (reg_tag_q[int'(cur_op.stage)][slot] != want)) tag_ok = 1'b0;
+      end
+    end
+  end
+
+  // pointers, crossbar operands and node LLR copy
+  always_comb begin
+    slot_tag_ok = 1'b1;
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (live[slot]) begin
+        if (pipe_b_q.valid && !pipe_b_q.chan && (ptr_tag[slot][pipe_b_q.stage] != attempt_q)) slot_tag_ok = 1'b0;
+        if (reg_op && (ptr_tag[slot][cur_op.stage] != attempt_q)) slot_tag_ok = 1'b0;
+        if (cur_valid && cur_node_op && (node_tag[slot] != attempt_q)) slot_tag_ok = 1'b0;
+        for (int unsigned group = 0; group < OPND_GROUPS; group++) begin
+          if (pipe_live[group] && (opnd_tag[slot][group] != attempt_q)) slot_tag_ok = 1'b0;
+        end
       end
     end
   end
 
   `GW_ASSERT(page_tag_a, tag_ok, clk_i, rst_ni)
+  `GW_ASSERT(slot_tag_a, slot_tag_ok, clk_i, rst_ni)
 `endif
 
 endmodule
