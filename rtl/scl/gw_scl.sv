@@ -256,7 +256,8 @@ module gw_scl
   logic [LMAX-1:0] ptr_gate_en;
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_ptr
-    logic ptr_clk;
+    logic                            ptr_clk;
+    logic [NLOG_MAX-1:0][PAGE_W-1:0] slot_ptr_q;
 
     assign ptr_copy_en[slot] = surv_valid_i && slot_en_q[slot];
     assign ptr_own_en[slot]  = own_stage_valid && slot_en_q[slot];
@@ -270,8 +271,6 @@ module gw_scl
         .force_i(clk_on_i),
         .clk_o  (ptr_clk)
     );
-
-    logic [NLOG_MAX-1:0][PAGE_W-1:0] slot_ptr_q;
 
     always_ff @(posedge ptr_clk or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -491,7 +490,10 @@ module gw_scl
     for (genvar group = 0; group < OPND_GROUPS; group++) begin : g_group
       localparam int unsigned LOW = group * OPND_LANES;
 
-      logic opnd_clk;
+      logic                             opnd_clk;
+      logic [OPND_LANES-1:0][LLR_W-1:0] group_a_q;
+      logic [OPND_LANES-1:0][LLR_W-1:0] group_b_q;
+      logic [OPND_LANES-1:0]            group_beta_q;
 
       assign opnd_en[slot][group]      = pipe_b_q.valid && slot_en_q[slot] && opnd_live[group];
       assign opnd_gate_en[slot][group] = opnd_en[slot][group];
@@ -504,10 +506,6 @@ module gw_scl
           .force_i(clk_on_i),
           .clk_o  (opnd_clk)
       );
-
-      logic [OPND_LANES-1:0][LLR_W-1:0] group_a_q;
-      logic [OPND_LANES-1:0][LLR_W-1:0] group_b_q;
-      logic [OPND_LANES-1:0]            group_beta_q;
 
       always_ff @(posedge opnd_clk) begin
         if (opnd_en[slot][group]) begin
@@ -822,7 +820,8 @@ module gw_scl
 `endif
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_node_llr
-    logic node_clk;
+    logic                        node_clk;
+    logic [LANES-1:0][LLR_W-1:0] slot_llr_q;
 
     assign node_en[slot]      = wr_valid && !wr_sram && slot_en_q[slot];
     assign node_gate_en[slot] = node_en[slot];
@@ -835,8 +834,6 @@ module gw_scl
         .force_i(clk_on_i),
         .clk_o  (node_clk)
     );
-
-    logic [LANES-1:0][LLR_W-1:0] slot_llr_q;
 
     always_ff @(posedge node_clk) begin
       if (node_en[slot]) begin
@@ -882,6 +879,13 @@ module gw_scl
              rst_ni)
   `GW_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o, clk_i, rst_ni)
 
+  // idle slots are never written, so only live penalties must be known
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_pen_check
+    `GW_ASSERT(pen_known_a,
+               (evt_valid_o && slot_en_q[slot]) |-> !$isunknown({pen0_o[slot], pen1_o[slot]}), clk_i,
+               rst_ni)
+  end
+
   // clock gates
   `GW_ASSERT_NEVER(ptr_gate_a, |((ptr_copy_en | ptr_own_en) & ~ptr_gate_en), clk_i, rst_ni)
   `GW_ASSERT_NEVER(opnd_gate_a, |(opnd_en & ~opnd_gate_en), clk_i, rst_ni)
@@ -894,7 +898,6 @@ module gw_scl
     node_gate_f : assert (!(|(node_en & ~node_gate_en)));
   end
 `endif
-  `GW_ASSERT(pen_known_a, evt_valid_o |-> !$isunknown({pen0_o, pen1_o}), clk_i, rst_ni)
 
   // an event, a staging and a survivor cycle per fork
   if (COST_FORK < 3) begin : g_fork_check
@@ -951,8 +954,8 @@ module gw_scl
                                    : 2 * 32'(cur_op.node) + 32'(cur_op.kind == OP_G);
     if (wr_valid) begin
       for (int unsigned page = 0; page < LMAX; page++) begin
-        if (!slot_en_q[page]) begin
-        end else if (wr_sram) begin
+        if (!slot_en_q[page]) continue;
+        if (wr_sram) begin
           ram_tag_q[u_sram.cur_wr_group][u_sram.cur_wr_bank][int'(u_sram.cur_wr_addr)][page] <= value;
         end else begin
           reg_tag_q[int'(wr_stage)][page] <= value;

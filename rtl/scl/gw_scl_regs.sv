@@ -53,7 +53,7 @@ module gw_scl_regs
 
   logic [NUM_REG-1:0][LMAX-1:0] stage_en;
   logic [NUM_REG-1:0][LMAX-1:0] stage_gate_en;
-  logic [  GATES-1:0][LMAX-1:0] gate_en;
+  logic [GATES-1:0][LMAX-1:0] gate_en;
 
   always_comb begin
     gate_en = '0;
@@ -90,10 +90,11 @@ module gw_scl_regs
     for (genvar stage = 0; stage < NUM_REG; stage++) begin : g_stage
       localparam int unsigned WIDTH = 1 << stage;
       localparam int unsigned HALF = (WIDTH > 1) ? WIDTH / 2 : 1;
+      localparam int unsigned GATE = gate_of(stage);
 
       logic [WIDTH-1:0][LLR_W-1:0] llr_q;
 
-      always_ff @(posedge gate_clk[gate_of(stage)]) begin
+      always_ff @(posedge gate_clk[GATE]) begin
         if (stage_en[stage][page]) begin
           llr_q <= wr_data_i[page][WIDTH-1:0];
         end

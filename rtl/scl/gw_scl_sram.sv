@@ -38,10 +38,10 @@ module gw_scl_sram
 
   // Column groups are whole macro columns. A slot row of 512 bits makes one
   // group per slot, and a word below one column makes a single group.
-  localparam int unsigned SLOT_W    = LANES * LLR_W;
-  localparam int unsigned COL_SLOTS = (SLOT_W >= RAM_COL_W)     ? 1 :
-                                      (WORD_W <= RAM_COL_W)     ? LMAX : RAM_COL_W / SLOT_W;
-  localparam int unsigned COLS      = LMAX / COL_SLOTS;
+  localparam int unsigned SLOT_W = LANES * LLR_W;
+  localparam int unsigned COL_SLOTS = (SLOT_W >= RAM_COL_W) ? 1 :
+                                      (WORD_W <= RAM_COL_W) ? LMAX : RAM_COL_W / SLOT_W;
+  localparam int unsigned COLS = LMAX / COL_SLOTS;
 
   // rows in one half of the largest stage
   localparam int unsigned TOP_ROWS = (NLOG_MAX > LANES_LOG2 + 2) ? 1 << (NLOG_MAX - 2 - LANES_LOG2) : 1;
@@ -159,8 +159,8 @@ module gw_scl_sram
     localparam int unsigned AW = $clog2(DEPTH);
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      logic          rd_hit;
-      logic          wr_hit;
+      logic            rd_hit;
+      logic            wr_hit;
       logic            req_q;
       logic            we_q;
       logic [  AW-1:0] addr_q;
