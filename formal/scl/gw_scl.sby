@@ -37,13 +37,13 @@ prove_small: smtbmc bitwuzla
 prove_l16: smtbmc bitwuzla
 
 [script]
-reads: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G RATE1_MAX=6
-reads_small: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G RATE1_MAX=6 -G N_LOG2_MAX=10
-reads_l16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G RATE1_MAX=6 -G N_LOG2_MAX=10
-cover: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
-prove: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6
-prove_small: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6 -G N_LOG2_MAX=10
-prove_l16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6 -G N_LOG2_MAX=10
+reads: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_clk_gate.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G RATE1_MAX=6
+reads_small: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_clk_gate.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G RATE1_MAX=6 -G N_LOG2_MAX=10
+reads_l16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_clk_gate.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G RATE1_MAX=6 -G N_LOG2_MAX=10
+cover: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_clk_gate.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal
+prove: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_handset_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_clk_gate.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6
+prove_small: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_clk_gate.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6 -G N_LOG2_MAX=10
+prove_l16: read_slang -D SYNTHESIS -D FORMAL -I rtl/common rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_pkg.sv rtl/common/gw_clk_gate.sv rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1r1w.sv rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_walk.sv rtl/scl/gw_scl_chan.sv rtl/scl/gw_scl_sram.sv rtl/scl/gw_scl_regs.sv rtl/scl/gw_scl_lanes.sv rtl/scl/gw_scl_node.sv rtl/scl/gw_scl_spc.sv rtl/scl/gw_scl_psum.sv rtl/scl/gw_scl.sv formal/scl/gw_scl_page_check.sv formal/scl/gw_scl_formal.sv --top gw_scl_formal -G WALK=0 -G RATE1_MAX=6 -G N_LOG2_MAX=10
 cutpoint gw_scl_formal/w:u_scl.next_valid gw_scl_formal/w:u_scl.next_op gw_scl_formal/w:u_scl.start_n_log2
 prep -top gw_scl_formal
 
@@ -53,6 +53,7 @@ rtl/common/gw_cfg_smallcell_pkg.sv rtl/common/gw_cfg_smallcell_pkg.sv
 rtl/common/gw_cfg_l16_pkg.sv rtl/common/gw_cfg_l16_pkg.sv
 rtl/common/gw_pkg.sv rtl/common/gw_pkg.sv
 rtl/common/gw_assert.svh rtl/common/gw_assert.svh
+rtl/common/gw_clk_gate.sv rtl/common/gw_clk_gate.sv
 rtl/common/gw_ram_1p.sv rtl/common/gw_ram_1p.sv
 rtl/common/gw_ram_1r1w.sv rtl/common/gw_ram_1r1w.sv
 rtl/scl/gw_scl_pkg.sv rtl/scl/gw_scl_pkg.sv

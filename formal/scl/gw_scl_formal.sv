@@ -81,6 +81,7 @@ module gw_scl_formal
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .start_i        (start_i),
+      .live_i         (u_scl.slot_en_q),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv_i),
       .ptr_i          (u_scl.ptr_q),
@@ -198,6 +199,14 @@ module gw_scl_formal
     if (start_i) begin
       assume (rst_n && !u_scl.active_q);
       assume ((n_log2_i >= NLOG_W'(N_LOG2_MIN)) && (n_log2_i <= NLOG_W'(N_LOG2_MAX)));
+      assume ((job_i.list_size != '0) && (32'(job_i.list_size) <= LMAX));
+    end
+
+    // the path manager gives every live slot a live parent
+    if (surv_valid) begin
+      for (int unsigned s = 0; s < LMAX; s++) begin
+        if (u_scl.slot_en_q[s]) assume (u_scl.slot_en_q[surv_i[s].parent]);
+      end
     end
     assume ((leaf_type_i == LEAF_FROZEN) || (leaf_type_i == LEAF_INFO) || (leaf_type_i == LEAF_PC));
   end
@@ -290,13 +299,13 @@ module gw_scl_formal
         if (u_scl.cur_valid && u_scl.cur_fg && (u_scl.cur_op.node == NODE_W'(1)) &&
             (u_scl.cur_cnt == 8'd1) && (u_check.done_q[own] || u_check.pending_q[own])) begin
           for (int unsigned s = 0; s < LMAX; s++) begin
-            assert (u_scl.ptr_q[s][own] == PAGE_W'(s));
+            if (u_scl.slot_en_q[s]) assert (u_scl.ptr_q[s][own] == PAGE_W'(s));
           end
         end
         if (u_scl.cur_valid && u_scl.cur_fg && (u_scl.cur_cnt != '0) &&
             !((u_scl.cur_op.node == NODE_W'(1)) && (u_scl.cur_cnt == 8'd1))) begin
           for (int unsigned s = 0; s < LMAX; s++) begin
-            assert (u_scl.ptr_q[s][own] == PAGE_W'(s));
+            if (u_scl.slot_en_q[s]) assert (u_scl.ptr_q[s][own] == PAGE_W'(s));
           end
         end
       end
@@ -347,7 +356,9 @@ module gw_scl_formal
               end
             end
             if (u_scl.cnt_q == '0) begin
-              for (int unsigned s = 0; s < LMAX; s++) assert (u_check.held_q[s][s][level_q]);
+              for (int unsigned s = 0; s < LMAX; s++) begin
+                if (u_scl.slot_en_q[s]) assert (u_check.held_q[s][s][level_q]);
+              end
             end
           end
           for (int unsigned t = 0; t < NLOG_MAX; t++) begin

@@ -10,6 +10,7 @@ bind gw_scl gw_scl_page_check #(
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .start_i        (start_i),
+    .live_i         (slot_en_q),
     .surv_valid_i   (surv_valid_i),
     .surv_i         (surv_i),
     .ptr_i          (ptr_q),

@@ -14,6 +14,7 @@ module gw_scl_page_check
     input logic                                       clk_i,
     input logic                                       rst_ni,
     input logic                                       start_i,
+    input logic  [  LMAX-1:0]                         live_i,
     input logic                                       surv_valid_i,
     input surv_t [  LMAX-1:0]                         surv_i,
     input logic  [  LMAX-1:0][STAGES-1:0][PAGE_W-1:0] ptr_i,
@@ -104,7 +105,7 @@ module gw_scl_page_check
     logic ok;
     ok = 32'(stage) < STAGES;
     for (int unsigned s = 0; s < LMAX; s++) begin
-      if (ok && !held_q[s][ptr_i[s][stage]][stage]) ok = 1'b0;
+      if (ok && live_i[s] && !held_q[s][ptr_i[s][stage]][stage]) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -113,19 +114,20 @@ module gw_scl_page_check
     logic ok;
     ok = 32'(stage) < STAGES;
     for (int unsigned s = 0; s < LMAX; s++) begin
-      if (ok && !held_q[s][s][stage]) ok = 1'b0;
+      if (ok && live_i[s] && !held_q[s][s][stage]) ok = 1'b0;
     end
     return ok;
   endfunction
 
-  // every complete stage that is not pending names a page of the lineage
+  // Every complete stage that is not pending names a page of the lineage.
+  // Slots at or above the list size keep their pointers and are not checked.
   logic ptr_ok;
 
   always_comb begin
     ptr_ok = 1'b1;
     for (int unsigned t = 0; t < STAGES; t++) begin
       for (int unsigned s = 0; s < LMAX; s++) begin
-        if (done_q[t] && !pending_q[t] && !held_q[s][ptr_i[s][t]][t]) ptr_ok = 1'b0;
+        if (live_i[s] && done_q[t] && !pending_q[t] && !held_q[s][ptr_i[s][t]][t]) ptr_ok = 1'b0;
       end
     end
   end

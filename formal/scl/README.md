@@ -10,7 +10,9 @@ while the path in slot s descends from the path that wrote page p of stage t
 in the current job. A stage write sets `held[s][p][t]` for s = p only, a fork
 hands every slot the row of its parent, and a job start clears it. A read
 through a pointer whose page is outside the lineage of its slot, or of a
-stage not yet written in the job, is an error.
+stage not yet written in the job, is an error. Only the slots below the
+list size of the running attempt (`slot_en_q`) are followed and checked,
+because the other slots are clock gated and keep stale pointers.
 
 The following files are placed in this folder.
 
@@ -20,6 +22,7 @@ The following files are placed in this folder.
 | `gw_scl_page_bind.sv`  | Binds `gw_scl_page_check` into every `gw_scl`  |
 | `gw_scl_formal.sv`     | `gw_scl` harness with a depth-first walk model |
 | `gw_scl.sby`           | Page pointer and page read proofs              |
+| `gw_scl_gate.sby`      | Clock gate enable proofs                       |
 
 ## 2. Properties
 
@@ -61,7 +64,9 @@ trace reaches forks followed by reads of shared register and memory stages.
 The covers reach a memory stage read by slot 1 through the page of slot 0
 (step 15), a G read through a copied pointer (step 11) and the first memory
 stage read (step 7). In both modes the path manager answers every fork in the
-cycle the datapath expects it, with a free survivor map. The walk tasks
+cycle the datapath expects it, with a free survivor map in which every live
+slot has a live parent, as the path manager guarantees. The list size of a
+job is free from 1 to LMAX. The walk tasks
 assume `page_ptr_live`, which the `prove` tasks establish for every legal
 operation order and so for every walk.
 
@@ -84,15 +89,17 @@ The pointer proofs use bitwuzla because smtbmc yices took 216 s and 385 s for
 them on the loaded shared machine, close to the 420 s limit of `make formal`,
 against 14 s and 42 s with bitwuzla.
 
-| Proof                | Size                                         | Engine          | Kind                 | Time |
-|----------------------|----------------------------------------------|-----------------|----------------------|------|
-| `gw_scl prove`       | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | 16 s |
-| `gw_scl prove_small` | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | 13 s |
-| `gw_scl reads`       | L = 8, handset, depth-first walk             | smtbmc bitwuzla | k-induction, depth 4 | 15 s |
-| `gw_scl reads_small` | L = 8, small-cell, depth-first walk          | smtbmc bitwuzla | k-induction, depth 4 | 19 s |
-| `gw_scl prove_l16`   | L = 16, any legal operation order            | smtbmc bitwuzla | k-induction, depth 4 | 32 s |
-| `gw_scl reads_l16`   | L = 16, depth-first walk                     | smtbmc bitwuzla | k-induction, depth 4 | 41 s |
-| `gw_scl cover`       | L = 8, depth-first walk                      | smtbmc yices    | cover, depth 16      | 30 s |
+| Proof                      | Size                                         | Engine          | Kind                 | Time |
+|----------------------------|----------------------------------------------|-----------------|----------------------|------|
+| `gw_scl prove`             | L = 8, handset, any legal operation order    | smtbmc bitwuzla | k-induction, depth 4 | 18 s |
+| `gw_scl prove_small`       | L = 8, small-cell, any legal operation order | smtbmc bitwuzla | k-induction, depth 4 | 21 s |
+| `gw_scl reads`             | L = 8, handset, depth-first walk             | smtbmc bitwuzla | k-induction, depth 4 | 19 s |
+| `gw_scl reads_small`       | L = 8, small-cell, depth-first walk          | smtbmc bitwuzla | k-induction, depth 4 | 20 s |
+| `gw_scl prove_l16`         | L = 16, any legal operation order            | smtbmc bitwuzla | k-induction, depth 4 | 57 s |
+| `gw_scl reads_l16`         | L = 16, depth-first walk                     | smtbmc bitwuzla | k-induction, depth 4 | 50 s |
+| `gw_scl cover`             | L = 8, depth-first walk                      | smtbmc yices    | cover, depth 16      | 39 s |
+| `gw_scl_gate gates`        | L = 8, handset, free inputs                  | smtbmc bitwuzla | k-induction, depth 1 | 46 s |
+| `gw_scl_gate gates_layout` | L = 2, layout build, free inputs             | smtbmc bitwuzla | k-induction, depth 1 | 3 s  |
 
 Both the pointer and the read properties hold without bound. The read
 properties were earlier checked by a bounded run of depth 24 (abc bmc3), and
@@ -106,3 +113,27 @@ simulation.
 The checker also runs bound into the `gw_scl` unit testbench
 (`formal_scl_page_list8`, list size 8, N = 32, 256, 512 and 1,024) against
 the real walker.
+
+## 5. Clock gate enables
+
+Every clock gated bank of `gw_scl` and its submodules has per-slot data
+enables, and its gate enable must be set whenever one of them is. Each
+module states this rule for its own banks as immediate assertions under
+`FORMAL`, beside the `GW_ASSERT_NEVER` checks that simulation runs. The
+tasks of `gw_scl_gate.sby` read `gw_scl` alone as the top, with every input
+and every register free, so the rule holds in any state. Because the rule is
+combinational in the state, k-induction closes at depth 1. The tasks prove
+every such assertion in the datapath, those of `gw_scl_psum`, `gw_scl_node`
+and `gw_scl_spc` included. The assertions of the datapath top and its
+registers are the following.
+
+| Assertion      | Module        | Bank                                                             |
+|----------------|---------------|------------------------------------------------------------------|
+| `ptr_gate_f`   | `gw_scl`      | Page pointers, per slot                                          |
+| `opnd_gate_f`  | `gw_scl`      | Crossbar operands and beta, per slot and group of 8 lanes        |
+| `node_gate_f`  | `gw_scl`      | Node LLR copy, per slot                                          |
+| `stage_gate_f` | `gw_scl_regs` | Stage registers, per slot and stage (stages 0 to 2 share a gate) |
+
+The L=16 build is left out. The same task took 186 s there, most of it in
+elaboration, and its banks come from the same generate loops as in the
+handset build.
