@@ -65,14 +65,19 @@ module gw_scl_psum
   // Slots
   // ---------------------------------------------------------------------------
 
-  sums_t [LMAX-1:0] sums_q;
+  // every slot's sums, read across slots by the survivor map
+  sums_t [LMAX-1:0] sums;
+  logic  [LMAX-1:0] sums_wr;
+  logic  [LMAX-1:0] sums_en;
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_slot
     sums_t source;
     sums_t chain;
     sums_t sums_d;
+    sums_t sums_q;
+    logic  sums_clk;
 
-    assign source   = surv_valid_i ? sums_q[surv_i[slot].parent] : sums_q[slot];
+    assign source   = surv_valid_i ? sums[surv_i[slot].parent] : sums_q;
 
     // beta = (beta_l xor beta_r, beta_r) up the right-child chain
     assign chain[0] = done_beta_i[slot][0];
@@ -100,11 +105,26 @@ module gw_scl_psum
                                                                                        : source[BASE+:WIDTH];
     end
 
-    always_ff @(posedge clk_i) begin
-      if (surv_valid_i || done_valid_i) begin
-        sums_q[slot] <= sums_d;
+    // clock gate
+    assign sums_wr[slot] = (surv_valid_i || done_valid_i) && slot_en_i[slot];
+    assign sums_en[slot] = sums_wr[slot];
+
+    gw_clk_gate #(
+        .BITS(PS_W)
+    ) u_gate (
+        .clk_i  (clk_i),
+        .en_i   (sums_en[slot]),
+        .force_i(clk_on_i),
+        .clk_o  (sums_clk)
+    );
+
+    always_ff @(posedge sums_clk) begin
+      if (sums_wr[slot]) begin
+        sums_q <= sums_d;
       end
     end
+
+    assign sums[slot] = sums_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -119,10 +139,10 @@ module gw_scl_psum
 
     for (genvar slot = 0; slot < LMAX; slot++) begin : g_slot
       if (WIDTH < LANES) begin : g_short
-        assign view[stage][slot] = LANES'(sums_q[slot][BASE+:WIDTH]);
+        assign view[stage][slot] = LANES'(sums[slot][BASE+:WIDTH]);
       end else begin : g_rows
         localparam int unsigned ROWS = WIDTH / LANES;
-        assign view[stage][slot] = sums_q[slot][BASE+(32'(rd_row_i)&(ROWS-1))*LANES+:LANES];
+        assign view[stage][slot] = sums[slot][BASE+(32'(rd_row_i)&(ROWS-1))*LANES+:LANES];
       end
     end
   end
@@ -139,5 +159,14 @@ module gw_scl_psum
   // ---------------------------------------------------------------------------
 
   `GW_ASSERT(done_stage_a, done_valid_i |-> (32'(done_stage_i) <= LANES_LOG2), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(sums_gate_a, |(sums_wr & ~sums_en), clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      sums_gate_f : assert (!(|(sums_wr & ~sums_en)));
+    end
+  end
+`endif
 
 endmodule
