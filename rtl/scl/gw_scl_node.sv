@@ -109,10 +109,13 @@ module gw_scl_node
   logic  [LMAX-1:0][PARTS-1:0][PART_W-1:0] part1_q;
   pens_t                                   sum_pen0;
   pens_t                                   sum_pen1;
+  logic  [LMAX-1:0]                        sum_wr;
+  logic  [LMAX-1:0]                        sum_en;
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_sum
     logic [PARTS-1:0][PART_W-1:0] part0;
     logic [PARTS-1:0][PART_W-1:0] part1;
+    logic                         sum_clk;
 
     always_comb begin
       for (int unsigned part = 0; part < PARTS; part++) begin
@@ -129,8 +132,21 @@ module gw_scl_node
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (sum_load_i) begin
+    // clock gate
+    assign sum_wr[slot] = sum_load_i && slot_en_i[slot];
+    assign sum_en[slot] = sum_wr[slot];
+
+    gw_clk_gate #(
+        .BITS(2 * PARTS * PART_W)
+    ) u_gate (
+        .clk_i  (clk_i),
+        .en_i   (sum_en[slot]),
+        .force_i(clk_on_i),
+        .clk_o  (sum_clk)
+    );
+
+    always_ff @(posedge sum_clk) begin
+      if (sum_wr[slot]) begin
         part0_q[slot] <= part0;
         part1_q[slot] <= part1;
       end
@@ -147,71 +163,128 @@ module gw_scl_node
   // Every slot names the page that holds its ancestor's node LLRs. A fork
   // copies that pointer, and the next code bit of every page is staged one
   // cycle ahead so the penalty after a survivor map is a single page select.
-  logic  [ LMAX-1:0][PAGE_W-1:0] node_src_q;
+  logic  [ LMAX-1:0][PAGE_W-1:0] node_src;
   logic  [ LMAX-1:0][PAGE_W-1:0] node_src_d;
   logic  [ELEM_AW:0]             elem_q;
-  logic  [ LMAX-1:0][ LLR_W-1:0] page_elem_q;
-  logic  [ LMAX-1:0][ LANES-1:0] bits_q;
+  logic  [ LMAX-1:0][ LLR_W-1:0] page_elem;
+  logic  [ LMAX-1:0][ LANES-1:0] bits;
   logic  [ LMAX-1:0][ LANES-1:0] bits_d;
-  pens_t                         fork_pen0_q;
-  pens_t                         fork_pen1_q;
+  pens_t                         fork_pen0;
+  pens_t                         fork_pen1;
   logic                          r1_step;
 
+  // write enables per slot, and per page for page_elem_q
+  logic  [ LMAX-1:0]             bits_wr;
+  logic  [ LMAX-1:0]             src_first_wr;
+  logic  [ LMAX-1:0]             src_step_wr;
+  logic  [ LMAX-1:0]             elem_wr;
+  logic  [ LMAX-1:0]             pen_hold_wr;
+  logic  [ LMAX-1:0]             pen_fork_wr;
+  logic  [ LMAX-1:0]             bits_en;
+  logic  [ LMAX-1:0]             fork_en;
+
   assign r1_step = surv_valid_i && (kind_i == OP_RATE1);
-
-  for (genvar slot = 0; slot < LMAX; slot++) begin : g_rate1
-    logic [PAGE_W-1:0] parent;
-
-    assign parent           = PAGE_W'(surv_i[slot].parent);
-    assign node_src_d[slot] = node_src_q[parent];
-
-    always_comb begin
-      bits_d[slot]                      = bits_q[parent];
-      bits_d[slot][elem_q[ELEM_AW-1:0]] = surv_i[slot].bit_value;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       elem_q <= '0;
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        node_src_q[slot] <= PAGE_W'(slot);
-      end
     end else if (r1_first_i) begin
       elem_q <= '0;
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        node_src_q[slot] <= PAGE_W'(slot);
-      end
     end else if (r1_step) begin
-      elem_q     <= elem_q + (ELEM_AW + 1)'(1);
-      node_src_q <= node_src_d;
+      elem_q <= elem_q + (ELEM_AW + 1)'(1);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r1_step) begin
-      bits_q <= bits_d;
-    end
-    if (r1_elem_i) begin
-      for (int unsigned page = 0; page < LMAX; page++) begin
-        page_elem_q[page] <= node_llr_i[page][ELEM_AW'(elem_q+(ELEM_AW+1)'(1))];
-      end
-    end
-  end
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_rate1
+    logic [PAGE_W-1:0] parent;
+    logic [ LLR_W-1:0] alpha;
+    logic [PAGE_W-1:0] node_src_q;
+    logic [ LLR_W-1:0] page_elem_q;
+    logic [ LANES-1:0] bits_q;
+    logic [  PM_W-1:0] fork_pen0_q;
+    logic [  PM_W-1:0] fork_pen1_q;
+    logic              bits_clk;
+    logic              fork_clk;
 
-  // fork penalty registers, shared by repetition and Rate-1 nodes
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < LMAX; slot++) begin
-      logic [LLR_W-1:0] alpha;
-      alpha = r1_first_i ? node_llr_i[slot][0] : page_elem_q[node_src_d[slot]];
-      if (sum_hold_i) begin
-        fork_pen0_q[slot] <= sum_pen0[slot];
-        fork_pen1_q[slot] <= sum_pen1[slot];
-      end else if (r1_first_i || r1_step) begin
-        fork_pen0_q[slot] <= alpha[LLR_W-1] ? PM_W'(magnitude(alpha)) : '0;
-        fork_pen1_q[slot] <= alpha[LLR_W-1] ? '0 : PM_W'(magnitude(alpha));
+    assign parent           = PAGE_W'(surv_i[slot].parent);
+    assign node_src_d[slot] = node_src[parent];
+    assign alpha            = r1_first_i ? node_llr_i[slot][0] : page_elem[node_src_d[slot]];
+
+    always_comb begin
+      bits_d[slot]                      = bits[parent];
+      bits_d[slot][elem_q[ELEM_AW-1:0]] = surv_i[slot].bit_value;
+    end
+
+    // clock gates
+    assign bits_wr[slot]      = r1_step && slot_en_i[slot];
+    assign src_first_wr[slot] = r1_first_i && slot_en_i[slot];
+    assign src_step_wr[slot]  = r1_step && slot_en_i[slot];
+    assign elem_wr[slot]      = r1_elem_i && slot_en_i[slot];
+    assign pen_hold_wr[slot]  = sum_hold_i && slot_en_i[slot];
+    assign pen_fork_wr[slot]  = (r1_first_i || r1_step) && slot_en_i[slot];
+
+    assign bits_en[slot]      = bits_wr[slot];
+    assign fork_en[slot]      = src_first_wr[slot] || src_step_wr[slot] || elem_wr[slot] ||
+                                pen_hold_wr[slot] || pen_fork_wr[slot];
+
+    gw_clk_gate #(
+        .BITS(LANES)
+    ) u_bits_gate (
+        .clk_i  (clk_i),
+        .en_i   (bits_en[slot]),
+        .force_i(clk_on_i),
+        .clk_o  (bits_clk)
+    );
+
+    gw_clk_gate #(
+        .BITS(PAGE_W + LLR_W + 2 * PM_W)
+    ) u_fork_gate (
+        .clk_i  (clk_i),
+        .en_i   (fork_en[slot]),
+        .force_i(clk_on_i),
+        .clk_o  (fork_clk)
+    );
+
+    // code bits
+    always_ff @(posedge bits_clk) begin
+      if (bits_wr[slot]) begin
+        bits_q <= bits_d[slot];
       end
     end
+
+    // source page, next element of this page, fork penalties
+    always_ff @(posedge fork_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        node_src_q <= PAGE_W'(slot);
+      end else if (src_first_wr[slot]) begin
+        node_src_q <= PAGE_W'(slot);
+      end else if (src_step_wr[slot]) begin
+        node_src_q <= node_src_d[slot];
+      end
+    end
+
+    always_ff @(posedge fork_clk) begin
+      if (elem_wr[slot]) begin
+        page_elem_q <= node_llr_i[slot][ELEM_AW'(elem_q+(ELEM_AW+1)'(1))];
+      end
+    end
+
+    // shared by repetition and Rate-1 nodes
+    always_ff @(posedge fork_clk) begin
+      if (pen_hold_wr[slot]) begin
+        fork_pen0_q <= sum_pen0[slot];
+        fork_pen1_q <= sum_pen1[slot];
+      end else if (pen_fork_wr[slot]) begin
+        fork_pen0_q <= alpha[LLR_W-1] ? PM_W'(magnitude(alpha)) : '0;
+        fork_pen1_q <= alpha[LLR_W-1] ? '0 : PM_W'(magnitude(alpha));
+      end
+    end
+
+    assign node_src[slot]  = node_src_q;
+    assign page_elem[slot] = page_elem_q;
+    assign bits[slot]      = bits_q;
+    assign fork_pen0[slot] = fork_pen0_q;
+    assign fork_pen1[slot] = fork_pen1_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -220,8 +293,8 @@ module gw_scl_node
 
   always_comb begin
     if (pen_fork_i) begin
-      pen0_o = fork_pen0_q;
-      pen1_o = fork_pen1_q;
+      pen0_o = fork_pen0;
+      pen1_o = fork_pen1;
     end else if (pen_sum_i) begin
       pen0_o = sum_pen0;
       pen1_o = sum_pen1;
@@ -255,5 +328,23 @@ module gw_scl_node
 
   `GW_ASSERT_NEVER(pen_select_a, pen_fork_i && pen_sum_i, clk_i, rst_ni)
   `GW_ASSERT_NEVER(sum_rate1_a, sum_hold_i && (r1_first_i || r1_step), clk_i, rst_ni)
+
+  // every write of a bank opens its gate
+  `GW_ASSERT_NEVER(sum_gate_a, |(sum_wr & ~sum_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(bits_gate_a, |(bits_wr & ~bits_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(fork_gate_a,
+                   |((src_first_wr | src_step_wr | elem_wr | pen_hold_wr | pen_fork_wr) & ~fork_en),
+                   clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      sum_gate_f : assert (!(|(sum_wr & ~sum_en)));
+      bits_gate_f : assert (!(|(bits_wr & ~bits_en)));
+      fork_gate_f :
+      assert (!(|((src_first_wr | src_step_wr | elem_wr | pen_hold_wr | pen_fork_wr) & ~fork_en)));
+    end
+  end
+`endif
 
 endmodule
