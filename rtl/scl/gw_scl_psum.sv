@@ -159,6 +159,8 @@ module gw_scl_psum
   // ---------------------------------------------------------------------------
 
   `GW_ASSERT(done_stage_a, done_valid_i |-> (32'(done_stage_i) <= LANES_LOG2), clk_i, rst_ni)
+
+  // every write opens the gate of its slot
   `GW_ASSERT_NEVER(sums_gate_a, |(sums_wr & ~sums_en), clk_i, rst_ni)
 
 `ifdef FORMAL
@@ -167,6 +169,69 @@ module gw_scl_psum
       sums_gate_f : assert (!(|(sums_wr & ~sums_en)));
     end
   end
+`endif
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Attempt tags
+  // ---------------------------------------------------------------------------
+
+  // This module has no start input, so the attempt count follows start_i of
+  // the enclosing gw_scl by an upward name, as does the G decode below.
+  int unsigned attempt_q;
+
+  always_ff @(posedge clk_i) begin
+    if (gw_scl.start_i) attempt_q <= attempt_q + 1;
+  end
+
+  // A stage's tag moves with its sums, so it gives the attempt in which the
+  // node that completed that stage was decoded.
+  int unsigned sums_tag_q[LMAX][NLOG_MAX];
+  int unsigned source_tag[LMAX][NLOG_MAX];
+  logic        g_read;
+  logic        tag_ok;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      source_tag[slot] = surv_valid_i ? sums_tag_q[int'(surv_i[slot].parent)] : sums_tag_q[slot];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (sums_wr[slot]) begin
+        for (int unsigned stage = 0; stage < NLOG_MAX; stage++) begin
+          sums_tag_q[slot][stage] <= (target_valid && (target_stage == NLOG_W'(stage))) ? attempt_q
+                                                                                         : source_tag[slot][stage];
+        end
+      end
+    end
+  end
+
+  // a G operand read at the crossbar stage, or from the stage registers
+  assign g_read = (gw_scl.pipe_b_q.valid && gw_scl.pipe_b_q.g_op) ||
+                  (gw_scl.reg_op && (gw_scl.cur_op.kind == OP_G));
+
+  // the right-child chain reads the left siblings' stages, G its left child's
+  always_comb begin
+    tag_ok = 1'b1;
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (slot_en_i[slot] && done_valid_i && target_valid) begin
+        for (int unsigned stage = 0; stage < NLOG_MAX; stage++) begin
+          if ((NLOG_W'(stage) >= done_stage_i) && (NLOG_W'(stage) < target_stage) &&
+              (source_tag[slot][stage] != attempt_q)) begin
+            tag_ok = 1'b0;
+          end
+        end
+      end
+      if (slot_en_i[slot] && g_read && (32'(rd_stage_i) < NLOG_MAX) &&
+          (sums_tag_q[slot][int'(rd_stage_i)] != attempt_q)) begin
+        tag_ok = 1'b0;
+      end
+    end
+  end
+
+  `GW_ASSERT(sums_tag_a, tag_ok, clk_i, rst_ni)
 `endif
 
 endmodule
