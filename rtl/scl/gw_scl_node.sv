@@ -347,4 +347,68 @@ module gw_scl_node
   end
 `endif
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Attempt tags
+  // ---------------------------------------------------------------------------
+
+  // This module has no start input, so the attempt count follows start_i of
+  // the enclosing gw_scl by an upward name.
+  int unsigned attempt_q;
+
+  always_ff @(posedge clk_i) begin
+    if (gw_scl.start_i) attempt_q <= attempt_q + 1;
+  end
+
+  int unsigned sum_tag_q [LMAX];
+  int unsigned bits_tag_q[LMAX];
+  int unsigned src_tag_q [LMAX];
+  int unsigned elem_tag_q[LMAX];
+  int unsigned pen_tag_q [LMAX];
+  logic        sum_read;
+  logic        pen_read;
+  logic        sum_tag_ok;
+  logic        rate1_tag_ok;
+  logic        pen_tag_ok;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (sum_wr[slot]) sum_tag_q[slot] <= attempt_q;
+      if (bits_wr[slot]) bits_tag_q[slot] <= attempt_q;
+      if (src_first_wr[slot] || src_step_wr[slot]) src_tag_q[slot] <= attempt_q;
+      if (elem_wr[slot]) elem_tag_q[slot] <= attempt_q;
+      if (pen_hold_wr[slot] || pen_fork_wr[slot]) pen_tag_q[slot] <= attempt_q;
+    end
+  end
+
+  // The sums and fork penalties are read from the cycle after their load, and
+  // the code bits once the node has one. The first fork of a Rate-1 node
+  // leaves the stale code bits of its parent above position 0 unused.
+  assign sum_read = (pen_sum_i && !sum_load_i) || sum_hold_i;
+  assign pen_read = pen_fork_i && !sum_load_i && !sum_hold_i && !r1_first_i;
+
+  always_comb begin
+    sum_tag_ok   = 1'b1;
+    rate1_tag_ok = 1'b1;
+    pen_tag_ok   = 1'b1;
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (slot_en_i[slot]) begin
+        if (sum_read && (sum_tag_q[slot] != attempt_q)) sum_tag_ok = 1'b0;
+        if (pen_read && (pen_tag_q[slot] != attempt_q)) pen_tag_ok = 1'b0;
+        if (r1_step) begin
+          if (src_tag_q[int'(surv_i[slot].parent)] != attempt_q) rate1_tag_ok = 1'b0;
+          if (elem_tag_q[int'(node_src_d[slot])] != attempt_q) rate1_tag_ok = 1'b0;
+          if ((elem_q != '0) && (bits_tag_q[int'(surv_i[slot].parent)] != attempt_q)) begin
+            rate1_tag_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `GW_ASSERT(sum_tag_a, sum_tag_ok, clk_i, rst_ni)
+  `GW_ASSERT(rate1_tag_a, rate1_tag_ok, clk_i, rst_ni)
+  `GW_ASSERT(pen_tag_a, pen_tag_ok, clk_i, rst_ni)
+`endif
+
 endmodule
