@@ -408,4 +408,64 @@ module gw_scl_spc
   end
 `endif
 
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Attempt tags
+  // --------------------------------------------------------------------------
+
+  // This module has no start input, so the attempt count follows start_i of
+  // the enclosing gw_scl by an upward name.
+  int unsigned attempt_q;
+
+  always_ff @(posedge clk_i) begin
+    if (gw_scl.start_i) attempt_q <= attempt_q + 1;
+  end
+
+  int unsigned tree_a_tag_q[LMAX];
+  int unsigned tree_b_tag_q[LMAX];
+  int unsigned tree_c_tag_q[LMAX];
+  int unsigned path_tag_q  [LMAX];
+  int unsigned stage_tag_q [LMAX];
+  logic        tree_tag_ok;
+  logic        path_tag_ok;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (tree_a_wr[slot]) tree_a_tag_q[slot] <= attempt_q;
+      if (tree_b_wr[slot]) tree_b_tag_q[slot] <= attempt_q;
+      if (tree_c_wr[slot]) tree_c_tag_q[slot] <= attempt_q;
+      if (entry_wr[slot] || step_wr[slot]) path_tag_q[slot] <= attempt_q;
+      if (prep_wr[slot]) stage_tag_q[slot] <= attempt_q;
+    end
+  end
+
+  // The middle cycle reads the slot's own state and the window of its source
+  // page, and the survivor cycle the parent's state and staging and the
+  // slot's own window. The checks at the middle cycle also cover pen1_o,
+  // which is read at the fork event before it with no write in between.
+  always_comb begin
+    tree_tag_ok = 1'b1;
+    path_tag_ok = 1'b1;
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (slot_en_i[slot]) begin
+        if (tree_b_i && (tree_a_tag_q[slot] != attempt_q)) tree_tag_ok = 1'b0;
+        if (tree_c_i && (tree_b_tag_q[slot] != attempt_q)) tree_tag_ok = 1'b0;
+        if (entry_i && (tree_c_tag_q[slot] != attempt_q)) tree_tag_ok = 1'b0;
+        if (prep_i && ((path_tag_q[slot] != attempt_q) ||
+                       (path_tag_q[int'(src[slot])] != attempt_q))) begin
+          path_tag_ok = 1'b0;
+        end
+        if (step_i && ((path_tag_q[int'(surv_i[slot].parent)] != attempt_q) ||
+                       (path_tag_q[slot] != attempt_q) ||
+                       (stage_tag_q[int'(surv_i[slot].parent)] != attempt_q))) begin
+          path_tag_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  `GW_ASSERT(tree_tag_a, tree_tag_ok, clk_i, rst_ni)
+  `GW_ASSERT(path_tag_a, path_tag_ok, clk_i, rst_ni)
+`endif
+
 endmodule
