@@ -576,6 +576,11 @@ module gw_scl
   assign sum_stage = (pipe_b_q.valid ? pipe_b_q.stage : cur_op.stage) - NLOG_W'(1);
   assign sum_row   = pipe_b_q.valid ? pipe_b_q.row : '0;
 
+  // a G operand read at the crossbar stage, or from the stage registers
+  logic sum_used;
+
+  assign sum_used = (pipe_b_q.valid && pipe_b_q.g_op) || (reg_op && (cur_op.kind == OP_G));
+
   assign lane_g    = pipe_c_q.valid ? pipe_c_q.g_op : (cur_op.kind == OP_G);
 
   // Lane inputs of idle slots and lane groups, and of every lane outside F
@@ -661,6 +666,7 @@ module gw_scl
       .rst_ni      (rst_ni),
       .slot_en_i   (slot_en_q),
       .clk_on_i    (clk_on_i),
+      .start_i     (start_i),
       .kind_i      (cur_op.kind),
       .leaf_type_i (cur_op.leaf_type),
       .node_llr_i  (node_llr_q),
@@ -687,6 +693,7 @@ module gw_scl
       .rst_ni    (rst_ni),
       .slot_en_i (slot_en_q),
       .clk_on_i  (clk_on_i),
+      .start_i   (start_i),
       .node_llr_i(node_llr_q),
       .stage_i   (cur_op.stage),
       .tree_a_i  (is_spc && (cur_cnt == CNT_W'(0))),
@@ -718,6 +725,7 @@ module gw_scl
       .rst_ni      (rst_ni),
       .slot_en_i   (slot_en_q),
       .clk_on_i    (clk_on_i),
+      .start_i     (start_i),
       .surv_valid_i(surv_valid_i),
       .surv_i      (surv_i),
       .done_valid_i(node_done),
@@ -726,6 +734,7 @@ module gw_scl
       .done_beta_i (node_beta),
       .rd_stage_i  (sum_stage),
       .rd_row_i    (sum_row),
+      .rd_used_i   (sum_used),
       .rd_o        (beta_row)
   );
 

@@ -16,6 +16,7 @@ module gw_scl_node
     // slots of the running attempt, and CTRL bit 5
     input logic [LMAX-1:0] slot_en_i,
     input logic            clk_on_i,
+    input logic            start_i,
 
     input op_kind_e                                  kind_i,
     input leaf_e                                     leaf_type_i,
@@ -357,7 +358,7 @@ module gw_scl_node
   int unsigned attempt_q;
 
   always_ff @(posedge clk_i) begin
-    if (gw_scl.start_i) attempt_q <= attempt_q + 1;
+    if (start_i) attempt_q <= attempt_q + 1;
   end
 
   int unsigned sum_tag_q [LMAX];

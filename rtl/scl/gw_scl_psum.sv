@@ -16,6 +16,7 @@ module gw_scl_psum
     // slots of the running attempt, and CTRL bit 5
     input logic [LMAX-1:0] slot_en_i,
     input logic            clk_on_i,
+    input logic            start_i,
 
     input logic             surv_valid_i,
     input surv_t [LMAX-1:0] surv_i,
@@ -27,6 +28,7 @@ module gw_scl_psum
 
     input  logic [NLOG_W-1:0]            rd_stage_i,
     input  logic [NLOG_W-1:0]            rd_row_i,
+    input  logic                         rd_used_i,
     output logic [  LMAX-1:0][LANES-1:0] rd_o
 );
 
@@ -176,12 +178,10 @@ module gw_scl_psum
   // Attempt tags
   // ---------------------------------------------------------------------------
 
-  // This module has no start input, so the attempt count follows start_i of
-  // the enclosing gw_scl by an upward name, as does the G decode below.
   int unsigned attempt_q;
 
   always_ff @(posedge clk_i) begin
-    if (gw_scl.start_i) attempt_q <= attempt_q + 1;
+    if (start_i) attempt_q <= attempt_q + 1;
   end
 
   // A stage's tag moves with its sums, so it gives the attempt in which the
@@ -208,9 +208,7 @@ module gw_scl_psum
     end
   end
 
-  // a G operand read at the crossbar stage, or from the stage registers
-  assign g_read = (gw_scl.pipe_b_q.valid && gw_scl.pipe_b_q.g_op) ||
-                  (gw_scl.reg_op && (gw_scl.cur_op.kind == OP_G));
+  assign g_read = rd_used_i;
 
   // the right-child chain reads the left siblings' stages, G its left child's
   always_comb begin

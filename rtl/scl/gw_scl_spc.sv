@@ -15,6 +15,7 @@ module gw_scl_spc
     // slots of the running attempt, and CTRL bit 5
     input logic [LMAX-1:0] slot_en_i,
     input logic            clk_on_i,
+    input logic            start_i,
 
     input logic [  LMAX-1:0][LANES-1:0][LLR_W-1:0] node_llr_i,
     input logic [NLOG_W-1:0]                       stage_i,
@@ -418,7 +419,7 @@ module gw_scl_spc
   int unsigned attempt_q;
 
   always_ff @(posedge clk_i) begin
-    if (gw_scl.start_i) attempt_q <= attempt_q + 1;
+    if (start_i) attempt_q <= attempt_q + 1;
   end
 
   int unsigned tree_a_tag_q[LMAX];

@@ -107,6 +107,39 @@ module tb_scl;
       .busy_o         (busy)
   );
 
+  // ---------------------------------------------------------------------------
+  // Slot compares
+  // ---------------------------------------------------------------------------
+
+  // Slots at or above the list size are gated and hold their last values,
+  // which the sorter masks, so only the slots of the list are compared.
+  function automatic bit slots_match(input logic [LMAX-1:0][PM_W-1:0] seen,
+                                     input logic [LMAX-1:0][PM_W-1:0] want,
+                                     input int unsigned list_size);
+    for (int unsigned slot = 0; slot < LMAX && slot < list_size; slot++) begin
+      if (seen[slot] !== want[slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit forks_match(input spc_fork_t [LMAX-1:0] seen,
+                                     input spc_fork_t [LMAX-1:0] want,
+                                     input int unsigned list_size);
+    for (int unsigned slot = 0; slot < LMAX && slot < list_size; slot++) begin
+      if (seen[slot] !== want[slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit bits_match(input logic [LMAX-1:0][LANES-1:0] seen,
+                                    input logic [LMAX-1:0][LANES-1:0] want,
+                                    input int unsigned list_size);
+    for (int unsigned slot = 0; slot < LMAX && slot < list_size; slot++) begin
+      if (seen[slot] !== want[slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -353,7 +386,8 @@ module tb_scl;
               index, at, next_evt, evt, want.kind, want.crc, want.first, want.last, want.stage,
               want.rotate, want.leaf);
           errors++;
-        end else if ((pen0 != want.pen0) || (pen1 != want.pen1)) begin
+        end else if (!slots_match(pen0, want.pen0, item.list_size) ||
+                     !slots_match(pen1, want.pen1, item.list_size)) begin
           $display("ERROR case %0d cycle %0d: event %0d leaf %0d penalties %h %h, expected %h %h",
                    index, at, next_evt, want.leaf, pen0, pen1, want.pen0, want.pen1);
           errors++;
@@ -366,12 +400,12 @@ module tb_scl;
       end
 
       // fork view of every parent slot and the code bits after the map
-      if (item.spc_forks.exists(at) && (spc_fork != item.spc_forks[at])) begin
+      if (item.spc_forks.exists(at) && !forks_match(spc_fork, item.spc_forks[at], item.list_size)) begin
         $display("ERROR case %0d cycle %0d: SPC fork view %h, expected %h", index, at, spc_fork,
                  item.spc_forks[at]);
         errors++;
       end
-      if (item.spc_bits.exists(at) && (spc_x != item.spc_bits[at])) begin
+      if (item.spc_bits.exists(at) && !bits_match(spc_x, item.spc_bits[at], item.list_size)) begin
         $display("ERROR case %0d cycle %0d: SPC code bits %h, expected %h", index, at, spc_x,
                  item.spc_bits[at]);
         errors++;
