@@ -612,3 +612,144 @@ SymbiYosys. make bler measures the adaptive decoder against fixed-list
 CA-SCL at L and reports the mean number of attempts and the false-pass
 rate on noise. The design review of this section is kept as rows SR-ADL-1
 to SR-ADL-9 of the design review.
+
+10. Gating of idle path lanes
+=============================
+
+Most flops of a decoder core sit in its LMAX path slots, and many of them
+have no work in a given cycle. Each per-slot register bank of gw_scl,
+gw_path and gw_select is therefore clocked through a clock gate of its own
+slot, and the crossbar operand registers of gw_scl through one gate per
+group of 8 lanes within a slot. A slot at or above the list size of the
+running attempt gets no clock for the whole attempt, and a core without a
+decode gets none in any slot. Inside a live slot, a bank gets its clock only
+in the cycles in which it is written. Gating moves no operation by a cycle,
+so the cost tables, the decode times and the finish cycles are those of
+release 1.3.
+
+10.1 Gates and enables
+----------------------
+
+Clock gates are instances of ``gw_clk_gate``. In the synthesis and layout
+flows it is the module OPENROAD_CLKGATE of the platform, which maps to the
+integrated clock gate ICGx1_ASAP7_75t_R. In simulation it is a latch that
+is open while the clock is low, followed by an AND, and in the proofs it is
+transparent. Its latch is the one intended latch of the design, and the
+elaboration check waives it by its source.
+
+Every gated bank keeps its data enables inside its ``always_ff``. Each data
+enable already contains the slot term (slot below the list size of the
+attempt, from a register loaded at the start), and the gate enable of the
+bank is the OR of exactly those data enables. A gated bank therefore never
+misses a write, an idle slot is never written, and with its clock forced on
+a bank holds exactly as when it is gated. Every enable is formed from
+registers (the start, the registered list size, the executor's operation and
+count, the survivor-map valid of the sorter output), so it meets the setup
+of the gate's latch and adds no cycle.
+
+The following table lists the gates of one slot in the handset build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Bank
+     - Gates
+     - Bits each
+     - Data enables
+   * - gw_scl
+     - Page pointers
+     - 1
+     - 27
+     - Survivor-map copy, own-stage write of an F or G
+   * - gw_scl
+     - Crossbar operands and partial-sum row
+     - 8 (8-lane groups)
+     - 136
+     - F or G from a memory or the channel buffer, lane group inside the
+       operation width
+   * - gw_scl
+     - Node LLR copy
+     - 1
+     - 512
+     - Register-stage write
+   * - gw_scl
+     - Stage registers
+     - 5
+     - 56 (stages 0 to 2), 64, 128, 256, 512
+     - Write of that stage
+   * - gw_scl_psum
+     - Partial sums
+     - 1
+     - 511
+     - Survivor-map copy, node completion
+   * - gw_scl_node
+     - Rate-0 and repetition sums, Rate-1 bits, fork penalties
+     - 3
+     - 96, 64, 35
+     - Sum load, Rate-1 step, fork staging
+   * - gw_scl_spc
+     - SPC minimum tree, path state, window, fork staging
+     - 4
+     - 225, 72, 118, 93
+     - Tree cycles, SPC entry and step, fork middle cycle
+   * - gw_path
+     - Metric, infinite flag, PC register, decision-node state
+     - 1
+     - 86
+     - Start (every slot), survivor map, non-fork step
+   * - gw_path
+     - Node code bits
+     - 1
+     - 64
+     - End of a decision node
+   * - gw_select
+     - CRC syndrome and SPC parity column
+     - 1
+     - 48 (22 with the 11-bit CRC)
+     - Start (every slot), survivor map
+
+One handset slot has 26 gates over 4,055 bits, so a handset core has 208
+gates over 32,440 bits. The recovered-LLR buffer, the path memory, the
+sorter and the selection pipeline are shared by all slots and are not gated
+by slot.
+
+The f/g lane inputs of an idle slot, of a lane group above the operation
+width and of every lane in a cycle without F or G are forced to zero by
+the AND-OR select that replaces the source multiplexer in front of the
+lanes, so the lane adders do not toggle. The stage memories keep one array
+per memory. gw_ram_1p splits the word into column groups of whole 256-bit
+macro columns (one slot of 512 bits each at 64 lanes, one group holding both
+slots in the layout build), and a group whose slots are idle gets no chip
+enable. The group enables are registers decided one cycle ahead, like the
+other memory enables.
+
+CTRL bit 5 reaches every gate as a force input through one register at the
+gw_core boundary, so it can change at any time without touching a data
+enable.
+
+10.2 Slot initialization
+------------------------
+
+A gated slot keeps the state of an earlier job or attempt. The start of a
+job and every restart of an adaptive job therefore write all LMAX slots of
+the state that the sorter, selection and traceback read: metric 0 and
+finite in slot 0, infinite in the others, and every PC register and CRC
+syndrome cleared. The gate enables of those banks include the start
+itself, and the start is registered at the gw_core boundary, so the write
+needs no register that the start loads. The sorter and selection keep
+masking slots at or above the list size.
+
+10.3 Checks
+-----------
+
+Every gated bank has an assertion that no data enable is set while its gate
+enable is low, in SVA for Verilator and as an immediate assertion that
+SymbiYosys proves by induction for gw_scl and its node units, gw_path and
+gw_select. In simulation every per-slot bank carries, for every slot, the
+attempt of its last write (a count of the unit's starts), and every read by
+a live slot whose value is used must find the current attempt. The page
+tags of section 3.2 carry the attempt as well. A slot whose bank is read
+many cycles after its last write, such as the held stage registers of a
+Rate-1 node, therefore passes, while a read of a bank that a lost write
+left from an earlier attempt fails.
