@@ -293,6 +293,8 @@ module tb_top;
     int unsigned attempt;
     int unsigned attempt2;
     int unsigned attempt_count;
+    bit          recorded;
+    logic [31:0] record[8];
   } job_t;
 
   job_t               jobs                 [int];
@@ -346,6 +348,8 @@ module tb_top;
   longint             attempts_seen        [int];
   longint             lost_at_reset = 0;
   longint             resets = 0;
+  longint             replayed = 0;
+  int unsigned        reseed = 0;
   logic        [31:0] mark_cycle = '0;
 
   // completion entries whose own write is made to fail
@@ -393,6 +397,8 @@ module tb_top;
     job.attempt       = 0;
     job.attempt2      = 0;
     job.attempt_count = 0;
+    job.recorded      = 1'b0;
+    for (int i = 0; i < 8; i++) job.record[i] = '0;
     for (int i = 0; i < 16; i++) job.desc[i] = '0;
     return job;
   endfunction
@@ -890,6 +896,8 @@ module tb_top;
     jobs[id].record_cycles = int'(record[5][31:16]);
     jobs[id].record_cycles2 = int'(record[7][31:16]);
     jobs[id].core          = int'(record[0][8]);
+    jobs[id].recorded      = 1'b1;
+    for (int i = 0; i < 8; i++) jobs[id].record[i] = record[i];
 
     if (!jobs[id].adaptive && jobs[id].desc[0][31:28] == '0) begin
       check_fixed_list(id, record, did_run && !encode, segmented);
@@ -1520,6 +1528,11 @@ module tb_top;
             "interleave": u_mem.interleave = value[0];
             "errallow":   err_allow = value;
             "streamrule": stream_rule = value[0];
+            // $urandom draws from one generator per thread in Verilator, so
+            // a new seed also restarts the memory model, the stream source
+            // and the register driver. Two passes reseeded in the same cycle
+            // of the timer see the same stimulus while the block answers alike.
+            "seed":       reseed = $urandom(value);
             default:      fail($sformatf("unknown cfg %s", name));
           endcase
         end
@@ -1896,6 +1909,42 @@ module tb_top;
           end else if ((jobs[first].core == jobs[second].core) != same) begin
             fail($sformatf("jobs %0d and %0d ran on cores %0d and %0d, expected %s", first, second,
                            jobs[first].core, jobs[second].core, same ? "the same core" : "different cores"));
+          end
+        end
+
+        "oncore": begin
+          automatic int id = int'(next_value());
+          automatic int unsigned core = next_value();
+          if (!ran_job(id)) begin
+            fail($sformatf("core check of job %0d without its record", id));
+          end else if (jobs[id].core != core) begin
+            fail($sformatf("job %0d ran on core %0d, expected core %0d", id, jobs[id].core, core));
+          end
+        end
+
+        // record and completion cycle of a job that repeats an earlier one
+        "same": begin
+          automatic int first = int'(next_value());
+          automatic int second = int'(next_value());
+          if (!jobs.exists(first) || !jobs.exists(second) || !jobs[first].recorded ||
+              !jobs[second].recorded) begin
+            fail($sformatf("replay check of jobs %0d and %0d without both records", first, second));
+          end else begin
+            automatic int differ = 0;
+            for (int i = 0; i < 8; i++) begin
+              automatic logic [31:0] mask = (i == 0) ? 32'h0000_FFFF : 32'hFFFF_FFFF;
+              if (((jobs[first].record[i] ^ jobs[second].record[i]) & mask) != '0) begin
+                fail($sformatf("job %0d: record word %0d %08h, job %0d gave %08h", second, i,
+                               jobs[second].record[i], first, jobs[first].record[i]));
+                differ++;
+              end
+            end
+            if (jobs[first].cpl_cycle != jobs[second].cpl_cycle) begin
+              fail($sformatf("job %0d: completion written at %08h, job %0d at %08h", second,
+                             jobs[second].cpl_cycle, first, jobs[first].cpl_cycle));
+              differ++;
+            end
+            if (differ == 0) replayed++;
           end
         end
 
@@ -2427,6 +2476,7 @@ module tb_top;
         "summary: %0d completions checked, %0d jobs ran, %0d with predicted equal to actual, %0d lost at %0d resets",
         checked, ran, finish_equal, lost_at_reset, resets);
     $display("summary: %0d adaptive jobs finished early", finish_early);
+    if (replayed != 0) $display("summary: %0d jobs repeated the record and completion cycle of an earlier run", replayed);
     foreach (attempts_seen[k]) begin
       $display("summary: %0d jobs passed or ended at attempt %0d", attempts_seen[k], k);
     end
