@@ -34,6 +34,7 @@ ST_OK, ST_CRC_FAIL, ST_INVALID, ST_DEADLINE, ST_LLR_FETCH, ST_LLR_TAG, ST_MEM_ER
 
 ERR_DESC_FETCH, ERR_LLR_FETCH, ERR_TAG_LEN, ERR_TAG_MEM = 1 << 0, 1 << 1, 1 << 2, 1 << 3
 ERR_TAG_REARM, ERR_RESULT, ERR_ENC_MEM, ERR_REG = 1 << 4, 1 << 5, 1 << 6, 1 << 7
+CTRL_CLK_ON = 1 << 5
 
 FLAG_FIELDS, FLAG_NORECORD, FLAG_EXPIRE = 1 << 0, 1 << 1, 1 << 2
 FLAG_OPTIONAL, FLAG_CYCLES, FLAG_SEGMENT, FLAG_NEVER = 1 << 3, 1 << 4, 1 << 5, 1 << 6
@@ -138,6 +139,7 @@ class Scenario:
         self.statuses = []
         self.adaptive = False
         self.attempt_log = []
+        self.clock_on = False
 
     # low-level commands
 
@@ -203,7 +205,8 @@ class Scenario:
     def ctrl_value(self, enable=1, rings=0xF):
         # a three-flag setting leaves the SPC enable cleared
         rate0, rate1, rep, spc = (int(flag) for flag in tuple(self.shortcuts) + (False,) * (4 - len(self.shortcuts)))
-        return enable | rate0 << 1 | rate1 << 2 | rep << 3 | spc << 4 | rings << 8
+        clock_on = CTRL_CLK_ON if self.clock_on else 0
+        return enable | rate0 << 1 | rate1 << 2 | rep << 3 | spc << 4 | clock_on | rings << 8
 
     def setup(self, shortcuts=(True, True, True), ring_sizes=(64, 64, 64, 64), cpl_size=256, coalesce=1):
         # --spc adds the SPC enable to the shortcuts of the scenario
@@ -3430,6 +3433,325 @@ def scenario_place_burst(sc):
             sc.emit("startgap", first, second, 2, -300, 300)
     sc.finish()
 
+
+# ----------------------------------------------------------------------------
+# Path-lane clock gating
+# ----------------------------------------------------------------------------
+
+def gate_codes(sc):
+    """Longest decode code of the build, with many forks, and a shorter one."""
+    if sc.build == "handset":
+        return (DEC_DCI, 140, 864), (DEC_DCI, 60, 400)
+    return (DEC_UCI, 501, 1024), (DEC_UCI, 100, 400)
+
+
+def gate_llrs(sc, code, snr_db=None):
+    """Noisy codeword, or pure noise when no SNR is given, with the RNTI list of a DCI job."""
+    job_type, a, e = code
+    rntis = (int(sc.rng.integers(1, 0xFFF0)),) if job_type == DEC_DCI else ()
+    if snr_db is None:
+        return noise_llrs(sc, e), rntis
+    _, llrs = sc.noisy_job(job_type, a, e, snr_db, rnti=rntis[0] if rntis else 0)
+    return llrs, rntis
+
+
+def place_llrs(sc, llrs):
+    addr = sc.alloc(max(len(llrs), 16))
+    sc.mem(addr, pack_bytes(llrs))
+    return addr
+
+
+def final_slots(sc, code, llrs, list_size, rntis=()):
+    """Metrics and infinite flags of the model's slots after the last node of segment 1."""
+    from gwmodel import construct, decoder, scl
+    job_type, a, e = code
+    params, pieces = decoder.segment_llrs(job_type, np.asarray(llrs, dtype=np.int8), a, e)
+    built = construct.build(job_type, a, e, tuple(bool(flag) for flag in sc.shortcuts), construct.LANES, sc.fork)
+    _, state = scl.decode_segment(built, decoder.recover_segment(params, pieces[0]), list_size, tuple(rntis))
+    return state.pm, state.inf
+
+
+def gate_first(sc, code, llrs, rntis, list_size, in_addr, ring=0):
+    # the slots that the next job leaves idle must hold finite metrics
+    pm, inf = final_slots(sc, code, llrs, list_size, rntis)
+    if inf.any() or not pm[1:].any():
+        raise RuntimeError(f"type {code[0]} A={code[1]} E={code[2]} at L = {list_size} leaves infinite or "
+                           f"zero metrics in its slots")
+    return sc.decode(*code, list_size, ring, llrs=llrs, rntis=rntis, in_addr=in_addr)[0]
+
+
+def gate_second_llrs(sc, code, list_size, first_list, attempt=None):
+    """LLRs for the second job of a pair: noise failing CRC at L = 2, a later adaptive pass, or a codeword."""
+    job_type, a, e = code
+    if first_list:
+        count = len(attempt_sizes(first_list, list_size))
+        rntis, sent = ((), 0) if job_type != DEC_DCI else ((int(sc.rng.integers(1, 0xFFF0)),), None)
+        status = ST_CRC_FAIL if attempt is None else ST_OK
+        if rntis:
+            sent = rntis[0] if status == ST_OK else rntis[0] ^ 0x0101
+        llrs = adapt_search(sc, job_type, a, e, list_size, first_list, count if attempt is None else attempt,
+                            status, rntis, sent)
+        return llrs, rntis
+    if list_size == 2:
+        for _ in range(100):
+            llrs, rntis = gate_llrs(sc, code)
+            if expect_model(sc, job_type, llrs, a, e, list_size, rntis, ST_CRC_FAIL):
+                return llrs, rntis
+        raise RuntimeError(f"noise passes CRC at L = 2 for type {job_type}")
+    return gate_llrs(sc, code, float(sc.rng.uniform(1.0, 4.0)))
+
+
+def gate_pair_kinds(sc):
+    """(first L, second L, second L_1, attempt that ends the second job, None for every attempt failing)."""
+    kinds = [(8, 1, 0, None), (8, 2, 0, None), (8, 8, 1, 2), (8, 8, 1, None)]
+    if sc.list_max >= 16:
+        kinds += [(16, 1, 0, None), (16, 2, 0, None), (16, 16, 1, 3)]
+    return kinds
+
+
+def gate_pairs_idle(sc, kinds):
+    # One job at a time on an idle block goes to core 0, so each second job
+    # follows its first on the same core after a turnaround.
+    long_code, short_code = gate_codes(sc)
+    for first_size, second_size, first_list, attempt in kinds:
+        sc.comment(f"core 0: L = {first_size}, then L = {second_size}"
+                   + (f" from L_1 = {first_list}" if first_list else "") + " on a shorter code")
+        llrs, rntis = gate_llrs(sc, long_code, float(sc.rng.uniform(0.0, 2.0)))
+        first = gate_first(sc, long_code, llrs, rntis, first_size, place_llrs(sc, llrs))
+        settle(sc)
+        llrs, rntis = gate_second_llrs(sc, short_code, second_size, first_list, attempt)
+        second = sc.decode(*short_code, second_size, 0, llrs=llrs, rntis=rntis, first_list=first_list)[0]
+        settle(sc)
+        sc.emit("oncore", first, 0)
+        sc.emit("oncore", second, 0)
+
+
+def gate_pairs_shared(sc, kinds):
+    # Two pairs posted together, each pair on its own LLRs. The second job of
+    # a pair joins the recovered half of the first, so it runs on the same
+    # core and starts 4 cycles after the first job's finish, while the other
+    # pair runs on the other core.
+    long_code, _ = gate_codes(sc)
+    for first_size, second_size, first_list, attempt in kinds:
+        pairs = []
+        for _ in range(2):
+            llrs, rntis = gate_second_llrs(sc, long_code, first_size if first_list else second_size, first_list,
+                                           attempt)
+            in_addr = place_llrs(sc, llrs)
+            pairs.append((llrs, rntis, in_addr))
+        sc.comment(f"both cores: L = {first_size}, then L = {second_size}"
+                   + (f" from L_1 = {first_list}" if first_list else "") + " on the same LLRs")
+        ids = []
+        for llrs, rntis, in_addr in pairs:
+            first = gate_first(sc, long_code, llrs, rntis, first_size, in_addr)
+            second = sc.decode(*long_code, second_size, 0, llrs=llrs, rntis=rntis, in_addr=in_addr,
+                               first_list=first_list)[0]
+            ids.append((first, second))
+        settle(sc)
+        for first, second in ids:
+            sc.emit("core", first, second, 1)
+            sc.emit("startgap", first, second, 0, ATTEMPT_GAP, ATTEMPT_GAP)
+        sc.emit("core", ids[0][0], ids[1][0], 0)
+
+
+def scenario_gate_pairs(sc):
+    sc.adaptive = True
+    sc.start()
+    sc.emit("lat", 0xFFFFFFFF, 1, 12)
+    sc.setup()
+    kinds = gate_pair_kinds(sc)
+    gate_pairs_idle(sc, kinds)
+    gate_pairs_shared(sc, kinds)
+    sc.comment("SPC on")
+    sc.shortcuts = SPC_ON
+    sc.wr(REG_CTRL, sc.ctrl_value())
+    gate_pairs_shared(sc, kinds[:2])
+    sc.finish()
+
+
+def ctrl_write(sc, clock_on, strobe=0xF):
+    """Set CTRL bit 5 with the given byte strobes, the other fields unchanged, and read CTRL back."""
+    data = sc.ctrl_value() & ~CTRL_CLK_ON | (CTRL_CLK_ON if clock_on else 0)
+    # bit 5 sits in byte lane 0, so it keeps its value when that lane is not strobed
+    if strobe & 1:
+        sc.clock_on = clock_on
+    sc.wr(REG_CTRL, data, strb=strobe)
+    sc.rd(REG_CTRL, sc.ctrl_value())
+
+
+def gate_random_long(sc, ring=None):
+    """Longest code of the build at a random list size, adaptive half of the time."""
+    long_code, _ = gate_codes(sc)
+    list_size = sc.random_list()
+    first_list = int(sc.rng.integers(1, list_size)) if list_size > 1 and sc.rng.random() < 0.5 else 0
+    snr_db = float(sc.rng.choice([0.0, 1.0, 2.0, 6.0]))
+    llrs, rntis = gate_llrs(sc, long_code, snr_db if sc.rng.random() < 0.8 else None)
+    ring = int(sc.rng.integers(0, 4)) if ring is None else ring
+    return sc.decode(*long_code, list_size, ring, llrs=llrs, rntis=rntis, first_list=first_list)[0]
+
+
+def replay_mix(sc):
+    long_code, _ = gate_codes(sc)
+    sc.comment("pairs on the same LLRs and random jobs posted together")
+    for second_size, first_list, snr_db in ((1, 0, 1.0), (2, 0, None), (sc.list_max, 1, None)):
+        llrs, rntis = gate_llrs(sc, long_code, snr_db)
+        in_addr = place_llrs(sc, llrs)
+        sc.decode(*long_code, sc.list_max, 0, llrs=llrs, rntis=rntis, in_addr=in_addr)
+        sc.decode(*long_code, second_size, 0, llrs=llrs, rntis=rntis, in_addr=in_addr, first_list=first_list)
+    for _ in range(4):
+        adapt_random_job(sc)
+    random_encode(sc)
+    sc.done()
+
+    sc.comment("random jobs a few hundred cycles apart")
+    for _ in range(6):
+        if sc.rng.random() < 0.3:
+            gate_random_long(sc)
+        else:
+            adapt_random_job(sc)
+        sc.wait(int(sc.rng.integers(0, 400)))
+    random_encode(sc)
+    settle(sc)
+
+
+def scenario_gate_replay(sc):
+    # The mix runs once per pass after a reset, with the same timer start,
+    # testbench seed, addresses and model draws, so only the job ids and
+    # CTRL bit 5 differ between passes. Every pass is checked against the
+    # model, and the later passes must repeat the records and completion
+    # cycles of the first.
+    sc.adaptive = True
+    sc.start()
+    timer = int(sc.rng.integers(0, 1 << 32))
+    mix_seed = int(sc.rng.integers(1, 1 << 31))
+    tb_seed = int(sc.rng.integers(1, 1 << 31))
+    gaps = [int(x) for x in sc.rng.integers(0, 20, 5)]
+    latency = int(sc.rng.integers(4, 24))
+    lite_gaps = int(sc.rng.integers(0, 20))
+    base = sc.next_addr
+    runs = []
+    for clock_on in (False, True, False):
+        # the memory and register port settings outlast a reset, so each pass sets them before it
+        sc.emit("bp", *gaps)
+        sc.emit("lat", 0xFFFFFFFF, 1, latency)
+        sc.emit("cfg", "litebp", lite_gaps)
+        sc.reset(EV_NOW, 0, 3)
+        sc.emit("cfg", "timer", timer, 48000)
+        sc.emit("cfg", "seed", tb_seed)
+        sc.rng = np.random.default_rng(mix_seed)
+        sc.next_addr = base
+        sc.clock_on = clock_on
+        sc.comment(f"pass {len(runs) + 1}, CTRL bit 5 {'set' if clock_on else 'clear'}")
+        sc.rd(REG_CTRL, 0)
+        sc.setup(shortcuts=SPC_ON)
+        sc.rd(REG_CTRL, sc.ctrl_value())
+        first_job = sc.next_job
+        replay_mix(sc)
+        runs.append(range(first_job, sc.next_job))
+    for run in runs[1:]:
+        if len(run) != len(runs[0]):
+            raise RuntimeError("passes of the replay differ in their job count")
+        for first, second in zip(runs[0], run):
+            sc.emit("same", first, second)
+    sc.finish()
+
+
+def scenario_gate_ctrl(sc):
+    sc.adaptive = True
+    sc.start()
+    sc.emit("bp", 10, 10, 10, 10, 10)
+    sc.emit("cfg", "litebp", 10)
+    sc.setup()
+    sc.rd(REG_CTRL, sc.ctrl_value())
+    long_code, short_code = gate_codes(sc)
+
+    sc.comment("bit 5 written between jobs, each pair on core 0")
+    for clock_on, strobe in ((True, 0xF), (False, 0x1), (True, 0x1), (True, 0xF), (False, 0xF)):
+        ctrl_write(sc, clock_on, strobe)
+        llrs, rntis = gate_llrs(sc, long_code, float(sc.rng.uniform(0.0, 2.0)))
+        first = gate_first(sc, long_code, llrs, rntis, sc.list_max, place_llrs(sc, llrs))
+        settle(sc)
+        llrs, rntis = gate_second_llrs(sc, short_code, 2, 0)
+        second = sc.decode(*short_code, 2, 0, llrs=llrs, rntis=rntis)[0]
+        settle(sc)
+        sc.emit("oncore", first, 0)
+        sc.emit("oncore", second, 0)
+
+    sc.comment("bit 5 toggled while decodes run on both cores")
+    for _ in range(6):
+        sc.wr(REG_CNT["BUSY0"], 0)
+        sc.wr(REG_CNT["BUSY1"], 0)
+        for _ in range(4):
+            gate_random_long(sc)
+        for _ in range(4):
+            adapt_random_job(sc)
+        sc.poll(REG_CNT["BUSY0"], 0, equal=False)
+        sc.poll(REG_CNT["BUSY1"], 0, equal=False)
+        for _ in range(12):
+            sc.wait(int(sc.rng.integers(0, 120)))
+            ctrl_write(sc, not sc.clock_on, int(sc.rng.choice([0xF, 0x1, 0x3, 0x2, 0xE])))
+        sc.done()
+    sc.finish()
+
+
+def scenario_gate_reset(sc):
+    # Core 0 runs a long decode at the build's list size when the reset comes.
+    # The first job after the reset is a small list on noise, placed on core
+    # 0, whose slots were left in mid-decode.
+    from gwmodel import decoder
+    sc.adaptive = True
+    sc.start()
+    sc.emit("bp", 10, 10, 10, 10, 10)
+    sc.setup()
+    long_code, short_code = gate_codes(sc)
+    cycles = decoder.decode_cycles(*long_code, sc.shortcuts, fork=sc.fork)
+    events = [EV_NOW, EV_R, EV_NOW, EV_B, EV_NOW, EV_R_INNER, EV_NOW, EV_W_INNER, EV_NOW]
+    for round_index, event in enumerate(events):
+        forced = round_index % 4 == 3
+        if sc.clock_on != forced:
+            ctrl_write(sc, forced)
+        sc.wr(REG_CNT["BUSY0"], 0)
+        llrs, rntis = gate_llrs(sc, long_code, float(sc.rng.uniform(0.0, 2.0)))
+        gate_first(sc, long_code, llrs, rntis, sc.list_max, place_llrs(sc, llrs))
+        sc.poll(REG_CNT["BUSY0"], 0, equal=False)
+        # posted once core 0 decodes, so that their reads and writes give the beat events
+        for _ in range(3):
+            adapt_random_job(sc)
+        if event == EV_NOW:
+            sc.wait(int(sc.rng.integers(0, cycles * 3 // 4)))
+        nth = int(sc.rng.integers(1, 5))
+        hold = int(sc.rng.integers(1, 8))
+        if round_index % 2:
+            # first write after release: shortcut enables, bit 5 in every other such round, block disabled
+            written = sc.ctrl_value() & 0x1E | (CTRL_CLK_ON if round_index % 4 == 1 else 0)
+            sc.emit("resetw", event, nth, hold, REG_CTRL, written)
+            sc.generation = {}
+            sc.rd(REG_CTRL, written)
+            sc.clock_on = bool(written & CTRL_CLK_ON)
+        else:
+            sc.reset(event, nth, hold)
+            sc.rd(REG_CTRL, 0)
+            sc.clock_on = False
+        sc.rd(REG_STATUS, 0x10, 0x1F1F)
+        sc.rd(REG_ERR_STATUS, 0)
+        sc.setup()
+        sc.rd(REG_CTRL, sc.ctrl_value())
+
+        sc.comment("L = 2 on noise on core 0, then a pair on the same LLRs and random jobs")
+        llrs, rntis = gate_second_llrs(sc, long_code, 2, 0)
+        job_id = sc.decode(*long_code, 2, 0, llrs=llrs, rntis=rntis)[0]
+        settle(sc)
+        sc.emit("oncore", job_id, 0)
+        llrs, rntis = gate_llrs(sc, long_code, float(sc.rng.uniform(0.0, 2.0)))
+        in_addr = place_llrs(sc, llrs)
+        first = gate_first(sc, long_code, llrs, rntis, sc.list_max, in_addr)
+        second = sc.decode(*long_code, 1, 0, llrs=llrs, rntis=rntis, in_addr=in_addr)[0]
+        for _ in range(2):
+            adapt_random_job(sc)
+        sc.done()
+        sc.emit("core", first, second, 1)
+    sc.finish()
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -3504,6 +3826,10 @@ SCENARIOS = {
     "adapt_mixed":           scenario_adapt_mixed,
     "adapt_reset":           scenario_adapt_reset,
     "adapt_invalid":         scenario_adapt_invalid,
+    "gate_pairs":            scenario_gate_pairs,
+    "gate_replay":           scenario_gate_replay,
+    "gate_ctrl":             scenario_gate_ctrl,
+    "gate_reset":            scenario_gate_reset,
 }
 
 
