@@ -350,6 +350,7 @@ module tb_top;
   longint             resets = 0;
   longint             replayed = 0;
   int unsigned        reseed = 0;
+  logic        [31:0] saved_reads          [int];
   logic        [31:0] mark_cycle = '0;
 
   // completion entries whose own write is made to fail
@@ -1580,6 +1581,21 @@ module tb_top;
           if (ok && (data & mask) != want) begin
             fail($sformatf(
                  "read %03h: %08h under mask %08h, expected %08h", addr, data & mask, mask, want));
+          end
+        end
+
+        // register value of an earlier pass, kept or compared
+        "rdsave", "rdsame": begin
+          automatic int index = int'(next_value());
+          automatic logic [11:0] addr = 12'(next_value());
+          logic [31:0] data;
+          reg_read(addr, data);
+          if (keyword == "rdsave") begin
+            saved_reads[index] = data;
+          end else if (!saved_reads.exists(index)) begin
+            fail($sformatf("read %03h compared with value %0d, which was never saved", addr, index));
+          end else if (data != saved_reads[index]) begin
+            fail($sformatf("read %03h: %08h, saved value %0d was %08h", addr, data, index, saved_reads[index]));
           end
         end
 
