@@ -3646,8 +3646,16 @@ def scenario_gate_replay(sc):
         sc.setup(shortcuts=SPC_ON)
         sc.rd(REG_CTRL, sc.ctrl_value())
         first_job = sc.next_job
+        first_status = len(sc.statuses)
         replay_mix(sc)
         runs.append(range(first_job, sc.next_job))
+
+        statuses = sc.statuses[first_status:]
+        sc.rd(REG_CNT["DONE"], sum(status in (ST_OK, ST_CRC_FAIL) for status in statuses))
+        sc.rd(REG_CNT["CRC_FAIL"], statuses.count(ST_CRC_FAIL))
+        sc.rd(REG_CNT["MISS"], 0)
+        for index, name in enumerate(("BUSY0", "BUSY1", "SLOT", "REJECT", "DEADLINE")):
+            sc.emit("rdsame" if len(runs) > 1 else "rdsave", index, REG_CNT[name])
     for run in runs[1:]:
         if len(run) != len(runs[0]):
             raise RuntimeError("passes of the replay differ in their job count")
@@ -3687,9 +3695,11 @@ def scenario_gate_ctrl(sc):
             adapt_random_job(sc)
         sc.poll(REG_CNT["BUSY0"], 0, equal=False)
         sc.poll(REG_CNT["BUSY1"], 0, equal=False)
-        for _ in range(12):
+        for index in range(12):
             sc.wait(int(sc.rng.integers(0, 120)))
             ctrl_write(sc, not sc.clock_on, int(sc.rng.choice([0xF, 0x1, 0x3, 0x2, 0xE])))
+            if index == 5:
+                sc.rd(REG_STATUS, 0, 0x10)
         sc.done()
     sc.finish()
 
@@ -3703,7 +3713,7 @@ def scenario_gate_reset(sc):
     sc.start()
     sc.emit("bp", 10, 10, 10, 10, 10)
     sc.setup()
-    long_code, short_code = gate_codes(sc)
+    long_code, _ = gate_codes(sc)
     cycles = decoder.decode_cycles(*long_code, sc.shortcuts, fork=sc.fork)
     events = [EV_NOW, EV_R, EV_NOW, EV_B, EV_NOW, EV_R_INNER, EV_NOW, EV_W_INNER, EV_NOW]
     for round_index, event in enumerate(events):
