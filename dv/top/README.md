@@ -115,12 +115,14 @@ the following table.
 
 | Command | Arguments | Action |
 |---|---|---|
-| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow`, `streamrule` |
+| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow`, `streamrule`, `seed` (restart the testbench's random numbers) |
 | `mem` | addr count words | Write `count` 32-bit words into memory |
 | `zero` | addr bytes | Clear memory |
 | `wr` | addr data strb resp | Register write, check the response |
 | `rd` | addr value mask resp | Register read, check `data & mask` and the response |
 | `poll` | addr op value mask timeout | Read until `data & mask` equals (op 0) or differs from (op 1) `value` |
+| `rdsave` | index addr | Read a register and keep its value under `index` |
+| `rdsame` | index addr | Read a register and check it against the value kept under `index` |
 | `irq` | level | Check `irq_o` |
 | `ring` | ring addr size | Program a descriptor ring and reset the host's producer index |
 | `cpl` | addr size | Program the completion ring and start the consumer |
@@ -176,6 +178,8 @@ the following table.
 | `adapt` | id list list2 attempt attempt2 count | Attempts of a job given after its `exp`: list size of the last attempt of each segment, the attempt that ended each segment and the attempt count a (1 for a single attempt at L, all zero for a job expected to be rejected) |
 | `segtime` | id first second | Check the finish cycles of segmented job id, whose segments were admitted behind jobs first and second on different cores, so that each segment starts 4 cycles after the predicted finish of the job on its core (the record's core names the core of segment 1) |
 | `core` | first second same | Check that two jobs ran on the same core (1) or on different cores (0) |
+| `oncore` | id core | Check the core field of a job's record |
+| `same` | first second | Check that job second wrote the record of job first, job_id aside, and its completion entry in the same cycle |
 | `startgap` | first second mark low high | Check the predicted start of job second (its predicted finish less D_w) against the predicted finish (mark 0), the actual finish (1) or the predicted start (2) of job first, as a signed range |
 | `end` | | Final checks |
 
@@ -208,7 +212,7 @@ and "all" for these and the L=16 build.
 
 | Test | Build | Scenario |
 |---|---|---|
-| `top_registers`, `top_registers_smallcell`, `top_registers_l16` | all | ID, BUILD, reset values, SLVERR on unmapped offsets, read-only writes, WSTRB, ERR_REG and the interrupt mask, counters cleared by writes |
+| `top_registers`, `top_registers_smallcell`, `top_registers_l16` | all | ID, BUILD, reset values, SLVERR on unmapped offsets, read-only writes, WSTRB (CTRL bit 5 among the checked bits), ERR_REG and the interrupt mask, counters cleared by writes |
 | `top_decode_full`, `top_decode_shortcuts` | handset | DCI at N = 64 to 512 and L = 1 to 8, PBCH, shortcuts off and on, random RNTI lists and SNR |
 | `top_py3gpp_handset`, `top_py3gpp_smallcell` | both | py3gpp codewords decoded by the block, block encoder output against the model |
 | `top_backpressure`, `top_backpressure_smallcell` | both | 40 % gaps on every channel and the register port, stream gaps |
@@ -290,6 +294,10 @@ and "all" for these and the L=16 build.
 | `top_adapt_reset`, `_smallcell`, `_l16` | all | Nine resets while adaptive jobs run, four at a random cycle of a running decode and the others at an early beat of AR, R, B or inside a read or write burst, with a read of ID or a write of IRQ_COALESCE in the first cycle after release. Then resets on an idle block timed from half a decode before to half a decode after the end of a failed first attempt, each followed by the same job decoding against the model |
 | `top_adapt_invalid`, `_smallcell`, `_l16` | all | L_1 equal to L, above L and above the build's limit give INVALID with list size fields zero. L_1 = 15 with list field 0 decodes in the L=16 build, and list field 0 is INVALID in the others. L_1 = L - 1 decodes, encode jobs with the field at 1, 8 and 15 complete OK, CNT_REJECT at the end |
 | `top_place_burst_smallcell` | small-cell | Pairs of long decodes posted back to back on an idle block, every order of three codes: the two must run on different cores and start within 300 cycles of each other |
+| `top_gate_pairs`, `_smallcell`, `_l16` | all | Pairs of jobs on one core, the first at L = 8 on the longest code of the build with every slot finite at its end: L = 1, L = 2 on noise (CRC_FAIL) and adaptive from L_1 = 1 to 8, passing at attempt 2 or failing every attempt. In the L=16 build also L = 16 followed by L = 1, L = 2 on noise and adaptive to 16. Each pair runs once on an idle block (both jobs on core 0, one after the other) and once on shared LLRs, with two pairs posted together so that each core runs one and each second job starts 4 cycles after its first. The L = 1 and L = 2 pairs are repeated with SPC on (design review SR-GATE-1) |
+| `top_gate_replay`, `_smallcell`, `_l16` | all | One job mix in three passes, with CTRL bit 5 clear, set and clear, each after a reset and from the same timer start and testbench seed: pairs on shared LLRs, adaptive and fixed-list decodes, encodes, SPC on, random latency and backpressure. Every job is checked against the model, and each job of passes 2 and 3 must repeat the record and completion cycle of its job in pass 1. CNT_DONE and CNT_CRC_FAIL are checked against the model after each pass, and CNT_BUSY0, CNT_BUSY1, CNT_SLOT, CNT_REJECT and CNT_DEADLINE against pass 1 |
+| `top_gate_ctrl`, `_smallcell`, `_l16` | all | CTRL bit 5 set and cleared between jobs, each time followed by a pair on core 0. Then six rounds of eight jobs on both cores, with twelve writes of bit 5 each, 0 to 120 cycles apart, while both cores decode, with byte lane 0 strobed or not. CTRL is read back after every write, and STATUS must show the block busy after the sixth write |
+| `top_gate_reset`, `_smallcell`, `_l16` | all | Nine resets while core 0 runs the longest code at the build's list size, at a random cycle of the decode or at an early beat of R, B or inside a burst, most of them with bit 5 clear. The first access after release reads ID, or writes CTRL with the shortcut enables and in every other round bit 5, and CTRL is read back. Then L = 2 on noise on core 0, a pair on shared LLRs at the build's list size and L = 1, and random jobs |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
@@ -319,6 +327,22 @@ from LLR_TAG to decodes, as the offer moves later. Before each round the
 tag's previous segment must have every response and its generation must
 show in TAG_STATE, so that no round is held by the writes of the one
 before.
+
+A pair of the gating tests needs two jobs on one core, one after the
+other. A job posted alone on an idle block is placed on core 0
+(interface specification, section 6.4), and a job whose LLRs match the
+recovered half of a running job joins that half and runs on its core.
+The first job of every pair must end with every slot finite and with
+a nonzero metric in at least one of slots 1 and above, which the
+generator checks on the model's list, so that the second job starts on
+slots that hold a finished list.
+
+The replay passes of `top_gate_replay` must be alike cycle for cycle,
+except in CTRL bit 5 and in the job ids. Each pass therefore begins with
+a reset, restarts the timer at one start value and the testbench's random
+numbers at one seed in the same cycle, and posts the same descriptors,
+LLRs and result addresses, drawn again from one generator seed. A job
+without a record fails `same`, so a pass that loses a job cannot pass.
 
 CTRL bits 1 to 4 apply to jobs constructed after the write (interface
 specification, section 4.3), and construction is not visible at the
