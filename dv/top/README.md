@@ -341,8 +341,13 @@ The replay passes of `top_gate_replay` must be alike cycle for cycle,
 except in CTRL bit 5 and in the job ids. Each pass therefore begins with
 a reset, restarts the timer at one start value and the testbench's random
 numbers at one seed in the same cycle, and posts the same descriptors,
-LLRs and result addresses, drawn again from one generator seed. A job
-without a record fails `same`, so a pass that loses a job cannot pass.
+LLRs and result addresses, drawn again from one generator seed. The
+memory and register port settings outlast a reset and are given again
+before it. The seed restarts the random choices of the memory model, the
+stream source and the register driver as well, because Verilator draws
+`$urandom` from one generator per thread. A simulator with a generator
+per process would make the passes differ and fail the test. A job without
+a record fails `same`, so a pass that loses a job cannot pass.
 
 CTRL bits 1 to 4 apply to jobs constructed after the write (interface
 specification, section 4.3), and construction is not visible at the
