@@ -10,7 +10,10 @@ export GW_ROOT              ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export VERILOG_FILES         = $(addprefix $(GW_ROOT)/,$(shell grep -v '^+' $(GW_ROOT)/rtl/gw_$(GW_BUILD).f))
 export VERILOG_INCLUDE_DIRS  = $(GW_ROOT)/rtl/common
-export VERILOG_DEFINES       = -D GW_MACROS
+# gw_clk_gate instantiates OPENROAD_CLKGATE under GW_ICG. The platform's map
+# file turns it into the ICG cell only if OPENROAD_CLKGATE is defined too,
+# and into a plain wire otherwise.
+export VERILOG_DEFINES       = -D GW_MACROS -D GW_ICG -D OPENROAD_CLKGATE
 export SDC_FILE              = $(GW_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND    = slang
