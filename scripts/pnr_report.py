@@ -10,6 +10,7 @@ import sys
 PLATFORM = "asap7"
 NICKNAME = "gw_core_layout"
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "gating setup", "gating hold")
 
 
 class Missing(Exception):
@@ -37,17 +38,23 @@ def corner_paths(text):
     paths = {}
     sections = re.split(r"^=== ", text, flags=re.M)
     for section in sections:
-        head = re.match(r"corner (\w+) (setup|hold)\s*$", section.splitlines()[0] if section else "")
+        head = re.match(r"corner (\w+) (gating )?(setup|hold)\s*$", section.splitlines()[0] if section else "")
         if not head:
             continue
+        corner, gating, check = head.group(1), bool(head.group(2)), head.group(3)
+        key = (corner, "gating " + check if gating else check)
         start = re.search(r"^Startpoint: (\S+)", section, re.M)
         end = re.search(r"^Endpoint: (\S+)", section, re.M)
         slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", section, re.M)
+        if gating and not start:
+            continue
         if not (start and end and slack):
-            raise Missing(f"corner {head.group(1)} {head.group(2)} section not parsed")
-        paths[(head.group(1), head.group(2))] = (float(slack.group(1)), start.group(1), end.group(1))
+            raise Missing(f"corner {corner} {key[1]} section not parsed")
+        if gating and "clock gating-check end-point" not in section:
+            raise Missing(f"corner {corner} {key[1]} path does not end at a clock gate")
+        paths[key] = (float(slack.group(1)), start.group(1), end.group(1))
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if (corner, check) not in paths:
                 raise Missing(f"no {check} path for corner {corner} in 6_signoff.rpt")
     return paths
@@ -80,6 +87,7 @@ def main():
     try:
         signoff = read(reports / "6_signoff.rpt")
         paths = corner_paths(signoff)
+        gates = int(last_match(r"^=== clock gates (\d+)$", signoff, "6_signoff.rpt"))
         unrouted = int(last_match(r"^=== unrouted nets (\d+)$", signoff, "6_signoff.rpt"))
         core_area = float(last_match(r"^=== core area ([\d.]+) um2$", signoff, "6_signoff.rpt"))
 
@@ -95,11 +103,12 @@ def main():
 
     std_cells = cells["Total"] - cells["Macro"] - cells.get("Fill cell", 0) - cells.get("Tap cell", 0)
     rows = []
-    for corner in CORNERS:
-        for check in ("setup", "hold"):
+    for check in CHECKS:
+        for corner in CORNERS:
             slack, start, end = paths[(corner, check)]
             rows.append((f"{check} worst slack {corner}", f"{slack:.1f} ps", slack >= 0.0))
     rows += [
+        ("clock gates", str(gates), gates > 0),
         ("detailed-route DRC", str(drc), drc == 0),
         ("unrouted nets", str(unrouted), unrouted == 0),
         ("standard cells", str(std_cells), None),
@@ -109,10 +118,10 @@ def main():
         ("utilization", f"{float(util):.1f} %", None),
     ]
 
-    print(f"{'figure':<24} {'value':>14}  result")
+    print(f"{'figure':<30} {'value':>14}  result")
     for name, value, ok in rows:
         state = "" if ok is None else ("met" if ok else "MISSED")
-        print(f"{name:<24} {value:>14}  {state}")
+        print(f"{name:<30} {value:>14}  {state}")
     for (corner, check), (slack, start, end) in sorted(paths.items()):
         if slack < 0.0:
             print(f"failing {check} path {corner}: {start} -> {end}, slack {slack:.1f} ps")

@@ -1,5 +1,5 @@
 # ============================================================================
-# signoff.tcl : corner slacks, unrouted nets and core area after routing
+# signoff.tcl : corner slacks, clock gates and routing after layout
 # ============================================================================
 
 # The flow sources this file inside a procedure, so its names are global
@@ -19,6 +19,29 @@ foreach corner $::env(CORNERS) {
     signoff_puts "\n=== corner $corner $check"
     report_checks -scenes $corner -path_delay $delay -group_path_count 1 \
       -fields {slew cap fanout} -digits 1 >> $::signoff_rpt
+  }
+}
+
+# Enable checks of the clock gates
+# The ICG cells carry their own setup and hold arcs on ENA, so OpenSTA
+# reports them as library checks at a clock gating end point and not under
+# report_check_types -clock_gating_setup.
+set gate_enables {}
+foreach cell [get_cells -hierarchical -quiet -filter "ref_name =~ ICG*"] {
+  foreach pin [get_pins -of_objects $cell] {
+    if { [get_property $pin lib_pin_name] eq "ENA" } {
+      lappend gate_enables $pin
+    }
+  }
+}
+signoff_puts "\n=== clock gates [llength $gate_enables]"
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    signoff_puts "\n=== corner $corner gating $check"
+    if { [llength $gate_enables] > 0 } {
+      report_checks -scenes $corner -path_delay $delay -to $gate_enables -group_path_count 1 \
+        -fields {slew cap fanout} -digits 1 >> $::signoff_rpt
+    }
   }
 }
 
