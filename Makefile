@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all setup lint lint-layout elab test coverage mutants mutant-proofs mutant-runs formal tables synth-check synth synth-top pnr gatesim bler clean
+.PHONY: all setup lint lint-layout elab test coverage mutants mutant-proofs mutant-runs formal tables synth-check synth synth-top pnr gatesim power bler clean
 
 all: lint elab test
 
@@ -174,15 +174,19 @@ synth-top: synth-check
 # Layout of gw_core in the reduced build, ASAP7 (syn/pnr)
 # ----------------------------------------------------------------------------
 
-PNR_DIR    := build/pnr
+# PNR_STAGE=synth stops after synthesis, which the report does not cover,
+# so only a run to finish is reported.
+PNR_DIR    ?= build/pnr
+PNR_STAGE  ?= finish
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
+PNR_FLOW    = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) GW_ROOT=$(CURDIR)
+PNR_BASE    = $(PNR_DIR)/results/asap7/gw_core_layout/base
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME (the OpenROAD flow scripts) is not set"; exit 1; }
 	mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) GW_ROOT=$(CURDIR) \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR) finish
-	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
+	$(PNR_FLOW) WORK_HOME=$(CURDIR)/$(PNR_DIR) $(PNR_STAGE)
+	$(if $(filter finish,$(PNR_STAGE)),$(PYTHON) scripts/pnr_report.py $(PNR_DIR))
 
 # Reset check in Icarus, and tb_core on the RTL and on the layout netlist in
 # Verilator. GATE_NETLIST names another netlist of gw_core.
@@ -190,6 +194,17 @@ GATE_NETLIST ?=
 
 gatesim:
 	$(PYTHON) scripts/gatesim.py $(if $(GATE_NETLIST),--netlist $(GATE_NETLIST))
+
+# Power of the routed netlist for each activity run of make gatesim, at the
+# slow corner of the layout flow. POWER_SPEF=none analyzes an unrouted
+# netlist with an ideal clock.
+POWER_NETLIST ?= $(PNR_BASE)/6_final.v
+POWER_SPEF    ?= $(PNR_BASE)/6_final.spef
+POWER_LIBS     = $$($(PNR_FLOW) --no-print-directory -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
+
+power:
+	@test -n "$(FLOW_HOME)" || { echo "power: FLOW_HOME (the OpenROAD flow scripts) is not set"; exit 1; }
+	$(PYTHON) scripts/power.py --netlist $(POWER_NETLIST) --spef $(POWER_SPEF) --libs "$(POWER_LIBS)"
 
 # ----------------------------------------------------------------------------
 # Error-rate sweep of the reference model, outside CI
