@@ -21,6 +21,19 @@ The models keep setup checks and maximum delays of the slow corner only.
 Hold across unit boundaries is checked only where a layout runs (design
 review, SR-TIM-2), so the hierarchical run reports setup only.
 
+Both flows define `GW_ICG` and `OPENROAD_CLKGATE`. With `GW_ICG`,
+`gw_clk_gate` instantiates `OPENROAD_CLKGATE`, and the platform's clock-gate
+map turns it into `ICGx1_ASAP7_75t_R` only when `OPENROAD_CLKGATE` is
+defined too. Without that define the map is a plain wire and the banks are
+clocked ungated. The platform lists `ICG*` as dont-use, so the resizer
+never changes the cell that synthesis placed. OpenSTA times the `ENA` pin
+of each ICG cell with the cell's own setup and hold arcs against the rising
+edge at its `CLK` pin, and shows it as a clock gating end point.
+
+An ICG cell is not a register to OpenSTA, so these checks count in the
+worst and total negative slack of a run but fall into none of the path
+classes of the summary (section 3).
+
 ## 2. Targets
 
 The following table lists the targets. Both read `SYN_BUILD` (handset,
@@ -50,6 +63,13 @@ reports. For gw_top it gives the following results.
 | Worst register-to-register path across each unit boundary | top run |
 | Worst path from input ports, to output ports and between ports | top run, under the SDC port delays |
 | Worst slack and total negative slack | top run |
+
+`make synth SYN_TOP=gw_clk_gate` maps the wrapper to one
+`ICGx1_ASAP7_75t_R` and reports the setup check of its enable (1,736.2 ps
+of slack from `force_i` under the port delays). `syn/sta.tcl` stops after
+its full report on that run, because the path classes need a register and
+the wrapper has none. No other module has been synthesized with the
+clock-gate defines in this flow.
 
 A unit is the top-level instance named before the first dot or slash of a
 cell's name, because the flow flattens the smaller units (gw_host, for

@@ -12,7 +12,32 @@ in its package values. The full builds are timed after synthesis
 
 `make pnr` runs the flow from synthesis to the final report in `build/pnr`
 and then `scripts/pnr_report.py`, which reads the routed design's reports
-and fails when a figure is missing or a sign-off criterion is missed.
+and fails when a figure is missing or a sign-off criterion is missed. The
+criteria are listed below. The slacks come from `syn/pnr/signoff.tcl`,
+which the flow runs after extraction, so they include the parasitics of
+the routed nets.
+
+| Figure | Criterion |
+|---|---|
+| Worst setup and hold slack, WC and BC | 0 ps or more |
+| Worst setup and hold slack of the clock gate enables, WC and BC | 0 ps or more, and a path must be found |
+| Clock gates (`ICGx1_ASAP7_75t_R`) | at least one |
+| Router DRC violations after the last iteration | 0 |
+| Unrouted signal nets | 0 |
+
+The path-lane registers of the core are clocked through `gw_clk_gate`,
+which both flows map to the ASAP7 integrated clock gate (syn/README.md,
+section 1). The enable of every ICG cell is checked against the rising
+clock at the cell, after the cell's own insertion delay. The enable checks
+are also part of the worst slacks of the first row, but they are reported
+on their own because the clock tree puts a gate ahead of the flops it
+drives, which leaves its enable less time than a flop's data input. A
+layout without ICG cells fails the report, since it can only come from
+ungated RTL or from a flow without the defines.
+
+`make pnr PNR_STAGE=synth PNR_DIR=<folder>` runs the synthesis step alone
+(about 2 minutes), for a quick look at the netlist without disturbing a
+layout in `build/pnr`. The report is made only by a run to `finish`.
 
 ## 2. Reduced build
 
@@ -65,7 +90,9 @@ The flow configuration is `syn/pnr/config.mk` with the constraints in
 | Corners | WC (setup sign-off corner) and BC, both with the macro libraries |
 | Input and output delay | 781.2 ps maximum (30 % of the period), 20 ps minimum, every port, from the clock at a leaf flop |
 | Reset | `rst_ni` false path |
-| Synthesis | slang front end, `-noabc`, no adder map, `GW_MACROS` defined |
+| Synthesis | slang front end, `-noabc`, no adder map, `GW_MACROS`, `GW_ICG` and `OPENROAD_CLKGATE` defined |
+| Clock gates | `ICGx1_ASAP7_75t_R` from the platform's clock-gate map, dont-use for the resizer |
+| Parasitics | OpenRCX extraction in the final step, written to `6_final.spef` |
 | Floorplan | 35 % core utilization, placement density 0.55, macro halo 6 um |
 | Global routing | 50 congestion iterations, continues past residual overflow and writes the congestion report |
 | Threads | 4 |
@@ -109,6 +136,11 @@ The worst setup path at WC runs from `start_i` through four gates to
 `busy_o`, so `busy_o` is not a flop output. It meets the 30 % port budgets
 of the constraints.
 
+These figures are of an ungated core. No layout of the gated RTL has been
+made yet. The synthesis step alone was run on the tree before the gates
+were added, with the clock-gate defines in place, and gave 40,728 cells, of
+which 5,695 flops and no ICG cell, with the same macros as above.
+
 Earlier runs of the 16-lane core (N up to 256) stopped in clock-tree
 synthesis (port delays from the ideal clock, hold buffers that could not be
 placed), in global routing (26 overflowing edges with 2 um halos at 40 %
@@ -120,20 +152,27 @@ not finish its second iteration in the time available.
 `make gatesim` takes the newest netlist of the layout run in `build/pnr`
 (`6_final.v`, else `1_synth.v`, `1_synth.v.gz` or `1_2_yosys.v`), or the
 one given with `make gatesim GATE_NETLIST=<file>`. It first checks that every
-cell of the netlist has a model in both simulators, then runs two checks.
+cell of the netlist has a model in both simulators, then runs the checks
+below. `clk_on_i` is tied low in the reset check.
 
 | Check | Simulator | Cell models | Pass condition |
 |---|---|---|---|
-| Reset (`tb_gate_reset`) | Icarus | Library models of the flow installation, tap and filler cells, macro models of `dv/gate` | From X in every flop and macro, with data inputs held at X, `done_o`, `busy_o`, `slot_free_o`, `res_valid_o` and `pay_valid_o` are known for 200 cycles after reset and low at the end, and `slot_free_idx_o` and `pay_last_o` are known whenever their valid is high |
-| Core test (`tb_core`) | Verilator | Library models of the combinational cells, flop models of `dv/gate/asap7_flops.v`, macro models of `dv/gate` | A model case file of four jobs (N = 32, 64 and 128, L = 2, seed 7) passes on the RTL and on the netlist with the same seed, and the finish cycle, result fields and payload beats of every job are the same in both runs |
+| Reset (`tb_gate_reset`) | Icarus | Library models of the flow installation without their ICG cells, tap and filler cells, ICG and macro models of `dv/gate` | From X in every flop, latch and macro, with data inputs held at X, `done_o`, `busy_o`, `slot_free_o`, `res_valid_o` and `pay_valid_o` are known for 200 cycles after reset and low at the end, and `slot_free_idx_o` and `pay_last_o` are known whenever their valid is high |
+| Core test (`tb_core`) | Verilator | Library models of the combinational cells, flop models of `dv/gate/asap7_flops.v`, ICG and macro models of `dv/gate` | A model case file of four jobs (N = 32, 64 and 128, L = 2, seed 7) passes on the RTL and on the netlist with the same seed, and the finish cycle, result fields and payload beats of every job are the same in both runs |
+| Activity runs (`tb_core`) | Verilator | As the core test | For L = 1 and for L = 2, a case file of four jobs at N = 128 (seed 7) passes on the RTL with `clk_on_i` low and on the netlist with `clk_on_i` low and high, and all three runs give the same records |
 
-The macro models are written from the pin lists of the macros' Liberty and
-LEF views, with the behaviour that `gw_ram_1p` and `gw_ram_1r1w` expect.
+The cell models of `dv/gate` are written from the pin lists of the cells'
+Liberty and LEF views, with the behaviour that the RTL expects.
 
 | Model | Behaviour |
 |---|---|
 | `fakeram7_64x256`, `fakeram7_256x256` | One port on `clk`. A read when `ce_in` is high and `we_in` low, data out one cycle later and held through writes and idle cycles. No write mask |
 | `fakeregfile_32x46`, `_64x64`, `_128x64` | Read port on `rclk`, write port on `wclk`. A write of `wdata_in` under `wmask_in` when `wen_in` is high. A read when `ren_in` is high, data out one cycle later. The output turns X (random in Verilator) after a clock without a read. An unknown `wen_in` or write address turns the whole array X |
+| `ICGx1_ASAP7_75t_R` | A latch open while `CLK` is low takes `ENA` or `SE`, and `GCLK` is `CLK` and the latch. An enable that changes after a rising edge reaches `GCLK` at the next rising edge |
+
+The ICG model replaces the library model in both simulators. For Icarus the
+library's sequential models are copied to a temporary folder without their
+ICG modules, because Icarus rejects a second definition of a module.
 
 The core test uses its own flop models because the library flops are UDP
 tables, which Verilator 5.052 evaluates both slowly and wrongly. With them
@@ -148,8 +187,81 @@ the same shoot-through in Verilator and not in Icarus. The flop models keep
 the function of the Liberty cells without X handling, which the Icarus
 reset check covers.
 
-`make gatesim` passed on the synthesized netlist of the current RTL
-(`1_2_yosys.v`, 39,195 cells of which 3,989 flops, and 2 fakeram7_256x256,
-8 fakeram7_64x256 and 11 fakeregfile_32x46 macros) in 1 minute 38 seconds.
-Both core runs passed with the same 12 result lines. No routed netlist was
-simulated, because no layout run has written one yet.
+### 5.1 Activity files
+
+Each netlist run of the activity check writes the switching activity of
+every pin of `tb_core.dut` as a SAIF file in `build/gatesim/activity`,
+through `dv/gate/tb_gate_activity.sv`, which is bound into `tb_core`. The
+runs are listed below.
+
+| Run | L | `clk_on_i` |
+|---|---|---|
+| `l1_gated` | 1 | 0 (gates on) |
+| `l1_forced` | 1 | 1 (clocks forced on) |
+| `l2_gated` | 2 | 0 |
+| `l2_forced` | 2 | 1 |
+
+A file covers the whole run from time 0, with reset, the slot and LLR
+writes, the four decodes and the result transfers (1,894 cycles with the
+case files of this tree). The testbench clock has a period of 2 ns, and
+OpenSTA takes SAIF durations as absolute times, so the durations are
+rescaled to the 2,604 ps period of `syn/pnr/constraint.sdc`. Only the
+`tb_core` instance is kept, because Verilator writes each package as a
+top-level instance of its own, which the SAIF reader of OpenSTA rejects.
+When every check has passed, the SHA-1 of the simulated netlist is written
+to `netlist.txt` beside the files.
+
+### 5.2 Runs made
+
+`make gatesim` passed on the synthesized netlist of the tree before the
+clock gates were added (`1_2_yosys.v` of `make pnr PNR_STAGE=synth`, 40,728
+cells, no ICG cell, 2 fakeram7_256x256, 4 fakeram7_64x256 and 9
+fakeregfile_32x46 macros) in 7 minutes 14 seconds, of which about 5.5
+minutes went to building the netlist model with SAIF tracing. Every core
+and activity run passed with records equal to the RTL run. No routed
+netlist and no netlist of the gated RTL have been simulated.
+
+## 6. Power
+
+`make power` runs `scripts/power.py`, which analyzes the netlist with
+OpenSTA once for each activity file of `make gatesim` and prints one line
+per run. It reads the following inputs.
+
+| Input | Default | Other |
+|---|---|---|
+| Netlist | `6_final.v` of `build/pnr` | `POWER_NETLIST=<file>` |
+| Parasitics | `6_final.spef` of `build/pnr`, with propagated clocks | `POWER_SPEF=<file>`, or `POWER_SPEF=none` for an unrouted netlist with an ideal clock |
+| Liberty | `WC_LIB_FILES` of the layout flow (slow corner, macro libraries included) | none |
+| Constraints | `syn/pnr/constraint.sdc` | none |
+| Activity | the four SAIF files of `build/gatesim/activity` | none |
+
+The activity must come from the same netlist, so the power check must run
+after `make gatesim` on that netlist. The table gives the groups of
+`report_power` in mW.
+
+| Column | Content |
+|---|---|
+| `total mW` | every instance |
+| `clock mW` | instances of the clock network, that is the clock buffers and the ICG cells |
+| `sequential mW` | flops and latches, including the internal power of their clock pins |
+| `combinational mW` | the other standard cells |
+| `macro mW` | the fakeram and fakeregfile macros |
+| `pins annotated` | pins with activity from the file, of all pins of the netlist |
+
+The script fails when an input is missing, the activity was simulated on
+another netlist, OpenSTA reports an error, no pin is annotated, the clock
+period of an activity file differs from the constraints by more than 1 %,
+or a group of the power report cannot be read. The fakeram Liberty files
+give their clock pins an energy on every edge, whatever the enables, so
+the macro column is the same in every run.
+
+The check was run on the netlist of section 5.2 without parasitics. The
+RTL had no clock gates, so `clk_on_i` changes nothing, and every pin was
+annotated in every run (145,802 pins). Its figures are listed below.
+
+| Run | Total | Clock | Sequential | Combinational | Macro |
+|---|---|---|---|---|---|
+| `l1_gated`, `l1_forced` | 29.350 mW | 0.000 mW | 2.132 mW | 0.480 mW | 26.738 mW |
+| `l2_gated`, `l2_forced` | 29.362 mW | 0.000 mW | 2.130 mW | 0.495 mW | 26.738 mW |
+
+No routed netlist has been analyzed, because no layout of this tree exists.
