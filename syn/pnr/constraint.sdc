@@ -13,7 +13,20 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # so the port delays are taken from the clock at a leaf flop of this block.
 # Against the ideal clock the inputs would need about 500 ps of hold buffers
 # each once the tree is built, which the placer cannot fit.
-set io_flop      [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 0]
+# The reference is taken from a flop on the ungated clock net where there is
+# one (the netlist before clock-tree synthesis), since a flop behind an ICG
+# cell would add the gate's delay to every port.
+set io_flops {}
+foreach pin [get_pins -quiet -of_objects [get_nets -quiet clk_i]] {
+  set cell [get_cells -of_objects $pin]
+  if {[string match DFF* [get_property $cell ref_name]]} {
+    lappend io_flops $cell
+  }
+}
+if {[llength $io_flops] == 0} {
+  set io_flops [get_cells -hierarchical -filter "ref_name =~ DFF*"]
+}
+set io_flop      [lindex $io_flops 0]
 set io_reference [get_pins [get_full_name $io_flop]/CLK]
 
 set_input_delay  -max $io_max -clock clk -reference_pin $io_reference [all_inputs -no_clocks]

@@ -99,7 +99,8 @@ The flow configuration is `syn/pnr/config.mk` with the constraints in
 
 Every port of `gw_core` is driven or sampled by a flop of `gw_top` on the
 same clock tree, so the port delays are given with `-reference_pin` at the
-clock pin of a flop of the block. Against the ideal clock, every input
+clock pin of a flop of the block. The flop is taken from those on the
+ungated clock, so that no ICG delay is added to the ports. Against the ideal clock, every input
 needed about 550 ps of hold delay once the tree was built (the tree
 insertion delay at the fast corner), and the hold buffers could not be
 placed. The reset of `gw_core` is driven by the synchronizer in `gw_top`,
