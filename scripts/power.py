@@ -55,8 +55,8 @@ def need(path, what):
     return path
 
 
+# period of clk_i in a SAIF file of gatesim, in ps
 def clock_period(saif):
-    """Period of the core clock in a SAIF file written by gatesim, in ps."""
     text = saif.read_text()
     scale = re.search(r"\(TIMESCALE\s+1\s*ps\)", text)
     duration = re.search(r"\(DURATION (\d+)\)", text)
@@ -75,8 +75,9 @@ def analyze(name, saif, opts):
     script = OUT / f"{name}.tcl"
     log = OUT / f"{name}.log"
     parasitics = ROUTED.format(spef=opts.spef) if opts.spef else "# no parasitics, ideal clock"
-    script.write_text(STA_SCRIPT.format(libs=" ".join(str(lib) for lib in opts.libs), netlist=opts.netlist, sdc=opts.sdc,
-                                        parasitics=parasitics, scope=SCOPE, saif=saif))
+    libs = " ".join(str(lib) for lib in opts.libs)
+    script.write_text(STA_SCRIPT.format(libs=libs, netlist=opts.netlist, sdc=opts.sdc, parasitics=parasitics,
+                                        scope=SCOPE, saif=saif))
     try:
         result = subprocess.run(["sta", "-no_init", "-exit", str(script)], capture_output=True, text=True,
                                 timeout=STA_TIMEOUT)
