@@ -70,7 +70,9 @@ def run(command, log, env=None, timeout=RUN_TIMEOUT):
         raise Failed(f"{pathlib.Path(command[0]).name} timed out after {timeout} s, see {log.relative_to(ROOT)}")
     log.write_text(result.stdout + result.stderr)
     if result.returncode != 0:
-        raise Failed(f"{pathlib.Path(command[0]).name} exited with {result.returncode}, see {log.relative_to(ROOT)}")
+        first = next((line for line in (result.stdout + result.stderr).splitlines() if "%Error" in line), None)
+        raise Failed(f"{pathlib.Path(command[0]).name} exited with {result.returncode}, see {log.relative_to(ROOT)}"
+                     + (f"\n  {first.strip()}" if first else ""))
     return result.stdout
 
 
