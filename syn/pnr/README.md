@@ -100,12 +100,12 @@ The flow configuration is `syn/pnr/config.mk` with the constraints in
 Every port of `gw_core` is driven or sampled by a flop of `gw_top` on the
 same clock tree, so the port delays are given with `-reference_pin` at the
 clock pin of a flop of the block. The flop is taken from those on the
-ungated clock, so that no ICG delay is added to the ports. Against the ideal clock, every input
-needed about 550 ps of hold delay once the tree was built (the tree
-insertion delay at the fast corner), and the hold buffers could not be
-placed. The reset of `gw_core` is driven by the synchronizer in `gw_top`,
-so its release is timed at the top level and not against an input delay
-here.
+ungated clock, so that no ICG delay is added to the ports. Against the ideal
+clock, every input needed about 550 ps of hold delay once the tree was built
+(the tree insertion delay at the fast corner), and the hold buffers could
+not be placed. The reset of `gw_core` is driven by the synchronizer in
+`gw_top`, so its release is timed at the top level and not against an input
+delay here.
 
 ## 4. Results
 
@@ -138,9 +138,19 @@ The worst setup path at WC runs from `start_i` through four gates to
 of the constraints.
 
 These figures are of an ungated core. No layout of the gated RTL has been
-made yet. The synthesis step alone was run on the tree before the gates
-were added, with the clock-gate defines in place, and gave 40,728 cells, of
-which 5,695 flops and no ICG cell, with the same macros as above.
+made yet. The synthesis step alone (`make pnr PNR_STAGE=synth`) was run
+with the clock-gate defines on the tree before the gates were added and on
+this tree. Both netlists hold the macros listed above.
+
+| Netlist | Cells | Flops | ICG cells |
+|---|---|---|---|
+| Before the clock gates | 40,728 | 5,695 | 0 |
+| This tree | 41,283 | 5,699 | 32 |
+
+The ICG cells of this tree belong to `gw_scl` (26), `gw_path` (4) and
+`gw_select` (2). On the synthesized netlist, with an ideal clock at WC, the
+worst enable check has +1,657.7 ps of setup slack (from `u_scl.evt_o[17]`
+to the gate of slot 1 in `gw_scl_psum`) and +140.5 ps of hold slack.
 
 Earlier runs of the 16-lane core (N up to 256) stopped in clock-tree
 synthesis (port delays from the ideal clock, hold buffers that could not be
@@ -214,13 +224,21 @@ to `netlist.txt` beside the files.
 
 ### 5.2 Runs made
 
-`make gatesim` passed on the synthesized netlist of the tree before the
-clock gates were added (`1_2_yosys.v` of `make pnr PNR_STAGE=synth`, 40,728
-cells, no ICG cell, 2 fakeram7_256x256, 4 fakeram7_64x256 and 9
-fakeregfile_32x46 macros) in 7 minutes 14 seconds, of which about 5.5
-minutes went to building the netlist model with SAIF tracing. Every core
-and activity run passed with records equal to the RTL run. No routed
-netlist and no netlist of the gated RTL have been simulated.
+On this tree the RTL run of the core test fails at cycle 9 with seed 7
+(assertion `best_finite_a` of `gw_path`), so `make gatesim` stops there.
+`tb_core` drives `rst_n` low from time 0. When the random initial value
+that Verilator gives `rst_n` is already 0, there is no falling edge, and
+flops behind a closed gate never see the asynchronous reset. Seeds 3, 6 and
+7 of the first eight fail this way. With `tb_core` changed to set `rst_n`
+high and then low at time 0, every check passed on the synthesized netlist
+of this tree (41,283 cells, 32 ICG cells) in about 6.5 minutes, of which
+4 minutes went to building the netlist model with SAIF tracing. Every
+core and activity run gave records equal to the RTL run, with `clk_on_i`
+low and high.
+
+The same checks, with the unchanged testbench, passed on the synthesized
+netlist of the tree before the clock gates in 7 minutes 14 seconds. No
+routed netlist has been simulated.
 
 ## 6. Power
 
@@ -256,13 +274,18 @@ or a group of the power report cannot be read. The fakeram Liberty files
 give their clock pins an energy on every edge, whatever the enables, so
 the macro column is the same in every run.
 
-The check was run on the netlist of section 5.2 without parasitics. The
-RTL had no clock gates, so `clk_on_i` changes nothing, and every pin was
-annotated in every run (145,802 pins). Its figures are listed below.
+The check was run without parasitics on the synthesized netlist of this
+tree, with the activity of section 5.2. Every pin was annotated in every
+run (148,541 pins). Its figures are listed below in mW.
 
 | Run | Total | Clock | Sequential | Combinational | Macro |
 |---|---|---|---|---|---|
-| `l1_gated`, `l1_forced` | 29.350 mW | 0.000 mW | 2.132 mW | 0.480 mW | 26.738 mW |
-| `l2_gated`, `l2_forced` | 29.362 mW | 0.000 mW | 2.130 mW | 0.495 mW | 26.738 mW |
+| `l1_gated` | 28.726 | 0.012 | 1.574 | 0.403 | 26.738 |
+| `l1_forced` | 29.411 | 0.125 | 2.146 | 0.402 | 26.738 |
+| `l2_gated` | 28.881 | 0.020 | 1.611 | 0.512 | 26.738 |
+| `l2_forced` | 29.503 | 0.125 | 2.129 | 0.512 | 26.738 |
 
-No routed netlist has been analyzed, because no layout of this tree exists.
+Before clock-tree synthesis the clock group holds only the ICG cells, so
+the saving of the clock tree below the gates is not yet part of these
+figures. No routed netlist has been analyzed, because no layout of this
+tree exists.
