@@ -145,12 +145,12 @@ this tree. Both netlists hold the macros listed above.
 | Netlist | Cells | Flops | ICG cells |
 |---|---|---|---|
 | Before the clock gates | 40,728 | 5,695 | 0 |
-| This tree | 41,283 | 5,699 | 32 |
+| This tree | 41,338 | 5,699 | 32 |
 
 The ICG cells of this tree belong to `gw_scl` (26), `gw_path` (4) and
 `gw_select` (2). On the synthesized netlist, with an ideal clock at WC, the
-worst enable check has +1,657.7 ps of setup slack (from `u_scl.evt_o[17]`
-to the gate of slot 1 in `gw_scl_psum`) and +140.5 ps of hold slack.
+worst enable check has +1,762.1 ps of setup slack (from `u_scl.evt_o[19]`
+to the gate of slot 1 in `gw_scl_psum`) and +139.6 ps of hold slack.
 
 Earlier runs of the 16-lane core (N up to 256) stopped in clock-tree
 synthesis (port delays from the ideal clock, hold buffers that could not be
@@ -231,8 +231,9 @@ that Verilator gives `rst_n` is already 0, there is no falling edge, and
 flops behind a closed gate never see the asynchronous reset. Seeds 3, 6 and
 7 of the first eight fail this way. With `tb_core` changed to set `rst_n`
 high and then low at time 0, every check passed on the synthesized netlist
-of this tree (41,283 cells, 32 ICG cells) in about 6.5 minutes, of which
-4 minutes went to building the netlist model with SAIF tracing. Every
+of this tree (41,338 cells, 32 ICG cells) in 7 minutes 19 seconds, of
+which about 4 minutes went to building the netlist model with SAIF
+tracing. Every
 core and activity run gave records equal to the RTL run, with `clk_on_i`
 low and high.
 
@@ -276,14 +277,14 @@ the macro column is the same in every run.
 
 The check was run without parasitics on the synthesized netlist of this
 tree, with the activity of section 5.2. Every pin was annotated in every
-run (148,541 pins). Its figures are listed below in mW.
+run (148,676 pins). Its figures are listed below in mW.
 
 | Run | Total | Clock | Sequential | Combinational | Macro |
 |---|---|---|---|---|---|
-| `l1_gated` | 28.726 | 0.012 | 1.574 | 0.403 | 26.738 |
-| `l1_forced` | 29.411 | 0.125 | 2.146 | 0.402 | 26.738 |
-| `l2_gated` | 28.881 | 0.020 | 1.611 | 0.512 | 26.738 |
-| `l2_forced` | 29.503 | 0.125 | 2.129 | 0.512 | 26.738 |
+| `l1_gated` | 28.732 | 0.012 | 1.574 | 0.408 | 26.738 |
+| `l1_forced` | 29.417 | 0.125 | 2.146 | 0.408 | 26.738 |
+| `l2_gated` | 28.883 | 0.020 | 1.612 | 0.514 | 26.738 |
+| `l2_forced` | 29.505 | 0.125 | 2.129 | 0.513 | 26.738 |
 
 Before clock-tree synthesis the clock group holds only the ICG cells, so
 the saving of the clock tree below the gates is not yet part of these
