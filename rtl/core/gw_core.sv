@@ -62,8 +62,11 @@ module gw_core
     end
   end
 
-  // CTRL bit 5 holds every path-lane clock on
+  // CTRL bit 5 holds every path-lane clock on. The gates are also open
+  // while the core is in reset, so every gated flop sees its reset level
+  // on a clock edge and not only on an edge of the reset.
   logic clk_on_q;
+  logic gates_on;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,6 +75,8 @@ module gw_core
       clk_on_q <= clk_on_i;
     end
   end
+
+  assign gates_on = clk_on_q || !rst_ni;
 
   // --------------------------------------------------------------------------
   // List size attempts
@@ -122,7 +127,7 @@ module gw_core
   ) u_scl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clk_on_i       (clk_on_q),
+      .clk_on_i       (gates_on),
       .slot_wr_valid_i(slot_wr_valid_i),
       .slot_wr_i      (slot_wr_i),
       .llr_wr_valid_i (llr_wr_valid_i),
@@ -168,7 +173,7 @@ module gw_core
   ) u_path (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clk_on_i       (clk_on_q),
+      .clk_on_i       (gates_on),
       .start_i        (attempt_start),
       .job_i          (attempt_job),
       .evt_valid_i    (evt_valid),
@@ -202,7 +207,7 @@ module gw_core
   ) u_select (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clk_on_i       (clk_on_q),
+      .clk_on_i       (gates_on),
       .slot_wr_valid_i(slot_wr_valid_i),
       .slot_wr_i      (slot_wr_i),
       .start_i        (attempt_start),
