@@ -121,14 +121,16 @@ def draw_first_list(rng, list_size, first_lists):
     return int(rng.choice(allowed))
 
 
-def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, first_lists=None):
+def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, first_lists=None,
+             first_list=None, snr_span=None):
     choice = random_job(rng, build, n_choices)
     if choice is None:
         return None
     job_type, a, e = choice
     flags = shortcut_flags(rng, shortcut_mode)
     list_size = int(rng.choice(list_sizes))
-    first_list = draw_first_list(rng, list_size, first_lists) if first_lists else 0
+    if first_list is None:
+        first_list = draw_first_list(rng, list_size, first_lists) if first_lists else 0
     params = prm.code_params(job_type, a, e)
     code = con.build(job_type, a, e, flags, BUILDS[build]["lanes"], BUILDS[build]["fork"])
 
@@ -153,9 +155,14 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, fi
         memory = np.where(coded == 1, -128, 127) * np.where(rng.random(e_seg) < 0.1, -1, 1)
     elif directed == "ties":
         memory = rng.integers(-1, 2, e_seg) << shift
+    elif directed == "noise":
+        spread = rng.uniform(4.0, 32.0)
+        memory = np.clip(np.round(rng.normal(0.0, spread, e_seg)), -128, 127).astype(np.int64)
     else:
         rate = params["k"] / e_seg
-        snr_db = 10 * np.log10(rate) + rng.uniform(0.0, 3.0 if first_lists else 5.0)
+        if snr_span is None:
+            snr_span = (0.0, 3.0 if first_lists else 5.0)
+        snr_db = 10 * np.log10(rate) + rng.uniform(*snr_span)
         memory = channel_memory(rng, coded, snr_db, rng.uniform(1.0, 4.0) * (1 << shift))
 
     y = decoder.recover_segment(params, memory, shift)
@@ -280,6 +287,8 @@ def write_core(handle, index, job, rng, adaptive=False):
 
 
 def generate_core(opts, rng, handle):
+    if opts.sequence:
+        return generate_sequence(opts, rng, handle)
     adaptive = bool(opts.first_lists)
     count = 0
     if opts.count >= 16 and 6 in opts.n_log2:
@@ -314,6 +323,121 @@ def generate_core(opts, rng, handle):
         write_core(handle, count, job, rng, adaptive)
         count += 1
     return count
+
+
+# ----------------------------------------------------------------------------
+# Fixed job sequences
+# ----------------------------------------------------------------------------
+
+# channel: any outcome, noise: no codeword and every attempt fails,
+# late: an adaptive job that passes after its first attempt
+SEQUENCE_KINDS = ("channel", "noise", "late")
+
+# SNR above the rate of the code, in dB, and draws per sequence entry
+SEQUENCE_SNR = {"channel": (0.0, 5.0), "late": (-0.5, 1.5)}
+SEQUENCE_TRIES = 400
+
+
+def sequence_entry(text):
+    """(L, L_1, kind) of one sequence entry such as 8, 2:noise or 8/1:late."""
+    head, _, kind = text.partition(":")
+    size, _, first = head.partition("/")
+    entry = (int(size), int(first or 0), kind or "channel")
+    if entry[2] not in SEQUENCE_KINDS or (entry[2] == "late" and not entry[1]):
+        raise argparse.ArgumentTypeError("bad sequence entry {}".format(text))
+    return entry
+
+
+def sequence_list(text):
+    return tuple(sequence_entry(item) for item in text.split(",") if item)
+
+
+def attempt_state(job, size):
+    """Decoder state at the end of the attempt of a job at list size size."""
+    _, state = scl.decode_segment(job["code"], job["y"], size, job["rntis"])
+    return state
+
+
+def leaves_dirty(state, low):
+    """Every slot from low up is finite with a nonzero syndrome."""
+    high = slice(low, state.size)
+    return not state.inf[high].any() and bool((state.syndrome[high] != 0).all())
+
+
+def stale_select(current, earlier, rntis):
+    """Selection of current with the slots of earlier above its list size taken in.
+
+    This is the record of a core that keeps the slots of the job before and
+    lets selection see them.
+    """
+    low = current.size
+    merged = scl.ListDecoder.__new__(scl.ListDecoder)
+    merged.__dict__.update(current.__dict__)
+    merged.size = earlier.size
+    merged.pm = np.concatenate([current.pm, earlier.pm[low:]])
+    merged.inf = np.concatenate([current.inf, earlier.inf[low:]])
+    merged.syndrome = np.concatenate([current.syndrome, earlier.syndrome[low:]])
+    stale_u = np.zeros((earlier.size - low, current.u.shape[1]), dtype=current.u.dtype)
+    width = min(current.u.shape[1], earlier.u.shape[1])
+    stale_u[:, :width] = earlier.u[low:, :width]
+    merged.u = np.concatenate([current.u, stale_u])
+    return merged.select(rntis)
+
+
+def same_record(one, other):
+    keys = ("status", "rnti_idx", "metric", "gap")
+    return all(one[key] == other[key] for key in keys) and np.array_equal(one["payload"], other["payload"])
+
+
+def kind_met(result, kind):
+    if kind == "noise":
+        return result["status"] == prm.ST_CRC_FAIL
+    if kind == "late":
+        return result["status"] == prm.ST_OK and result["attempt"] > 1
+    return True
+
+
+def sequence_job(rng, opts, entry, following, earlier):
+    """One job of a sequence that meets its kind and exposes the slots left by earlier.
+
+    A job followed by one of a smaller first list size must leave every slot
+    from that size up finite with a nonzero syndrome. A job that starts below
+    the last list size of earlier must get a different record when selection
+    also sees the slots of earlier above its own first list size.
+    """
+    size, first, kind = entry
+    n_choices = (max(opts.n_log2),)
+    for _ in range(SEQUENCE_TRIES):
+        job = core_job(rng, opts.build, n_choices, (size,), opts.shortcuts, "noise" if kind == "noise" else None,
+                       first_list=first, snr_span=SEQUENCE_SNR.get(kind))
+        if job is None or not kind_met(job["result"], kind):
+            continue
+        used = job["result"]["list_used"]
+        start = first or size
+        if following is not None and following < used and not leaves_dirty(attempt_state(job, used), following):
+            continue
+        if earlier is not None and start < earlier.size:
+            current = attempt_state(job, start)
+            if same_record(current.select(job["rntis"]), stale_select(current, earlier, job["rntis"])):
+                continue
+        return job
+    return None
+
+
+def generate_sequence(opts, rng, handle):
+    entries = opts.sequence * opts.repeat
+    earlier = None
+    for index, entry in enumerate(entries):
+        following = None
+        if index + 1 < len(entries):
+            following = entries[index + 1][1] or entries[index + 1][0]
+        job = sequence_job(rng, opts, entry, following, earlier)
+        if job is None:
+            print("no job for sequence entry {} of {} in {} draws".format(index, entry, SEQUENCE_TRIES))
+            return index
+        write_core(handle, index, job, rng, adaptive=True)
+        earlier = attempt_state(job, job["result"]["list_used"])
+    return len(entries)
 
 
 # ----------------------------------------------------------------------------
@@ -413,6 +537,9 @@ def main(argv=None):
     parser.add_argument("--n-log2", type=int_list, default=None)
     parser.add_argument("--list-sizes", type=int_list, default=None)
     parser.add_argument("--first-lists", type=int_list, default=None)
+    parser.add_argument("--sequence", type=sequence_list, default=None,
+                        help="core jobs in this order, as 8,2:noise,8/1:late (L, L/L_1, kind)")
+    parser.add_argument("--repeat", type=int, default=1, help="times the sequence is drawn")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args(argv)
 
@@ -426,6 +553,12 @@ def main(argv=None):
         parser.error("list sizes are 1 to {} in this build".format(list_max))
     if opts.first_lists and any(not 1 <= size < prm.LIST_FIELD for size in opts.first_lists):
         parser.error("first list sizes are 1 to {}".format(prm.LIST_FIELD - 1))
+    if opts.sequence:
+        if opts.kind != "core":
+            parser.error("a sequence is for core cases only")
+        if any(not 1 <= size <= list_max or not 0 <= first < size for size, first, _ in opts.sequence):
+            parser.error("sequence list sizes are 1 to {} with a first list size below L".format(list_max))
+        opts.count = len(opts.sequence) * opts.repeat
 
     folder = pathlib.Path(opts.out)
     folder.mkdir(parents=True, exist_ok=True)
