@@ -224,6 +224,7 @@ module tb_core;
   string    reset_mode;
   int       spaced;
   int       on_target;
+  bit       all_on_target;
   bit       reset_done;
 
   task automatic write_slot(input core_case item);
@@ -492,6 +493,24 @@ module tb_core;
   end
 
   // --------------------------------------------------------------------------
+  // Clock hold toggling
+  // --------------------------------------------------------------------------
+
+  // clk_on_i flips at random negedges, also inside decodes and restart gaps
+  bit clk_toggle;
+  int clk_toggles;
+
+  initial begin
+    clk_toggle = $test$plusargs("clk_toggle");
+    wait (rst_n);
+    while (clk_toggle) begin
+      repeat ($urandom_range(1, 600)) @(negedge clk);
+      clk_on = !clk_on;
+      clk_toggles++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
 
@@ -507,6 +526,7 @@ module tb_core;
       $display("TEST FAILED: unknown +spacing=%s or +reset=%s", spacing, reset_mode);
       $finish;
     end
+    all_on_target = $test$plusargs("all_on_target");
     void'($urandom(seed));
     clk_on        = $test$plusargs("clk_on");
     rst_n         = 1'b0;
@@ -541,8 +561,15 @@ module tb_core;
     if (spacing != "random") begin
       $display("spacing %s: %0d of %0d jobs started on target", spacing, on_target, spaced);
     end
+    if (clk_toggle) $display("clk_on toggled %0d times", clk_toggles);
     if ((spacing != "random") && (on_target == 0)) begin
       $display("TEST FAILED: no job started on its %s spacing target", spacing);
+    end else if (all_on_target && (on_target + 1 != cases.size())) begin
+      // the first job has no job before it and is never on target
+      $display("TEST FAILED: %0d of %0d jobs after the first started on their %s spacing target",
+               on_target, cases.size() - 1, spacing);
+    end else if (clk_toggle && clk_toggles < 2) begin
+      $display("TEST FAILED: clk_on toggled %0d times", clk_toggles);
     end else if ((reset_mode != "none") && !reset_done) begin
       $display("TEST FAILED: no job with a failed attempt for +reset=%s", reset_mode);
     end else if (errors != 0 || done_count != cases.size() || slot_frees != done_count) begin
