@@ -1,0 +1,1 @@
+dv/unit/ram/tb_ram.sv
