@@ -410,7 +410,7 @@ def sequence_job(rng, opts, entry, following, earlier):
     for _ in range(SEQUENCE_TRIES):
         job = core_job(rng, opts.build, n_choices, (size,), opts.shortcuts, "noise" if kind == "noise" else None,
                        first_list=first, snr_span=SEQUENCE_SNR.get(kind))
-        if job is None or not kind_met(job["result"], kind):
+        if job is None or job["code"].cycles < opts.min_cycles or not kind_met(job["result"], kind):
             continue
         used = job["result"]["list_used"]
         start = first or size
@@ -427,6 +427,7 @@ def sequence_job(rng, opts, entry, following, earlier):
 def generate_sequence(opts, rng, handle):
     entries = opts.sequence * opts.repeat
     earlier = None
+    exposed = 0
     for index, entry in enumerate(entries):
         following = None
         if index + 1 < len(entries):
@@ -435,8 +436,11 @@ def generate_sequence(opts, rng, handle):
         if job is None:
             print("no job for sequence entry {} of {} in {} draws".format(index, entry, SEQUENCE_TRIES))
             return index
+        if earlier is not None and (entry[1] or entry[0]) < earlier.size:
+            exposed += 1
         write_core(handle, index, job, rng, adaptive=True)
         earlier = attempt_state(job, job["result"]["list_used"])
+    print("{} of {} jobs start below the list size of the job before".format(exposed, len(entries)))
     return len(entries)
 
 
@@ -540,6 +544,8 @@ def main(argv=None):
     parser.add_argument("--sequence", type=sequence_list, default=None,
                         help="core jobs in this order, as 8,2:noise,8/1:late (L, L/L_1, kind)")
     parser.add_argument("--repeat", type=int, default=1, help="times the sequence is drawn")
+    parser.add_argument("--min-cycles", type=int, default=0,
+                        help="shortest decode of a sequence job, so that the next job's tables are written in time")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args(argv)
 
