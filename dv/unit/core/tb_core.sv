@@ -314,7 +314,12 @@ module tb_core;
       target = ((mode == "early") ? last_done : last_worst) + int'(COST_TURNAROUND);
       while (cycles + 1 < target) @(negedge clk);
       spaced++;
-      if (cycles + 1 == target) on_target++;
+      if (cycles + 1 == target) begin
+        on_target++;
+      end else if (n > 0) begin
+        $display("job %0d started %0d cycles after its %s spacing target", item.index,
+                 cycles + 1 - target, mode);
+      end
     end
 
     job            = '0;
