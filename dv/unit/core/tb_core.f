@@ -1,1 +1,2 @@
 dv/unit/core/tb_core.sv
+dv/unit/core/tb_core_gates.sv
