@@ -55,14 +55,19 @@ module gw_ram_1p #(
 
     logic [TILES_DEEP-1:0][TILES_WIDE*MACRO_WIDTH-1:0] tile_rdata;
     logic [TILES_WIDE*MACRO_WIDTH-1:0]                 wide_wdata;
+    logic [TILES_WIDE*MACRO_WIDTH-1:0]                 wide_rdata;
     logic [DEEP_W-1:0]                                 deep_sel;
-    logic [DEEP_W-1:0]                                 deep_sel_q;
+    logic [GROUPS-1:0][DEEP_W-1:0]                     deep_sel_q;
 
     assign wide_wdata = (TILES_WIDE * MACRO_WIDTH)'(wdata_i);
     assign deep_sel   = (TILES_DEEP > 1) ? DEEP_W'(addr_i >> MACRO_AW) : '0;
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) deep_sel_q <= deep_sel;
+    // Each group keeps the tile of its own last read, so a group without
+    // enable holds its read data also across tiles of another depth.
+    for (genvar group = 0; group < GROUPS; group++) begin : g_sel
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i && group_en_i[group]) deep_sel_q[group] <= deep_sel;
+      end
     end
 
     for (genvar deep = 0; deep < TILES_DEEP; deep++) begin : g_deep
@@ -95,7 +100,14 @@ module gw_ram_1p #(
       end
     end
 
-    assign rdata_o = WIDTH'(tile_rdata[deep_sel_q]);
+    for (genvar wide = 0; wide < TILES_WIDE; wide++) begin : g_out
+      localparam int unsigned GROUP = (GROUPS > 1) ? wide * MACRO_WIDTH / GROUP_W : 0;
+
+      assign wide_rdata[wide*MACRO_WIDTH+:MACRO_WIDTH] =
+          tile_rdata[deep_sel_q[GROUP]][wide*MACRO_WIDTH+:MACRO_WIDTH];
+    end
+
+    assign rdata_o = WIDTH'(wide_rdata);
 
   end else begin : g_flops
 
