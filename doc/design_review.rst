@@ -548,3 +548,65 @@ following table.
        sched_unit_smallcell and sched_unit_l16 (back-to-back jobs, fixed
        and adaptive, on different cores, segments on two cores, and both
        segments on the free core when the other is full)
+
+The cases of the review of the plan for gating of idle path lanes are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-GATE-1
+     - high
+     - Only the slots that join a job are initialized, so the others keep
+       the previous job's state. An L = 8 job ends with slot 4 finite at
+       metric 3, and the next job on the core has L = 1. Selection then
+       takes slot 4 as finite, which gives a wrong gap, a CRC_FAIL payload
+       traced from slot 4's stale rows, or a pass from its old zero
+       syndrome. An adaptive job from L_1 = 1 after an L = 8 job fails the
+       same way.
+     - Every job start and attempt restart writes all LMAX slots in the
+       start cycle, with the gate enables taken from the start itself
+       (interface specification, section 3.9). The sorter and selection
+       keep masking slots at or above the list size.
+     - core_handset_gate_pairs, core_smallcell_gate_pairs,
+       core_l16_gate_pairs and core_layout_gate_pairs (L = 8 then L = 1,
+       L = 8 then L = 2 on noise, L = 8 then adaptive from L_1 = 1, L = 16
+       then L = 1, each against the model); the core_*_gate_random runs of
+       the four builds; top_gate_pairs in the handset, small-cell and L=16
+       builds (pairs on one core, checked by the record's core field)
+   * - SR-GATE-2
+     - medium
+     - A check that no live slot reads a bank whose clock was off since its
+       last write fires on correct decodes. A Rate-1 node of 8 leaves at
+       L = 4 reads held stage-3 registers for many forks after their last
+       write, and a Rate-0 left child followed by G at its parent does the
+       same.
+     - Two checks replace it. No data enable of a bank is set while its
+       gate enable is low (SVA in simulation, proven by SymbiYosys), and
+       in simulation every per-slot bank and LLR page carries the attempt
+       of its last write, which every live read must find.
+     - The ``*_gate_a`` and ``*_tag_a`` assertions in every core, SCL,
+       path and top-level test; the proofs gw_scl_gate (gates,
+       gates_layout), gw_path (gate2, gate8, gate16) and gw_select of
+       ``make formal``; the mutant row that drops one term of a gate
+       enable (verification plan, section 4)
+   * - SR-GATE-3
+     - medium
+     - Separate arrays per slot group fall under the 4,096-bit macro
+       threshold of the RAM wrapper. A handset stage memory of 4 rows of
+       4,096 bits splits into 2,048-bit arrays, so its 32 macros per core
+       become flops (64 in the small-cell build), and the stage macro of
+       the layout build disappears.
+     - One array per memory with the macro count of release 1.3. gw_ram_1p
+       takes column-group enables of whole macro columns, which act as a
+       write mask and read enable in the flop mapping.
+     - ram_groups_flops, ram_groups_flops_seed2, ram_groups_macros_layout
+       and ram_groups_macros_deep (partial group enables in both mappings,
+       with tiles in depth); the macro counts of ``make synth`` and
+       ``make pnr`` (verification plan, section 6)
