@@ -231,6 +231,61 @@ finish offset comes from the model's attempt-by-attempt decode.
      - Two decodes posted together on an idle block run on different
        cores (interface specification, section 6.4)
 
+Gating of idle path lanes (interface specification, section 3.9) is
+tested by the tests of the following table, and every other test runs with
+gating on, because CTRL bit 5 is clear after reset. Expected values come
+from the model as in every other test, so a result that gating changed
+fails there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``core_handset_gate_pairs``, ``core_smallcell_gate_pairs``,
+       ``core_l16_gate_pairs``, ``core_layout_gate_pairs``
+     - Back-to-back pairs on one core (design review SR-GATE-1): L = 8
+       then L = 1, L = 8 then L = 2 on noise, L = 8 then adaptive from
+       L_1 = 1, and L = 16 then L = 1 and L = 2 in the L=16 build (L = 2
+       then L = 1 in the layout build). The case generator makes the first
+       job leave finite slots with nonzero syndromes above the next job's
+       list size, and redraws the second job until its record would change
+       if selection saw those slots. Every job starts exactly 4 cycles
+       after the one before.
+   * - ``core_*_gate_random`` (four builds), ``core_handset_gate_random_clk_on``,
+       ``core_smallcell_gate_clk_toggle``
+     - Back-to-back jobs of mixed L and first list sizes with gating on,
+       the same jobs with the clocks held on, and the clocks switched at
+       random cycles inside decodes. A gate that is not forced on while
+       the hold is set fails the test.
+   * - ``ram_groups_flops``, ``ram_groups_flops_seed2``,
+       ``ram_groups_macros_layout``, ``ram_groups_macros_deep``
+     - gw_ram_1p with partial column-group enables against a reference in
+       the testbench, in the flop mapping and in the macro mapping with
+       fakeram models, with tiles in width and in depth (SR-GATE-3)
+   * - ``top_gate_pairs`` (three builds)
+     - The pairs of SR-GATE-1 at the top level, on one core as the record's
+       core field shows, once on an idle block and once as two pairs posted
+       together on shared LLRs, with the L = 1 and L = 2 pairs repeated
+       with SPC on
+   * - ``top_gate_replay`` (three builds)
+     - One job mix in three passes after resets, with CTRL bit 5 clear,
+       set and clear. Every record and completion cycle of passes 2 and 3
+       must equal that of pass 1, and the counters must match.
+   * - ``top_gate_ctrl`` (three builds)
+     - CTRL bit 5 written and read back between jobs, and 72 writes with
+       mixed strobes while both cores decode
+   * - ``top_gate_reset`` (three builds)
+     - Nine resets while a core decodes at the build's largest list size,
+       an access in the first cycle after each, then traffic against the
+       model
+
+The assertions of design review SR-GATE-2 run in every simulation test
+that holds a core. Each gated bank has an assertion ``*_gate_a`` that no
+data enable is set while the gate enable is low, and an assertion
+``*_tag_a`` that every read by a live slot finds the attempt of the
+running decode in the bank's tag.
+
 3. Cover points
 ===============
 
