@@ -2423,6 +2423,10 @@ module tb_top;
       fail($sformatf("unexpected ERR_STATUS bits %08h", err_seen & ~err_allow));
 
     total_errors = errors + u_mem.errors + u_src.errors;
+    if ($test$plusargs("gate_stats")) begin
+      @(negedge clk);
+      total_errors += gw_gate_stats_pkg::report();
+    end
     $display(
         "summary: %0d completions checked, %0d jobs ran, %0d with predicted equal to actual, %0d lost at %0d resets",
         checked, ran, finish_equal, lost_at_reset, resets);

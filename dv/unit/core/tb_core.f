@@ -1,1 +1,2 @@
+-f dv/gate_stats/gw_gate_stats.f
 dv/unit/core/tb_core.sv

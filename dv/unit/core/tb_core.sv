@@ -541,6 +541,15 @@ module tb_core;
     if (spacing != "random") begin
       $display("spacing %s: %0d of %0d jobs started on target", spacing, on_target, spaced);
     end
+    // The gate-level run compiles this file without the probes of tb_core.f
+`ifdef GW_GATE_STATS
+    if ($test$plusargs("gate_stats")) errors += gw_gate_stats_pkg::report();
+`else
+    if ($test$plusargs("gate_stats")) begin
+      $display("%%Error: +gate_stats needs the probes of dv/gate_stats/gw_gate_stats.f");
+      errors++;
+    end
+`endif
     if ((spacing != "random") && (on_target == 0)) begin
       $display("TEST FAILED: no job started on its %s spacing target", spacing);
     end else if ((reset_mode != "none") && !reset_done) begin
