@@ -18,11 +18,19 @@ module tb_gate_stats_core #(
 );
 
   logic [GATES-1:0] gated;
+  logic [GATES-1:0] en_q;
+  logic             busy_q;
+
+  // enables and busy from flops, so that they change at the edge they are sampled on, as in gw_core
+  always_ff @(posedge clk) begin
+    en_q   <= en;
+    busy_q <= busy;
+  end
 
   gw_gate_stats_core u_probe (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .busy_i(busy)
+      .busy_i(busy_q)
   );
 
   for (genvar g = 0; g < GATES; g++) begin : g_gate
@@ -30,7 +38,7 @@ module tb_gate_stats_core #(
         .BITS(BITS_BASE + 7 * g)
     ) u_gate (
         .clk_i  (clk),
-        .en_i   (en[g]),
+        .en_i   (en_q[g]),
         .force_i(force_on),
         .clk_o  (gated[g])
     );
@@ -96,6 +104,8 @@ module tb_gate_stats;
   longint run_removed    [Cores];
   longint outside_edges;
   longint outside_removed;
+  logic   [Gates-1:0] en_last   [Cores];
+  logic   [Cores-1:0] busy_last;
 
   initial begin
     for (int c = 0; c < Cores; c++) begin
@@ -110,7 +120,8 @@ module tb_gate_stats;
     outside_removed = 0;
   end
 
-  // inputs change on the falling edge only, so they are stable here
+  // Inputs change on the falling edge only, so they are stable here. The
+  // stand-in cores see them through a flop, one edge later.
   always @(posedge clk) begin
     outside_edges++;
     if (!outside_en) outside_removed++;
@@ -122,18 +133,20 @@ module tb_gate_stats;
         removed = 0;
         for (int g = 0; g < Gates; g++) begin
           offered += BitsBase + 7 * g;
-          if (!en[c][g] && !force_on[c]) removed += BitsBase + 7 * g;
+          if (!en_last[c][g] && !force_on[c]) removed += BitsBase + 7 * g;
         end
         run_cycles[c]++;
         run_offered[c] += offered;
         run_removed[c] += removed;
-        if (busy[c]) begin
+        if (busy_last[c]) begin
           busy_cycles[c]++;
           busy_offered[c] += offered;
           busy_removed[c] += removed;
         end
       end
     end
+    for (int c = 0; c < Cores; c++) en_last[c] = en[c];
+    busy_last = busy;
   end
 
   // --------------------------------------------------------------------------
