@@ -145,17 +145,17 @@ package gw_gate_stats_pkg;
     end
 
     foreach (core_list[c]) begin
-      int     gates;
+      int     gate_count;
       longint bits;
-      gates = 0;
-      bits  = 0;
+      gate_count = 0;
+      bits       = 0;
       foreach (gate_list[g]) begin
         if (gate_list[g].core == core_list[c]) begin
-          gates++;
+          gate_count++;
           bits += gate_list[g].bits;
         end
       end
-      if (gates == 0) begin
+      if (gate_count == 0) begin
         $display("gate_stats error: core %0d (%s) holds no gw_clk_gate", core_list[c].index, core_list[c].path);
         errors++;
       end
