@@ -76,6 +76,28 @@ module gw_scl
     end
   end
 
+`ifndef SYNTHESIS
+  // Every slot bank records the attempt of its last write, and a live slot
+  // must find the running attempt there. The count starts once and never
+  // resets, so a tag written before a core reset cannot match.
+  int unsigned       attempt_q;
+  logic [LIST_W-1:0] list_q;
+  logic [  LMAX-1:0] live;
+
+  initial attempt_q = 0;
+
+  always @(posedge clk_i) begin
+    if (start_i) begin
+      attempt_q <= attempt_q + 1;
+      list_q    <= job_i.list_size;
+    end
+  end
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_live
+    assign live[slot] = (LIST_W'(slot) < list_q);
+  end
+`endif
+
   // ---------------------------------------------------------------------------
   // Walker
   // ---------------------------------------------------------------------------
@@ -225,22 +247,59 @@ module gw_scl
   assign own_stage_valid = cur_valid && cur_fg && ((cur_cnt == '0) || (cur_op.node == NODE_W'(1)));
   assign own_stage       = cur_op.stage - NLOG_W'(1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+`ifndef SYNTHESIS
+  logic [LMAX-1:0][NLOG_MAX-1:0][31:0] ptr_tag;
+`endif
+
+  logic [LMAX-1:0] ptr_copy_en;
+  logic [LMAX-1:0] ptr_own_en;
+  logic [LMAX-1:0] ptr_gate_en;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_ptr
+    logic                            ptr_clk;
+    logic [NLOG_MAX-1:0][PAGE_W-1:0] slot_ptr_q;
+
+    assign ptr_copy_en[slot] = surv_valid_i && slot_en_q[slot];
+    assign ptr_own_en[slot]  = own_stage_valid && slot_en_q[slot];
+    assign ptr_gate_en[slot] = ptr_copy_en[slot] || ptr_own_en[slot];
+
+    gw_clk_gate #(
+        .BITS(NLOG_MAX * PAGE_W)
+    ) u_gate (
+        .clk_i  (clk_i),
+        .en_i   (ptr_gate_en[slot]),
+        .force_i(clk_on_i),
+        .clk_o  (ptr_clk)
+    );
+
+    always_ff @(posedge ptr_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
         for (int unsigned stage = 0; stage < NLOG_MAX; stage++) begin
-          ptr_q[slot][stage] <= PAGE_W'(slot);
+          slot_ptr_q[stage] <= PAGE_W'(slot);
         end
-      end
-    end else if (surv_valid_i) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        ptr_q[slot] <= ptr_q[PAGE_W'(surv_i[slot].parent)];
-      end
-    end else if (own_stage_valid) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        ptr_q[slot][own_stage] <= PAGE_W'(slot);
+      end else if (ptr_copy_en[slot]) begin
+        slot_ptr_q <= ptr_q[PAGE_W'(surv_i[slot].parent)];
+      end else if (ptr_own_en[slot]) begin
+        slot_ptr_q[own_stage] <= PAGE_W'(slot);
       end
     end
+
+    assign ptr_q[slot] = slot_ptr_q;
+
+`ifndef SYNTHESIS
+    // a survivor copy carries the tags of the parent's pointers
+    logic [NLOG_MAX-1:0][31:0] slot_tag_q;
+
+    always @(posedge ptr_clk) begin
+      if (ptr_copy_en[slot]) begin
+        slot_tag_q <= ptr_tag[PAGE_W'(surv_i[slot].parent)];
+      end else if (ptr_own_en[slot]) begin
+        slot_tag_q[own_stage] <= attempt_q;
+      end
+    end
+
+    assign ptr_tag[slot] = slot_tag_q;
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -384,24 +443,91 @@ module gw_scl
       .upper_o   (sram_upper)
   );
 
-  // page crossbar after the read
-  bank_t                       opnd_a_q;
-  bank_t                       opnd_b_q;
-  logic  [LMAX-1:0][LANES-1:0] beta_q;
-  logic  [LMAX-1:0][LANES-1:0] beta_row;
+  // ---------------------------------------------------------------------------
+  // Page crossbar after the read
+  // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i) begin
-    if (pipe_b_q.valid) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        if (pipe_b_q.chan) begin
-          opnd_a_q[slot] <= chan_a;
-          opnd_b_q[slot] <= chan_b;
-        end else begin
-          opnd_a_q[slot] <= sram_lower[ptr_q[slot][pipe_b_q.stage]];
-          opnd_b_q[slot] <= sram_upper[ptr_q[slot][pipe_b_q.stage]];
+  // A lane group is live when its first lane is inside the operation, which
+  // leaves groups idle only at the channel stage of N = 32 and 64.
+  localparam int unsigned OPND_LANES  = 8;
+  localparam int unsigned OPND_GROUPS = LANES / OPND_LANES;
+  localparam int unsigned OPND_BITS   = OPND_LANES * (2 * LLR_W + 1);
+
+  function automatic logic [OPND_GROUPS-1:0] groups_of(input logic [NLOG_W-1:0] stage);
+    for (int unsigned group = 0; group < OPND_GROUPS; group++) begin
+      groups_of[group] = (group * OPND_LANES < (32'(1) << stage) / 2);
+    end
+  endfunction
+
+  bank_t                                         opnd_a_q;
+  bank_t                                         opnd_b_q;
+  bank_t                                         opnd_a_d;
+  bank_t                                         opnd_b_d;
+  logic  [       LMAX-1:0][      LANES-1:0]      beta_q;
+  logic  [       LMAX-1:0][      LANES-1:0]      beta_row;
+  logic  [OPND_GROUPS-1:0]                       opnd_live;
+  logic  [       LMAX-1:0][OPND_GROUPS-1:0]      opnd_en;
+  logic  [       LMAX-1:0][OPND_GROUPS-1:0]      opnd_gate_en;
+`ifndef SYNTHESIS
+  logic  [       LMAX-1:0][OPND_GROUPS-1:0][31:0] opnd_tag;
+`endif
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (pipe_b_q.chan) begin
+        opnd_a_d[slot] = chan_a;
+        opnd_b_d[slot] = chan_b;
+      end else begin
+        opnd_a_d[slot] = sram_lower[ptr_q[slot][pipe_b_q.stage]];
+        opnd_b_d[slot] = sram_upper[ptr_q[slot][pipe_b_q.stage]];
+      end
+    end
+  end
+
+  assign opnd_live = groups_of(pipe_b_q.stage);
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_opnd
+    for (genvar group = 0; group < OPND_GROUPS; group++) begin : g_group
+      localparam int unsigned LOW = group * OPND_LANES;
+
+      logic                             opnd_clk;
+      logic [OPND_LANES-1:0][LLR_W-1:0] group_a_q;
+      logic [OPND_LANES-1:0][LLR_W-1:0] group_b_q;
+      logic [OPND_LANES-1:0]            group_beta_q;
+
+      assign opnd_en[slot][group]      = pipe_b_q.valid && slot_en_q[slot] && opnd_live[group];
+      assign opnd_gate_en[slot][group] = opnd_en[slot][group];
+
+      gw_clk_gate #(
+          .BITS(OPND_BITS)
+      ) u_gate (
+          .clk_i  (clk_i),
+          .en_i   (opnd_gate_en[slot][group]),
+          .force_i(clk_on_i),
+          .clk_o  (opnd_clk)
+      );
+
+      always_ff @(posedge opnd_clk) begin
+        if (opnd_en[slot][group]) begin
+          group_a_q    <= opnd_a_d[slot][LOW+:OPND_LANES];
+          group_b_q    <= opnd_b_d[slot][LOW+:OPND_LANES];
+          group_beta_q <= beta_row[slot][LOW+:OPND_LANES];
         end
       end
-      beta_q <= beta_row;
+
+      assign opnd_a_q[slot][LOW+:OPND_LANES] = group_a_q;
+      assign opnd_b_q[slot][LOW+:OPND_LANES] = group_b_q;
+      assign beta_q[slot][LOW+:OPND_LANES]   = group_beta_q;
+
+`ifndef SYNTHESIS
+      logic [31:0] group_tag_q;
+
+      always @(posedge opnd_clk) begin
+        if (opnd_en[slot][group]) group_tag_q <= attempt_q;
+      end
+
+      assign opnd_tag[slot][group] = group_tag_q;
+`endif
     end
   end
 
@@ -451,9 +577,36 @@ module gw_scl
   assign sum_row   = pipe_b_q.valid ? pipe_b_q.row : '0;
 
   assign lane_g    = pipe_c_q.valid ? pipe_c_q.g_op : (cur_op.kind == OP_G);
-  assign lane_a    = pipe_c_q.valid ? opnd_a_q : reg_a;
-  assign lane_b    = pipe_c_q.valid ? opnd_b_q : reg_b;
-  assign lane_beta = pipe_c_q.valid ? beta_q : beta_row;
+
+  // Lane inputs of idle slots and lane groups, and of every lane outside F
+  // and G, are held at zero so the adders do not toggle. The two selects
+  // replace the source mux and add no logic level.
+  logic [OPND_GROUPS-1:0] pipe_live;
+  logic [OPND_GROUPS-1:0] reg_live;
+
+  assign pipe_live = pipe_c_q.valid ? groups_of(pipe_c_q.stage) : '0;
+  assign reg_live  = reg_op ? groups_of(cur_op.stage) : '0;
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_hold
+    for (genvar group = 0; group < OPND_GROUPS; group++) begin : g_group
+      localparam int unsigned LOW = group * OPND_LANES;
+
+      logic pipe_sel;
+      logic reg_sel;
+
+      assign pipe_sel = slot_en_q[slot] && pipe_live[group];
+      assign reg_sel  = slot_en_q[slot] && reg_live[group];
+
+      for (genvar lane = LOW; lane < LOW + OPND_LANES; lane++) begin : g_lane
+        assign lane_a[slot][lane] = ({LLR_W{pipe_sel}} & opnd_a_q[slot][lane]) |
+                                    ({LLR_W{reg_sel}} & reg_a[slot][lane]);
+        assign lane_b[slot][lane] = ({LLR_W{pipe_sel}} & opnd_b_q[slot][lane]) |
+                                    ({LLR_W{reg_sel}} & reg_b[slot][lane]);
+        assign lane_beta[slot][lane] = (pipe_sel && beta_q[slot][lane]) ||
+                                       (reg_sel && beta_row[slot][lane]);
+      end
+    end
+  end
 
   gw_scl_lanes #(
       .LANES(LANES),
@@ -658,14 +811,49 @@ module gw_scl
     assign wr_mask[lane] = (32'(lane) < (32'(1) << wr_stage));
   end
 
-  always_ff @(posedge clk_i) begin
-    if (wr_valid && !wr_sram) begin
-      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+  // The zeros above the node length feed the Rate-0 and repetition sums, so
+  // the copy is gated per slot and never per lane group.
+  logic [LMAX-1:0] node_en;
+  logic [LMAX-1:0] node_gate_en;
+`ifndef SYNTHESIS
+  logic [LMAX-1:0][31:0] node_tag;
+`endif
+
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_node_llr
+    logic                        node_clk;
+    logic [LANES-1:0][LLR_W-1:0] slot_llr_q;
+
+    assign node_en[slot]      = wr_valid && !wr_sram && slot_en_q[slot];
+    assign node_gate_en[slot] = node_en[slot];
+
+    gw_clk_gate #(
+        .BITS(LANES * LLR_W)
+    ) u_gate (
+        .clk_i  (clk_i),
+        .en_i   (node_gate_en[slot]),
+        .force_i(clk_on_i),
+        .clk_o  (node_clk)
+    );
+
+    always_ff @(posedge node_clk) begin
+      if (node_en[slot]) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          node_llr_q[slot][lane] <= wr_mask[lane] ? lane_out[slot][lane] : '0;
+          slot_llr_q[lane] <= wr_mask[lane] ? lane_out[slot][lane] : '0;
         end
       end
     end
+
+    assign node_llr_q[slot] = slot_llr_q;
+
+`ifndef SYNTHESIS
+    logic [31:0] slot_tag_q;
+
+    always @(posedge node_clk) begin
+      if (node_en[slot]) slot_tag_q <= attempt_q;
+    end
+
+    assign node_tag[slot] = slot_tag_q;
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -677,6 +865,7 @@ module gw_scl
              clk_i, rst_ni)
   `GW_ASSERT_NEVER(queue_starved_a, next_pop && !next_valid, clk_i, rst_ni)
   `GW_ASSERT_NEVER(start_busy_a, start_i && active_q, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(start_sram_a, start_i && (rd_next_valid || wr_next_valid), clk_i, rst_ni)
   `GW_ASSERT(surv_when_expected_a, surv_valid_i == surv_expected, clk_i, rst_ni)
   `GW_ASSERT_NEVER(write_clash_a, pipe_c_q.valid && reg_op, clk_i, rst_ni)
   `GW_ASSERT(
@@ -689,7 +878,26 @@ module gw_scl
              start_i |-> ((start_n_log2 >= NLOG_W'(5)) && (32'(start_n_log2) <= NLOG_MAX)), clk_i,
              rst_ni)
   `GW_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o, clk_i, rst_ni)
-  `GW_ASSERT(pen_known_a, evt_valid_o |-> !$isunknown({pen0_o, pen1_o}), clk_i, rst_ni)
+
+  // idle slots are never written, so only live penalties must be known
+  for (genvar slot = 0; slot < LMAX; slot++) begin : g_pen_check
+    `GW_ASSERT(pen_known_a,
+               (evt_valid_o && slot_en_q[slot]) |-> !$isunknown({pen0_o[slot], pen1_o[slot]}), clk_i,
+               rst_ni)
+  end
+
+  // clock gates
+  `GW_ASSERT_NEVER(ptr_gate_a, |((ptr_copy_en | ptr_own_en) & ~ptr_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(opnd_gate_a, |(opnd_en & ~opnd_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(node_gate_a, |(node_en & ~node_gate_en), clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_comb begin
+    ptr_gate_f : assert (!(|((ptr_copy_en | ptr_own_en) & ~ptr_gate_en)));
+    opnd_gate_f : assert (!(|(opnd_en & ~opnd_gate_en)));
+    node_gate_f : assert (!(|(node_en & ~node_gate_en)));
+  end
+`endif
 
   // an event, a staging and a survivor cycle per fork
   if (COST_FORK < 3) begin : g_fork_check
@@ -723,24 +931,30 @@ module gw_scl
   // Page tags
   // ---------------------------------------------------------------------------
 
-  // Every page location records the tree node whose LLRs it holds, keyed by
-  // its physical register stage or memory address. Reads through a pointer
-  // must find the node the walker expects there.
+  // Every page location records the attempt and the tree node whose LLRs it
+  // holds, keyed by its physical register stage or memory address. Reads
+  // through a pointer must find the node the walker expects there, written
+  // in the running attempt. Only live pages are written and checked.
   localparam int unsigned TAG_ROWS = (NMAX_DEC / LANES > 2) ? NMAX_DEC / LANES : 2;
 
-  int unsigned reg_tag_q[NUM_REG][LMAX];
-  int unsigned ram_tag_q[      2][   2] [TAG_ROWS][LMAX];
-  logic        tag_ok;
+  typedef struct packed {
+    logic [31:0] attempt;
+    logic [31:0] node;
+  } tag_t;
+
+  tag_t reg_tag_q[NUM_REG][LMAX];
+  tag_t ram_tag_q[      2][   2] [TAG_ROWS][LMAX];
+  logic tag_ok;
+  logic slot_tag_ok;
 
   always_ff @(posedge clk_i) begin
-    int unsigned value;
-    value = pipe_c_q.valid ? 2 * int'(pipe_c_q.node) + int'(pipe_c_q.g_op)
-                           : 2 * int'(cur_op.node) + int'(cur_op.kind == OP_G);
-    if (start_i) begin
-      reg_tag_q <= '{default: 0};
-      ram_tag_q <= '{default: 0};
-    end else if (wr_valid) begin
+    tag_t value;
+    value.attempt = attempt_q;
+    value.node    = pipe_c_q.valid ? 2 * 32'(pipe_c_q.node) + 32'(pipe_c_q.g_op)
+                                   : 2 * 32'(cur_op.node) + 32'(cur_op.kind == OP_G);
+    if (wr_valid) begin
       for (int unsigned page = 0; page < LMAX; page++) begin
+        if (!slot_en_q[page]) continue;
         if (wr_sram) begin
           ram_tag_q[u_sram.cur_wr_group][u_sram.cur_wr_bank][int'(u_sram.cur_wr_addr)][page] <= value;
         end else begin
@@ -751,11 +965,16 @@ module gw_scl
   end
 
   always_comb begin
-    tag_ok = 1'b1;
+    tag_t want;
+    want.attempt = attempt_q;
+    want.node    = 32'(cur_op.node);
+    tag_ok       = 1'b1;
     if (issue.valid && !issue.chan) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
         for (int unsigned bank = 0; bank < 2; bank++) begin
-          if (ram_tag_q[u_sram.cur_rd_group][bank][int'(u_sram.cur_rd_addr)][ptr_q[slot][issue.stage]] != int'(issue.node)) begin
+          if (live[slot] &&
+              (ram_tag_q[u_sram.cur_rd_group][bank][int'(u_sram.cur_rd_addr)][ptr_q[slot][issue.stage]] !=
+               {attempt_q, 32'(issue.node)})) begin
             tag_ok = 1'b0;
           end
         end
@@ -763,17 +982,33 @@ module gw_scl
     end
     if (reg_op) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        if (reg_tag_q[int'(cur_op.stage)][reg_page[slot]] != int'(cur_op.node)) tag_ok = 1'b0;
+        if (live[slot] && (reg_tag_q[int'(cur_op.stage)][reg_page[slot]] != want)) tag_ok = 1'b0;
       end
     end
     if (cur_valid && cur_node_op && (cur_cnt == '0)) begin
       for (int unsigned slot = 0; slot < LMAX; slot++) begin
-        if (reg_tag_q[int'(cur_op.stage)][slot] != int'(cur_op.node)) tag_ok = 1'b0;
+        if (live[slot] && (reg_tag_q[int'(cur_op.stage)][slot] != want)) tag_ok = 1'b0;
+      end
+    end
+  end
+
+  // pointers, crossbar operands and node LLR copy
+  always_comb begin
+    slot_tag_ok = 1'b1;
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      if (live[slot]) begin
+        if (pipe_b_q.valid && !pipe_b_q.chan && (ptr_tag[slot][pipe_b_q.stage] != attempt_q)) slot_tag_ok = 1'b0;
+        if (reg_op && (ptr_tag[slot][cur_op.stage] != attempt_q)) slot_tag_ok = 1'b0;
+        if (cur_valid && cur_node_op && (node_tag[slot] != attempt_q)) slot_tag_ok = 1'b0;
+        for (int unsigned group = 0; group < OPND_GROUPS; group++) begin
+          if (pipe_live[group] && (opnd_tag[slot][group] != attempt_q)) slot_tag_ok = 1'b0;
+        end
       end
     end
   end
 
   `GW_ASSERT(page_tag_a, tag_ok, clk_i, rst_ni)
+  `GW_ASSERT(slot_tag_a, slot_tag_ok, clk_i, rst_ni)
 `endif
 
 endmodule
