@@ -18,25 +18,37 @@ module gw_gate_stats_gate #(
   import gw_gate_stats_pkg::*;
 
   gate_record record;
+  core_record owner;
+  bit         counting;
 
+  // Without +gate_stats the probes only register, to keep the other tests fast
   initial begin
-    record = new($sformatf("%m"), BITS);
+    counting = $test$plusargs("gate_stats");
+    record   = new($sformatf("%m"), BITS);
     gates.push_back(record);
   end
 
   // The core probes register at time 0, so the owner is looked up at the
   // first edge rather than in the initial block.
   always @(posedge clk_i) begin
-    if (!record.resolved) resolve(record);
-    record.edges++;
-    if (en_i || force_i) record.enabled++;
-    if (record.core != null) begin
-      record.core.edge_offered += BITS;
-      if (!(en_i || force_i)) record.core.edge_removed += BITS;
+    if (counting) begin
+      if (!record.resolved) begin
+        resolve(record);
+        owner = record.core;
+      end
+      record.edges++;
+      if (en_i || force_i) begin
+        record.enabled++;
+      end else if (owner != null) begin
+        owner.edge_removed += BITS;
+      end
+      if (owner != null) owner.edge_offered += BITS;
     end
   end
 
-  always @(posedge clk_o) record.pulses++;
+  always @(posedge clk_o) begin
+    if (counting) record.pulses++;
+  end
 
 endmodule
 
@@ -54,10 +66,12 @@ module gw_gate_stats_core (
 
   core_record record;
   string      scope;
+  bit         counting;
 
   // a declaration inside the initial block would add its own scope to %m
   initial begin
-    scope  = parent_of($sformatf("%m"));
+    counting = $test$plusargs("gate_stats");
+    scope    = parent_of($sformatf("%m"));
     record = new(scope, core_index(scope));
     cores.push_back(record);
   end
@@ -65,11 +79,15 @@ module gw_gate_stats_core (
   // The gate probes add to the edge sums on the rising edge, and the sums
   // are folded in on the falling edge, so neither side races the other.
   always @(posedge clk_i) begin
-    record.edge_seen  = 1'b1;
-    record.edge_busy  = busy_i;
-    record.edge_reset = !rst_ni;
+    if (counting) begin
+      record.edge_seen  = 1'b1;
+      record.edge_busy  = busy_i;
+      record.edge_reset = !rst_ni;
+    end
   end
 
-  always @(negedge clk_i) record.fold();
+  always @(negedge clk_i) begin
+    if (counting) record.fold();
+  end
 
 endmodule
