@@ -8,6 +8,8 @@ of `clk_i` a gate offers BITS register clock pulses, and it removes them
 when `en_i || force_i` is low at that edge. The counts are kept per core in
 `gw_gate_stats_pkg` and printed at the end of a test by `tb_top` and
 `tb_core` when `+gate_stats` is given.
+Without `+gate_stats` the probes only register their instances and count
+nothing, so the other tests run at their usual speed.
 
 A gate belongs to the core whose instance path contains it. The core index
 is read from `g_core[i]` in that path and is 0 for the single core of
@@ -22,6 +24,11 @@ between jobs does not lower the figure. The whole run holds every edge with
 edge and the core probe folds them into the totals on the falling edge, so
 the two never race. The report must therefore be taken between a falling
 edge and the next rising edge.
+
+Only registers behind a gw_clk_gate are counted, and BITS is taken as the
+designers set it. Flops of the path lanes outside every gate are missing
+from the offered pulses, so the figure is the removed fraction of the gated
+register pulses.
 
 ## 2. Report line
 
@@ -75,3 +82,26 @@ checks of the test whose scenario it reuses.
 | gate_stats_adapt_first1          | tb_core, small-cell   | 40 UCI jobs at L = 8, adaptive from L_1 = 1 except the fixed-list ones (generator of core_smallcell_adaptive) |
 | gate_stats_n1024_l8_clk_on       | tb_top, small-cell    | gate_stats_n1024_l8 with CTRL bit 5 set by `ctrl_clk_on.py`, `+gate_stats_zero` |
 | gate_stats_adapt_first1_clk_on   | tb_core, small-cell   | gate_stats_adapt_first1 with `+clk_on`, `+gate_stats_zero`         |
+
+## 5. Results
+
+The following table gives the removed fraction of the measured workloads
+on the merge of main at commit c8c4d6e. Each line comes from
+`make test TESTS=<test>` with `GW_BUILD_DIR` set to a build folder of its
+own and `JOBS=3`. In `gate_stats_n1024_l8` and `gate_stats_n1024_l2` core 1
+runs no job and removes every pulse of the run.
+
+| Test                     | Core | Gates | BITS   | Busy cycles | Removed while busy | Removed over the run |
+|--------------------------|------|-------|--------|-------------|--------------------|----------------------|
+| gate_stats_n1024_l8      | 0    | 208   | 36,352 | 2,106       | 90.31 %            | 93.61 %              |
+| gate_stats_n1024_l2      | 0    | 208   | 36,352 | 2,106       | 97.58 %            | 98.40 %              |
+| gate_stats_pdcch48       | 0    | 208   | 32,440 | 11,282      | 91.36 %            | 92.11 %              |
+| gate_stats_pdcch48       | 1    | 208   | 32,440 | 11,282      | 91.36 %            | 92.11 %              |
+| gate_stats_adapt_first1  | 0    | 208   | 36,352 | 75,472      | 94.66 %            | 95.57 %              |
+
+Both cores of the PDCCH search run the same mix of codes, one about 64
+cycles behind the other, which gives them equal totals. With the clocks
+held on, no pulse is removed while a core is busy in
+`gate_stats_n1024_l8_clk_on` and `gate_stats_adapt_first1_clk_on`. Their
+whole-run counts still hold the cycles before CTRL bit 5 is written (1.63 %)
+and the first cycle after reset (0.001 %).
