@@ -86,7 +86,7 @@ checks of the test whose scenario it reuses.
 ## 5. Results
 
 The following table gives the removed fraction of the measured workloads
-on the merge of main at commit c8c4d6e. Each line comes from
+on the merge of main at commit 2daf727. Each line comes from
 `make test TESTS=<test>` with `GW_BUILD_DIR` set to a build folder of its
 own and `JOBS=3`. In `gate_stats_n1024_l8` and `gate_stats_n1024_l2` core 1
 runs no job and removes every pulse of the run.
