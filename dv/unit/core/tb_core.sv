@@ -567,6 +567,15 @@ module tb_core;
       $display("spacing %s: %0d of %0d jobs started on target", spacing, on_target, spaced);
     end
     if (clk_toggle) $display("clk_on toggled %0d times", clk_toggles);
+    // The gate-level run compiles this file without the probes of tb_core.f
+`ifdef GW_GATE_STATS
+    if ($test$plusargs("gate_stats")) errors += gw_gate_stats_pkg::report();
+`else
+    if ($test$plusargs("gate_stats")) begin
+      $display("%%Error: +gate_stats needs the probes of dv/gate_stats/gw_gate_stats.f");
+      errors++;
+    end
+`endif
     if ((spacing != "random") && (on_target == 0)) begin
       $display("TEST FAILED: no job started on its %s spacing target", spacing);
     end else if (all_on_target && (on_target + 1 != cases.size())) begin
