@@ -59,7 +59,7 @@
 #define GW_NUM_RINGS            4u
 #define GW_NUM_TAGS             16u
 #define GW_ID_VALUE             0x47575343u
-#define GW_RELEASE              4u
+#define GW_RELEASE              5u
 
 /* --------------------------------------------------------------------------
  * Register fields
