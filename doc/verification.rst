@@ -341,13 +341,16 @@ channel interleaver moved to gw_enc_tri. Rows 39 to 44 were drawn over later
 changes, one control and one datapath line each: rows 39 and 40 over the
 16-row channel interleaver, rows 41 and 42 over the recovery write-out and
 read-ahead, and rows 43 and 44 over the reject-queue credits of gw_sched and
-gw_result. Row 41 changes the reset value of a read-return register of
-gw_recovery_fold that the core reads only with its valid flag. The
-equivalence passes compare the fold's write port in every cycle, so they do
-not prove it, and no test can see it. It is listed as a survivor (section
-6). Row 43 narrows the room check of the scheduler's record queue and is
-killed by ``sched_unit_reject_credit``, which checks from the ports that a
-held reject leaves as soon as the reject queue allows. Row 32 is killed by
+gw_result. Row 41 changes the reset value of ret_half_q, a read-return
+register of gw_recovery_fold. That register loads in every cycle, so it
+differs only in the first cycle after reset, while ret_valid_q is low and
+neither the write register nor done_half_q takes it. No output depends on
+it and no invariant of the design fixes its reset value, and no test can
+see it. The equivalence passes match registers by name and do not prove
+it. No waiver is left in the table, and the row is listed as a survivor
+(section 6). Row 43 narrows the room check of the scheduler's record
+queue and is killed by ``sched_unit_reject_credit``, which checks from the
+ports that a held reject leaves as soon as the reject queue allows. Row 32 is killed by
 the scheduler's assertion ``half_join_live``. With that assertion removed,
 ``top_sched_orphan_loading_half`` passes, because a job that joins an
 orphan loading half still gets correct LLRs.
