@@ -334,7 +334,15 @@ the registered core start, the placement rule and the lane merge of rate
 recovery (``mutants.py draw --since`` with the revision before that work,
 seed 1221), five in control and five in datapath logic. Nine are killed by
 the adaptive core test, the scheduler, result writer and recovery tests.
-Row 55 survives and is listed (section 6).
+Row 55 turns the wire behind the cover property
+``three_lanes_one_position`` of gw_recovery_merge into one that is set in
+every valid take. No output uses that wire, and the row survived at first.
+The assertion ``three_without_two`` of that module now kills it in
+``recovery_merge_smallcell``. It checks that a take never has a lane with
+two earlier lanes on its position unless some lane has exactly one, which
+holds because the second lane on that position has exactly one earlier
+lane there. The mutant fires it on the first take without a shared
+position.
 
 Row 2 (the triangle-side search of gw_enc) left the table when the uplink
 channel interleaver moved to gw_enc_tri. Rows 39 to 44 were drawn over later
@@ -706,12 +714,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - Mutants: two rows are waived as equivalent (29 and 34). Row 34 narrows
   the cast of a constant that still fits, and its equivalence is proven at
   the default parameters only. Row 21 left the table, because the lane
-  merge rewrote its line. Two rows are listed survivors with neither a
-  test nor a proof. Row 41 changes a reset value seen only while its valid
-  is low (section 4). Row 55 mutates a signal that drives only the cover
-  property ``three_lanes_one_position`` of gw_recovery_merge, so no output
-  depends on it, and the proof script compares the mutated wire itself by
-  name, so its equivalence is not proven. The draw now skips a cast width
+  merge rewrote its line. Row 41 is a listed survivor with neither a test
+  nor a proof, because it changes a reset value seen only while its valid
+  is low (section 4). Row 55 is killed only by the assertion
+  ``three_without_two`` of gw_recovery_merge, because its line drives a
+  cover property and no output. The draw now skips a cast width
   made wider, a form that the first draw of this release produced once
   and that was withdrawn before any run. Row 32 is killed only by the
   scheduler's assertion ``half_join_live``, so no check at the ports sees
