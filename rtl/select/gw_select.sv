@@ -285,16 +285,49 @@ module gw_select
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    col_p_q <= col_p_d;
-  end
+  // slot gates
+  localparam int unsigned SynBits = 2 * CRC_W;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      syn_q <= '0;
-    end else begin
-      syn_q <= syn_d;
+  logic [LMAX-1:0] slot_live;
+  logic [LMAX-1:0] syn_we;
+  logic [LMAX-1:0] col_p_we;
+  logic [LMAX-1:0] syn_gate_en;
+  logic [LMAX-1:0] syn_clk;
+
+  for (genvar r = 0; r < LMAX; r++) begin : g_syn
+    logic [CRC_W-1:0] syn_slot_q;
+    logic [CRC_W-1:0] col_p_slot_q;
+
+    assign slot_live[r]   = (LIST_W'(r) < list_q);
+    assign syn_we[r]      = start_i || (slot_live[r] && surv_valid_i);
+    assign col_p_we[r]    = slot_live[r] && surv_valid_i && spc_q;
+    assign syn_gate_en[r] = syn_we[r] || col_p_we[r];
+
+    gw_clk_gate #(
+        .BITS(SynBits)
+    ) u_syn_gate (
+        .clk_i  (clk_i),
+        .en_i   (syn_gate_en[r]),
+        .force_i(clk_on_i),
+        .clk_o  (syn_clk[r])
+    );
+
+    always_ff @(posedge syn_clk[r] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        syn_slot_q <= '0;
+      end else if (syn_we[r]) begin
+        syn_slot_q <= syn_d[r];
+      end
     end
+
+    always_ff @(posedge syn_clk[r]) begin
+      if (col_p_we[r]) begin
+        col_p_slot_q <= col_p_d[r];
+      end
+    end
+
+    assign syn_q[r]   = syn_slot_q;
+    assign col_p_q[r] = col_p_slot_q;
   end
 
   // --------------------------------------------------------------------------
@@ -501,6 +534,74 @@ module gw_select
       .slot_free_idx_o(slot_free_idx_o)
   );
 
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Attempt tags
+  // --------------------------------------------------------------------------
+
+  // Each slot bank records the attempt of its last write on its own gated
+  // clock, so a write lost to a gate leaves an old tag for the next read.
+  // Attempt 0 is the time from reset to the first start, which no read uses.
+  int unsigned     attempt_q;
+  int unsigned     attempt_next;
+  int unsigned     syn_tag     [LMAX];
+  int unsigned     col_p_tag   [LMAX];
+  logic [LMAX-1:0] syn_stale;
+  logic [LMAX-1:0] col_p_stale;
+
+  assign attempt_next = start_i ? attempt_q + 1 : attempt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attempt_q <= 0;
+    end else begin
+      attempt_q <= attempt_next;
+    end
+  end
+
+  for (genvar r = 0; r < LMAX; r++) begin : g_tag
+    int unsigned syn_tag_q;
+    int unsigned col_p_tag_q;
+
+    always_ff @(posedge syn_clk[r] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        syn_tag_q   <= 0;
+        col_p_tag_q <= 0;
+      end else begin
+        if (syn_we[r]) syn_tag_q <= attempt_next;
+        if (col_p_we[r]) col_p_tag_q <= attempt_next;
+      end
+    end
+
+    assign syn_tag[r]   = syn_tag_q;
+    assign col_p_tag[r] = col_p_tag_q;
+  end
+
+  // The column of p is checked where it enters a syndrome, because a slot
+  // carries it from fork to fork before it is needed.
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      logic      [PATH_W-1:0] parent;
+      spc_fork_t              from;
+      parent         = surv_i[r].parent[PATH_W-1:0];
+      from           = spc_fork_i[parent];
+      syn_stale[r]   = 1'b0;
+      col_p_stale[r] = 1'b0;
+      if (slot_live[r]) begin
+        if (surv_valid_i && (syn_tag[parent] != attempt_q)) syn_stale[r] = 1'b1;
+        if (walk_done_i && (syn_tag[r] != attempt_q)) syn_stale[r] = 1'b1;
+        if (surv_valid_i && spc_q && spc_last_q && (from.xp ^ surv_i[r].bit_value) && !from.p_low &&
+            !from.p_high && (col_p_tag[parent] != attempt_q)) begin
+          col_p_stale[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `GW_ASSERT_NEVER(syn_tag_a, syn_stale != '0, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(col_p_tag_a, col_p_stale != '0, clk_i, rst_ni)
+`endif
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
@@ -514,6 +615,19 @@ module gw_select
   `GW_ASSERT_NEVER(evt_idle_a, evt_valid_i && !decoding_q, clk_i, rst_ni)
   `GW_ASSERT_NEVER(write_busy_slot_a, slot_wr_valid_i && busy_q && (slot_wr_i.slot == job_slot_q),
                    clk_i, rst_ni)
+  // every write of a gated bank has its clock
+  `GW_ASSERT_NEVER(syn_gate_a, |(syn_we & ~syn_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(col_p_gate_a, |(col_p_we & ~syn_gate_en), clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      syn_gate_f : assert (!(|(syn_we & ~syn_gate_en)));
+      col_p_gate_f : assert (!(|(col_p_we & ~syn_gate_en)));
+    end
+  end
+`endif
+
   `GW_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(res_valid_known_a, res_valid_o, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(pay_valid_known_a, pay_valid_o, clk_i, rst_ni)
