@@ -159,6 +159,53 @@ module tb_scl;
   end
 
   // ---------------------------------------------------------------------------
+  // Idle slot gates
+  // ---------------------------------------------------------------------------
+
+  // A slot at or above the list size of the running job must never see a
+  // gate enable. The idle mask is taken from the job word driven here, not
+  // from the core's own slot register.
+  localparam int unsigned REGS_EN_W = 1024;
+
+  logic [LMAX-1:0] idle_slots;
+  logic [LMAX-1:0] idle_opened;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_slots <= '1;
+    end else if (start) begin
+      for (int unsigned slot = 0; slot < LMAX; slot++) begin
+        idle_slots[slot] <= (slot >= 32'(job.list_size));
+      end
+    end
+  end
+
+  // the stage register gates are packed by gate and then by page
+  always_comb begin
+    logic [REGS_EN_W-1:0] regs_en;
+    regs_en = REGS_EN_W'(u_dut.u_regs.gate_en);
+    for (int unsigned slot = 0; slot < LMAX; slot++) begin
+      logic opened;
+      opened = u_dut.ptr_gate_en[slot] || (|u_dut.opnd_gate_en[slot]) || u_dut.node_gate_en[slot] ||
+               u_dut.u_node.sum_en[slot] || u_dut.u_node.bits_en[slot] || u_dut.u_node.fork_en[slot] ||
+               u_dut.u_psum.sums_en[slot] ||
+               u_dut.u_spc.tree_a_en[slot] || u_dut.u_spc.tree_bc_en[slot] ||
+               u_dut.u_spc.path_en[slot] || u_dut.u_spc.stage_en[slot];
+      for (int unsigned index = slot; index < REGS_EN_W; index += LMAX) begin
+        opened = opened || regs_en[index];
+      end
+      idle_opened[slot] = idle_slots[slot] && opened;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (idle_opened != '0)) begin
+      $display("ERROR cycle %0d: gate enable of idle slots %b", cycle, idle_opened);
+      errors++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Case file
   // ---------------------------------------------------------------------------
 
