@@ -379,6 +379,38 @@ slots finite half of the time, and the first kills the row. The draw now
 skips simulation-only blocks and elaboration checks, and it proves a
 waived row in the build of its test.
 
+Rows 64 to 73 were drawn over the lines that the gating of idle path lanes
+added or changed in rtl/scl, gw_path, gw_select and gw_ram_1p
+(``mutants.py draw --since`` with the revision before the clock gate
+wrapper and the column-group enables of gw_ram_1p, ``--files`` with the
+gated files, seed 1401), five in control and five in datapath logic. Of
+gw_ram_1p only the tile enable of the macro mapping and the group enable
+of the flop mapping were candidates, and neither was drawn. Row 74 is not
+drawn but set by hand. It removes the survivor-map term from the OR of the
+page pointer gate enable in gw_scl, and the gate assertion ``ptr_gate_a``
+kills it in ``scl_mixed_smallcell``. Rows 69 and 72 are killed in the same
+way by ``syn_gate_a`` and ``metric_gate_a`` in ``path_list_handset``, and
+row 65, a reset value of an early write enable of gw_scl_sram, by
+``we_early_a``. Rows 66 and 68 are killed by the metric compares of
+``path_list_handset`` and the SPC code-bit compares of
+``scl_shortcuts_handset``.
+
+Rows 67, 70, 71 and 73 turn the AND of a bank's write enable with its slot
+term into an OR. A live slot's bank is then also written in cycles without
+work, and an idle slot's bank is written by every operation of its kind.
+Neither changes a result, and the four rows survived at first. The SCL
+testbench now checks in every test that no gate enable of a slot at or
+above the list size of the running job rises. It takes the idle slots from
+the job it drives, not from the core. ``scl_idle_slots_handset`` runs only
+jobs below the list size limit, with every shortcut, and kills all four.
+Row 64 mutates the flag of gw_scl that marks the partial-sum read of a G
+operation. Only the attempt-tag check of gw_scl_psum reads it, in
+simulation, so the mutant weakens that check and changes no synthesized
+logic. It survives and is listed (section 6). Rows 25, 37 and 38 left the
+table, because the gating rewrote their lines as banks per slot (the
+metric registers of gw_path, and the SPC path state and position compare
+of gw_scl_spc).
+
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
 depth, engine, result and time. The proofs, their assumptions and the
@@ -727,7 +759,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   stage-memory requests were moved a cycle ahead it became the
   simulation-only reference of that assertion, so the row no longer
   mutates the design. It stays in the table, because rows leave only when
-  their line is gone.
+  their line is gone. Row 64 is a listed survivor, because its line feeds
+  only a simulation check (section 4). The idle-slot gate check runs in
+  the SCL unit testbench only. No test checks that the gates of idle slots
+  in gw_path and gw_select stay closed after the start cycle, or that the
+  stage memories give no enable to a column of idle slots.
 - Coverage (section 5) meets its target on this release, with six lines
   and seven branches never hit. The seven branches were not broken down. Toggle
   and expression coverage are not collected. Verilator never counts case
