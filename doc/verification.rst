@@ -406,7 +406,9 @@ jobs below the list size limit, with every shortcut, and kills all four.
 Row 64 mutates the flag of gw_scl that marks the partial-sum read of a G
 operation. Only the attempt-tag check of gw_scl_psum reads it, in
 simulation, so the mutant weakens that check and changes no synthesized
-logic. It survives and is listed (section 6). Rows 25, 37 and 38 left the
+logic. The assertion ``sum_read_a`` of gw_scl, which checks that every G
+operation at the lanes had its read flagged, kills it in
+``scl_mixed_smallcell``. Rows 25, 37 and 38 left the
 table, because the gating rewrote their lines as banks per slot (the
 metric registers of gw_path, and the SPC path state and position compare
 of gw_scl_spc).
@@ -759,8 +761,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   stage-memory requests were moved a cycle ahead it became the
   simulation-only reference of that assertion, so the row no longer
   mutates the design. It stays in the table, because rows leave only when
-  their line is gone. Row 64 is a listed survivor, because its line feeds
-  only a simulation check (section 4). The idle-slot gate check runs in
+  their line is gone. Row 64 is killed only by the assertion
+  ``sum_read_a`` of gw_scl, because its line feeds a simulation check and
+  no synthesized logic. The idle-slot gate check runs in
   the SCL unit testbench only. No test checks that the gates of idle slots
   in gw_path and gw_select stay closed after the start cycle, or that the
   stage memories give no enable to a column of idle slots.
