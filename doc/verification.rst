@@ -389,20 +389,31 @@ the registered core start, the placement rule and the lane merge of rate
 recovery (``mutants.py draw --since`` with the revision before that work,
 seed 1221), five in control and five in datapath logic. Nine are killed by
 the adaptive core test, the scheduler, result writer and recovery tests.
-Row 55 survives and is listed (section 6).
+Row 55 turns the wire behind the cover property
+``three_lanes_one_position`` of gw_recovery_merge into one that is set in
+every valid take. No output uses that wire, and the row survived at first.
+The assertion ``three_without_two`` of that module now kills it in
+``recovery_merge_smallcell``. It checks that a take never has a lane with
+two earlier lanes on its position unless some lane has exactly one, which
+holds because the second lane on that position has exactly one earlier
+lane there. The mutant fires it on the first take without a shared
+position.
 
 Row 2 (the triangle-side search of gw_enc) left the table when the uplink
 channel interleaver moved to gw_enc_tri. Rows 39 to 44 were drawn over later
 changes, one control and one datapath line each: rows 39 and 40 over the
 16-row channel interleaver, rows 41 and 42 over the recovery write-out and
 read-ahead, and rows 43 and 44 over the reject-queue credits of gw_sched and
-gw_result. Row 41 changes the reset value of a read-return register of
-gw_recovery_fold that the core reads only with its valid flag. The
-equivalence passes compare the fold's write port in every cycle, so they do
-not prove it, and no test can see it. It is listed as a survivor (section
-6). Row 43 narrows the room check of the scheduler's record queue and is
-killed by ``sched_unit_reject_credit``, which checks from the ports that a
-held reject leaves as soon as the reject queue allows. Row 32 is killed by
+gw_result. Row 41 changes the reset value of ret_half_q, a read-return
+register of gw_recovery_fold. That register loads in every cycle, so it
+differs only in the first cycle after reset, while ret_valid_q is low and
+neither the write register nor done_half_q takes it. No output depends on
+it and no invariant of the design fixes its reset value, and no test can
+see it. The equivalence passes match registers by name and do not prove
+it. No waiver is left in the table, and the row is listed as a survivor
+(section 6). Row 43 narrows the room check of the scheduler's record
+queue and is killed by ``sched_unit_reject_credit``, which checks from the
+ports that a held reject leaves as soon as the reject queue allows. Row 32 is killed by
 the scheduler's assertion ``half_join_live``. With that assertion removed,
 ``top_sched_orphan_loading_half`` passes, because a job that joins an
 orphan loading half still gets correct LLRs.
@@ -422,6 +433,40 @@ at and above the list size as infinite, as gw_path does.
 slots finite half of the time, and the first kills the row. The draw now
 skips simulation-only blocks and elaboration checks, and it proves a
 waived row in the build of its test.
+
+Rows 64 to 73 were drawn over the lines that the gating of idle path lanes
+added or changed in rtl/scl, gw_path, gw_select and gw_ram_1p
+(``mutants.py draw --since`` with the revision before the clock gate
+wrapper and the column-group enables of gw_ram_1p, ``--files`` with the
+gated files, seed 1401), five in control and five in datapath logic. Of
+gw_ram_1p only the tile enable of the macro mapping and the group enable
+of the flop mapping were candidates, and neither was drawn. Row 74 is not
+drawn but set by hand. It removes the survivor-map term from the OR of the
+page pointer gate enable in gw_scl, and the gate assertion ``ptr_gate_a``
+kills it in ``scl_mixed_smallcell``. Rows 69 and 72 are killed in the same
+way by ``syn_gate_a`` and ``metric_gate_a`` in ``path_list_handset``, and
+row 65, a reset value of an early write enable of gw_scl_sram, by
+``we_early_a``. Rows 66 and 68 are killed by the metric compares of
+``path_list_handset`` and the SPC code-bit compares of
+``scl_shortcuts_handset``.
+
+Rows 67, 70, 71 and 73 turn the AND of a bank's write enable with its slot
+term into an OR. A live slot's bank is then also written in cycles without
+work, and an idle slot's bank is written by every operation of its kind.
+Neither changes a result, and the four rows survived at first. The SCL
+testbench now checks in every test that no gate enable of a slot at or
+above the list size of the running job rises. It takes the idle slots from
+the job it drives, not from the core. ``scl_idle_slots_handset`` runs only
+jobs below the list size limit, with every shortcut, and kills all four.
+Row 64 mutates the flag of gw_scl that marks the partial-sum read of a G
+operation. Only the attempt-tag check of gw_scl_psum reads it, in
+simulation, so the mutant weakens that check and changes no synthesized
+logic. The assertion ``sum_read_a`` of gw_scl, which checks that every G
+operation at the lanes had its read flagged, kills it in
+``scl_mixed_smallcell``. Rows 25, 37 and 38 left the
+table, because the gating rewrote their lines as banks per slot (the
+metric registers of gw_path, and the SPC path state and position compare
+of gw_scl_spc).
 
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
@@ -758,12 +803,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - Mutants: two rows are waived as equivalent (29 and 34). Row 34 narrows
   the cast of a constant that still fits, and its equivalence is proven at
   the default parameters only. Row 21 left the table, because the lane
-  merge rewrote its line. Two rows are listed survivors with neither a
-  test nor a proof. Row 41 changes a reset value seen only while its valid
-  is low (section 4). Row 55 mutates a signal that drives only the cover
-  property ``three_lanes_one_position`` of gw_recovery_merge, so no output
-  depends on it, and the proof script compares the mutated wire itself by
-  name, so its equivalence is not proven. The draw now skips a cast width
+  merge rewrote its line. Row 41 is a listed survivor with neither a test
+  nor a proof, because it changes a reset value seen only while its valid
+  is low (section 4). Row 55 is killed only by the assertion
+  ``three_without_two`` of gw_recovery_merge, because its line drives a
+  cover property and no output. The draw now skips a cast width
   made wider, a form that the first draw of this release produced once
   and that was withdrawn before any run. Row 32 is killed only by the
   scheduler's assertion ``half_join_live``, so no check at the ports sees
@@ -772,7 +816,12 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   stage-memory requests were moved a cycle ahead it became the
   simulation-only reference of that assertion, so the row no longer
   mutates the design. It stays in the table, because rows leave only when
-  their line is gone.
+  their line is gone. Row 64 is killed only by the assertion
+  ``sum_read_a`` of gw_scl, because its line feeds a simulation check and
+  no synthesized logic. The idle-slot gate check runs in
+  the SCL unit testbench only. No test checks that the gates of idle slots
+  in gw_path and gw_select stay closed after the start cycle, or that the
+  stage memories give no enable to a column of idle slots.
 - Coverage (section 5) meets its target on this release, with six lines
   and seven branches never hit. The seven branches were not broken down. Toggle
   and expression coverage are not collected. Verilator never counts case
