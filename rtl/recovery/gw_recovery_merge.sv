@@ -227,6 +227,9 @@ module gw_recovery_merge #(
   end
 
   `GW_ASSERT_NEVER(mask_without_valid, !valid_i && (mask_i != '0), clk_i, rst_ni)
+  // a lane with two earlier lanes on its position makes the second of them
+  // a lane with exactly one
+  `GW_ASSERT_NEVER(three_without_two, (met_more != '0) && (met_one == '0), clk_i, rst_ni)
   `GW_COVER(two_lanes_one_position, met_one != '0, clk_i, rst_ni)
   `GW_COVER(three_lanes_one_position, met_more != '0, clk_i, rst_ni)
 

@@ -877,6 +877,8 @@ module gw_scl
   `GW_ASSERT_NEVER(start_sram_a, start_i && (rd_next_valid || wr_next_valid), clk_i, rst_ni)
   `GW_ASSERT(surv_when_expected_a, surv_valid_i == surv_expected, clk_i, rst_ni)
   `GW_ASSERT_NEVER(write_clash_a, pipe_c_q.valid && reg_op, clk_i, rst_ni)
+  `GW_ASSERT(sum_read_a, (wr_valid && lane_g) |-> (pipe_c_q.valid ? $past(sum_used) : sum_used),
+             clk_i, rst_ni)
   `GW_ASSERT(
       issue_early_a,
       (issue_sram_q || issue_chan_q) == (cur_valid && cur_fg && cur_ram && (cur_cnt < CNT_W'(cur_rows))),

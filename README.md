@@ -11,9 +11,10 @@ build (DCI and PBCH decoding up to N = 512, UCI encoding), a small-cell
 build (UCI decoding up to N = 1,024, DCI and PBCH encoding) and the L=16
 build, which is the small-cell build with a list size limit of 16. A
 decode job can use an adaptive list size, which stops at the first list
-size whose CRC passes while admission still plans for the worst case. This
-tree is release 1.3, which reads as 4 in BUILD[31:28]. Its changes are
-listed in section 5, and its open items in section 6.
+size whose CRC passes while admission still plans for the worst case, and
+each core stops the clocks of its idle path lanes. This tree is release
+1.4, which reads as 5 in BUILD[31:28]. Its changes are listed in section
+5, and its open items in section 6.
 
 ```
  LLR stream --> gw_intake --+               +--> gw_core 0 --+
@@ -69,7 +70,8 @@ run outside CI:
 | `make synth SYN_TOP=module SYN_BUILD=handset` | ASAP7 synthesis of one module at 2.604 ns, its timing and summary (`SYN_BUILD` is handset, smallcell or l16) |
 | `make synth-top SYN_BUILD=handset` | Hierarchical timing of gw_top: gw_core, gw_enc and gw_sched synthesized alone, replaced by Liberty models of their netlists, setup at the slow corner (syn/README.md) |
 | `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` (detailed routing holds about 20 GB) |
-| `make gatesim` | Reset check from X in Icarus and a core test on the layout netlist against the RTL run |
+| `make gatesim` | Reset check from X in Icarus, a core test on the layout netlist against the RTL run, and the activity of four core runs (L = 1 and L = 2, gated and with the clocks held on) for `make power` |
+| `make power` | Total and clock-network power of the routed layout netlist with its parasitics, at the slow corner, for each activity run of `make gatesim` (`scripts/power.py`) |
 | `make coverage` | Line, branch and cover-point coverage over every simulation test of every build, merged by `verilator_coverage` |
 | `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_L=16` at list size 16, `BLER_SPC=1` with the SPC shortcut, `BLER_FIRST=1` for the adaptive decoder from list size 1 with its mean attempt count and the false-pass rate on noise) |
 
@@ -94,6 +96,12 @@ reference model and py3gpp:
 - adaptive list size with CRC early stop: attempts at the first list size
   and at twice the list size of the attempt before, up to L, ending at the
   first attempt that passes, on the same core and recovered LLRs;
+- gating of idle path lanes: every per-slot register bank of the decoder
+  core and every 8-lane group of its crossbar operands has a clock gate,
+  whose enable is the OR of the bank's write enables, and the lane inputs
+  of idle slots and lanes are held at zero. Idle stage-memory columns get
+  no enable, and CTRL bit 5 holds every gated clock on. Every test runs
+  with gating on;
 - exact-time prediction and deadline admission, with the cost table of
   the build. A fixed-list job finishes exactly at its predicted finish.
   An adaptive job is admitted on the time of all its attempts and finishes
@@ -141,36 +149,44 @@ names the command that measured it.
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (44,186 cells, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization): setup +657.7 ps and hold +40.6 ps at WC, setup +820.1 ps and hold +14.6 ps at BC, on commit af534a2 of release 1.1 | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 | Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) passed on the routed netlist of release 1.1, with results and finish cycles equal to the RTL run; not run on this release, whose core ports and start timing no longer fit that netlist (section 6) | pass | `make gatesim` |
 
-## 5. Release 1.3
+## 5. Release 1.4
 
-Release 1.3 adds the adaptive list size with CRC early stop (interface
-specification, sections 3.7, 3.8, 5.1, 5.3 and 6.5; design review rows
-SR-ADL-1 to SR-ADL-10). Its main points are these.
+Release 1.4 adds the gating of idle path lanes (interface specification,
+section 3.9; architecture, section 10; design review rows SR-GATE-1 to
+SR-GATE-3). Its main points are these.
 
-- Descriptor word 0, bits 31:28, give a first list size L_1 (0 keeps a
-  fixed list, so a release 1.2 descriptor keeps its meaning). The job runs
-  attempts at L_1, 2 L_1 and so on up to L, on the same core, job slot and
-  recovered LLRs, and ends at the first attempt in which a path passes its
-  CRC. A failed attempt below L has no traceback or result, and the next
-  one starts 4 cycles after its selection. The record gives the list size
-  of the last attempt in word 3, bits 24:20 (word 6 for segment 2).
-- Every attempt takes D cycles, so admission plans for the worst case
-  D_w = a D + 4 (a - 1) of a attempts, and an adaptive job finishes exactly
-  (a - k) (D + 4) cycles early when attempt k passes. A job whose worst
-  case misses its deadline while one attempt at L meets it runs with a
-  fixed list instead of being rejected. The next job of a core is held
-  while an adaptive job runs there, so that it starts about 9 cycles after
-  an early finish rather than at the worst case. CNT_MISS and CNT_BUSY
-  follow the new finish rule.
-- The core registers its start at its boundary, and the scheduler sends the
-  start one cycle ahead, so no decode time changed.
-- Two jobs posted together on an idle block now run on different cores
-  (interface specification, section 6.4). Release 1.2 placed both on
-  core 0.
-- Rate recovery merges the lanes of a take that fold onto one position and
-  stages into 64 banks, so uplink repetition at N = 32 and 64 reaches the
-  budget of 8 LLRs per cycle in the listed cases.
-- The handset, small-cell and L=16 builds keep their cost tables.
+- Every per-slot register bank of gw_scl, gw_path and gw_select is
+  clocked through a clock gate of its slot (`gw_clk_gate`, the platform's
+  integrated clock gate in synthesis), and the crossbar operands of gw_scl
+  through one gate per 8-lane group. A handset core has 208 gates over
+  32,440 register bits (36,352 in the small-cell build). A gate's enable is
+  the OR of its bank's write enables, formed from registers, so no cycle of
+  any operation moved and every build keeps its cost table.
+- Slots at or above the list size of the running attempt, every slot of a
+  core without a decode, lane groups above the width of an F or G
+  operation and every lane outside F and G are idle. Their lane inputs are
+  held at zero, and a stage-memory column group that holds only idle slots
+  gets no chip enable, through the new column-group enables of
+  `gw_ram_1p`. The macro count of every build is unchanged.
+- Every job start and attempt restart writes all slots that the sorter,
+  selection and traceback read (SR-GATE-1), so a record never depends on
+  an earlier job on the core.
+- CTRL bit 5 holds every gated clock on. It is clear after reset. The gates
+  are also open while a core is in reset.
+- Every gated bank asserts that no write enable is set while its gate
+  enable is low (proven by SymbiYosys for gw_scl, gw_path and gw_select),
+  and in simulation every per-slot bank carries the attempt of its last
+  write, which every live read must find (SR-GATE-2).
+- The elaboration check lists every latch by cell and waives only the
+  enable latch of `gw_clk_gate`. Its earlier form matched latches by name
+  and would have missed unnamed ones.
+
+Release 1.3 added the adaptive list size with CRC early stop (descriptor
+word 0, bits 31:28, attempts at L_1, 2 L_1 and so on up to L on the same
+core, admission on the worst case D_w = a D + 4 (a - 1), an exact finish
+(a - k) (D + 4) cycles early when attempt k passes), the core start
+registered at the gw_core boundary, placement of jobs posted together on
+different cores, and the lane merge of rate recovery.
 
 Release 1.2 added the L=16 build (`rtl/gw_l16.f`, BUILD[3:0] = 4), with an
 exact 32-to-16 sorter and a fork period of 4. Release 1.1 added the
