@@ -998,3 +998,40 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   generator checks that every model decode takes K cycles per segment more
   for each added fork cycle, and ``model_l16`` checks the fork-dependent
   entries against the interface specification (section 3.8).
+
+- Gating of idle path lanes: the proofs of the gate-enable rule hold by
+  construction, because every gate enable is the OR of its bank's write
+  enables. They keep that rule from being broken later. That a gated bank
+  holds correct values rests on the tests and on the page and slot proofs,
+  which see a transparent gate. The gw_scl gate proof runs at the handset
+  and layout parameters only, because the L=16 task took 186 s.
+- The attempt tags of design review SR-GATE-2 hold the attempt of a bank's
+  last write, so a stale value written earlier in the same attempt is not
+  found by them. In gw_scl the page tags also hold the tree node, which
+  catches that case for the LLR pages.
+- The SCL unit testbench compares the penalties, the SPC fork views and
+  the SPC code bits of the slots below the list size only, because the
+  outputs of gated slots hold their last values, which the sorter masks.
+  Before this release it compared every slot. It also fails when a gate
+  enable of a slot at or above the list size rises. No such check runs on
+  gw_path and gw_select after the start cycle, or on the column enables of
+  the stage memories.
+- Slots at or above the list size write undefined values into the shared
+  path-memory rows and u-words (their decision-node registers are never
+  written after reset). Traceback reads only slots below the list size.
+- Not gated by slot: the recovered-LLR buffer, the path memory, the sorter
+  and the selection pipeline, which all slots share, and the node LLR copy
+  per lane group, because its zero lanes above the node length feed the
+  Rate-0 and repetition sums. The activity figures of
+  ``make test TESTS=gate_stats`` count the registers behind the gates
+  only, with each gate's size as its BITS parameter gives it.
+- Two testbench probes count gated clock pulses (dv/gate_stats, bound in
+  tb_top and tb_core, and dv/unit/core/tb_core_gates.sv, which also fails
+  a gate that is not held on with CTRL bit 5). They overlap.
+- That a write to CTRL bit 5 takes effect from the second cycle after it
+  is not visible at the ports and is not checked.
+- In the random core runs with early spacing (``core_*_gate_random``),
+  7 of 48 small-cell and 8 of 64 L=16 jobs do not start back to back,
+  because the tables of the next job are not yet built after a short
+  decode. The pairs use longer first jobs, and every pair starts back to
+  back.
