@@ -136,12 +136,13 @@ names the command that measured it.
 | Adaptive decoder from list size 1 at 1 % BLER, against floating-point CA-SCL at L | L = 8: -0.014 dB (N = 512), +0.001 dB (N = 1,024); L = 16: +0.007 dB and +0.009 dB; mean attempts per frame 1.22 to 1.87 at L = 8 and 1.28 to 2.08 at L = 16 over the points around 1 % | 0.25 dB | `make bler BLER_FIRST=1` and `make bler BLER_FIRST=1 BLER_L=16` (78,400 and 120,000 frames) |
 | False passes on noise, fixed L = 8 against adaptive from list size 1 | CRC-6 UCI 12.1 % and 12.9 %, CRC-11 UCI 0.355 % and 0.630 %, CRC-24 DCI 0 and 0 (union bounds 12.5 % / 23.4 %, 0.391 % / 0.732 %) | none given | `make bler BLER_FIRST=1` (40,000 noise frames per code) |
 | Core utilization, 40 short UCI jobs (small-cell) | 92.2 % (both cores, since jobs posted together are placed on different cores) | none given | `make test TESTS=top_dr7_uci_utilization` |
+| Path-lane register clock pulses removed by gating, while the core is busy (over the whole test in parentheses) | N = 1,024 rate-1/2 at L = 8 (small-cell) 90.3 % (93.6 %); 48 PDCCH candidates 91.4 % per core (92.1 %); adaptive UCI jobs from L_1 = 1 to L = 8 94.7 % (95.6 %); N = 1,024 at L = 2 (small-cell) 97.6 % (98.4 %); 0 with CTRL bit 5 set | none given | `make test TESTS=gate_stats` |
 | BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
 | The same gap at L = 16 | +0.008 dB (N = 512), +0.006 dB (N = 1,024); with SPC +0.007 dB and +0.007 dB; no path metric clipped (largest live metric 391 of 4,095) | 0.25 dB | `make bler BLER_L=16` and `make bler BLER_L=16 BLER_SPC=1` (137,800 frames each) |
 | Shortcuts against the full-tree walk (wide, non-saturating model), L = 1 to 16 | 0 mismatches on 301 tie-free random codes (Rate-0, Rate-1, repetition); SPC: 0 on 283 tie-free codes and 2,875 tie-free single nodes | 0 | `make test TESTS=model_equivalence` and `make test TESTS=model_spc` |
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs | 51 of 55 rows killed, 2 waived with an equivalence proof, 2 listed survivors (rows 41 and 55); of the 10 rows drawn over this release's changes 9 are killed | every one killed or proved equivalent, at most two waived | `make mutants` |
-| Proofs | 47 SymbiYosys tasks pass, among them the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
+| Deliberate test bugs | 60 of 63 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 11 rows over the gating lines (10 drawn, 1 written to drop a term of a gate enable) are all killed, and row 55 is now killed by a new assertion | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Proofs | 55 SymbiYosys tasks pass, among them the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | 99.8 % (4,949 of 4,961), 99.7 % (3,229 of 3,240) and 165 of 165 plan points, over 292 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
 | Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | handset +336.6 ps (TNS 0, worst path in gw_recovery) on commit a0406f9 of this release; L=16 +302.1 ps (TNS 0, worst path in gw_recovery) on commit f8bb674, whose synthesized logic differs from this release only in the release number of BUILD; the small-cell build was last timed on release 1.2 (+353.1 ps) and not rerun | 0 ps or more | `make synth-top SYN_BUILD=handset`, `l16` |
 | Worst setup slack of gw_core in its own run | handset +780.8 ps (710,756 cells), L=16 +429.8 ps (2,180,573 cells, from the attempt unit's restart flop to the SCL channel registers); the L=16 start port, which fell to -271.1 ps with the restart merge before the start was registered at the core boundary, now has +1,459.6 ps on the worst input path | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
