@@ -777,10 +777,10 @@ module tb_gw_host;
 
     // BUILD of each build, with a list limit of 16 reading as 0 in [19:16]
     case (gw_cfg_pkg::BUILD_ID)
-      1:       build = 32'h4408_2A91;
-      2:       build = 32'h4408_29A2;
-      3:       build = 32'h4082_1773;
-      4:       build = 32'h4400_29A4;
+      1:       build = 32'h5408_2A91;
+      2:       build = 32'h5408_29A2;
+      3:       build = 32'h5082_1773;
+      4:       build = 32'h5400_29A4;
       default: fail($sformatf("no BUILD value known for build %0d", gw_cfg_pkg::BUILD_ID));
     endcase
     check_read(REG_ID, 32'h4757_5343, "ID");
