@@ -715,7 +715,15 @@ built.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- Hierarchical timing of this release (``make synth-top``, setup before
+- ``make synth-top`` was not run on release 1.4 for any build, because the
+  layout run held most of the machine's memory during the session. The
+  small-cell build was timed on release 1.3 (commit 149514a) as the
+  baseline for the third core: +302.1 ps, TNS 0, worst path in
+  gw_recovery, and its gw_core +442.1 ps in its own run (781,463 cells, 64
+  stage macros per core). The clock gates of a full build are therefore
+  not yet timed, and the stage macro count after gating is measured in the
+  layout build only.
+- Hierarchical timing of release 1.3 (``make synth-top``, setup before
   placement): the handset build on commit a0406f9 has +336.6 ps, TNS 0,
   worst path inside gw_recovery (col_top_q to u_fetch reserved_q), and its
   gw_core +780.8 ps in its own run (710,756 cells). The L=16 build on
@@ -822,7 +830,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   the SCL unit testbench only. No test checks that the gates of idle slots
   in gw_path and gw_select stay closed after the start cycle, or that the
   stage memories give no enable to a column of idle slots.
-- Coverage (section 5) meets its target on this release, with six lines
+- ``make coverage`` was not run on release 1.4. It was started and
+  stopped to leave the machine to the layout run and CI, so the figures of
+  section 5 are those of release 1.3 and do not cover the gating logic.
+- Coverage (section 5) met its target on release 1.3, with six lines
   and seven branches never hit. The seven branches were not broken down. Toggle
   and expression coverage are not collected. Verilator never counts case
   items that only return, so the arms of ``crc_poly`` (gw_enc) and
@@ -848,26 +859,23 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The SPC shortcut is off after reset (CTRL bit 4 is 0), so a host must set
   it to get the shorter decode times.
 - The layout (``make pnr``) is of the reduced core (8 lanes, L up to 2, N up
-  to 128) on commit af534a2, and it meets every sign-off criterion
-  (syn/pnr/README.md, section 4). Detailed routing held 20.1 GB with four
-  threads, so it needs a machine with more than 24 GB or swap, and the run
-  takes about two and a half hours. The 16-lane core (N up to 256) was not
-  routed. In the routed core ``busy_o`` follows ``start_i`` through four
-  gates in the same cycle, so that output is not a flop output.
+  to 128) with its 32 clock gates, on commit 1143e2c, and it meets every
+  sign-off criterion (syn/pnr/README.md, section 4). The core logic of
+  this tree differs from it in the OR that opens the gates while the core
+  is in reset. Detailed routing held 18.9 GB with four threads and took
+  111 minutes on a shared machine, so it needs a machine with more than
+  24 GB or swap. The 16-lane core (N up to 256) was not routed. In the
+  routed core ``busy_o`` follows ``start_i`` through four gates in the same
+  cycle, so that output is not a flop output.
 - The gate-level core test runs on the routed netlist without delays (no
   SDF) and uses the Verilator flop models of dv/gate instead of the
   library's flop primitives, which Verilator 5.052 evaluates wrongly (a
   flop takes the value its source flop gets on the same edge). Flop X
   behaviour is checked only by the Icarus reset check. The case has four
   jobs at L = 2 and no SPC node.
-- ``make gatesim`` was not run on this release. It needs the routed
-  netlist that ``make pnr`` writes, and the one of release 1.1 would no
-  longer fit the testbench. Since then core_job_t and core_res_t have
-  gained the first list size and the list size of the last attempt, and
-  gw_core registers start_i at its boundary, so that netlist no longer
-  matches the ports and start timing that the core testbench drives. A
-  new layout of the reduced core (``make pnr``, about two and a half hours
-  at 20 GB) is needed before the gate-level test can run again.
+- ``make gatesim`` runs on the routed netlist of commit 1143e2c against
+  the RTL of this tree. The activity files for ``make power`` cover the
+  whole run of four jobs at N = 32 to 128, reset and loading included.
 - Build values are checked over their ranges (interface specification,
   section 10) by elaboration only (``make elab``). Simulation covers the
   handset, small-cell, L=16 and layout builds. The 16-lane layout values

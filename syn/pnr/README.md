@@ -109,48 +109,44 @@ delay here.
 
 ## 4. Results
 
-The reduced core (8 lanes, L up to 2, N up to 128) is placed and routed
-with every sign-off criterion met. The run was made on commit af534a2,
-whose `gw_core` sources differ from this tree only in `gw_pkg`'s encoder
-constants, encode-time function and release number, which `gw_core` does
-not use. Its figures, as `scripts/pnr_report.py` and the flow logs give
-them, are listed below.
+The reduced core (8 lanes, L up to 2, N up to 128) with its clock gates is
+placed and routed with every sign-off criterion met. The run was made on
+commit 1143e2c. The synthesized logic of `gw_core` in this tree differs
+from it in one gate only, the OR that also opens the clock gates while the
+core is in reset (`gates_on` of `gw_core`). The other RTL changes since
+then are simulation checks, and a per-group tile select of `gw_ram_1p`
+that is the old select for the single column group of this build. The
+figures, as `scripts/pnr_report.py` and the flow logs give them, are listed
+below.
 
 | Figure | Value | Stage |
 |---|---|---|
-| Standard cells | 40,009 after synthesis, 44,186 after placement and repair | synthesis, placement |
-| Flops | 5,490 | synthesis |
-| Macros | 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 | synthesis |
-| Cell area | 17,644 um2, of which 12,730 um2 of macros | synthesis |
-| Core area, utilization | 51,499.5 um2, 36 % | floorplan |
-| Global routing overflow | none, M3 the fullest at 17.1 % | global routing |
-| Worst setup slack | +619.7 ps | global routing |
-| Router DRC violations per iteration | 10,097, 1,201, 560, 7, 1, 1, 0 | detailed routing |
+| Standard cells | 43,487, of which 32 `ICGx1_ASAP7_75t_R` | final |
+| Macros | 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, as in release 1.1 | final |
+| Core area, utilization | 52,077.1 um2, 36 % | final |
+| Router DRC violations per iteration | 11,189, 1,311, 712, 17, 5, 5, 0 | detailed routing |
 | Unrouted nets | 0 | final |
-| Worst setup and hold slack, WC | +657.7 ps and +40.6 ps | final, extracted parasitics |
-| Worst setup and hold slack, BC | +820.1 ps and +14.6 ps | final, extracted parasitics |
-| Power, worst IR drop | 41.8 mW, 1.28 % (VDD, WC) | final |
-| Peak memory | 1.7 GB to global routing, 20.1 GB in detailed routing | flow logs |
-| Run time | 14 min macro placement, 10 min global placement, 29 min global routing with repair, 65 min detailed routing with four threads | flow logs |
+| Worst setup and hold slack, WC | +801.8 ps and +11.8 ps | final, extracted parasitics |
+| Worst setup and hold slack, BC | +932.6 ps and +9.9 ps | final, extracted parasitics |
+| Clock gate enable checks, WC | setup +1,295.2 ps, hold +323.1 ps | final, extracted parasitics |
+| Clock gate enable checks, BC | setup +1,999.6 ps, hold +153.0 ps | final, extracted parasitics |
+| Worst IR drop | 1.28 % (VDD, WC) | final |
+| Peak memory | 1.7 GB to global routing, 18.9 GB in detailed routing | flow logs |
+| Run time | 7 min macro placement, 8 min placement, 2 min clock tree, 13 min global routing, 111 min detailed routing with four threads, on a shared machine | flow logs |
 
-The worst setup path at WC runs from `start_i` through four gates to
-`busy_o`, so `busy_o` is not a flop output. It meets the 30 % port budgets
-of the constraints.
+The release 1.1 layout of the ungated core (commit af534a2) had 44,186
+cells, +657.7 ps and +40.6 ps at WC and +820.1 ps and +14.6 ps at BC.
 
-These figures are of an ungated core. No layout of the gated RTL has been
-made yet. The synthesis step alone (`make pnr PNR_STAGE=synth`) was run
-with the clock-gate defines on the tree before the gates were added and on
-this tree. Both netlists hold the macros listed above.
+The synthesis step alone (`make pnr PNR_STAGE=synth`) was also run with
+the clock-gate defines on the tree before the gates were added and on the
+gated tree.
 
 | Netlist | Cells | Flops | ICG cells |
 |---|---|---|---|
 | Before the clock gates | 40,728 | 5,695 | 0 |
-| This tree | 41,338 | 5,699 | 32 |
+| Gated tree | 41,338 | 5,699 | 32 |
 
-The ICG cells of this tree belong to `gw_scl` (26), `gw_path` (4) and
-`gw_select` (2). On the synthesized netlist, with an ideal clock at WC, the
-worst enable check has +1,762.1 ps of setup slack (from `u_scl.evt_o[19]`
-to the gate of slot 1 in `gw_scl_psum`) and +139.6 ps of hold slack.
+The ICG cells belong to `gw_scl` (26), `gw_path` (4) and `gw_select` (2).
 
 Earlier runs of the 16-lane core (N up to 256) stopped in clock-tree
 synthesis (port delays from the ideal clock, hold buffers that could not be
