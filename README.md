@@ -148,7 +148,8 @@ names the command that measured it.
 | Worst setup slack of gw_core in its own run | release 1.3: handset +780.8 ps (710,756 cells), small-cell +442.1 ps (781,463 cells, 64 stage macros per core), L=16 +429.8 ps (2,180,573 cells); not yet measured with the clock gates in a full build | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 5.9 GB in 49 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (43,487 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 as in release 1.1, 36 % utilization): setup +801.8 ps and hold +11.8 ps at WC, setup +932.6 ps and hold +9.9 ps at BC, clock-gate enable checks +1,295.2 ps setup and +323.1 ps hold at WC, +1,999.6 ps and +153.0 ps at BC, on commit 1143e2c of this release, whose core logic differs from this tree only in the reset term of the gate force (syn/pnr/README.md, section 4) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
-| Gate-level core test | The reset check from X (Icarus) and a 4-job core case (N = 32, 64 and 128, L = 2) passed on the routed netlist of release 1.1, with results and finish cycles equal to the RTL run; not run on this release, whose core ports and start timing no longer fit that netlist (section 6) | pass | `make gatesim` |
+| Gate-level core test | On the routed netlist of commit 1143e2c: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run of this tree; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
+| Power of the routed layout build, slow corner, 4 jobs at N = 128 | L = 1: 30.613 mW gated against 32.203 mW with CTRL bit 5 set (clock network 1.831 against 2.864 mW); L = 2: 30.859 against 32.328 mW (1.898 against 2.864 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
 
 ## 5. Release 1.4
 

@@ -271,18 +271,22 @@ or a group of the power report cannot be read. The fakeram Liberty files
 give their clock pins an energy on every edge, whatever the enables, so
 the macro column is the same in every run.
 
-The check was run without parasitics on the synthesized netlist of this
-tree, with the activity of section 5.2. Every pin was annotated in every
-run (148,676 pins). Its figures are listed below in mW.
+The check was run on the routed netlist of section 4 with its extracted
+parasitics and propagated clocks, with the activity of section 5.2 from the
+same netlist. Every pin was annotated in every run (150,766 pins). Its
+figures are listed below in mW.
 
 | Run | Total | Clock | Sequential | Combinational | Macro |
 |---|---|---|---|---|---|
-| `l1_gated` | 28.732 | 0.012 | 1.574 | 0.408 | 26.738 |
-| `l1_forced` | 29.417 | 0.125 | 2.146 | 0.408 | 26.738 |
-| `l2_gated` | 28.883 | 0.020 | 1.612 | 0.514 | 26.738 |
-| `l2_forced` | 29.505 | 0.125 | 2.129 | 0.513 | 26.738 |
+| `l1_gated` | 30.613 | 1.831 | 1.537 | 0.508 | 26.738 |
+| `l1_forced` | 32.203 | 2.864 | 2.094 | 0.507 | 26.738 |
+| `l2_gated` | 30.859 | 1.898 | 1.580 | 0.644 | 26.738 |
+| `l2_forced` | 32.328 | 2.864 | 2.084 | 0.642 | 26.738 |
 
-Before clock-tree synthesis the clock group holds only the ICG cells, so
-the saving of the clock tree below the gates is not yet part of these
-figures. No routed netlist has been analyzed, because no layout of this
-tree exists.
+Gating takes 1.590 mW (4.9 %) off the total at L = 1 and 1.469 mW (4.5 %)
+at L = 2, and 36 % and 34 % off the clock network. Without the macros,
+whose Liberty charges every edge, the saving is 29 % and 27 %. The L = 2
+job of this build has no idle slot, so its saving comes from lanes, idle
+cycles and the time between jobs. Before parasitics, on the synthesized
+netlist with an ideal clock, the same runs gave 28.732 and 29.417 mW at
+L = 1.
