@@ -37,8 +37,8 @@ The repository is organized as follows.
 | doc/ | Specification (`interface.rst`), architecture, design review, verification plan and known issues |
 | sw/ | Register header for software |
 | syn/ | ASAP7 synthesis flow (`make synth`) and layout flow (syn/pnr, `make pnr`) |
-| formal/ | SymbiYosys proofs of the pending pool, the core queue, the path manager, the sorter, the LLR page pointers and reads, and the attempt unit of the adaptive list size |
-| scripts/ | Test runner, elaboration check, table generator, mutant, coverage, layout report and gate-level scripts |
+| formal/ | SymbiYosys proofs of the pending pool, the core queue, the path manager, the sorter, the LLR page pointers and reads, the attempt unit of the adaptive list size, and the clock-gate enables of the decoder core |
+| scripts/ | Test runner, elaboration check, table generator, mutant, coverage, layout report, gate-level and power scripts |
 
 ## 2. Use
 
