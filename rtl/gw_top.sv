@@ -595,4 +595,10 @@ module gw_top #(
     .idle_o           (res_idle)
   );
 
+  // Core numbers are two bits wide, and the result slots follow the
+  // package's core count.
+  if ((NUM_CORES < 2) || (NUM_CORES > 3) || (NUM_CORES != gw_cfg_pkg::NUM_CORES)) begin : g_core_check
+    $error("gw_top: NUM_CORES must be 2 or 3 and match gw_cfg_pkg");
+  end
+
 endmodule

@@ -32,6 +32,7 @@
 #define GW_REG_CNT_BUSY0        0x054u
 #define GW_REG_CNT_BUSY1        0x058u
 #define GW_REG_CNT_SLOT         0x05Cu
+#define GW_REG_CNT_BUSY2        0x060u
 
 /* descriptor ring r, r = 0 is the highest priority */
 #define GW_REG_RING_BASE        0x100u
@@ -59,7 +60,7 @@
 #define GW_NUM_RINGS            4u
 #define GW_NUM_TAGS             16u
 #define GW_ID_VALUE             0x47575343u
-#define GW_RELEASE              5u
+#define GW_RELEASE              6u
 
 /* --------------------------------------------------------------------------
  * Register fields
@@ -240,6 +241,9 @@
 #define GW_REC_CORE_WORD              0u
 #define GW_REC_CORE_SHIFT             8u
 #define GW_REC_CORE_WIDTH             1u
+#define GW_REC_CORE_NUM_WORD          0u
+#define GW_REC_CORE_NUM_SHIFT         14u
+#define GW_REC_CORE_NUM_WIDTH         2u
 #define GW_REC_RNTI_IDX_WORD          0u
 #define GW_REC_RNTI_IDX_SHIFT         9u
 #define GW_REC_RNTI_IDX_WIDTH         2u

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import importlib
 import pathlib
 import sys
 
@@ -26,7 +27,7 @@ RING_ADDR, RING_SIZE, RING_PROD, RING_CONS = 0x0, 0x4, 0x8, 0xC
 TAG_ADDR, TAG_LEN, TAG_CFG, TAG_STATE = 0x0, 0x4, 0x8, 0xC
 
 ID_VALUE = 0x47575343
-RELEASE = 5
+RELEASE = 6
 OKAY, SLVERR, DECERR = 0, 2, 3
 
 DEC_DCI, DEC_PBCH, DEC_UCI, ENC_DCI, ENC_PBCH, ENC_UCI = 0, 1, 2, 4, 5, 6
@@ -509,7 +510,8 @@ def short_decode(sc, ring=1, list_size=8, **kwargs):
 
 def build_value(sc):
     cfg = sc.cfg
-    return (cfg["id"] | cfg["n_dec"] << 4 | cfg["n_enc"] << 8 | 2 << 12 | (sc.list_max & 0xF) << 16 | LANES << 20
+    cores = gwparams.BUILDS[sc.build]["cores"]
+    return (cfg["id"] | cfg["n_dec"] << 4 | cfg["n_enc"] << 8 | cores << 12 | (sc.list_max & 0xF) << 16 | LANES << 20
             | RELEASE << 28)
 
 
@@ -3841,6 +3843,12 @@ SCENARIOS = {
     "gate_ctrl":             scenario_gate_ctrl,
     "gate_reset":            scenario_gate_reset,
 }
+
+
+# scenarios of the three-core build, in their own files
+for extra in ("gen_place", "gen_core3"):
+    if (pathlib.Path(__file__).parent / f"{extra}.py").exists():
+        importlib.import_module(extra).register(sys.modules[__name__])
 
 
 def main():

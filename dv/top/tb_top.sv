@@ -896,7 +896,9 @@ module tb_top;
     jobs[id].actual        = record[2];
     jobs[id].record_cycles = int'(record[5][31:16]);
     jobs[id].record_cycles2 = int'(record[7][31:16]);
-    jobs[id].core          = int'(record[0][8]);
+    jobs[id].core          = int'(record[0][15:14]);
+    if ((record[0][8] != record[0][14]) || (jobs[id].core >= gw_cfg_pkg::NUM_CORES))
+      fail($sformatf("job %0d: record core fields %0d and %0d", id, record[0][15:14], record[0][8]));
     jobs[id].recorded      = 1'b1;
     for (int i = 0; i < 8; i++) jobs[id].record[i] = record[i];
 

@@ -37,7 +37,7 @@ BUILDS = {
     },
     "smallcell": {
         "id": 2, "decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH),
-        "n_max_dec": 10, "n_max_enc": 9, "cores": 2, "list_max": 8, "lanes": 64, "fork": 3,
+        "n_max_dec": 10, "n_max_enc": 9, "cores": 3, "list_max": 8, "lanes": 64, "fork": 3,
     },
     "l16": {
         "id": 4, "decode": (DEC_UCI,), "encode": (ENC_DCI, ENC_PBCH),

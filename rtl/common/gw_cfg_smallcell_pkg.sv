@@ -7,7 +7,7 @@ package gw_cfg_pkg;
   localparam int unsigned BUILD_ID      = 2;
   localparam int unsigned NMAX_DEC      = 1024;
   localparam int unsigned NMAX_ENC      = 512;
-  localparam int unsigned NUM_CORES     = 2;
+  localparam int unsigned NUM_CORES     = 3;
   localparam int unsigned LMAX          = 8;
   localparam int unsigned LANES         = 64;
 

@@ -59,6 +59,11 @@ package gw_pkg;
   localparam int unsigned JOB_SLOTS     = 2;
   localparam int unsigned HALVES        = 2;
 
+  // core number of two or three cores, and result slots for one running and
+  // one admitted job per core, rounded up to a power of two
+  localparam int unsigned CORE_W        = 2;
+  localparam int unsigned RES_SLOTS     = 1 << $clog2(JOB_SLOTS * NUM_CORES);
+
   localparam int unsigned DESC_BYTES    = 64;
   localparam int unsigned RECORD_BYTES  = 32;
   localparam int unsigned CPL_BYTES     = 16;
@@ -156,7 +161,8 @@ package gw_pkg;
   typedef enum logic [1:0] {
     TGT_CORE0 = 2'd0,
     TGT_CORE1 = 2'd1,
-    TGT_ENC   = 2'd2
+    TGT_CORE2 = 2'd2,
+    TGT_ENC   = 2'd3
   } con_target_e;
 
   // core job-slot memory selects
@@ -216,7 +222,7 @@ package gw_pkg;
     logic [CYCLE_W-1:0]        actual_finish;
     logic [CYCLE_W-1:0]        predicted_finish;
     logic [JOB_ID_W-1:0]       job_id;
-    logic [1:0]                rsvd_w0;
+    logic [CORE_W-1:0]         core_num;
     logic [1:0]                ring;
     logic                      segmented;
     logic [1:0]                rnti_idx;
@@ -262,6 +268,7 @@ package gw_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CNT_BUSY0    = 12'h054;
   localparam logic [REG_ADDR_W-1:0] REG_CNT_BUSY1    = 12'h058;
   localparam logic [REG_ADDR_W-1:0] REG_CNT_SLOT     = 12'h05C;
+  localparam logic [REG_ADDR_W-1:0] REG_CNT_BUSY2    = 12'h060;
 
   // ring r at REG_RING_BASE + r * REG_RING_STRIDE
   localparam logic [REG_ADDR_W-1:0] REG_RING_BASE    = 12'h100;
@@ -285,7 +292,7 @@ package gw_pkg;
   localparam logic [REG_ADDR_W-1:0] TAG_STATE        = 12'hC;
 
   localparam logic [31:0]           GW_ID_VALUE      = 32'h4757_5343;
-  localparam logic [3:0]            GW_RELEASE       = 4'd5;
+  localparam logic [3:0]            GW_RELEASE       = 4'd6;
 
   // CTRL bits
   localparam int unsigned CTRL_ENABLE   = 0;
@@ -383,7 +390,7 @@ package gw_pkg;
 
   // rate recovery request
   typedef struct packed {
-    logic                      core;
+    logic [CORE_W-1:0]         core;
     logic                      half;
     logic [ADDR_W-1:0]         llr_addr;
     logic [E_W-1:0]            e_len;
@@ -394,7 +401,7 @@ package gw_pkg;
   } rec_req_t;
 
   typedef struct packed {
-    logic                      core;
+    logic [CORE_W-1:0]         core;
     logic                      half;
     logic                      error;
   } rec_done_t;
@@ -501,7 +508,7 @@ package gw_pkg;
 
   typedef struct packed {
     res_kind_e                 kind;
-    logic                      core;
+    logic [CORE_W-1:0]         core;
     logic                      slot;
     logic                      seg2;
     logic                      segmented;

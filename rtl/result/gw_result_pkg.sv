@@ -7,7 +7,7 @@ package gw_result_pkg;
   import gw_pkg::*;
 
   // results in flight between task start and completion entry
-  localparam int unsigned RES_LIVE = 4;
+  localparam int unsigned RES_LIVE = RES_SLOTS;
 
   // one record, its payload plan and its completion entry
   typedef struct packed {
@@ -18,9 +18,9 @@ package gw_result_pkg;
     logic           filler;
     logic [A_W-1:0] a_seg;
     logic [A_W-1:0] a_len;
-    logic           src1_core;
+    logic [CORE_W-1:0] src1_core;
     logic           src1_slot;
-    logic           src2_core;
+    logic [CORE_W-1:0] src2_core;
     logic           src2_slot;
   } res_task_t;
 

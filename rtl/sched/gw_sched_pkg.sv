@@ -13,7 +13,7 @@ package gw_sched_pkg;
   localparam int unsigned POOL_IDX_W = $clog2(POOL_SIZE);
   localparam int unsigned SHARER_W = POOL_IDX_W + 2;
   localparam int unsigned NUM_SEGS = 2;
-  localparam int unsigned RES_DEPTH = 4;
+  localparam int unsigned RES_DEPTH = RES_SLOTS;
 
   // --------------------------------------------------------------------------
   // States
@@ -94,9 +94,9 @@ package gw_sched_pkg;
 
   // binding of one decode segment
   typedef struct packed {
-    logic core;
-    logic half;
-    logic slot;
+    logic [CORE_W-1:0] core;
+    logic              half;
+    logic              slot;
   } binding_t;
 
   // --------------------------------------------------------------------------
