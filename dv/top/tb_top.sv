@@ -353,6 +353,11 @@ module tb_top;
   logic        [31:0] saved_reads          [int];
   logic        [31:0] mark_cycle = '0;
 
+  // per-core figures of the next util command, in 0.1 %
+  int unsigned        util_minimum = 0;
+  int unsigned        util_expected = 0;
+  int unsigned        util_whole = 0;
+
   // completion entries whose own write is made to fail
   bit                 lost_entries         [logic       [31:0]];
   logic        [31:0] last_lost = '0;
@@ -512,6 +517,24 @@ module tb_top;
         mark_aw          = 1'b0;
         mark_w           = 1'b0;
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Core done monitor
+  // --------------------------------------------------------------------------
+
+  longint done_two = 0;
+  longint done_three = 0;
+  int     done_most = 0;
+  int     done_wanted = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      automatic int together = $countones(u_dut.core_done);
+      if (together == 2) done_two++;
+      if (together == 3) done_three++;
+      if (together > done_most) done_most = together;
     end
   end
 
@@ -1505,6 +1528,81 @@ module tb_top;
     return last;
   endfunction
 
+  // busy share of each core from its first start to its last finish, and over the whole span
+  task automatic report_utilization(int low, int high);
+    logic   [31:0] busy     [3];
+    logic   [31:0] first    [3];
+    logic   [31:0] last     [3];
+    longint        decode   [3];
+    int unsigned   count    [3];
+    logic   [31:0] span_first = '0;
+    logic   [31:0] span_last = '0;
+    longint        busy_sum = 0;
+    longint        record_sum = 0;
+    int unsigned   total = 0;
+    bit            segmented = 1'b0;
+    automatic logic [31:0] to_end = last_completion(low, high) - mark_cycle;
+
+    reg_read(REG_CNT_BUSY0, busy[0]);
+    reg_read(REG_CNT_BUSY1, busy[1]);
+    reg_read(REG_CNT_BUSY2, busy[2]);
+    if (gw_cfg_pkg::NUM_CORES < 3 && busy[2] != '0)
+      fail($sformatf("CNT_BUSY2 reads %0d in a two-core build", busy[2]));
+
+    for (int core = 0; core < 3; core++) begin
+      first[core]  = '0;
+      last[core]   = '0;
+      decode[core] = 0;
+      count[core]  = 0;
+    end
+    for (int id = low; id <= high; id++) begin
+      if (ran_job(id)) begin
+        automatic int unsigned core = jobs[id].core;
+        automatic logic [31:0] start = start_cycle(id);
+        if (count[core] == 0 || cycle_after(first[core], start)) first[core] = start;
+        if (count[core] == 0 || cycle_after(jobs[id].actual, last[core])) last[core] = jobs[id].actual;
+        if (total == 0 || cycle_after(span_first, start)) span_first = start;
+        if (total == 0 || cycle_after(jobs[id].actual, span_last)) span_last = jobs[id].actual;
+        decode[core] += longint'(jobs[id].actual - start);
+        record_sum += longint'(jobs[id].actual - start);
+        count[core]++;
+        total++;
+        if ((jobs[id].flags & FLAG_SEGMENT) != 0) segmented = 1'b1;
+      end
+    end
+
+    for (int core = 0; core < gw_cfg_pkg::NUM_CORES; core++) busy_sum += longint'(busy[core]);
+    $display(
+        "RESULT utilization: %0d cycles from the mark to the last completion, %0.1f %% over %0d cores, decode cycles %0d",
+        to_end, 100.0 * real'(busy_sum) / (real'(gw_cfg_pkg::NUM_CORES) * real'(to_end == 0 ? 1 : to_end)),
+        gw_cfg_pkg::NUM_CORES, record_sum);
+
+    for (int core = 0; core < gw_cfg_pkg::NUM_CORES; core++) begin
+      automatic logic [31:0] span = last[core] - first[core];
+      automatic real share = 100.0 * real'(busy[core]) / real'(span == '0 ? 1 : span);
+      $display(
+          "RESULT utilization: core %0d, %0d jobs from %08h to %08h, %0d cycles, CNT_BUSY%0d %0d, decode cycles %0d, %0.1f %% busy (model %0.1f %%, minimum %0.1f %%)",
+          core, count[core], first[core], last[core], span, core, busy[core], decode[core], share,
+          real'(util_expected) / 10.0, real'(util_minimum) / 10.0);
+      // the counter may take in the start cycle or the finish cycle of a job
+      if (!segmented && (longint'(busy[core]) > decode[core] + count[core] ||
+                         longint'(busy[core]) < decode[core] - count[core])) begin
+        fail($sformatf("CNT_BUSY%0d reads %0d, the records of its %0d jobs give %0d", core, busy[core],
+                       count[core], decode[core]));
+      end
+      if (util_minimum != 0 && (count[core] == 0 || 10.0 * share < real'(util_minimum))) begin
+        fail($sformatf("core %0d busy %0.1f %% from its first start to its last finish, minimum %0.1f %%", core,
+                       share, real'(util_minimum) / 10.0));
+      end
+    end
+    begin
+      automatic logic [31:0] span = span_last - span_first;
+      $display("RESULT utilization: whole span %0d cycles, %0.1f %% busy over %0d cores (model %0.1f %%)", span,
+               100.0 * real'(busy_sum) / (real'(gw_cfg_pkg::NUM_CORES) * real'(span == '0 ? 1 : span)),
+               gw_cfg_pkg::NUM_CORES, real'(util_whole) / 10.0);
+    end
+  endtask
+
   task automatic run_scenario();
     string keyword;
     string rest;
@@ -1866,6 +1964,7 @@ module tb_top;
           mark_cycle = cycle_count;
           reg_write(REG_CNT_BUSY0, '0);
           reg_write(REG_CNT_BUSY1, '0);
+          if (gw_cfg_pkg::NUM_CORES > 2) reg_write(REG_CNT_BUSY2, '0);
         end
 
         "latency": begin
@@ -1886,23 +1985,54 @@ module tb_top;
             fail($sformatf("latency %0d cycles exceeds the target %0d", span, target));
         end
 
-        "util": begin
-          automatic int            low = int'(next_value());
-          automatic int            high = int'(next_value());
-          automatic logic   [31:0] span = last_completion(low, high) - mark_cycle;
-          automatic longint        decode_sum = 0;
-          logic             [31:0] busy0;
-          logic             [31:0] busy1;
-          reg_read(REG_CNT_BUSY0, busy0);
-          reg_read(REG_CNT_BUSY1, busy1);
-          for (int id = low; id <= high; id++)
-          if (jobs.exists(id)) decode_sum += jobs[id].record_cycles;
-          $display(
-              "RESULT utilization: %0d cycles, core 0 busy %0d, core 1 busy %0d (%0.1f %%), decode cycles %0d",
-              span, busy0, busy1,
-              100.0 * real'(busy0 + busy1) / (2.0 * real'(span == 0 ? 1 : span)), decode_sum);
+        "utilmin": begin
+          util_minimum  = next_value();
+          util_expected = next_value();
+          util_whole    = next_value();
         end
 
+        "util": begin
+          automatic int low = int'(next_value());
+          automatic int high = int'(next_value());
+          report_utilization(low, high);
+          util_minimum  = 0;
+          util_expected = 0;
+          util_whole    = 0;
+        end
+
+        "corejobs": begin
+          automatic int low = int'(next_value());
+          automatic int high = int'(next_value());
+          automatic int unsigned core = next_value();
+          automatic int unsigned least = next_value();
+          automatic int unsigned most = next_value();
+          automatic int unsigned count = 0;
+          for (int id = low; id <= high; id++) if (ran_job(id) && jobs[id].core == core) count++;
+          $display("RESULT placement: core %0d ran %0d of jobs %0d to %0d, expected %0d to %0d", core, count,
+                   low, high, least, most);
+          if (count < least || count > most)
+            fail($sformatf("core %0d ran %0d jobs, expected %0d to %0d", core, count, least, most));
+        end
+
+        "slotjobs": begin
+          automatic int low = int'(next_value());
+          automatic int high = int'(next_value());
+          automatic int unsigned window = next_value();
+          automatic int unsigned three = next_value();
+          automatic int unsigned two = next_value();
+          automatic int unsigned want = (gw_cfg_pkg::NUM_CORES > 2) ? three : two;
+          automatic int unsigned count = 0;
+          for (int id = low; id <= high; id++) begin
+            if (ran_job(id) && jobs[id].cpl_cycle - mark_cycle <= window) count++;
+          end
+          $display(
+              "RESULT slot: %0d of jobs %0d to %0d reported within %0d cycles of the mark, model %0d with three cores and %0d with two",
+              count, low, high, window, three, two);
+          if (count < want)
+            fail($sformatf("%0d jobs reported within the slot, the model gives %0d", count, want));
+        end
+
+        "donemeet": done_wanted = int'(next_value());
         "order": begin
           automatic int first = int'(next_value());
           automatic int second = int'(next_value());
@@ -1958,6 +2088,34 @@ module tb_top;
               end
             end
             if (jobs[first].cpl_cycle != jobs[second].cpl_cycle) begin
+              fail($sformatf("job %0d: completion written at %08h, job %0d at %08h", second,
+                             jobs[second].cpl_cycle, first, jobs[first].cpl_cycle));
+              differ++;
+            end
+            if (differ == 0) replayed++;
+          end
+        end
+
+        // a repeated job whose finish cycles and completion moved by exactly offset
+        "samerel": begin
+          automatic int first = int'(next_value());
+          automatic int second = int'(next_value());
+          automatic logic [31:0] offset = next_value();
+          if (!jobs.exists(first) || !jobs.exists(second) || !jobs[first].recorded ||
+              !jobs[second].recorded || !jobs[first].seen || !jobs[second].seen) begin
+            fail($sformatf("replay check of jobs %0d and %0d without both records", first, second));
+          end else begin
+            automatic int differ = 0;
+            for (int i = 0; i < 8; i++) begin
+              automatic logic [31:0] mask = (i == 0) ? 32'h0000_FFFF : 32'hFFFF_FFFF;
+              automatic logic [31:0] shift = ((i == 1 || i == 2) && jobs[first].record[i] != '0) ? offset : '0;
+              if (((jobs[first].record[i] + shift ^ jobs[second].record[i]) & mask) != '0) begin
+                fail($sformatf("job %0d: record word %0d %08h, job %0d gave %08h before the offset %08h",
+                               second, i, jobs[second].record[i], first, jobs[first].record[i], shift));
+                differ++;
+              end
+            end
+            if (jobs[second].cpl_cycle - jobs[first].cpl_cycle != offset) begin
               fail($sformatf("job %0d: completion written at %08h, job %0d at %08h", second,
                              jobs[second].cpl_cycle, first, jobs[first].cpl_cycle));
               differ++;
@@ -2488,6 +2646,12 @@ module tb_top;
     err_seen |= value;
     if ((err_seen & ~err_allow) != '0)
       fail($sformatf("unexpected ERR_STATUS bits %08h", err_seen & ~err_allow));
+
+    $display("summary: %0d cycles with two core done pulses together, %0d with three", done_two, done_three);
+    if (done_wanted != 0 && done_most < done_wanted) begin
+      fail($sformatf("at most %0d core done pulses in one cycle, expected a cycle with %0d", done_most,
+                     done_wanted));
+    end
 
     total_errors = errors + u_mem.errors + u_src.errors;
     if ($test$plusargs("gate_stats")) begin
