@@ -81,6 +81,21 @@ for any ID. A first beat that finds TREADY high in the first cycle it is
 offered is an error, unless a scenario turns the check off with `cfg
 streamrule 0`.
 
+`util` reads CNT_BUSY0 to CNT_BUSY2. Every core's figures are taken over
+the jobs of the given range that ran on it, from its first start to its
+last finish, where a job's start is its predicted finish less D_w from its
+record (the actual finish less D for a fixed-list job). The busy share is
+the core's CNT_BUSY value over that span, and the whole-span figure is the
+sum over all cores divided by the core count times the span from the
+first start to the last finish of any core. CNT_BUSY of each core must
+equal the sum of its jobs' start-to-finish cycles to within one cycle per
+job, and CNT_BUSY2 must read 0 in a two-core build. The figure from `mark`
+to the last completion, as in release 1.4, is reported as well.
+
+A monitor counts the cycles in which two and three cores raise their done
+pulse together, from `u_dut.core_done` inside `gw_top`. It is the only
+internal signal that the testbench reads.
+
 The run ends with `TEST PASSED` or `TEST FAILED`. A cycle watchdog fails a
 run that hangs.
 
@@ -143,9 +158,14 @@ the following table.
 | `bp` | aw w ar r b | Percent of cycles with READY or VALID withheld on each memory channel |
 | `reset` | event nth hold | Assert reset after the nth beat of AW, W, AR, R, B or the stream (event 1 to 6, 0 at once), or after the nth beat that is not the last of its read burst, write burst or segment (7 to 9), hold it, then read ID in the first cycle after release |
 | `jump` | delta | Advance the cycle count while the block is idle |
-| `mark` | | Remember the cycle and clear CNT_BUSY0 and CNT_BUSY1 |
+| `mark` | | Remember the cycle and clear CNT_BUSY0, CNT_BUSY1 and, with three cores, CNT_BUSY2 |
 | `latency` | segment first last target | Report cycles from the segment's last beat to the last completion of jobs first to last |
-| `util` | first last | Report core utilization since `mark` |
+| `util` | first last | Report the utilization of every core over jobs first to last (section 2) and check it against the figures of `utilmin` |
+| `utilmin` | minimum expected whole | Minimum and model figure of each core's busy share for the next `util`, and the model's figure over the whole span, in units of 0.1 % (0 leaves the minimum unchecked) |
+| `corejobs` | first last core low high | Check how many of jobs first to last ran on the core |
+| `slotjobs` | first last window three two | Count the jobs first to last whose completion entry was written within `window` cycles of `mark`, and fail below the model's count for the build's cores (`three` or `two`, both reported) |
+| `donemeet` | count | Fail at the end unless some cycle had at least `count` core done pulses together |
+| `samerel` | first second offset | As `same`, with the finish cycles and the completion cycle of job second later by exactly `offset` (zero finish cycles stay zero) |
 | `order` | first second | Check that job first completed before job second |
 | `gate` | closed | Close the stream gate (1) or open it (0) |
 | `wrgate` | addr data strb resp delay | Register write that opens the stream gate `delay` cycles after its AW and W handshake |
@@ -205,8 +225,8 @@ simulation can afford. It is used only while STATUS reports idle.
 
 ## 4. Tests
 
-The tests are declared in `tests.toml` and run with
-`python3 scripts/run_tests.py top_`. Their scenarios are listed in the
+The tests are declared in `tests.toml`, those of three cores in
+`place/tests.toml`, and run with `python3 scripts/run_tests.py top_`. Their scenarios are listed in the
 following table, where "both" stands for the handset and small-cell builds
 and "all" for these and the L=16 build.
 
@@ -298,12 +318,43 @@ and "all" for these and the L=16 build.
 | `top_gate_replay`, `_smallcell`, `_l16` | all | One job mix in three passes, with CTRL bit 5 clear, set and clear, each after a reset and from the same timer start and testbench seed: pairs on shared LLRs, adaptive and fixed-list decodes, encodes, SPC on, random latency and backpressure. Every job is checked against the model, and each job of passes 2 and 3 must repeat the record and completion cycle of its job in pass 1. CNT_DONE and CNT_CRC_FAIL are checked against the model after each pass, and CNT_BUSY0, CNT_BUSY1, CNT_SLOT, CNT_REJECT and CNT_DEADLINE against pass 1 |
 | `top_gate_ctrl`, `_smallcell`, `_l16` | all | CTRL bit 5 set and cleared between jobs, each time followed by a pair on core 0. Then six rounds of eight jobs on both cores, with twelve writes of bit 5 each, 0 to 120 cycles apart, while both cores decode, with byte lane 0 strobed or not. CTRL is read back after every write, and STATUS must show the block busy after the sixth write |
 | `top_gate_reset`, `_smallcell`, `_l16` | all | Nine resets while core 0 runs the longest code at the build's list size, at a random cycle of the decode or at an early beat of R, B or inside a burst, most of them with bit 5 clear. The first access after release reads ID, or writes CTRL with the shortcut enables and in every other round bit 5, and CTRL is read back. Then L = 2 on noise on core 0, a pair on shared LLRs at the build's list size and L = 1, and random jobs |
+| `top_core3_burst` | small-cell | Three jobs posted together on an idle block, in three code orders, must run on three different cores and start within 400 cycles of the model's start gap. Three more posted 1,200 cycles later go one per core, each to the core that the model gives. Last, a segmented job on an idle block must raise the done pulses of two cores in one cycle |
+| `top_core3_stale` | small-cell | Design review SR-CORE3-1 with real jobs. Two long jobs run on cores 0 and 1 and a short one on core 2 finishes early. Then B goes to core 2, which is free now, and C, posted in the next cycle with a deadline that only core 0 meets, must run on core 0, start 4 cycles after the predicted finish of its first job and not be rejected. A later job goes to core 1, whose running job finishes first |
+| `top_core3_place_base` | small-cell | Two burst rounds and the SR-CORE3-1 sequence, once with the cycle count from 0 and once from 0x9000_0000, each after a reset with the same seeds. Every job must run on the model's core, and each record and completion of the second pass must be that of the first, later by exactly 0x9000_0000 |
+| `top_core3_users` | small-cell | 60 UCI jobs of many users (N = 32 to 1,024, random L, SNR and LLR shift) posted together over four rings, with deadlines in a random order beyond the model's last finish. Every record is checked against the model, none may be rejected, and every core must run jobs |
+| `top_core3_util60` | small-cell | 60 short UCI jobs (A = 40, E = 120, N = 128, L = 8) posted together over four rings. Each core must run 20 of them and be at least 90 % busy from its first start to its last finish. The model's figures are reported beside the measured ones |
+| `top_core3_util40` | small-cell | The same with 40 jobs, 14, 13 and 13 per core. The minimum is the model's per-core figure less 3 points |
+| `top_core3_slot1024` | small-cell | 69 N = 1,024 rate-1/2 jobs at L = 8 posted together. The jobs reported within 48,000 cycles of the mark must reach the model's count for three cores, and the count for two cores is reported beside it |
+| `top_core3_busy2`, `_smallcell`, `_l16` | all | Three long jobs posted together on an idle block. CNT_BUSY0 to CNT_BUSY2 must match the jobs on each core, CNT_BUSY2 reads 0 in the two-core builds and a write clears it |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
 build.
 
 ## 5. Generation rules
+
+The placement and utilization scenarios of three cores are written by
+`gen_place.py`, which registers them with `gen_scenarios.py`. Their expected
+cores come from the placement rule of the specification, applied by the
+schedule model (`gwmodel.schedule`) to the jobs as posted. The model times
+each job with D from the cost table, a start at least 8 cycles after
+admission and 4 cycles after the previous predicted finish on the core.
+The front end cannot be seen at the ports, so the model assumes the times
+in the following table, which follow the rates of the architecture plan.
+
+| Step | Assumed time (cycles) |
+|---|---|
+| First descriptor in the pool | memory latency + 8, then one every 8 |
+| Rate recovery, one job at a time | max(N/8, E/16) + 4, plus the memory latency when the unit was idle |
+| Construction, one job at a time, beside recovery | N/8 + log2 N + 16 |
+| Job slot and half free again | 16 after the finish |
+| Completion entry written | 120 after the finish |
+
+The generator runs the model again with every time halved, doubled and
+tripled and with a memory latency of 40 cycles, and it refuses a scenario
+whose cores or rejections change over these runs. Only placements that
+follow from the rule, not from the front-end timing, are therefore
+checked. The utilization and slot figures are those of the nominal times.
 
 Two rules of the tag generations need more than a comparison with the
 model. A job that waits for generation g+1 is a reader from the cycle in
