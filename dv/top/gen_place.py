@@ -42,8 +42,8 @@ def cores_of(sc):
 def model_job(sc, job_id, code, post, ring=0, deadline=None):
     a, e = code
     cycles = decoder.decode_cycles(g.DEC_UCI, a, e, sc.shortcuts, fork=sc.fork)
-    n = 1 << gwparams.code_params(g.DEC_UCI, a, e)["n_log2"]
-    job = schedule.Job(job_id, cycles, n, e, ring=ring, post=post)
+    code = gwparams.code_params(g.DEC_UCI, a, e)
+    job = schedule.Job(job_id, cycles, 1 << code["n_log2"], e, ring=ring, post=post, k=code["k"])
     if deadline is not None:
         job.deadline = post + deadline
     return job

@@ -27,7 +27,7 @@ class FrontEnd:
     recovery_start: int = 4
     construct_extra: int = 16
     release: int = 16
-    report: int = 120
+    report: int = 220
 
     def fetch_first(self):
         return self.latency + self.fetch
@@ -66,6 +66,7 @@ class Job:
     e: int
     ring: int = 0
     post: int = 0
+    k: int = 0
     deadline: int = 1 << 40
     order: int = 0
     core: int = -1
@@ -179,7 +180,8 @@ def run(jobs, num_cores, front=FrontEnd(), limit=2_000_000):
                     continue
                 job.start = start
                 job.finish = start + job.cycles
-                job.reported = job.finish + front.report
+                # the traceback of K decisions comes after the finish
+                job.reported = job.finish + job.k + front.report
                 core.admitted.append(job)
 
         if not unfetched and not pool and all(not core.waiting for core in cores):

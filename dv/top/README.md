@@ -348,7 +348,7 @@ in the following table, which follow the rates of the architecture plan.
 | Rate recovery, one job at a time | max(N/8, E/16) + 4, plus the memory latency when the unit was idle |
 | Construction, one job at a time, beside recovery | N/8 + log2 N + 16 |
 | Job slot and half free again | 16 after the finish |
-| Completion entry written | 120 after the finish |
+| Completion entry written, after the traceback of K decisions | K + 220 after the finish |
 
 The generator runs the model again with every time halved, doubled and
 tripled and with a memory latency of 40 cycles, and it refuses a scenario
