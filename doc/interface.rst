@@ -9,8 +9,9 @@ Guwahati-SCL decodes and encodes the polar-coded control channels of 5G NR.
 The host places job descriptors in four rings in system memory, the
 demodulator streams LLRs into buffers that the block keeps in the same
 memory, and the block writes one result record and one completion entry per
-job. Every decode runs on one of two decoder cores and finishes on a cycle
-that the block computes before it commits the job. A job that cannot meet
+job. Every decode runs on one of the decoder cores, two in the handset and
+L=16 builds and three in the small-cell build, and finishes on a cycle that
+the block computes before it commits the job. A job that cannot meet
 its deadline is rejected and never runs.
 
 A decode job can ask for an adaptive list size. It is then decoded first at
@@ -22,9 +23,9 @@ miss the deadline, and a job that passes early finishes early.
 Three shipping builds come from one RTL tree. They have the same ports
 and register map and differ in the package values of the following table.
 The L=16 build (BUILD[3:0] = 4) is the small-cell build with a list size
-limit of 16, so every L from 1 to 16 is legal in it. Its longer fork
-period makes every decode slower than in the small-cell build, whatever
-the job's L (section 3.8).
+limit of 16, so every L from 1 to 16 is legal in it, and it keeps two
+decoder cores. Its longer fork period makes every decode slower than in
+the small-cell build, whatever the job's L (section 3.8).
 
 .. list-table::
    :header-rows: 1
@@ -51,7 +52,7 @@ the job's L (section 3.8).
      - 512
    * - Decoder cores, list size limit, lanes per path
      - 2, 8, 64
-     - 2, 8, 64
+     - 3, 8, 64
      - 2, 16, 64
    * - Decoder CRC width
      - 24
@@ -701,7 +702,7 @@ The stage LLR memories are read and written in column groups that hold
 whole slots. A group whose slots are all idle gets no read or write
 enable, and the memories keep their number of macros in every build.
 
-CTRL bit 5 holds every path-lane clock of both cores on. It is a debug
+CTRL bit 5 holds every path-lane clock of every core on. It is a debug
 setting and is clear after reset. A write takes effect in the cores from
 the second cycle after the cycle in which CTRL changes, at any time and
 also while a decode runs. Records, payloads, finish cycles and counters
@@ -813,6 +814,10 @@ The following table lists the registers. Ring r (r = 0 to 3) sits at
      - CNT_SLOT
      - RC
      - Slot strobes
+   * - 0x060
+     - CNT_BUSY2
+     - RC
+     - Cycles with core 2 busy, always 0 in a two-core build
    * - 0x100 + 16 r
      - RING_ADDR
      - RW
@@ -868,7 +873,9 @@ value.
 4.3 Fields
 ----------
 
-The multi-field registers are laid out as follows.
+The multi-field registers are laid out as follows. BUILD[15:12] gives the
+number of decoder cores (NUM_CORES), which is 3 in the small-cell build and
+2 in the handset and L=16 builds.
 
 .. list-table::
    :header-rows: 1
@@ -882,7 +889,7 @@ The multi-field registers are laid out as follows.
        largest decode N, log2 of the largest encode N, cores, list size
        limit (0 meaning 16), lanes, release (1 for version 1.0, 2 for
        version 1.1, 3 for version 1.2, 4 for version 1.3, 5 for version
-       1.4)
+       1.4, 6 for version 1.5)
    * - CTRL
      - [0]
      - Enable. Descriptor fetch and admission run only while it is set.
@@ -1117,8 +1124,8 @@ cycles.
      - Bits
      - Field
    * - 0
-     - [3:0], [7:4], [8], [10:9], [11], [13:12], [31:16]
-     - status, type, core, RNTI index, segmented, ring, job_id
+     - [3:0], [7:4], [8], [10:9], [11], [13:12], [15:14], [31:16]
+     - status, type, core, RNTI index, segmented, ring, core_num, job_id
    * - 1
      - [31:0]
      - Predicted finish cycle
@@ -1141,6 +1148,12 @@ cycles.
    * - 7
      - [15:0], [31:16]
      - Gap and decode cycle count, segment 2
+
+The core number of the job runs from 0 to NUM_CORES - 1 and is given in
+core_num (word 0 [15:14]), which was reserved up to release 1.4. The
+one-bit field core (word 0 [8]) holds bit 0 of the core number, so
+software of release 1.3 still reads cores 0 and 1 where it did. Such
+software reads core 2 as core 0.
 
 The list size of the last attempt (list_used) is L for a fixed-list job,
 16 included. It is 0 in the records of rejected and encode jobs, and word
@@ -1343,19 +1356,32 @@ that core. A loading half whose sharers have all finished or been rejected
 is never joined, and it becomes free when its load is complete. A job joins a half
 when it is bound to the core, which needs a free job slot there, so at most
 two jobs share a half at a time. A job that is not yet bound is not a sharer,
-and an error on the half does not touch it. Otherwise the core
-whose queue frees first takes a free half and rate recovery fills it. A half
+and an error on the half does not touch it. A half
 becomes free again after its last sharer has finished or been rejected and
 its load is complete.
 
-A core is free now when it has no unfinished admitted job and no bound job
-waiting for admission. The queue of a core that is free now frees first,
-and core 0 is taken when both are free now. When neither is free now and
-neither has a bound job waiting, the core whose last admitted job has the
-earlier predicted finish is taken, and core 0 when the two finishes are
-equal. In every other case core 0 is taken. Jobs posted together on an
-idle block therefore run on both cores at once, and so can the two
-segments of a segmented job.
+A job that joins no half is placed on a core that has both a free job slot
+and a free half, and rate recovery fills that half. A core is free now when
+it has no unfinished admitted job and no bound job waiting for admission.
+The candidate cores are ranked in the following order:
+
+1. cores that are free now,
+2. cores with no bound job waiting, by the predicted finish of their
+   unfinished admitted job (the job admitted last), earlier first,
+3. cores with a bound job waiting.
+
+Every tie goes to the lowest core number. A job that has finished or has
+not been admitted is never compared, so placement does not depend on the
+absolute value of cycle_count_i. The same jobs are placed on the same cores
+whether the count starts at 0 or at 0x9000_0000. The rule is the same for
+two and three cores. In a two-core build it differs from release 1.4 only
+when core 0 has a bound job waiting and core 1 has none but is not free
+now, where release 1.4 took core 0 and this release takes core 1.
+
+Jobs posted together on an idle block therefore start on different cores,
+so two such jobs run at once in a two-core build and three in the
+three-core build. The two segments of a segmented job can run on two cores
+at once in the same way.
 
 Each core has two job slots. Code construction fills a slot with the job's
 node map, information table and parameters and returns the decode cycle
@@ -1383,13 +1409,18 @@ rejected with DEADLINE in the L=16 build, whatever its L. The traceback of
 the chosen path and the result writes come after it and are not part of
 the timed decode.
 
+The result writer has RES_SLOTS result slots, 4 in a two-core build and 8
+in the three-core build. A job without a reserved result slot is never
+admitted. Eight slots let every core of the three-core build hold one
+running and one admitted job, each with its own reserved slot.
+
 While the job admitted last on a core is an unfinished adaptive job, the
 next job for that core is held and not admitted. The hold ends when that
 job finishes, or a few cycles before the current cycle plus 8 reaches its
 predicted finish plus 4, whichever comes first. A held job therefore never
 starts later than it would without the hold, and after an early finish it
 is admitted with the finished job no longer counted. A held job does not
-hold back a job that can be placed on the other core. A job that runs as a
+hold back a job that can be placed on another core. A job that runs as a
 fixed-list job after the fallback above holds no other job.
 
 A restart never meets a scheduler start on one core. While a job is
@@ -1564,6 +1595,10 @@ register, tag or resource in the same cycle.
        after the write. The job's record and finish do not change.
    * - Restart of an adaptive job and a scheduler start on the same core
      - Cannot occur (section 6.5)
+   * - Results of several cores ready at the result writer in the same
+       cycle
+     - Among results ready in the same cycle, the lowest core number is
+       taken first, then the lower job slot.
    * - Early finish of an adaptive job while the next job for its core
        waits for admission
      - The next job is held until the finish (section 6.5), so its S
@@ -1635,13 +1670,12 @@ unused do not reach ``gw_core``, the only unit of the layout build.
        reason.
    * - Decoder cores (NUM_CORES)
      - 2
+     - 3
      - 2
-     - 2
-     - 1, unused
-     - 2. The scheduler and the result unit index their recovered-LLR
-       halves, job slots and result contexts by a one-bit core number, as
-       the record's core field does (section 5.3), so ``gw_top`` does not
-       elaborate with one core.
+     - unused
+     - 2 or 3 in ``gw_top``, whose elaboration stops with an error at 1
+       and 4. The core number is 2 bits wide (CORE_W) in every build, and
+       the record holds it in core_num (section 5.3).
    * - Job types (DEC_TYPES, ENC_TYPES)
      - Decode DCI and PBCH, encode UCI
      - Decode UCI, encode DCI and PBCH
@@ -1706,11 +1740,12 @@ unused do not reach ``gw_core``, the only unit of the layout build.
        margin.
    * - Result slots (RES_DEPTH) and live records (RES_LIVE)
      - 4, 4
-     - 4, 4
+     - 8, 8
      - 4, 4
      - unused
-     - 4 only. The two are sized together and other values were not
-       examined.
+     - RES_SLOTS only, which is 4 with two cores and 8 with three (the
+       job slots of all cores rounded up to a power of two). The two are
+       sized together and other values were not examined.
    * - Rings, tags, job slots per core, halves per core
      - 4, 16, 2, 2
      - 4, 16, 2, 2
@@ -1723,13 +1758,14 @@ The FIFO depths are powers of two because their pointers wrap. The other
 FIFOs of the block are sized inside their units from the values above.
 
 Lanes, list size limit, fork period, the two largest N and the pool sizes
-outside their ranges stop elaboration with an error, and a one-core
-``gw_top`` does not elaborate. ``make elab`` elaborates ``gw_top``, or
-``gw_core`` for the decoder values, with slang at the ends of every range
+outside their ranges stop elaboration with an error, and so does a core
+count other than 2 or 3 in ``gw_top``. ``make elab`` elaborates
+``gw_top``, or ``gw_core`` for the decoder values, with slang at the ends of every range
 above and just outside them (``scripts/corners.py``), and lints the
 ``gw_core`` corners with Verilator. Just outside the list size and fork
 period ranges it elaborates LMAX = 3, LMAX = 32, LMAX = 16 with a fork
-period of 3, and fork periods of 2 and 5. The
+period of 3, and fork periods of 2 and 5. It elaborates ``gw_top`` with
+2 and 3 cores and checks that 1 and 4 cores are refused. The
 FIFO depths are elaborated in their own units. Only the four builds are
 simulated, so the other values of each range are checked by elaboration
 alone.
