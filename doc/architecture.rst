@@ -5,7 +5,8 @@ Guwahati-SCL Polar Codec: Architecture
 1. Block design
 ===============
 
-The block is built around two identical decoder cores. Everything else
+The block is built around identical decoder cores, two in the handset and
+L=16 builds and three in the small-cell build (section 11). Everything else
 exists to keep them busy on jobs whose decode time is known before they
 start. A job is admitted to a core only after its recovered LLRs sit in
 that core's own buffer and its code tables sit in one of the core's job
@@ -20,10 +21,10 @@ The following figure shows the units and the main data paths.
    LLR stream --> gw_intake ----------+                 +--> gw_core 0 --+
                     (tags, combining) |                 |   (scl, path,  |
                                       v                 |    select)     |
-   host memory <==> gw_host arbiter <==> gw_recovery ---+                +--> gw_result --> host memory
+   host memory <==> gw_host arbiter <==> gw_recovery ---+--> gw_core 1 --+--> gw_result --> host memory
                     (rings, regs)     |                 |                |   (records,
-                         |            |   gw_construct -+--> gw_core 1 --+    completions,
-                         v            |                 |                |    interrupt)
+                         |            |   gw_construct -+--> gw_core 2 --+    completions,
+                         v            |                 |   (small-cell) |    interrupt)
                      gw_sched --------+                 +--> gw_enc -----+
                     (pool, halves,
                      prediction)
@@ -97,8 +98,9 @@ units is a valid/ready interface, and nothing after admission can stall.
    names. Among eligible jobs the scheduler picks by ring priority, then
    deadline, then age, in one parallel comparison.
 3. The recovery key decides whether the job shares a buffer half that is
-   already loading or full on some core. Otherwise the core whose queue
-   frees first gives a free half to rate recovery.
+   already loading or full on some core. Otherwise the placement rule of
+   section 11.2 picks a core with a free job slot and a free half, and rate
+   recovery fills the half.
 4. Code construction fills a free job slot of that core and returns the
    decode cycle count.
 5. With the half full, the slot built and a result slot reserved, the
@@ -375,8 +377,13 @@ are cut as follows.
      - 1 cycle per record
    * - Recovered LLR group writes from gw_recovery into the cores
      - One write register per core, loaded only by that core's writes, so no
-       pre-placement net drives the inputs of both cores
+       pre-placement net drives the inputs of more than one core
      - None
+   * - Recovered LLR group writes and construction slot writes at the
+       boundary of each core in gw_top
+     - One register stage per core on every input from the front end
+       (section 11.3)
+     - None, inside the admission latency
    * - Core start from gw_sched into gw_core
      - The start and its job are registered where they enter gw_core, and
        the scheduler's start queue launches them one cycle ahead of the
@@ -393,7 +400,7 @@ from the core's done pulse, not from the job record.
 8. The L=16 build
 =================
 
-The L=16 build is the small-cell build with LMAX = 16. It uses the same
+The L=16 build is the small-cell build with LMAX = 16 and two cores. It uses the same
 units as the other builds, and every unit takes its slot count from
 LMAX, so no unit is copied for it. The handset and small-cell builds keep
 LMAX = 8 and their cost tables.
@@ -753,3 +760,129 @@ tags of section 3.2 carry the attempt as well. A slot whose bank is read
 many cycles after its last write, such as the held stage registers of a
 Rate-1 node, therefore passes, while a read of a bank that a lost write
 left from an earlier attempt fails.
+
+11. Three decoder cores
+=======================
+
+The small-cell build carries a third gw_core. Its work is many short UCI
+jobs from many users, each with a deadline, and core time is what limits
+it. NUM_CORES of gw_cfg_pkg is 3 in the small-cell build and 2 in the
+handset and L=16 builds, and gw_top does not elaborate with a core count
+other than 2 or 3. gw_core is the core of release 1.4, with the same layout
+and netlists. The cost table, the decode times (2,105 cycles for the
+rate-1/2 code of N = 1,024 at L = 8, 2,010 with SPC), the 3,500-cycle
+bound and the error rates are therefore those of release 1.4.
+
+11.1 Core numbers and arrays
+----------------------------
+
+The core number is CORE_W = 2 bits wide in every build. It travels with
+the recovery requests and dones, the bindings of the scheduler and the
+result jobs, and the record gives it in word 0 bits [15:14] (interface
+specification, section 5.3). Every array over cores is sized by
+NUM_CORES.
+
+With three cores the core numbers no longer fill their field, so no logic
+may form a core number at or above NUM_CORES. An index built as
+{core, slot} or {core, half} is safe, because JOB_SLOTS and HALVES are 2.
+An increment or wrap of a core number, a one-hot to index conversion or a
+default branch must be written so that it never yields 3. The construction
+targets follow the same rule (TGT_CORE0 to TGT_CORE2 are 0 to 2, TGT_ENC
+is 3).
+
+The following table gives the per-core resources of the top level at each
+core count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Two cores
+     - Three cores
+   * - Job slots in the scheduler
+     - 4
+     - 6
+   * - Recovered-LLR halves
+     - 4
+     - 6
+   * - Result contexts in gw_result
+     - 4
+     - 6
+   * - Result slots and live records (RES_SLOTS)
+     - 4
+     - 8
+   * - Busy counters
+     - CNT_BUSY0, CNT_BUSY1 (CNT_BUSY2 reads 0)
+     - CNT_BUSY0, CNT_BUSY1, CNT_BUSY2
+
+11.2 Placement
+--------------
+
+A job that joins no half is placed over all job slots and halves by one
+rule for two and three cores (interface specification, section 6.4). Only
+cores with a free job slot and a free half are candidates. A core that is
+free now comes first, then the cores without a bound job waiting, by the
+predicted finish of their unfinished admitted job, and the cores with a
+bound job waiting come last. Ties go to the lowest core number.
+
+The rule compares only jobs that are admitted and have not finished. A
+rule that kept the last predicted finish of every core compared finishes
+that already lay in the past. A core with an old early finish and a bound
+job waiting then looked best, and a job sent there started late and was
+rejected (design review SR-CORE3-1). Compared modulo 2^32, such a stale
+finish also changes its order with the absolute cycle count. No past time
+enters the decision now, so placement does not depend on the absolute
+cycle count.
+
+Jobs posted together on an idle block go to different cores, so three
+such jobs start on three cores. Joining a loading or full half with the
+same recovery key stays within one core. Admission, the deadline check,
+the admission order by ring, deadline and age, the adaptive admission hold
+and the placement of segmented jobs are those of release 1.4.
+
+11.3 Front-end boundary registers
+---------------------------------
+
+Each core's inputs from the front end (the recovered LLR group writes and
+the construction slot writes) are registered at the core's boundary in
+gw_top, because with three cores these nets fan out over a larger
+floorplan. Both streams are complete before the job is admitted, and the
+job starts no earlier than 8 cycles after its admission, so the added
+cycle lies inside the admission latency.
+
+No boundary stage is charged in the cost table. A stage on the start path
+is absorbed by launching the start earlier inside the fixed admission
+latency, as the core start register of section 7 already is. A stage on
+the done path is absorbed by stamping the actual finish with its constant
+delay taken off. A charged stage would be paid once per job but counted
+once per attempt, so an adaptive job that ends in attempt k would finish
+k - 1 cycles away from its record (design review SR-CORE3-2).
+
+11.4 Result contexts and slots
+------------------------------
+
+gw_result holds one result context per job slot, six with three cores.
+The result slots and live records (RES_DEPTH and RES_LIVE) both equal
+RES_SLOTS, which is 4 with two cores and 8 with three, so every core can
+hold one running and one admitted job, each with its reserved result slot
+(design review SR-CORE3-4). With three cores, completions of several cores
+can meet in one cycle at the result writer. They are taken in the order of
+section 9 of the interface specification. The segment sources of a
+segmented record carry 2-bit core numbers, because its two segments can
+run on any two of the three cores.
+
+11.5 Front-end budget
+---------------------
+
+One rate recovery unit, one code construction unit and one memory port feed
+all three cores. The front end must keep every core at least 90 % busy on
+60 short UCI jobs posted together (20 per core). A core's busy fraction is
+taken from its first start to its last finish. Over 40 such jobs three
+cores cannot reach 90 %, because the fill at the start and the drain at
+the end of the run take too large a share of each core's time (design
+review SR-CORE3-3). The budget is therefore stated for 60 jobs.
+
+Where the front end falls short, the bottleneck is measured before it is
+fixed. The candidates are the recovery rate and its read-ahead depth,
+construction, the memory port and admission. Measured figures are given
+in the README with the test that produced them.
