@@ -610,3 +610,92 @@ listed in the following table.
        and ram_groups_macros_deep (partial group enables in both mappings,
        with tiles in depth); the macro counts of ``make synth`` and
        ``make pnr`` (verification plan, section 6)
+
+The cases of the review of the plan for the third decoder core of the
+small-cell build are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-CORE3-1
+     - high
+     - Cores 0 and 1 run jobs that finish at 2,105 and 2,115. Core 2 is
+       free now at cycle 1,000 and takes job B, which is admitted at about
+       1,600 with F = 3,212. Job C arrives at 1,001 with D = 2,105 and a
+       deadline of 4,300. A rule that compares the last finish of every
+       core sees the stale finish of core 2 (300, from a job that is
+       over) and sends C there. C would start at 3,216 and is rejected
+       with DEADLINE, although core 0 would finish it at 4,214.
+     - Only cores with a free job slot and a free half are candidates.
+       Cores that are free now come first, then cores without a bound job
+       waiting by the predicted finish of their unfinished admitted job,
+       then cores with a bound job waiting, and every tie goes to the
+       lowest core number. A finished or unadmitted job is never
+       compared, so placement does not depend on the absolute cycle
+       count. The rule also holds with two cores and replaces the last
+       clause of the fix of SR-ADL-10 (interface specification, section
+       6.4).
+     - sched_unit_core3_* (the review's case, and ties between cores on
+       each rank); top_core3_stale (the review's case at the top level,
+       with C placed and timed as the model gives); top_core3_place_base
+       (one job mix with the cycle count starting at 0 and at
+       0x9000_0000, every job on the same core at the same offset)
+   * - SR-CORE3-2
+     - medium
+     - Each core's inputs from the front end are registered at its
+       boundary in gw_top. If that stage were charged as one more cycle of
+       D, it would be counted in every attempt of an adaptive job but
+       paid once per job. A job that ends in attempt k would then finish
+       k - 1 cycles before word 1 - (a - k) (D + 4), and CNT_MISS would
+       count a correct job.
+     - No boundary stage is charged in the cost table. The front-end
+       writes are complete before admission, so their stage lies inside
+       the admission latency. A start-path stage is absorbed by
+       launching the start earlier, as the core start register of release
+       1.3 is, and a done-path stage by stamping the actual finish with
+       its delay taken off. gw_core and the cost table stay those of
+       release 1.4 (architecture, section 11.3).
+     - top_core3_adapt (adaptive jobs on all three cores ending at every
+       attempt, word 2 checked exactly against the relation);
+       top_n1024_latency (the rate-1/2 decode of N = 1,024 in the
+       three-core build at 2,105 cycles)
+   * - SR-CORE3-3
+     - medium
+     - The plan asked that every core be at least 90 % busy, from its
+       first start to its last finish, on 40 short UCI jobs posted
+       together. With 13 or 14 jobs per core the fill at the start and the
+       drain at the end take too large a share, so three cores cannot
+       reach 90 % with any front end.
+     - The budget is stated on 60 short UCI jobs posted together, 20 per
+       core. Where the front end falls short, the bottleneck (recovery
+       rate or read-ahead depth, construction, memory port or admission)
+       is measured and fixed where it points (architecture, section
+       11.5).
+     - top_core3_util60 (the budget on 60 jobs); top_core3_util40 (the
+       same traffic on 40 jobs, records checked and the busy fraction of
+       each core reported without a bound)
+   * - SR-CORE3-4
+     - high
+     - With the four result slots and live records of release 1.4, cores
+       0 and 1 that each hold one running and one admitted job take every
+       result slot. A job for core 2 with its half full and its slot built
+       is then not admitted, and core 2 idles. The result unit also
+       indexed its contexts by a one-bit core number, so a completion of
+       core 2 would have landed in a context of core 0.
+     - Result slots and live records (RES_DEPTH and RES_LIVE) equal
+       RES_SLOTS, 4 with two cores and 8 with three, and gw_result holds
+       six result contexts. Every array over cores is sized by NUM_CORES,
+       and no core number at or above NUM_CORES is formed. gw_top
+       elaborates with 2 or 3 cores only. Completions that meet in one
+       cycle are taken lowest core number first, then lower job slot
+       (interface specification, sections 6.5, 9 and 10).
+     - ``make elab`` at both core counts (corners cores_2 and cores_3,
+       with cores_1 and cores_4 refused); the result-slot proofs of the
+       scheduler at three cores (formal/sched); result_writer_core3_*;
+       top_core3_cpl_full
