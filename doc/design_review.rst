@@ -664,7 +664,8 @@ small-cell build are listed in the following table.
      - top_core3_adapt (adaptive jobs on all three cores ending at every
        attempt, word 2 checked exactly against the relation);
        top_n1024_latency (the rate-1/2 decode of N = 1,024 in the
-       three-core build at 2,105 cycles)
+       three-core build, finishing on its predicted cycle within 3,500
+       cycles)
    * - SR-CORE3-3
      - medium
      - The plan asked that every core be at least 90 % busy, from its

@@ -226,7 +226,7 @@ finish offset comes from the model's attempt-by-attempt decode.
        (three builds)
      - Reset while adaptive jobs run with an access in the first cycle
        after it, INVALID first list sizes, random mixes of adaptive and
-       fixed-list jobs on both cores under backpressure
+       fixed-list jobs on several cores under backpressure
    * - ``top_place_burst_smallcell``
      - Two decodes posted together on an idle block run on different
        cores (interface specification, section 6.4)
@@ -274,7 +274,7 @@ fails there.
        must equal that of pass 1, and the counters must match.
    * - ``top_gate_ctrl`` (three builds)
      - CTRL bit 5 written and read back between jobs, and 72 writes with
-       mixed strobes while both cores decode
+       mixed strobes while two cores decode
    * - ``top_gate_reset`` (three builds)
      - Nine resets while a core decodes at the build's largest list size,
        an access in the first cycle after each, then traffic against the
@@ -285,6 +285,84 @@ that holds a core. Each gated bank has an assertion ``*_gate_a`` that no
 data enable is set while the gate enable is low, and an assertion
 ``*_tag_a`` that every read by a live slot finds the attempt of the
 running decode in the bank's tag.
+
+The third decoder core of the small-cell build (interface specification,
+sections 4.2, 5.3, 6.4, 6.5, 9 and 10) is tested by the tests of the
+following table. They run in the small-cell build, and expected cores,
+starts and finishes come from the model's placement and timing. Every
+top-level test also checks that record bit 8 equals bit 14 and that the
+core number is below NUM_CORES.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``sched_unit_core3_*``
+     - The scheduler at three cores against the testbench's placement
+       reference: the case of design review SR-CORE3-1, ties between cores
+       on each rank of the rule, cores without a free job slot or half
+       left out, jobs posted together on different cores, segmented pairs,
+       the admission hold, and no admission without a reserved result slot
+       among eight
+   * - ``result_writer_core3_*``
+     - The result writer with six contexts and eight live records:
+       completions of two and three cores in one cycle, taken lowest core
+       number first and then lower job slot, core_num and bit 8 in every
+       record, segmented records with their segments on any two cores
+   * - ``top_core3_burst``
+     - Jobs posted together on an idle block start on different cores,
+       three of them on three cores
+   * - ``top_core3_stale``
+     - The case of design review SR-CORE3-1. Job C is not sent to core 2
+       behind its bound job, and it meets its deadline.
+   * - ``top_core3_place_base``
+     - One job mix run with cycle_count_i starting at 0 and at
+       0x9000_0000. Every job runs on the same core, and every start and
+       finish lies at the same offset from the start of the run.
+   * - ``top_core3_users``
+     - Many short UCI jobs of many users on their own tags, rings and
+       deadlines, every record against the model
+   * - ``top_core3_util60``
+     - 60 short UCI jobs posted together (20 per core). Every core is at
+       least 90 % busy from its first start to its last finish, counted
+       from the records and checked against CNT_BUSY0 to CNT_BUSY2.
+   * - ``top_core3_util40``
+     - The same traffic with 40 jobs (design review SR-CORE3-3). Records
+       are checked, and the busy fraction of each core is reported without
+       a bound.
+   * - ``top_core3_slot1024``
+     - Rate-1/2 decodes of N = 1,024 on all three cores, each within
+       3,500 cycles of its start and at the decode time of the cost table
+   * - ``top_core3_adapt``
+     - Adaptive jobs on all three cores ending at every attempt, with
+       word 2 = word 1 - (a - k) (D + 4) exact and CNT_MISS read as 0
+       (SR-CORE3-2)
+   * - ``top_core3_segmented``
+     - Segmented UCI jobs with their segments on different pairs of
+       cores, core 2 included, and on one core, with the record's core
+       taken from segment 1
+   * - ``top_core3_crc_fail``
+     - Jobs whose every path fails CRC on each core, CRC_FAIL records
+       with the best-metric payload
+   * - ``top_core3_deadline``
+     - Deadlines just met and just missed on each core, with DEADLINE
+       records for the missed ones
+   * - ``top_core3_llr_error``
+     - A memory error on an LLR fetch for a half of each core, every
+       sharer with LLR_FETCH and the other cores unaffected
+   * - ``top_core3_cpl_full``
+     - A full completion ring while all three cores complete. The result
+       writer waits with all eight result slots held, admission stops,
+       and nothing is dropped (SR-CORE3-4).
+   * - ``top_core3_reset``
+     - Resets while all three cores decode, an access in the first cycle
+       after each, then traffic against the model
+
+The scheduler proofs at three cores are listed in section 4, and
+``make elab`` elaborates ``gw_top`` with 2 and 3 cores (corners cores_2
+and cores_3) and checks that 1 and 4 cores are refused (cores_1 and
+cores_4).
 
 3. Cover points
 ===============
@@ -549,6 +627,11 @@ formal/. The following table summarizes them.
      - As at L = 8, with the page memory, page register and node
        ownership properties
      - k-induction at depth 4 (41 s)
+   * - Scheduler result slots, three cores (formal/sched)
+     - A job is admitted only with a reserved result slot, no slot is
+       held by two jobs, and every slot is freed once, over the six job
+       slots and eight result slots
+     - Not yet run
 
 The pool and start queue properties, the watched descriptor included, also
 run as concurrent assertions bound into the scheduler unit testbench
