@@ -400,9 +400,9 @@ from the core's done pulse, not from the job record.
 8. The L=16 build
 =================
 
-The L=16 build is the small-cell build with LMAX = 16 and two cores. It uses the same
-units as the other builds, and every unit takes its slot count from
-LMAX, so no unit is copied for it. The handset and small-cell builds keep
+The L=16 build is the small-cell build with LMAX = 16 and two cores. It
+uses the same units as the other builds, and every unit takes its slot
+count from LMAX, so no unit is copied for it. The handset and small-cell builds keep
 LMAX = 8 and their cost tables.
 
 The following table gives what grows with the list size limit in one core.
