@@ -624,7 +624,7 @@ small-cell build are listed in the following table.
      - Fix
      - Covered by
    * - SR-CORE3-1
-     - high
+     - medium
      - Cores 0 and 1 run jobs that finish at 2,105 and 2,115. Core 2 is
        free now at cycle 1,000 and takes job B, which is admitted at about
        1,600 with F = 3,212. Job C arrives at 1,001 with D = 2,105 and a
@@ -647,7 +647,7 @@ small-cell build are listed in the following table.
        (one job mix with the cycle count starting at 0 and at
        0x9000_0000, every job on the same core at the same offset)
    * - SR-CORE3-2
-     - medium
+     - high
      - Each core's inputs from the front end are registered at its
        boundary in gw_top. If that stage were charged as one more cycle of
        D, it would be counted in every attempt of an adaptive job but
@@ -682,7 +682,7 @@ small-cell build are listed in the following table.
        same traffic on 40 jobs, records checked and the busy fraction of
        each core reported without a bound)
    * - SR-CORE3-4
-     - high
+     - low
      - With the four result slots and live records of release 1.4, cores
        0 and 1 that each hold one running and one admitted job take every
        result slot. A job for core 2 with its half full and its slot built

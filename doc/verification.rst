@@ -964,9 +964,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   handset, small-cell, L=16 and layout builds. The 16-lane layout values
   used before (N up to 256) are elaborated only, and so is a fork period
   of 4 with LMAX of 8 or less (corner ``fork_4_core``).
-- gw_top needs exactly two cores, because the scheduler and the result unit
-  index by a one-bit core number. The layout build decodes UCI only up to
-  N = 128, and gw_core does not reject a larger code.
+- The layout build decodes UCI only up to N = 128, and gw_core does not
+  reject a larger code.
 - gw_ram_1p's macro path holds no copy of the read word, unlike the
   fakeram simulation model of the platform. Which users read the word
   later than the cycle after the read was not checked. gw_recovery_fold
