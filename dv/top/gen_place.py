@@ -10,6 +10,8 @@ LONG_CODE = (501, 1024)
 SHORT_CODE = (12, 32)
 UTIL_CODE = (40, 120)
 SLOT_JOBS = 69
+USER_TAGS = 12
+DECODE_LIMIT = 3500
 
 # first three codes of each burst round, chosen so that the later three
 # land on the cores in a different order each round
@@ -260,12 +262,20 @@ def scenario_core3_users(sc):
     sc.comment(f"{count} users over four rings, deadlines {base} to {base + step * count} cycles out")
     sc.emit("mark")
     first = sc.next_job
-    for code, ring, rank in zip(codes, rings, ranks):
+    segments = []
+    for index, (code, ring, rank) in enumerate(zip(codes, rings, ranks)):
+        a, e = code
         list_size = sc.random_list()
-        snr_db = float(sc.rng.choice([1.0, 3.0, 6.0]))
-        sc.decode(g.DEC_UCI, *code, list_size, ring, snr_db=snr_db, kick=False,
-                  deadline=base + step * int(rank), shift=int(sc.rng.choice([0, 0, 1])))
+        _, llrs = sc.noisy_job(g.DEC_UCI, a, e, float(sc.rng.choice([1.0, 3.0, 6.0])))
+        extra = {}
+        if index < USER_TAGS:
+            extra = {"tag": index, "gen": 1, "in_addr": sc.arm(index, e)}
+            segments.append((index, llrs))
+        sc.decode(g.DEC_UCI, a, e, list_size, ring, llrs=llrs, kick=False, deadline=base + step * int(rank),
+                  shift=int(sc.rng.choice([0, 0, 1])), **extra)
     post_together(sc, rings)
+    for tag, llrs in segments:
+        sc.stream(1 + tag, tag, llrs, gap=5)
     sc.done(2_000_000)
     for core in range(cores_of(sc)):
         sc.emit("corejobs", first, sc.next_job - 1, core, 1, count)
@@ -322,6 +332,8 @@ def scenario_core3_slot1024(sc):
     post_together(sc, rings)
     sc.done(3_000_000)
     sc.emit("slotjobs", first, sc.next_job - 1, schedule.SLOT_CYCLES, figures[3], figures[2])
+    for job in range(first, sc.next_job):
+        sc.emit("cycmax", job, DECODE_LIMIT)
     sc.emit("util", first, sc.next_job - 1)
     sc.finish()
 

@@ -321,10 +321,10 @@ and "all" for these and the L=16 build.
 | `top_core3_burst` | small-cell | Three jobs posted together on an idle block, in three code orders, must run on three different cores and start within 400 cycles of the model's start gap. Three more posted 1,200 cycles later go one per core, each to the core that the model gives. Last, a segmented job on an idle block must raise the done pulses of two cores in one cycle |
 | `top_core3_stale` | small-cell | Design review SR-CORE3-1 with real jobs. Two long jobs run on cores 0 and 1 and a short one on core 2 finishes early. Then B goes to core 2, which is free now, and C, posted in the next cycle with a deadline that only core 0 meets, must run on core 0, start 4 cycles after the predicted finish of its first job and not be rejected. A later job goes to core 1, whose running job finishes first |
 | `top_core3_place_base` | small-cell | Two burst rounds and the SR-CORE3-1 sequence, once with the cycle count from 0 and once from 0x9000_0000, each after a reset with the same seeds. Every job must run on the model's core, and each record and completion of the second pass must be that of the first, later by exactly 0x9000_0000 |
-| `top_core3_users` | small-cell | 60 UCI jobs of many users (N = 32 to 1,024, random L, SNR and LLR shift) posted together over four rings, with deadlines in a random order beyond the model's last finish. Every record is checked against the model, none may be rejected, and every core must run jobs |
+| `top_core3_users` | small-cell | 60 UCI jobs of many users (N = 32 to 1,024, random L, SNR and LLR shift) posted together over four rings, with deadlines in a random order beyond the model's last finish. Twelve of them read their LLRs from their own tags, streamed after the posts. Every record is checked against the model, none may be rejected, and every core must run jobs |
 | `top_core3_util60` | small-cell | 60 short UCI jobs (A = 40, E = 120, N = 128, L = 8) posted together over four rings. Each core must run 20 of them and be at least 90 % busy from its first start to its last finish. The model's figures are reported beside the measured ones |
 | `top_core3_util40` | small-cell | The same with 40 jobs, 14, 13 and 13 per core. The minimum is the model's per-core figure less 3 points |
-| `top_core3_slot1024` | small-cell | 69 N = 1,024 rate-1/2 jobs at L = 8 posted together. The jobs reported within 48,000 cycles of the mark must reach the model's count for three cores, and the count for two cores is reported beside it |
+| `top_core3_slot1024` | small-cell | 69 N = 1,024 rate-1/2 jobs at L = 8 posted together. The jobs reported within 48,000 cycles of the mark must reach the model's count for three cores, and the count for two cores is reported beside it. Every decode must take at most 3,500 cycles |
 | `top_core3_busy2`, `_smallcell`, `_l16` | all | Three long jobs posted together on an idle block. CNT_BUSY0 to CNT_BUSY2 must match the jobs on each core, CNT_BUSY2 reads 0 in the two-core builds and a write clears it |
 
 The handset build has no decode code with N = 32, because a DCI payload of
