@@ -320,8 +320,8 @@ def scenario_core3_slot1024(sc):
     figures = {}
     for cores in (3, 2):
         nominal, _ = predict(trial, cores)
-        figures[cores] = schedule.reported_within(nominal, 0)
-    sc.comment(f"model: {figures[3]} jobs reported in one slot with three cores, {figures[2]} with two")
+        figures[cores] = schedule.decoded_within(nominal, 0)
+    sc.comment(f"model: {figures[3]} jobs decoded in one slot with three cores, {figures[2]} with two")
     if figures[3] >= SLOT_JOBS:
         raise RuntimeError("every posted job fits the slot, so the count would not be limited by the cores")
 

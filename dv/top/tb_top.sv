@@ -2023,13 +2023,13 @@ module tb_top;
           automatic int unsigned want = (gw_cfg_pkg::NUM_CORES > 2) ? three : two;
           automatic int unsigned count = 0;
           for (int id = low; id <= high; id++) begin
-            if (ran_job(id) && jobs[id].cpl_cycle - mark_cycle <= window) count++;
+            if (ran_job(id) && jobs[id].actual - mark_cycle <= window) count++;
           end
           $display(
-              "RESULT slot: %0d of jobs %0d to %0d reported within %0d cycles of the mark, model %0d with three cores and %0d with two",
+              "RESULT slot: %0d of jobs %0d to %0d decoded within %0d cycles of the mark, model %0d with three cores and %0d with two",
               count, low, high, window, three, two);
           if (count < want)
-            fail($sformatf("%0d jobs reported within the slot, the model gives %0d", count, want));
+            fail($sformatf("%0d jobs decoded within the slot, the model gives %0d", count, want));
         end
 
         "donemeet": done_wanted = int'(next_value());

@@ -27,7 +27,6 @@ class FrontEnd:
     recovery_start: int = 4
     construct_extra: int = 16
     release: int = 16
-    report: int = 220
 
     def fetch_first(self):
         return self.latency + self.fetch
@@ -75,7 +74,6 @@ class Job:
     ready: int = -1
     start: int = -1
     finish: int = -1
-    reported: int = -1
     rejected: bool = False
 
 
@@ -146,7 +144,6 @@ def run(jobs, num_cores, front=FrontEnd(), limit=2_000_000):
         for job in list(pool):
             if now + ADMIT_LATENCY + shortest_decode(job.n) > job.deadline:
                 job.rejected = True
-                job.reported = now + front.report
                 pool.remove(job)
 
         # selection and placement, one job per cycle
@@ -176,12 +173,9 @@ def run(jobs, num_cores, front=FrontEnd(), limit=2_000_000):
                     start = max(start, previous + TURNAROUND)
                 if start + job.cycles > job.deadline:
                     job.rejected = True
-                    job.reported = now + front.report
                     continue
                 job.start = start
                 job.finish = start + job.cycles
-                # the traceback of K decisions comes after the finish
-                job.reported = job.finish + job.k + front.report
                 core.admitted.append(job)
 
         if not unfetched and not pool and all(not core.waiting for core in cores):
@@ -213,8 +207,8 @@ def utilization(jobs, num_cores):
     return per_core, whole
 
 
-def reported_within(jobs, begin, window=SLOT_CYCLES):
-    return sum(1 for job in jobs if not job.rejected and job.reported - begin <= window)
+def decoded_within(jobs, begin, window=SLOT_CYCLES):
+    return sum(1 for job in jobs if not job.rejected and job.finish - begin <= window)
 
 
 def copy_jobs(jobs):

@@ -163,7 +163,7 @@ the following table.
 | `util` | first last | Report the utilization of every core over jobs first to last (section 2) and check it against the figures of `utilmin` |
 | `utilmin` | minimum expected whole | Minimum and model figure of each core's busy share for the next `util`, and the model's figure over the whole span, in units of 0.1 % (0 leaves the minimum unchecked) |
 | `corejobs` | first last core low high | Check how many of jobs first to last ran on the core |
-| `slotjobs` | first last window three two | Count the jobs first to last whose completion entry was written within `window` cycles of `mark`, and fail below the model's count for the build's cores (`three` or `two`, both reported) |
+| `slotjobs` | first last window three two | Count the jobs first to last whose actual finish lies within `window` cycles of `mark`, and fail below the model's count for the build's cores (`three` or `two`, both reported) |
 | `donemeet` | count | Fail at the end unless some cycle had at least `count` core done pulses together |
 | `samerel` | first second offset | As `same`, with the finish cycles and the completion cycle of job second later by exactly `offset` (zero finish cycles stay zero) |
 | `order` | first second | Check that job first completed before job second |
