@@ -2,8 +2,6 @@
 # gen_core3.py : corner and error scenarios of the three-core build
 # ============================================================================
 
-import numpy as np
-
 from gwmodel import params as gwparams
 
 REG_CNT_BUSY2 = 0x060
