@@ -47,6 +47,7 @@ RM_REPEAT, RM_PUNCT, RM_SHORTEN = 0, 1, 2
 ID_DESC, ID_INTAKE, ID_REC, ID_ENC, ID_RESULT = range(5)
 
 ADMIT_LATENCY = 8
+JOB_SLOTS = 2
 ATTEMPT_GAP = 4
 LANES = 64
 FAR_DEADLINE = 1 << 29
@@ -1121,8 +1122,12 @@ def scenario_dr2(sc):
     sc.finish()
 
 
-def busy_cores(sc, count=4):
-    for _ in range(count):
+def core_count(sc):
+    return gwparams.BUILDS[sc.build]["cores"]
+
+
+def busy_cores(sc, count=None):
+    for _ in range(JOB_SLOTS * core_count(sc) if count is None else count):
         long_decode(sc, ring=2)
 
 
@@ -1453,6 +1458,7 @@ def scenario_sr5(sc):
     sc.wait(200)
     sc.rd(REG_CNT["BUSY0"], 0)
     sc.rd(REG_CNT["BUSY1"], 0)
+    sc.rd(REG_CNT["BUSY2"], 0)
     sc.rd(REG_CNT["DEADLINE"], 1)
     sc.comment("the same job with room to run")
     sc.decode(DEC_UCI, a, e, 8, 0, snr_db=4.0)
@@ -1657,7 +1663,7 @@ def scenario_orphan_half(sc):
                              deadline=800, status=ST_DEADLINE, flags=FLAG_EXPIRE, bound=bound)
         sc.poll(tag_reg(tag, TAG_STATE), 0, 0x1F0000, equal=False, timeout=20000)
         if slots_full:
-            for _ in range(3):
+            for _ in range(JOB_SLOTS * core_count(sc) - 1):
                 short_decode(sc, ring=2, snr_db=4.0)
         sc.stream(segment_id, tag, following, gap=0)
         sc.emit("at", owner, (offset - bound) & 0xFFFFFFFF)
@@ -3014,9 +3020,9 @@ def scenario_adapt_segmented(sc):
         sc.decode(DEC_UCI, a, e, list_size, int(sc.rng.integers(0, 4)), llrs=llrs, first_list=first_list)
         sc.done()
 
-    # Two long fixed-list jobs, one per core, each leave one job slot free,
-    # so the segments are placed on different cores and start 4 cycles
-    # after the job on their core. The blockers are posted 500 cycles apart
+    # Long fixed-list jobs, one per core, each leave one job slot free, so
+    # the segments are placed on the two cores that finish first and start
+    # 4 cycles after the job on their core. The blockers are posted 500 cycles apart
     # to give the segments different starts. With the earlier segment
     # running every attempt and the later one passing at once, the
     # predicted finish of the record is that of one segment and the actual
@@ -3026,30 +3032,35 @@ def scenario_adapt_segmented(sc):
     for targets in ((count, 1), (1, count), (0, 2), (2, 0)):
         sc.comment(f"segments on two cores behind fixed-list jobs, ending at attempts {targets} (0: all fail)")
         blockers = []
-        for _ in range(2):
+        for _ in range(core_count(sc)):
             blockers.append(sc.decode(DEC_UCI, 501, 1024, list_size, 0, snr_db=10.0)[0])
             sc.wait(500)
         llrs = segment_search(sc, a, e, list_size, 1, targets)
         job_id, _ = sc.decode(DEC_UCI, a, e, list_size, 0, llrs=llrs, first_list=1, flags=FLAG_SEGTIME)
         sc.done()
-        sc.emit("segtime", job_id, *blockers)
+        sc.emit("segtime", job_id, *blockers[:2])
 
-    # Two long jobs on the same LLRs fill both job slots of one core, so
-    # both segments go to the other core. Segment 2 keeps its start after
+    # Pairs of long jobs on the same LLRs fill both job slots of every core
+    # but the last, so both segments go to the last core. Segment 2 keeps its start after
     # segment 1 finishes early, so the record's finish is that of segment 2
     # only when segment 2 has not moved up.
-    _, blocker_llrs = sc.noisy_job(DEC_UCI, 501, 1024, 10.0)
-    blocker_addr = sc.alloc(1024)
-    sc.mem(blocker_addr, pack_bytes(blocker_llrs))
+    shared = []
+    for _ in range(core_count(sc) - 1):
+        _, blocker_llrs = sc.noisy_job(DEC_UCI, 501, 1024, 10.0)
+        blocker_addr = sc.alloc(1024)
+        sc.mem(blocker_addr, pack_bytes(blocker_llrs))
+        shared.append((blocker_llrs, blocker_addr))
     for targets in ((1, count), (1, 2), (2, 0)):
         sc.comment(f"segments on one core, ending at attempts {targets} (0: all fail)")
-        blockers = [sc.decode(DEC_UCI, 501, 1024, list_size, 0, llrs=blocker_llrs, in_addr=blocker_addr)[0]
-                    for _ in range(2)]
+        pairs = [[sc.decode(DEC_UCI, 501, 1024, list_size, 0, llrs=blocker_llrs, in_addr=blocker_addr)[0]
+                  for _ in range(2)] for blocker_llrs, blocker_addr in shared]
         llrs = segment_search(sc, a, e, list_size, 1, targets)
         job_id, _ = sc.decode(DEC_UCI, a, e, list_size, 0, llrs=llrs, first_list=1)
         sc.done()
-        sc.emit("core", blockers[0], blockers[1], 1)
-        sc.emit("core", blockers[0], job_id, 0)
+        for pair in pairs:
+            sc.emit("core", pair[0], pair[1], 1)
+            sc.emit("core", pair[0], job_id, 0)
+        sc.emit("oncore", job_id, core_count(sc) - 1)
     sc.finish()
 
 
@@ -3171,13 +3182,15 @@ def scenario_adapt_early_admit(sc):
     count = len(attempt_sizes(1, sc.list_max))
     for status in (ST_CRC_FAIL, ST_OK):
         hold = long_failing(sc, 0)
+        others = [long_failing(sc, 0) for _ in range(core_count(sc) - 2)]
         sc.wait(600)
         last, _ = adapt_job(sc, sc.list_max, 1, count, status, ring=0, code=code)
         # admitted first, so the earlier worst-case finish of its core decides where the next job goes
         sc.wait(300)
         queued, _ = adapt_job(sc, sc.list_max, 1, 1, ring=0, code=code)
         settle(sc)
-        sc.emit("core", hold, last, 0)
+        for other in [hold, *others]:
+            sc.emit("core", other, last, 0)
         sc.emit("core", last, queued, 1)
         sc.emit("startgap", last, queued, 0, ATTEMPT_GAP, ATTEMPT_GAP)
     sc.finish()

@@ -37,6 +37,7 @@ RECORD = {
     "rnti_idx":         (0, 9, 2),
     "segmented":        (0, 11, 1),
     "ring":             (0, 12, 2),
+    "core_num":         (0, 14, 2),
     "job_id":           (0, 16, 16),
     "predicted_finish": (1, 0, 32),
     "actual_finish":    (2, 0, 32),
