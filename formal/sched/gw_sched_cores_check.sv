@@ -10,31 +10,31 @@ module gw_sched_cores_check
     localparam int unsigned NUM_HALF  = NUM_CORES * HALVES,
     localparam int unsigned QUEUE_W   = $bits(core_job_t) + 1
 ) (
-    input logic                                        clk_i,
-    input logic                                        rst_ni,
-    input entry_state_e [POOL_SIZE-1:0]                state_i,
-    input logic         [POOL_SIZE-1:0][ NUM_SEGS-1:0] bound_i,
-    input binding_t     [POOL_SIZE-1:0][ NUM_SEGS-1:0] bind_i,
-    input logic         [POOL_SIZE-1:0]                is_enc_i,
-    input logic                                        commit_admit_i,
-    input logic                                        commit_enc_i,
-    input logic                                        commit_two_i,
-    input logic         [POOL_IDX_W-1:0]               adm_idx_i,
-    input logic         [          1:0][  CYCLE_W-1:0] commit_start_i,
-    input logic         [NUM_CORES-1:0][          1:0] push_i,
-    input logic         [NUM_CORES-1:0][1:0][CYCLE_W-1:0] push_start_i,
-    input logic         [NUM_CORES-1:0][1:0][QUEUE_W-1:0] push_data_i,
-    input logic         [NUM_CORES-1:0]                core_done_i,
-    input logic         [NUM_CORES-1:0][  QUEUE_W-1:0] done_data_i,
-    input logic         [ NUM_HALF-1:0]                leave_core_i
+    input logic                                                     clk_i,
+    input logic                                                     rst_ni,
+    input entry_state_e [ POOL_SIZE-1:0]                            state_i,
+    input logic         [ POOL_SIZE-1:0][NUM_SEGS-1:0]              bound_i,
+    input binding_t     [ POOL_SIZE-1:0][NUM_SEGS-1:0]              bind_i,
+    input logic         [ POOL_SIZE-1:0]                            is_enc_i,
+    input logic                                                     commit_admit_i,
+    input logic                                                     commit_enc_i,
+    input logic                                                     commit_two_i,
+    input logic         [POOL_IDX_W-1:0]                            adm_idx_i,
+    input logic         [           1:0][ CYCLE_W-1:0]              commit_start_i,
+    input logic         [ NUM_CORES-1:0][         1:0]              push_i,
+    input logic         [ NUM_CORES-1:0][         1:0][CYCLE_W-1:0] push_start_i,
+    input logic         [ NUM_CORES-1:0][         1:0][QUEUE_W-1:0] push_data_i,
+    input logic         [ NUM_CORES-1:0]                            core_done_i,
+    input logic         [ NUM_CORES-1:0][ QUEUE_W-1:0]              done_data_i,
+    input logic         [  NUM_HALF-1:0]                            leave_core_i
 );
 
-  logic                              admit;
-  binding_t [  NUM_SEGS-1:0]         seg;
-  logic     [ NUM_CORES-1:0][   1:0] expect_push;
-  logic                              bound_ok;
-  logic                              data_ok;
-  logic                              leave_ok;
+  logic                          admit;
+  binding_t [ NUM_SEGS-1:0]      seg;
+  logic     [NUM_CORES-1:0][1:0] expect_push;
+  logic                          bound_ok;
+  logic                          data_ok;
+  logic                          leave_ok;
 
   assign admit = commit_admit_i && !commit_enc_i;
   assign seg   = bind_i[adm_idx_i];

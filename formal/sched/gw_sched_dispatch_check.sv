@@ -11,20 +11,20 @@ module gw_sched_dispatch_check
     localparam int unsigned HALF_W    = $clog2(NUM_HALF),
     localparam int unsigned NUM_SLOT  = NUM_CORES * JOB_SLOTS + 1
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input half_state_e [ NUM_HALF-1:0]                half_state_i,
-    input logic        [ NUM_HALF-1:0][ SHARER_W-1:0] half_sharers_i,
-    input slot_state_e [ NUM_SLOT-1:0]                slot_state_i,
-    input logic        [POOL_SIZE-1:0]                grant_dec_i,
-    input logic        [POOL_SIZE-1:0]                grant_enc_i,
-    input logic        [POOL_IDX_W-1:0]               dec_idx_i,
-    input binding_t                                   binding_i,
-    input logic                                       half_alloc_i,
-    input logic        [   HALF_W-1:0]                half_alloc_idx_i,
-    input logic        [ NUM_HALF-1:0]                half_join_i,
-    input logic        [ NUM_SLOT-1:0]                slot_alloc_i,
-    input logic        [ NUM_SLOT-1:0][POOL_IDX_W-1:0] slot_owner_i
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input half_state_e [  NUM_HALF-1:0]                 half_state_i,
+    input logic        [  NUM_HALF-1:0][  SHARER_W-1:0] half_sharers_i,
+    input slot_state_e [  NUM_SLOT-1:0]                 slot_state_i,
+    input logic        [ POOL_SIZE-1:0]                 grant_dec_i,
+    input logic        [ POOL_SIZE-1:0]                 grant_enc_i,
+    input logic        [POOL_IDX_W-1:0]                 dec_idx_i,
+    input binding_t                                     binding_i,
+    input logic                                         half_alloc_i,
+    input logic        [    HALF_W-1:0]                 half_alloc_idx_i,
+    input logic        [  NUM_HALF-1:0]                 half_join_i,
+    input logic        [  NUM_SLOT-1:0]                 slot_alloc_i,
+    input logic        [  NUM_SLOT-1:0][POOL_IDX_W-1:0] slot_owner_i
 );
 
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;

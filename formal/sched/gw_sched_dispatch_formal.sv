@@ -12,26 +12,26 @@ module gw_sched_dispatch_formal
     localparam int unsigned NUM_SLOT  = NUM_CORES * JOB_SLOTS + 1,
     localparam int unsigned NUM_UNITS = NUM_CORES + 1
 ) (
-    input logic                                          clk,
-    input entry_state_e [POOL_SIZE-1:0]                  state,
-    input job_t         [POOL_SIZE-1:0]                  job,
-    input derived_t     [POOL_SIZE-1:0]                  derived,
-    input logic         [POOL_SIZE-1:0][ NUM_SEGS-1:0]   bound,
-    input logic         [POOL_SIZE-1:0]                  is_enc,
-    input logic         [POOL_SIZE-1:0]                  is_seg,
-    input logic         [POOL_SIZE-1:0]                  tag_ready,
-    input logic         [POOL_SIZE-1:0][POOL_SIZE-1:0]   precedes,
-    input half_state_e  [ NUM_HALF-1:0]                  half_state,
-    input rec_key_t     [ NUM_HALF-1:0]                  half_key,
-    input logic         [ NUM_HALF-1:0][ SHARER_W-1:0]   half_sharers,
-    input slot_state_e  [ NUM_SLOT-1:0]                  slot_state,
-    input logic         [NUM_UNITS-1:0]                  unit_free_valid,
-    input logic         [NUM_UNITS-1:0][  CYCLE_W-1:0]   unit_free_time,
-    input logic                                          enc_owner,
-    input logic                                          enc_offer,
-    input logic                                          enc_drop_pending,
-    input logic         [          1:0]                  enc_queue_count,
-    input logic                                          enc_idle
+    input logic                                        clk,
+    input entry_state_e [POOL_SIZE-1:0]                state,
+    input job_t         [POOL_SIZE-1:0]                job,
+    input derived_t     [POOL_SIZE-1:0]                derived,
+    input logic         [POOL_SIZE-1:0][ NUM_SEGS-1:0] bound,
+    input logic         [POOL_SIZE-1:0]                is_enc,
+    input logic         [POOL_SIZE-1:0]                is_seg,
+    input logic         [POOL_SIZE-1:0]                tag_ready,
+    input logic         [POOL_SIZE-1:0][POOL_SIZE-1:0] precedes,
+    input half_state_e  [ NUM_HALF-1:0]                half_state,
+    input rec_key_t     [ NUM_HALF-1:0]                half_key,
+    input logic         [ NUM_HALF-1:0][ SHARER_W-1:0] half_sharers,
+    input slot_state_e  [ NUM_SLOT-1:0]                slot_state,
+    input logic         [NUM_UNITS-1:0]                unit_free_valid,
+    input logic         [NUM_UNITS-1:0][  CYCLE_W-1:0] unit_free_time,
+    input logic                                        enc_owner,
+    input logic                                        enc_offer,
+    input logic                                        enc_drop_pending,
+    input logic         [          1:0]                enc_queue_count,
+    input logic                                        enc_idle
 );
 
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
@@ -115,14 +115,14 @@ module gw_sched_dispatch_formal
   endfunction
 
   logic [NUM_SLOT-1:0] dec_slots;
-  logic [ 2:0]         bound_half;
-  logic [ 3:0]         bound_slot;
+  logic [         2:0] bound_half;
+  logic [         3:0] bound_slot;
 
   always_comb begin
-    dec_slots             = slot_alloc;
-    dec_slots[ENC_SLOT]   = 1'b0;
-    bound_half            = {binding.core, binding.half};
-    bound_slot            = {1'b0, binding.core, binding.slot};
+    dec_slots           = slot_alloc;
+    dec_slots[ENC_SLOT] = 1'b0;
+    bound_half          = {binding.core, binding.half};
+    bound_slot          = {1'b0, binding.core, binding.slot};
   end
 
   always_comb begin
@@ -130,7 +130,8 @@ module gw_sched_dispatch_formal
     assert ((grant_dec & (grant_dec - 1'b1)) == '0);
     assert ((grant_enc & (grant_enc - 1'b1)) == '0);
     for (int i = 0; i < POOL_SIZE; i++) begin
-      if (grant_dec[i]) assert ((state[i] == ENT_WAIT) && !is_enc[i] && (dec_idx == POOL_IDX_W'(i)));
+      if (grant_dec[i])
+        assert ((state[i] == ENT_WAIT) && !is_enc[i] && (dec_idx == POOL_IDX_W'(i)));
       if (grant_enc[i]) assert ((state[i] == ENT_WAIT) && is_enc[i] && (enc_idx == POOL_IDX_W'(i)));
     end
 
@@ -172,7 +173,8 @@ module gw_sched_dispatch_formal
 
     // the encoder slot only with an encoder grant, and only when free
     assert (slot_alloc[ENC_SLOT] == (grant_enc != '0));
-    if (grant_enc != '0) assert ((slot_state[ENC_SLOT] == SLOT_FREE) && (slot_owner[ENC_SLOT] == enc_idx));
+    if (grant_enc != '0)
+      assert ((slot_state[ENC_SLOT] == SLOT_FREE) && (slot_owner[ENC_SLOT] == enc_idx));
   end
 
   // every core takes a new half

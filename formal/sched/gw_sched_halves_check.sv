@@ -84,8 +84,9 @@ module gw_sched_halves_check
     alloc_i |-> ((32'(alloc_idx_i) < NUM_HALF) && (users_q[alloc_idx_i] == '0) && !load_q[alloc_idx_i]))
   else $error("%m: half %0d handed out while shared or loading", alloc_idx_i);
   half_done_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_done_valid_i |-> ($onehot(done_hit_i) && ((done_hit_i & ~load_q) == '0)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_done_valid_i |-> ($onehot(
+      done_hit_i
+  ) && ((done_hit_i & ~load_q) == '0)))
   else $error("%m: recovery done lands on no half, several, or one that is not loading");
   half_sharers_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sharers_i == users_q)

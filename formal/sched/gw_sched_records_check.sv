@@ -13,26 +13,26 @@ module gw_sched_records_check
     localparam int unsigned RES_PTR_W   = $clog2(RES_DEPTH) + 1,
     localparam int unsigned CREDIT_W    = $clog2(REJ_CREDITS + 1)
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic         [          1:0]               push_i,
-    input res_job_t     [          1:0]               push_data_i,
-    input logic         [ RES_PTR_W-1:0]              room_i,
-    input logic                                       res_valid_i,
-    input logic                                       res_ready_i,
-    input res_job_t                                   res_job_i,
-    input logic         [  CREDIT_W-1:0]              credit_i,
-    input logic                                       rej_free_i,
-    input logic                                       rej_pop_i,
-    input logic         [POOL_IDX_W-1:0]              rej_idx_i,
-    input logic                                       commit_valid_i,
-    input logic                                       commit_reject_i,
-    input logic         [POOL_IDX_W-1:0]              adm_idx_i,
-    input logic         [ POOL_SIZE-1:0]              is_enc_i,
-    input logic         [ POOL_SIZE-1:0][NUM_SEGS-1:0] bound_i,
-    input binding_t     [ POOL_SIZE-1:0][NUM_SEGS-1:0] bind_i,
-    input logic         [ NUM_SLOT-1:0]               slot_release_i,
-    input logic         [ NUM_HALF-1:0][         1:0] half_leave_i
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic     [           1:0]               push_i,
+    input res_job_t [           1:0]               push_data_i,
+    input logic     [ RES_PTR_W-1:0]               room_i,
+    input logic                                    res_valid_i,
+    input logic                                    res_ready_i,
+    input res_job_t                                res_job_i,
+    input logic     [  CREDIT_W-1:0]               credit_i,
+    input logic                                    rej_free_i,
+    input logic                                    rej_pop_i,
+    input logic     [POOL_IDX_W-1:0]               rej_idx_i,
+    input logic                                    commit_valid_i,
+    input logic                                    commit_reject_i,
+    input logic     [POOL_IDX_W-1:0]               adm_idx_i,
+    input logic     [ POOL_SIZE-1:0]               is_enc_i,
+    input logic     [ POOL_SIZE-1:0][NUM_SEGS-1:0] bound_i,
+    input binding_t [ POOL_SIZE-1:0][NUM_SEGS-1:0] bind_i,
+    input logic     [  NUM_SLOT-1:0]               slot_release_i,
+    input logic     [  NUM_HALF-1:0][         1:0] half_leave_i
 );
 
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
@@ -82,7 +82,8 @@ module gw_sched_records_check
   always_comb begin
     core_ok = 1'b1;
     for (int k = 0; k < 2; k++) begin
-      if (push_i[k] && (push_data_i[k].kind == RES_ADMIT_CORE)) core_ok = core_ok && (32'(push_data_i[k].core) < NUM_CORES);
+      if (push_i[k] && (push_data_i[k].kind == RES_ADMIT_CORE))
+        core_ok = core_ok && (32'(push_data_i[k].core) < NUM_CORES);
     end
 
     back_ok = !slot_release_i[ENC_SLOT];

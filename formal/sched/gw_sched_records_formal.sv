@@ -12,26 +12,26 @@ module gw_sched_records_formal
     localparam int unsigned NUM_SLOT    = NUM_CORES * JOB_SLOTS + 1,
     localparam int unsigned RES_PTR_W   = $clog2(RES_DEPTH) + 1
 ) (
-    input logic                                       clk,
-    input entry_state_e [POOL_SIZE-1:0]               state,
-    input job_t         [POOL_SIZE-1:0]               job,
-    input derived_t     [POOL_SIZE-1:0]               derived,
-    input logic         [POOL_SIZE-1:0][NUM_SEGS-1:0] bound,
-    input binding_t     [POOL_SIZE-1:0][NUM_SEGS-1:0] binding,
-    input status_e      [POOL_SIZE-1:0]               status,
-    input logic         [POOL_SIZE-1:0]               is_enc,
-    input logic         [POOL_SIZE-1:0]               is_seg,
-    input slot_state_e  [ NUM_SLOT-1:0]               slot_state,
-    input logic         [ NUM_SLOT-1:0][CYCLES_W-1:0] slot_cycles,
-    input logic                                       want_pick,
-    input logic         [POOL_IDX_W-1:0]              pick_idx,
-    input logic                                       late,
-    input logic                                       fixed,
-    input logic         [          1:0][ CYCLE_W-1:0] finish,
-    input logic                                       want_rej_free,
-    input logic                                       res_ready,
-    input logic                                       choose,
-    input logic                                       choose_lane
+    input logic                                        clk,
+    input entry_state_e [ POOL_SIZE-1:0]               state,
+    input job_t         [ POOL_SIZE-1:0]               job,
+    input derived_t     [ POOL_SIZE-1:0]               derived,
+    input logic         [ POOL_SIZE-1:0][NUM_SEGS-1:0] bound,
+    input binding_t     [ POOL_SIZE-1:0][NUM_SEGS-1:0] binding,
+    input status_e      [ POOL_SIZE-1:0]               status,
+    input logic         [ POOL_SIZE-1:0]               is_enc,
+    input logic         [ POOL_SIZE-1:0]               is_seg,
+    input slot_state_e  [  NUM_SLOT-1:0]               slot_state,
+    input logic         [  NUM_SLOT-1:0][CYCLES_W-1:0] slot_cycles,
+    input logic                                        want_pick,
+    input logic         [POOL_IDX_W-1:0]               pick_idx,
+    input logic                                        late,
+    input logic                                        fixed,
+    input logic         [           1:0][ CYCLE_W-1:0] finish,
+    input logic                                        want_rej_free,
+    input logic                                        res_ready,
+    input logic                                        choose,
+    input logic                                        choose_lane
 );
 
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
@@ -48,18 +48,18 @@ module gw_sched_records_formal
 
   // A pick needs two free record slots and a reject credit, and its commit
   // follows two cycles later. No pick is made while one is in flight.
-  logic [ RES_PTR_W-1:0] res_room;
-  logic                  rej_room;
-  logic                  pick;
-  logic                  pick_q;
-  logic                  commit_q;
-  logic [POOL_IDX_W-1:0] adm_idx_q;
-  logic                  commit_admit;
-  logic                  commit_reject;
-  logic                  rej_free;
-  logic                  rej_pop;
-  logic                  res_valid;
-  res_job_t              res_job;
+  logic     [ RES_PTR_W-1:0] res_room;
+  logic                      rej_room;
+  logic                      pick;
+  logic                      pick_q;
+  logic                      commit_q;
+  logic     [POOL_IDX_W-1:0] adm_idx_q;
+  logic                      commit_admit;
+  logic                      commit_reject;
+  logic                      rej_free;
+  logic                      rej_pop;
+  logic                      res_valid;
+  res_job_t                  res_job;
 
   assign pick = rst_n && want_pick && !pick_q && !commit_q && (res_room >= RES_PTR_W'(2)) && rej_room;
 
@@ -74,7 +74,7 @@ module gw_sched_records_formal
     if (pick) adm_idx_q <= pick_idx;
   end
 
-  assign commit_admit  = commit_q && !late;
+  assign commit_admit = commit_q && !late;
   assign commit_reject = commit_q && late;
 
   // The writer returns a credit only for a reject it holds, and bindings
@@ -132,17 +132,17 @@ module gw_sched_records_formal
   // --------------------------------------------------------------------------
 
   // One pushed record, picked freely, is followed to the head of the queue.
-  logic [          1:0] push;
-  res_job_t [1:0]       push_data;
-  logic                 pop;
-  logic [RES_PTR_W-1:0] wr;
-  logic [RES_PTR_W-1:0] rd;
-  logic [RES_PTR_W-1:0] count;
-  logic                 watch_q;
-  logic [RES_PTR_W-1:0] watch_ptr_q;
-  res_job_t             watch_data_q;
-  logic                 watch_take;
-  logic                 watch_leave;
+  logic     [          1:0] push;
+  res_job_t [          1:0] push_data;
+  logic                     pop;
+  logic     [RES_PTR_W-1:0] wr;
+  logic     [RES_PTR_W-1:0] rd;
+  logic     [RES_PTR_W-1:0] count;
+  logic                     watch_q;
+  logic     [RES_PTR_W-1:0] watch_ptr_q;
+  res_job_t                 watch_data_q;
+  logic                     watch_take;
+  logic                     watch_leave;
 
   assign push        = u_retire.res_push;
   assign push_data   = u_retire.res_push_data;
@@ -194,7 +194,8 @@ module gw_sched_records_formal
 
       // a record names an existing core
       for (int k = 0; k < 2; k++) begin
-        if (push[k] && (push_data[k].kind == RES_ADMIT_CORE)) assert (32'(push_data[k].core) < NUM_CORES);
+        if (push[k] && (push_data[k].kind == RES_ADMIT_CORE))
+          assert (32'(push_data[k].core) < NUM_CORES);
       end
 
       // the watched record stays in the queue until it leaves at its turn, once
@@ -208,7 +209,7 @@ module gw_sched_records_formal
 
   // every given-back segment frees its own slot and half, and nothing else
   always_ff @(posedge clk) begin
-    if (rst_n && (rej_pop || commit_reject) && !is_enc[rej_pop ? u_retire.rej_idx : adm_idx_q]) begin
+    if (rst_n && (rej_pop || commit_reject) && !is_enc[rej_pop?u_retire.rej_idx : adm_idx_q]) begin
       for (int s = 0; s < NUM_SEGS; s++) begin
         logic [POOL_IDX_W-1:0] idx;
         idx = rej_pop ? u_retire.rej_idx : adm_idx_q;

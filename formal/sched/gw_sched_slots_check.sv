@@ -82,7 +82,9 @@ module gw_sched_slots_check
   else $error("%m: construction request for core %0d", con_req_i.target);
   slot_req_own_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    con_req_valid_i |-> ({con_req_i.target, con_req_i.slot} == key_of(queued_slot_q)))
+    con_req_valid_i |-> ({con_req_i.target, con_req_i.slot} == key_of(
+      queued_slot_q
+  )))
   else $error("%m: construction request of slot %0d names another slot", queued_slot_q);
   slot_alloc_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_i & (owned_q | issued_q)) == '0)
@@ -91,8 +93,9 @@ module gw_sched_slots_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_load_i |-> !issued_q[req_slot_i])
   else $error("%m: second construction request for one slot");
   slot_done_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    con_done_valid_i |-> ($onehot(done_hit_i) && ((done_hit_i & ~issued_q) == '0)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) con_done_valid_i |-> ($onehot(
+      done_hit_i
+  ) && ((done_hit_i & ~issued_q) == '0)))
   else $error("%m: construction done lands on no slot, several, or one without a request");
   slot_state_ref_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &state_ok)

@@ -10,38 +10,38 @@ module gw_sched_slots_formal
     localparam int unsigned NUM_SLOT  = NUM_CORES * JOB_SLOTS + 1,
     localparam int unsigned SLOT_W    = $clog2(NUM_SLOT)
 ) (
-    input logic                                  clk,
-    input logic        [ NUM_SLOT-1:0]           want_alloc,
-    input logic        [ NUM_SLOT-1:0]           want_release,
-    input logic        [ NUM_SLOT-1:0]           want_admit,
-    input logic        [NUM_CORES-1:0]           want_free,
-    input logic        [NUM_CORES-1:0]           free_idx,
-    input logic        [POOL_SIZE-1:0][ATTEMPT_W-1:0] attempts,
-    input con_req_t                              payload,
-    input logic                                  con_ready,
-    input logic                                  want_done,
-    input logic        [          2:0]           done_key,
-    input logic        [ CYCLES_W-1:0]           done_cycles
+    input logic                                    clk,
+    input logic     [ NUM_SLOT-1:0]                want_alloc,
+    input logic     [ NUM_SLOT-1:0]                want_release,
+    input logic     [ NUM_SLOT-1:0]                want_admit,
+    input logic     [NUM_CORES-1:0]                want_free,
+    input logic     [NUM_CORES-1:0]                free_idx,
+    input logic     [POOL_SIZE-1:0][ATTEMPT_W-1:0] attempts,
+    input con_req_t                                payload,
+    input logic                                    con_ready,
+    input logic                                    want_done,
+    input logic     [          2:0]                done_key,
+    input logic     [ CYCLES_W-1:0]                done_cycles
 );
 
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
   localparam int unsigned KEYS = 8;
 
-  logic                                       rst_n = 1'b0;
+  logic rst_n = 1'b0;
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  slot_state_e [NUM_SLOT-1:0]                 state;
-  logic        [NUM_SLOT-1:0]                 alloc;
-  logic        [NUM_SLOT-1:0][POOL_IDX_W-1:0] owner;
-  logic        [NUM_SLOT-1:0]                 release_vec;
-  logic        [NUM_SLOT-1:0]                 admit;
-  logic        [NUM_CORES-1:0]                core_free;
-  logic                                       con_req_valid;
-  con_req_t                                   con_req;
-  logic                                       con_done_valid;
-  con_done_t                                  con_done;
-  logic        [  SLOT_W-1:0]                 req_slot;
+  slot_state_e [ NUM_SLOT-1:0]                 state;
+  logic        [ NUM_SLOT-1:0]                 alloc;
+  logic        [ NUM_SLOT-1:0][POOL_IDX_W-1:0] owner;
+  logic        [ NUM_SLOT-1:0]                 release_vec;
+  logic        [ NUM_SLOT-1:0]                 admit;
+  logic        [NUM_CORES-1:0]                 core_free;
+  logic                                        con_req_valid;
+  con_req_t                                    con_req;
+  logic                                        con_done_valid;
+  con_done_t                                   con_done;
+  logic        [   SLOT_W-1:0]                 req_slot;
 
   // the construction unit's own key of a slot: target and slot bit
   function automatic logic [2:0] key_of(input int unsigned s);
@@ -58,11 +58,11 @@ module gw_sched_slots_formal
   // admitted. A slot is never admitted and given back in one cycle.
   always_comb begin
     for (int s = 0; s < NUM_SLOT; s++) begin
-      alloc[s]       = rst_n && want_alloc[s] && (state[s] == SLOT_FREE);
-      owner[s]       = POOL_IDX_W'(s);
+      alloc[s] = rst_n && want_alloc[s] && (state[s] == SLOT_FREE);
+      owner[s] = POOL_IDX_W'(s);
       release_vec[s] = rst_n && want_release[s] &&
                        (state[s] inside {SLOT_ALLOC, SLOT_BUILDING, SLOT_BUILT});
-      admit[s]       = rst_n && want_admit[s] && !want_release[s] && (state[s] == SLOT_BUILT);
+      admit[s] = rst_n && want_admit[s] && !want_release[s] && (state[s] == SLOT_BUILT);
     end
     for (int c = 0; c < NUM_CORES; c++) begin
       core_free[c] = rst_n && want_free[c] && (state[c*JOB_SLOTS+free_idx[c]] == SLOT_ADMITTED);
@@ -134,7 +134,7 @@ module gw_sched_slots_formal
 
   always_comb begin
     for (int s = 0; s < NUM_SLOT; s++) begin
-      done_at[s]  = con_done_valid && (done_key == key_of(s));
+      done_at[s] = con_done_valid && (done_key == key_of(s));
       freed_at[s] = (s != ENC_SLOT) && core_free[s/JOB_SLOTS] && (free_idx[s/JOB_SLOTS] == 1'(s % JOB_SLOTS));
     end
   end
@@ -193,7 +193,8 @@ module gw_sched_slots_formal
       for (int s = 0; s < NUM_SLOT; s++) begin
         assert (state[s] inside {SLOT_FREE, SLOT_ALLOC, SLOT_BUILDING, SLOT_BUILT, SLOT_ADMITTED, SLOT_ORPHAN});
         if (state[s] == SLOT_FREE) assert (!owned_q[s] && !issued_q[s]);
-        if (state[s] inside {SLOT_ALLOC, SLOT_BUILT, SLOT_ADMITTED}) assert (owned_q[s] && !issued_q[s]);
+        if (state[s] inside {SLOT_ALLOC, SLOT_BUILT, SLOT_ADMITTED})
+          assert (owned_q[s] && !issued_q[s]);
         if (state[s] == SLOT_BUILDING) assert (owned_q[s] && issued_q[s]);
         if (state[s] == SLOT_ORPHAN) assert (!owned_q[s] && issued_q[s]);
         if (issued_q[s]) begin
@@ -206,7 +207,8 @@ module gw_sched_slots_formal
         end
       end
       for (int s = 0; s < NUM_SLOT; s++) begin
-        if (building_q[key_of(s)]) assert (issued_q[s] && !(queued && (queued_slot_q == SLOT_W'(s))));
+        if (building_q[key_of(s)])
+          assert (issued_q[s] && !(queued && (queued_slot_q == SLOT_W'(s))));
       end
       assert (state[ENC_SLOT] != SLOT_ADMITTED);
       if (queued) assert (issued_q[queued_slot_q]);
