@@ -105,5 +105,10 @@ bind gw_sched gw_sched_cores_check #(
     .push_data_i   (queue_push_data),
     .core_done_i   (core_done_i),
     .done_data_i   (queue_done_data),
-    .leave_core_i  (half_leave_core)
+    .leave_core_i  (half_leave_core),
+    .grant_adm_i   (grant_adm),
+    .is_seg_i      (is_seg),
+    .res_room_i    (4'(res_room)),
+    .res_ctx_free_i(res_ctx_free_i),
+    .res_enc_free_i(res_enc_free_i)
 );

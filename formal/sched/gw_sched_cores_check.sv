@@ -10,23 +10,28 @@ module gw_sched_cores_check
     localparam int unsigned NUM_HALF  = NUM_CORES * HALVES,
     localparam int unsigned QUEUE_W   = $bits(core_job_t) + 1
 ) (
-    input logic                                                     clk_i,
-    input logic                                                     rst_ni,
-    input entry_state_e [ POOL_SIZE-1:0]                            state_i,
-    input logic         [ POOL_SIZE-1:0][NUM_SEGS-1:0]              bound_i,
-    input binding_t     [ POOL_SIZE-1:0][NUM_SEGS-1:0]              bind_i,
-    input logic         [ POOL_SIZE-1:0]                            is_enc_i,
-    input logic                                                     commit_admit_i,
-    input logic                                                     commit_enc_i,
-    input logic                                                     commit_two_i,
-    input logic         [POOL_IDX_W-1:0]                            adm_idx_i,
-    input logic         [           1:0][ CYCLE_W-1:0]              commit_start_i,
-    input logic         [ NUM_CORES-1:0][         1:0]              push_i,
-    input logic         [ NUM_CORES-1:0][         1:0][CYCLE_W-1:0] push_start_i,
-    input logic         [ NUM_CORES-1:0][         1:0][QUEUE_W-1:0] push_data_i,
-    input logic         [ NUM_CORES-1:0]                            core_done_i,
-    input logic         [ NUM_CORES-1:0][ QUEUE_W-1:0]              done_data_i,
-    input logic         [  NUM_HALF-1:0]                            leave_core_i
+    input logic                                                              clk_i,
+    input logic                                                              rst_ni,
+    input entry_state_e [          POOL_SIZE-1:0]                            state_i,
+    input logic         [          POOL_SIZE-1:0][NUM_SEGS-1:0]              bound_i,
+    input binding_t     [          POOL_SIZE-1:0][NUM_SEGS-1:0]              bind_i,
+    input logic         [          POOL_SIZE-1:0]                            is_enc_i,
+    input logic                                                              commit_admit_i,
+    input logic                                                              commit_enc_i,
+    input logic                                                              commit_two_i,
+    input logic         [         POOL_IDX_W-1:0]                            adm_idx_i,
+    input logic         [                    1:0][ CYCLE_W-1:0]              commit_start_i,
+    input logic         [          NUM_CORES-1:0][         1:0]              push_i,
+    input logic         [          NUM_CORES-1:0][         1:0][CYCLE_W-1:0] push_start_i,
+    input logic         [          NUM_CORES-1:0][         1:0][QUEUE_W-1:0] push_data_i,
+    input logic         [          NUM_CORES-1:0]                            core_done_i,
+    input logic         [          NUM_CORES-1:0][ QUEUE_W-1:0]              done_data_i,
+    input logic         [           NUM_HALF-1:0]                            leave_core_i,
+    input logic         [          POOL_SIZE-1:0]                            grant_adm_i,
+    input logic         [          POOL_SIZE-1:0]                            is_seg_i,
+    input logic         [                    3:0]                            res_room_i,
+    input logic         [NUM_CORES*JOB_SLOTS-1:0]                            res_ctx_free_i,
+    input logic                                                              res_enc_free_i
 );
 
   logic                          admit;
@@ -35,6 +40,7 @@ module gw_sched_cores_check
   logic                          bound_ok;
   logic                          data_ok;
   logic                          leave_ok;
+  logic                          pick_ok;
 
   assign admit = commit_admit_i && !commit_enc_i;
   assign seg   = bind_i[adm_idx_i];
@@ -72,6 +78,19 @@ module gw_sched_cores_check
       end
     end
 
+    pick_ok = 1'b1;
+    for (int i = 0; i < POOL_SIZE; i++) begin
+      if (grant_adm_i[i]) begin
+        pick_ok = pick_ok && (res_room_i >= 4'(2)) && (!is_enc_i[i] || res_enc_free_i);
+        for (int s = 0; s < NUM_SEGS; s++) begin
+          if (!is_enc_i[i] && ((s == 0) || is_seg_i[i])) begin
+            pick_ok = pick_ok && (32'({bind_i[i][s].core, bind_i[i][s].slot}) < NUM_CORES * JOB_SLOTS) &&
+                      res_ctx_free_i[{bind_i[i][s].core, bind_i[i][s].slot}];
+          end
+        end
+      end
+    end
+
     leave_ok = 1'b1;
     for (int c = 0; c < NUM_CORES; c++) begin
       leave_ok = leave_ok && (leave_core_i[c*HALVES+:HALVES] ==
@@ -92,6 +111,9 @@ module gw_sched_cores_check
   cores_push_data_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_ok)
   else $error("%m: queue entry differs from its segment's start, half or slot");
+  cores_pick_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_ok)
+  else $error("%m: admission picked without two records or a free result context");
   cores_leave_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) leave_ok)
   else $error("%m: finished job gives back a half other than its own");

@@ -133,6 +133,24 @@ module gw_sched_cores_formal
         end
       end
 
+      // a pick holds two records and the result context of every segment
+      for (int i = 0; i < POOL_SIZE; i++) begin
+        if (u_sched.grant_adm[i]) begin
+          assert (32'(u_sched.res_room) >= 2);
+          if (u_sched.is_enc[i]) begin
+            assert (res_enc_free);
+          end else begin
+            for (int s = 0; s < NUM_SEGS; s++) begin
+              if ((s == 0) || u_sched.is_seg[i]) begin
+                assert (32'({u_sched.bind_q[i][s].core, u_sched.bind_q[i][s].slot}) <
+                        NUM_CORES * JOB_SLOTS);
+                assert (res_ctx_free[{u_sched.bind_q[i][s].core, u_sched.bind_q[i][s].slot}]);
+              end
+            end
+          end
+        end
+      end
+
       // a finished job gives back exactly one half of its own core
       for (int c = 0; c < NUM_CORES; c++) begin
         assert (u_sched.half_leave_core[c*HALVES+:HALVES] ==

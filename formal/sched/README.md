@@ -43,7 +43,9 @@ part of the scheduler unit testbench file list. They run in
 (the handset unit testbench with another seed). The allocation checkers are
 bound by `gw_sched_alloc_bind.sv` and run wherever that file and the five
 checkers are compiled with the scheduler. The scheduler unit testbench file
-list does not name them yet.
+list does not name them yet. Added to a copy of it, they hold in
+`sched_unit_handset`, `sched_unit_reject_credit` and `sched_unit_l16`, and
+in `sched_unit_smallcell` once the faults of section 8 are repaired.
 
 ## 2. Pool properties
 
@@ -137,6 +139,7 @@ slot. The properties below are proven at NUM_CORES = 3 and again at 2.
 | records    | Give-back       | A rejected or late decode job gives back the slot and half of every bound segment               |
 | cores      | Queue push      | An admission pushes each segment once, into the start queue of its own core                     |
 | cores      | Queue entry     | The pushed entry carries its segment start, half and slot, lane 1 only behind lane 0            |
+| cores      | Pick            | An admission pick holds two free records and the free result context of every segment (index below 2 NUM_CORES), or the encoder's |
 | cores      | Half return     | A finished job gives back exactly one half of its own core                                      |
 
 The start queue of each core is the module of section 4 with DEPTH =
@@ -193,8 +196,8 @@ properties of one cycle over a free state, so depth 1 is a full proof.
 | `gw_sched_records prove3`      | 3 cores, RES_DEPTH 8, 4 credits       | smtbmc boolector | k-induction, depth 4  | 5 s  |
 | `gw_sched_records prove2`      | 2 cores, RES_DEPTH 4, 4 credits       | smtbmc boolector | k-induction, depth 4  | 4 s  |
 | `gw_sched_records cover3`      | 3 cores, RES_DEPTH 8                  | smtbmc boolector | cover, depth 16       | 3 s  |
-| `gw_sched_cores prove3`        | whole scheduler, 3 cores              | smtbmc boolector | k-induction, depth 1  | 18 s |
-| `gw_sched_cores prove2`        | whole scheduler, 2 cores              | smtbmc boolector | k-induction, depth 1  | 16 s |
+| `gw_sched_cores prove3`        | whole scheduler, 3 cores              | smtbmc boolector | k-induction, depth 1  | 20 s |
+| `gw_sched_cores prove2`        | whole scheduler, 2 cores              | smtbmc boolector | k-induction, depth 1  | 18 s |
 
 Earlier attempts to close 16 entries in one step did not finish. The harness
 with a lemma that ties `active_q` to the reset ran out of 5 minutes by
@@ -225,5 +228,7 @@ tasks pass, so the faults are in the decode of core numbers above 1.
 
 With all four repaired on a copy of the tree (the target and core taken
 from the whole index, and the placement choice two bits wide), every task
-of this folder passes.
+of this folder passes. `sched_unit_smallcell` then also needs its recovery
+stand-in to keep the core number at CORE_W bits, because it now holds it
+in one bit and returns every core 2 load to core 0.
 
