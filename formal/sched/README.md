@@ -117,30 +117,30 @@ halves, two of each per core, and holds eight result records. Slot s and
 half h belong to core s / 2 and h / 2, and the encoder slot is the seventh
 slot. The properties below are proven at NUM_CORES = 3 and again at 2.
 
-| Harness    | Property        | Statement                                                                                       |
-|------------|-----------------|-------------------------------------------------------------------------------------------------|
-| slots      | Core range      | A construction request names a core below NUM_CORES or the encoder                              |
-| slots      | Own slot        | A construction request carries the target and slot bit of the slot that raised it               |
-| slots      | Never twice     | A slot that is held or whose construction is in flight is never free, so never bound again     |
-| slots      | Done once       | Every construction done lands on exactly one slot, the one that asked for it                    |
-| halves     | Core range      | A recovery request names a core below NUM_CORES                                                 |
-| halves     | Own half        | A recovery request carries the core and half of the half that raised it                         |
-| halves     | Never twice     | A half with sharers or with a load in flight is never free                                      |
-| halves     | Done once       | Every recovery done lands on exactly one half, which is loading                                 |
-| halves     | Sharers         | The sharer count of every half equals the joins less the leaves since it was taken             |
-| dispatch   | Core range      | A decode grant binds a core below NUM_CORES                                                     |
-| dispatch   | One half        | A decode grant takes exactly one half, a free one or a live shared one, and the binding names it |
-| dispatch   | One slot        | A decode grant takes exactly one free job slot, on the core of its half, owned by the grant     |
-| dispatch   | Encoder slot    | The encoder slot is taken only with an encoder grant and only when free                         |
-| records    | Count           | The records held never exceed RES_DEPTH and the room is RES_DEPTH less the count                |
-| records    | Reservation     | An admission keeps its two records from pick to commit, and a rejection needs three free        |
-| records    | Once, in order  | A watched record leaves exactly once, at its turn and unchanged                                 |
-| records    | Credits         | Reject credits never exceed their number and are never taken at zero                            |
-| records    | Give-back       | A rejected or late decode job gives back the slot and half of every bound segment               |
-| cores      | Queue push      | An admission pushes each segment once, into the start queue of its own core                     |
-| cores      | Queue entry     | The pushed entry carries its segment start, half and slot, lane 1 only behind lane 0            |
-| cores      | Pick            | An admission pick holds two free records and the free result context of every segment (index below 2 NUM_CORES), or the encoder's |
-| cores      | Half return     | A finished job gives back exactly one half of its own core                                      |
+| Harness  | Property       | Statement                                                                                                                         |
+|----------|----------------|-----------------------------------------------------------------------------------------------------------------------------------|
+| slots    | Core range     | A construction request names a core below NUM_CORES or the encoder                                                                |
+| slots    | Own slot       | A construction request carries the target and slot bit of the slot that raised it                                                 |
+| slots    | Never twice    | A slot that is held or whose construction is in flight is never free, so never bound again                                        |
+| slots    | Done once      | Every construction done lands on exactly one slot, the one that asked for it                                                      |
+| halves   | Core range     | A recovery request names a core below NUM_CORES                                                                                   |
+| halves   | Own half       | A recovery request carries the core and half of the half that raised it                                                           |
+| halves   | Never twice    | A half with sharers or with a load in flight is never free                                                                        |
+| halves   | Done once      | Every recovery done lands on exactly one half, which is loading                                                                   |
+| halves   | Sharers        | The sharer count of every half equals the joins less the leaves since it was taken                                                |
+| dispatch | Core range     | A decode grant binds a core below NUM_CORES                                                                                       |
+| dispatch | One half       | A decode grant takes exactly one half, a free one or a live shared one, and the binding names it                                  |
+| dispatch | One slot       | A decode grant takes exactly one free job slot, on the core of its half, owned by the grant                                       |
+| dispatch | Encoder slot   | The encoder slot is taken only with an encoder grant and only when free                                                           |
+| records  | Count          | The records held never exceed RES_DEPTH and the room is RES_DEPTH less the count                                                  |
+| records  | Reservation    | An admission keeps its two records from pick to commit, and a rejection needs three free                                          |
+| records  | Once, in order | A watched record leaves exactly once, at its turn and unchanged                                                                   |
+| records  | Credits        | Reject credits never exceed their number and are never taken at zero                                                              |
+| records  | Give-back      | A rejected or late decode job gives back the slot and half of every bound segment                                                 |
+| cores    | Queue push     | An admission pushes each segment once, into the start queue of its own core                                                       |
+| cores    | Queue entry    | The pushed entry carries its segment start, half and slot, lane 1 only behind lane 0                                              |
+| cores    | Pick           | An admission pick holds two free records and the free result context of every segment (index below 2 NUM_CORES), or the encoder's |
+| cores    | Half return    | A finished job gives back exactly one half of its own core                                                                        |
 
 The start queue of each core is the module of section 4 with DEPTH =
 JOB_SLOTS. Together with the queue push property this shows that every
@@ -199,6 +199,13 @@ properties of one cycle over a free state, so depth 1 is a full proof.
 | `gw_sched_cores prove3`        | whole scheduler, 3 cores              | smtbmc boolector | k-induction, depth 1  | 20 s |
 | `gw_sched_cores prove2`        | whole scheduler, 2 cores              | smtbmc boolector | k-induction, depth 1  | 18 s |
 
+The cover tasks show that the properties are not vacuous. `gw_sched_slots
+cover3` admits a job on the last slot of core 2 and orphans a slot,
+`gw_sched_halves cover3` fills a half of core 2 with two sharers and ends
+the load of a half whose sharers have all left, `gw_sched_dispatch cover3`
+places a new half on each core, and `gw_sched_records cover3` fills all
+eight records and passes a core 2 admission record through the queue.
+
 Earlier attempts to close 16 entries in one step did not finish. The harness
 with a lemma that ties `active_q` to the reset ran out of 5 minutes by
 k-induction at depth 3 (smtbmc yices) and of 4 minutes by abc pdr, and the
@@ -207,24 +214,17 @@ the group step ran out of 10 minutes by k-induction with smtbmc yices and by
 abc pdr. `counts16` ran out of 4 minutes with smtbmc yices and of 2 minutes
 with boolector, which is why it uses bitwuzla.
 
-The cover tasks show that the properties are not vacuous. `gw_sched_slots
-cover3` admits a job on the last slot of core 2 and orphans a slot,
-`gw_sched_halves cover3` fills a half of core 2 with two sharers and ends
-the load of a half whose sharers have all left, `gw_sched_dispatch cover3`
-places a new half on each core, and `gw_sched_records cover3` fills all
-eight records and passes a core 2 admission record through the queue.
-
 ## 8. Open failures at three cores
 
 Six tasks fail on the scheduler RTL at the time of writing. The two-core
 tasks pass, so the faults are in the decode of core numbers above 1.
 
-| Task                              | Counterexample                                                                                 |
-|-----------------------------------|------------------------------------------------------------------------------------------------|
-| `gw_sched_slots prove3`, `cover3` | Slot 5 (core 2, slot 1) raises a construction request with target TGT_CORE1, and its done lands on slot 3 |
+| Task                               | Counterexample                                                                                                              |
+|------------------------------------|-----------------------------------------------------------------------------------------------------------------------------|
+| `gw_sched_slots prove3`, `cover3`  | Slot 5 (core 2, slot 1) raises a construction request with target TGT_CORE1, and its done lands on slot 3                   |
 | `gw_sched_halves prove3`, `cover3` | Half 4 (core 2, half 0) raises a recovery request for core 0 half 0, because the request takes only bit 1 of the half index |
-| `gw_sched_dispatch prove3`        | A job joining a live half of core 2 is bound to core 0, because the join binding casts h / HALVES to one bit |
-| `gw_sched_dispatch cover3`        | No new half is ever placed on core 2, because the placement choice is one bit wide              |
+| `gw_sched_dispatch prove3`         | A job joining a live half of core 2 is bound to core 0, because the join binding casts h / HALVES to one bit                |
+| `gw_sched_dispatch cover3`         | No new half is ever placed on core 2, because the placement choice is one bit wide                                          |
 
 With all four repaired on a copy of the tree (the target and core taken
 from the whole index, and the placement choice two bits wide), every task
