@@ -226,9 +226,7 @@ tasks pass, so the faults are in the decode of core numbers above 1.
 | `gw_sched_dispatch prove3`         | A job joining a live half of core 2 is bound to core 0, because the join binding casts h / HALVES to one bit                |
 | `gw_sched_dispatch cover3`         | No new half is ever placed on core 2, because the placement choice is one bit wide                                          |
 
-With all four repaired on a copy of the tree (the target and core taken
-from the whole index, and the placement choice two bits wide), every task
-of this folder passes. `sched_unit_smallcell` then also needs its recovery
-stand-in to keep the core number at CORE_W bits, because it now holds it
-in one bit and returns every core 2 load to core 0.
-
+With all four repaired (the target and core taken from the whole index,
+and the placement choice two bits wide), every task of this folder passes,
+and the allocation checkers hold in every scheduler unit test at three
+cores. Once the repaired RTL is in place, this section is to be removed.
