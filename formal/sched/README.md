@@ -229,4 +229,4 @@ tasks pass, so the faults are in the decode of core numbers above 1.
 With all four repaired (the target and core taken from the whole index,
 and the placement choice two bits wide), every task of this folder passes,
 and the allocation checkers hold in every scheduler unit test at three
-cores. Once the repaired RTL is in place, this section is to be removed.
+cores.
