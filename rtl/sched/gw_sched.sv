@@ -78,6 +78,7 @@ module gw_sched
   localparam int unsigned NUM_UNITS = NUM_CORES + 1;
   localparam int unsigned RES_PTR_W = $clog2(RES_DEPTH) + 1;
   localparam int unsigned QUEUE_W = $bits(core_job_t) + 1;
+  localparam int unsigned CORE_IDX_W = $clog2(NUM_CORES);
 
   typedef logic [POOL_SIZE-1:0] pool_vec_t;
 
@@ -522,13 +523,15 @@ module gw_sched
   // ==========================================================================
 
   always_comb begin
-    binding_t               binding;
-    core_job_t              job;
-    logic                   lane;
-    logic      [LIST_W-1:0] first_list;
+    binding_t                   binding;
+    core_job_t                  job;
+    logic      [CORE_IDX_W-1:0] core;
+    logic                       lane;
+    logic      [    LIST_W-1:0] first_list;
     first_list       = commit_fixed ? '0 : LIST_W'(job_q[adm_idx_q].first_list);
     binding          = '0;
     job              = '0;
+    core             = '0;
     lane             = 1'b0;
     queue_push       = '0;
     queue_push_start = '0;
@@ -536,17 +539,18 @@ module gw_sched
     if (commit_admit && !commit_enc) begin
       for (int s = 0; s < NUM_SEGS; s++) begin
         if (s == 0 || commit_two) begin
-          binding                              = bind_q[adm_idx_q][s];
-          job.slot                             = binding.slot;
-          job.half                             = binding.half;
-          job.list_size                        = list_size_of(job_q[adm_idx_q].list_size);
-          job.first_list                       = first_list;
-          job.rnti_count                       = job_q[adm_idx_q].rnti_count;
-          job.rnti                             = job_q[adm_idx_q].rnti;
-          lane                                 = (s == 1) && queue_push[binding.core][0];
-          queue_push[binding.core][lane]       = 1'b1;
-          queue_push_start[binding.core][lane] = commit_start[s];
-          queue_push_data[binding.core][lane]  = {job, binding.half};
+          binding                      = bind_q[adm_idx_q][s];
+          job.slot                     = binding.slot;
+          job.half                     = binding.half;
+          job.list_size                = list_size_of(job_q[adm_idx_q].list_size);
+          job.first_list               = first_list;
+          job.rnti_count               = job_q[adm_idx_q].rnti_count;
+          job.rnti                     = job_q[adm_idx_q].rnti;
+          core                         = CORE_IDX_W'(binding.core);
+          lane                         = (s == 1) && queue_push[core][0];
+          queue_push[core][lane]       = 1'b1;
+          queue_push_start[core][lane] = commit_start[s];
+          queue_push_data[core][lane]  = {job, binding.half};
         end
       end
     end
@@ -644,5 +648,16 @@ module gw_sched
   // ==========================================================================
 
   `GW_ASSERT_KNOWN(sched_core_start_known, core_start_o, clk_i, rst_ni)
+  `GW_ASSERT(sched_queue_core_range,
+             (commit_admit && !commit_enc) |-> (bind_q[adm_idx_q][0].core < CORE_W'(NUM_CORES)),
+             clk_i, rst_ni)
+  `GW_ASSERT(sched_queue_core2_range,
+             (commit_admit && commit_two) |-> (bind_q[adm_idx_q][1].core < CORE_W'(NUM_CORES)),
+             clk_i, rst_ni)
+
+  // Core count check
+  if ((NUM_CORES < 2) || (NUM_CORES > 3)) begin : g_cores_check
+    $error("gw_sched: NUM_CORES must be 2 or 3");
+  end
 
 endmodule

@@ -66,6 +66,8 @@ module gw_sched_admit
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
   localparam int unsigned UNIT_W = $clog2(NUM_UNITS);
+  localparam int unsigned HALF_W = $clog2(NUM_HALF);
+  localparam int unsigned CTX_W = $clog2(NUM_CORES * JOB_SLOTS);
 
   typedef logic [POOL_SIZE-1:0] pool_vec_t;
 
@@ -95,9 +97,10 @@ module gw_sched_admit
       end else begin
         for (int s = 0; s < NUM_SEGS; s++) begin
           if (s == 0 || is_seg_i[i]) begin
-            ready = ready && (half_state_i[{bind_i[i][s].core, bind_i[i][s].half}] == HALF_FULL) &&
+            ready = ready &&
+                    (half_state_i[HALF_W'({bind_i[i][s].core, bind_i[i][s].half})] == HALF_FULL) &&
                     (slot_state_i[SLOT_W'({bind_i[i][s].core, bind_i[i][s].slot})] == SLOT_BUILT) &&
-                    res_ctx_free_i[{bind_i[i][s].core, bind_i[i][s].slot}] &&
+                    res_ctx_free_i[CTX_W'({bind_i[i][s].core, bind_i[i][s].slot})] &&
                     !unit_hold[UNIT_W'(bind_i[i][s].core)];
           end
         end
@@ -175,6 +178,11 @@ module gw_sched_admit
   // ==========================================================================
 
   `GW_ASSERT_ONEHOT0(sched_grant_adm, grant_adm, clk_i, rst_ni)
+  `GW_ASSERT(sched_pick_core_range,
+             (adm_pick && !is_enc_i[adm_pick_idx]) |-> (pick_unit[0] < UNIT_W'(NUM_CORES)), clk_i,
+             rst_ni)
+  `GW_ASSERT(sched_pick_core2_range,
+             (adm_pick && pick_two) |-> (pick_unit[1] < UNIT_W'(NUM_CORES)), clk_i, rst_ni)
   `GW_ASSERT(sched_commit_admit_state, commit_valid |-> (state_i[adm_idx_q] == ENT_ADMIT), clk_i,
              rst_ni)
   `GW_ASSERT(sched_no_late_start, commit_admit_o |-> !cycle_after(commit_finish_o[commit_two_o],

@@ -7,7 +7,8 @@ module gw_sched_check
   import gw_sched_pkg::*;
 #(
     parameter  int unsigned NUM_CORES = gw_cfg_pkg::NUM_CORES,
-    localparam int unsigned NUM_HALF  = NUM_CORES * HALVES
+    localparam int unsigned NUM_HALF  = NUM_CORES * HALVES,
+    localparam int unsigned HALF_W    = $clog2(NUM_HALF)
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -98,7 +99,7 @@ module gw_sched_check
       recovered[i] = 1'b1;
       for (int s = 0; s < NUM_SEGS; s++) begin
         half_state_e state;
-        state = half_state_i[{bind_i[i][s].core, bind_i[i][s].half}];
+        state = half_state_i[HALF_W'({bind_i[i][s].core, bind_i[i][s].half})];
         if (bound_i[i][s] && (state == HALF_ERROR)) half_error[i] = 1'b1;
         if ((s == 0 || is_seg[i]) && !(bound_i[i][s] && (state == HALF_FULL || state == HALF_ERROR))) begin
           recovered[i] = 1'b0;

@@ -77,7 +77,7 @@ module gw_sched_halves
 
   always_ff @(posedge clk_i) begin
     if (req_load) begin
-      req_q.core      <= req_pick[1];
+      req_q.core      <= CORE_W'(req_pick / HALF_W'(HALVES));
       req_q.half      <= req_pick[0];
       req_q.llr_addr  <= key_q[req_pick].llr_addr;
       req_q.e_len     <= key_q[req_pick].e_len;
@@ -97,7 +97,8 @@ module gw_sched_halves
 
   always_comb begin
     for (int h = 0; h < NUM_HALF; h++) begin
-      done_hit[h] = rec_done_valid_i && ({rec_done_i.core, rec_done_i.half} == HALF_W'(h));
+      done_hit[h] = rec_done_valid_i && (rec_done_i.core == CORE_W'(h / HALVES)) &&
+                    (rec_done_i.half == 1'(h % HALVES));
     end
   end
 
@@ -158,13 +159,15 @@ module gw_sched_halves
 
   `GW_ASSERT_HANDSHAKE(half_rec_req, rec_req_valid_o, rec_req_ready_i, rec_req_o, clk_i, rst_ni)
   `GW_ASSERT(half_alloc_free, alloc_i |-> (state_q[alloc_idx_i] == HALF_FREE), clk_i, rst_ni)
-  `GW_ASSERT(
-      half_done_loading,
-      rec_done_valid_i |-> (state_q[{rec_done_i.core, rec_done_i.half}] == HALF_LOADING && !pending_q[{rec_done_i.core, rec_done_i.half}]),
-      clk_i, rst_ni)
+  `GW_ASSERT(half_done_range, rec_done_valid_i |-> (rec_done_i.core < CORE_W'(NUM_CORES)), clk_i,
+             rst_ni)
+  `GW_ASSERT(half_req_range, rec_req_valid_o |-> (rec_req_o.core < CORE_W'(NUM_CORES)), clk_i,
+             rst_ni)
   `GW_ASSERT_ONEHOT0(half_join_onehot, join_i, clk_i, rst_ni)
 
   for (genvar h = 0; h < NUM_HALF; h++) begin : g_half_assert
+    `GW_ASSERT(half_done_loading, done_hit[h] |-> (state_q[h] == HALF_LOADING && !pending_q[h]),
+               clk_i, rst_ni)
     `GW_ASSERT(half_join_live,
                join_i[h] |->
                ((state_q[h] == HALF_LOADING || state_q[h] == HALF_FULL) && sharers_q[h] != '0),

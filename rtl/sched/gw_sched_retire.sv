@@ -61,6 +61,7 @@ module gw_sched_retire
 
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
+  localparam int unsigned HALF_W = $clog2(NUM_HALF);
   localparam int unsigned CREDIT_W = $clog2(REJ_CREDITS + 1);
 
   typedef logic [POOL_SIZE-1:0] pool_vec_t;
@@ -110,7 +111,7 @@ module gw_sched_retire
       end else begin
         for (int s = 0; s < NUM_SEGS; s++) begin
           if (bound_i[idx][s]) begin
-            half_leave_o[{bind_i[idx][s].core, bind_i[idx][s].half}] = 2'd1;
+            half_leave_o[HALF_W'({bind_i[idx][s].core, bind_i[idx][s].half})]   = 2'd1;
             slot_release_o[SLOT_W'({bind_i[idx][s].core, bind_i[idx][s].slot})] = 1'b1;
           end
         end
@@ -240,6 +241,10 @@ module gw_sched_retire
   // ==========================================================================
 
   `GW_ASSERT(sched_reject_state, rej_pop |-> (state_i[rej_idx] == ENT_REJECT), clk_i, rst_ni)
+  `GW_ASSERT(sched_record_core_range, res_push[0] |-> (res_push_data[0].core < CORE_W'(NUM_CORES)),
+             clk_i, rst_ni)
+  `GW_ASSERT(sched_record_core2_range,
+             res_push[1] |-> (res_push_data[1].core < CORE_W'(NUM_CORES)), clk_i, rst_ni)
   `GW_ASSERT(sched_release_once, (rej_pop && commit_valid_i) |-> (rej_idx != adm_idx_i), clk_i,
              rst_ni)
   `GW_ASSERT_KNOWN(sched_res_valid_known, res_job_valid_o, clk_i, rst_ni)

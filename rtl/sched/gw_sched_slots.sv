@@ -41,6 +41,8 @@ module gw_sched_slots
 
   `include "gw_assert.svh"
 
+  localparam con_target_e LAST_CORE = con_target_e'(NUM_CORES - 1);
+
   slot_state_e [NUM_SLOT-1:0]                 state_q;
   slot_state_e [NUM_SLOT-1:0]                 state_d;
   logic        [NUM_SLOT-1:0][  CYCLES_W-1:0] cycles_q;
@@ -86,7 +88,7 @@ module gw_sched_slots
         req_q.target <= TGT_ENC;
         req_q.slot   <= 1'b0;
       end else begin
-        req_q.target <= (req_slot_o >= SLOT_W'(JOB_SLOTS)) ? TGT_CORE1 : TGT_CORE0;
+        req_q.target <= con_target_e'(req_slot_o / SLOT_W'(JOB_SLOTS));
         req_q.slot   <= req_slot_o[0];
       end
     end
@@ -171,6 +173,12 @@ module gw_sched_slots
   // --------------------------------------------------------------------------
 
   `GW_ASSERT_HANDSHAKE(slot_con_req, con_req_valid_o, con_req_ready_i, con_req_o, clk_i, rst_ni)
+  `GW_ASSERT(slot_req_target,
+             con_req_valid_o |-> (con_req_o.target <= LAST_CORE || con_req_o.target == TGT_ENC),
+             clk_i, rst_ni)
+  `GW_ASSERT(slot_done_target,
+             con_done_valid_i |-> (con_done_i.target <= LAST_CORE || con_done_i.target == TGT_ENC),
+             clk_i, rst_ni)
 
   for (genvar s = 0; s < NUM_SLOT; s++) begin : g_slot_assert
     `GW_ASSERT(slot_alloc_free, alloc_i[s] |-> (state_q[s] == SLOT_FREE), clk_i, rst_ni)
