@@ -61,31 +61,34 @@ module gw_sched_dispatch
 
   localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
+  localparam int unsigned CORE_IDX_W = $clog2(NUM_CORES);
 
   typedef logic [POOL_SIZE-1:0] pool_vec_t;
 
-  rec_key_t  [ POOL_SIZE-1:0]               entry_key;
-  logic      [ POOL_SIZE-1:0][NUM_HALF-1:0] entry_match;
-  pool_vec_t                                any_match;
-  pool_vec_t                                join_ok;
-  pool_vec_t                                cand_dec;
-  pool_vec_t                                cand_enc;
-  pool_vec_t                                grant_dec;
-  pool_vec_t                                grant_enc;
-  logic      [POOL_IDX_W-1:0]               dec_idx;
-  logic      [POOL_IDX_W-1:0]               enc_idx;
-  logic      [ NUM_CORES-1:0]               core_half_free;
-  logic      [ NUM_CORES-1:0]               core_slot_free;
-  logic      [ NUM_CORES-1:0]               free_half_idx;
-  logic      [ NUM_CORES-1:0]               free_slot_idx;
-  logic      [ NUM_CORES-1:0]               core_usable;
-  logic      [ NUM_CORES-1:0]               core_waiting;
-  logic      [ NUM_CORES-1:0]               core_free_now;
-  logic                                     alloc_ok;
-  logic                                     best_core;
-  logic                                     partial_lock;
-  logic                                     enc_avail;
-  binding_t                                 dec_binding;
+  rec_key_t  [ POOL_SIZE-1:0]                entry_key;
+  logic      [ POOL_SIZE-1:0][ NUM_HALF-1:0] entry_match;
+  pool_vec_t                                 any_match;
+  pool_vec_t                                 join_ok;
+  pool_vec_t                                 cand_dec;
+  pool_vec_t                                 cand_enc;
+  pool_vec_t                                 grant_dec;
+  pool_vec_t                                 grant_enc;
+  logic      [POOL_IDX_W-1:0]                dec_idx;
+  logic      [POOL_IDX_W-1:0]                enc_idx;
+  logic      [ NUM_CORES-1:0]                core_half_free;
+  logic      [ NUM_CORES-1:0]                core_slot_free;
+  logic      [ NUM_CORES-1:0]                free_half_idx;
+  logic      [ NUM_CORES-1:0]                free_slot_idx;
+  logic      [ NUM_CORES-1:0]                core_usable;
+  logic      [ NUM_CORES-1:0]                core_waiting;
+  logic      [ NUM_CORES-1:0]                core_free_now;
+  logic      [ NUM_CORES-1:0][NUM_CORES-1:0] core_before;
+  logic      [ NUM_CORES-1:0]                best_onehot;
+  logic                                      alloc_ok;
+  logic      [    CORE_W-1:0]                best_core;
+  logic                                      partial_lock;
+  logic                                      enc_avail;
+  binding_t                                  dec_binding;
 
   // core resources
   always_comb begin
@@ -123,23 +126,40 @@ module gw_sched_dispatch
     end
   end
 
-  // The core whose queue frees first takes a new half. A core is free now
-  // with nothing admitted and no bound job waiting, and core 0 wins a tie.
-  // Between busy cores the earlier last finish decides. A waiting job
-  // leaves its finish unknown, so core 0 takes the half then, because two
-  // usable busy cores hold one job each.
+  // Placement order
+  // Free now first, then no bound job waiting by free time, then waiting.
+  // A free time counts only while its job is unfinished, so a stale one
+  // from an idle core is never compared.
   always_comb begin
-    logic core1_first;
-    if (core_free_now[0] || core_free_now[1]) begin
-      core1_first = !core_free_now[0];
-    end else if (!core_waiting[0] && !core_waiting[1]) begin
-      core1_first = cycle_after(unit_free_time_i[0], unit_free_time_i[1]);
-    end else begin
-      core1_first = 1'b0;
+    for (int i = 0; i < NUM_CORES; i++) begin
+      core_before[i][i] = 1'b0;
+      for (int j = i + 1; j < NUM_CORES; j++) begin
+        logic lower_first;
+        if (core_free_now[i] != core_free_now[j]) begin
+          lower_first = core_free_now[i];
+        end else if (core_waiting[i] != core_waiting[j]) begin
+          lower_first = core_waiting[j];
+        end else if (core_free_now[i] || core_waiting[i]) begin
+          lower_first = 1'b1;
+        end else begin
+          lower_first = !cycle_after(unit_free_time_i[i], unit_free_time_i[j]);
+        end
+        core_before[i][j] = lower_first;
+        core_before[j][i] = !lower_first;
+      end
+    end
+  end
+
+  always_comb begin
+    best_core = '0;
+    for (int i = 0; i < NUM_CORES; i++) begin
+      best_onehot[i] = core_usable[i];
+      for (int j = 0; j < NUM_CORES; j++) begin
+        if ((j != i) && core_usable[j] && !core_before[i][j]) best_onehot[i] = 1'b0;
+      end
+      if (best_onehot[i]) best_core = best_core | CORE_W'(i);
     end
     alloc_ok = |core_usable;
-    if (core_usable[0] && core_usable[1]) best_core = core1_first;
-    else best_core = core_usable[1];
   end
 
   // Only one segmented job may hold its first segment without the second.
@@ -212,17 +232,17 @@ module gw_sched_dispatch
     if (joins) begin
       for (int h = 0; h < NUM_HALF; h++) begin
         if (match[h]) begin
-          dec_binding.core = 1'(h / HALVES);
+          dec_binding.core = CORE_W'(h / HALVES);
           dec_binding.half = 1'(h % HALVES);
         end
       end
     end else begin
       dec_binding.core = best_core;
-      dec_binding.half = free_half_idx[best_core];
+      dec_binding.half = free_half_idx[CORE_IDX_W'(best_core)];
     end
-    if (grant_dec != '0) dec_binding.slot = free_slot_idx[dec_binding.core];
+    if (grant_dec != '0) dec_binding.slot = free_slot_idx[CORE_IDX_W'(dec_binding.core)];
     else dec_binding = '0;
-    half_alloc_idx_o = {dec_binding.core, dec_binding.half};
+    half_alloc_idx_o = HALF_W'({dec_binding.core, dec_binding.half});
   end
 
   always_comb begin
@@ -251,6 +271,16 @@ module gw_sched_dispatch
   `GW_ASSERT_ONEHOT0(sched_grant_dec, grant_dec, clk_i, rst_ni)
   `GW_ASSERT_ONEHOT0(sched_grant_enc, grant_enc, clk_i, rst_ni)
   `GW_ASSERT(dispatch_alloc_free, half_alloc_o |-> (half_state_i[half_alloc_idx_o] == HALF_FREE),
+             clk_i, rst_ni)
+  `GW_ASSERT(dispatch_core_range, (grant_dec != '0) |-> (dec_binding.core < CORE_W'(NUM_CORES)),
+             clk_i, rst_ni)
+  `GW_ASSERT(
+      dispatch_slot_range,
+      (grant_dec != '0) |-> (SLOT_W'({dec_binding.core, dec_binding.slot}) < SLOT_W'(ENC_SLOT)),
+      clk_i, rst_ni)
+  `GW_ASSERT_ONEHOT0(dispatch_best_onehot, best_onehot, clk_i, rst_ni)
+  `GW_ASSERT(dispatch_best_found, alloc_ok |-> (best_onehot != '0), clk_i, rst_ni)
+  `GW_ASSERT(dispatch_best_usable, half_alloc_o |-> core_usable[CORE_IDX_W'(dec_binding.core)],
              clk_i, rst_ni)
 
 endmodule
