@@ -351,11 +351,19 @@ module tb_sched;
   // Recovery stand-in
   // ==========================================================================
 
+  // Fixed latencies in every stand-in, so that a scenario can set up its
+  // timing by hand and repeat it exactly
+  localparam int FIXED_REC = 10;
+  localparam int FIXED_CON = 10;
+  localparam int FIXED_FREE = 5;
+
+  bit fixed_timing = 0;
+
   typedef struct {
-    logic [31:0] ready_at;
-    bit          core;
-    bit          half;
-    bit          error;
+    logic [31:0]       ready_at;
+    logic [CORE_W-1:0] core;
+    bit                half;
+    bit                error;
   } rec_job_t;
 
   rec_job_t rec_list[$];
@@ -363,16 +371,18 @@ module tb_sched;
   always @(negedge clk) begin
     rec_done_valid <= 1'b0;
     if (rst_n) begin
-      rec_req_ready = ($urandom_range(0, 3) != 0);
+      rec_req_ready = fixed_timing || ($urandom_range(0, 3) != 0);
       if (rec_req_valid && rec_req_ready) begin
         rec_job_t job;
         int       wait_cycles;
-        wait_cycles = 6 + $urandom_range(0, 30);
+        wait_cycles = fixed_timing ? FIXED_REC : 6 + $urandom_range(0, 30);
         if (rec_slow_addr.exists(rec_req.llr_addr)) wait_cycles = rec_slow_addr[rec_req.llr_addr];
         job.ready_at = cyc + 32'(wait_cycles);
         job.core     = rec_req.core;
         job.half     = rec_req.half;
         job.error    = rec_error_addr.exists(rec_req.llr_addr);
+        if (int'(rec_req.core) >= NUM_CORES)
+          fail($sformatf("recovery asked for core %0d", rec_req.core));
         rec_list.push_back(job);
         if (rec_count.exists(rec_req.llr_addr)) rec_count[rec_req.llr_addr]++;
         else rec_count[rec_req.llr_addr] = 1;
@@ -401,19 +411,28 @@ module tb_sched;
     int          cycles;
   } con_job_t;
 
+  localparam int TARGETS = int'(TGT_ENC) + 1;
+
   con_job_t con_list[$];
-  int con_given[3][2];
+  int con_given[TARGETS][2];
+
+  // decode cycle count by E, for scenarios that shape their own timing
+  int con_cycles_by_e[int];
 
   always @(negedge clk) begin
     con_done_valid <= 1'b0;
     if (rst_n) begin
-      con_req_ready = ($urandom_range(0, 2) != 0);
+      con_req_ready = fixed_timing || ($urandom_range(0, 2) != 0);
       if (con_req_valid && con_req_ready) begin
         con_job_t job;
-        job.ready_at = cyc + 32'($urandom_range(3, 30));
+        job.ready_at = cyc + 32'(fixed_timing ? FIXED_CON : $urandom_range(3, 30));
         job.target   = con_req.target;
         job.slot     = con_req.slot;
         job.cycles   = ref_con_cycles(int'(con_req.params.k), int'(con_req.params.n_log2));
+        if (con_cycles_by_e.exists(int'(con_req.params.e_seg)) && (con_req.target != TGT_ENC))
+          job.cycles = con_cycles_by_e[int'(con_req.params.e_seg)];
+        if ((con_req.target != TGT_ENC) && (int'(con_req.target) >= NUM_CORES))
+          fail($sformatf("construction asked for core %0d", con_req.target));
         con_list.push_back(job);
       end
       foreach (con_list[k]) begin
@@ -469,7 +488,8 @@ module tb_sched;
           end
           done_of[core_id_of[c]][core_seg_of[c]] = cyc;
           free_pending[c][core_slot_of[c]]       = 1;
-          free_at[c][core_slot_of[c]]            = cyc + 32'($urandom_range(2, 25));
+          free_at[c][core_slot_of[c]]            = cyc + 32'(fixed_timing ? FIXED_FREE :
+                                                                 $urandom_range(2, 25));
           if (free_pending[c][!core_slot_of[c]] && (free_at[c][!core_slot_of[c]] == free_at[c][core_slot_of[c]])) begin
             free_at[c][core_slot_of[c]] += 1;
           end
@@ -787,6 +807,8 @@ module tb_sched;
           book[id].resolved = cyc;
           if (res.predicted_finish != 0) fail($sformatf("job %0d rejection carries a finish", id));
         end else begin
+          if ((res.kind == RES_ADMIT_CORE) && (int'(res.core) >= NUM_CORES))
+            fail($sformatf("job %0d admitted on core %0d", id, res.core));
           if (book[id].admits == 0) book[id].admit_cycle = cyc - 32'(ADMIT_TO_RECORD);
           if (!res.seg2) book[id].core = int'(res.core);
           else book[id].core2 = int'(res.core);
@@ -822,6 +844,107 @@ module tb_sched;
     if (rst_n && rec_req_valid && rec_req_ready) begin
       if (!(int'(rec_req.n_log2) inside {DEC.n, UCI2.n}))
         fail($sformatf("recovery asked for n = %0d", rec_req.n_log2));
+    end
+  end
+
+  // ==========================================================================
+  // Placement reference
+  // ==========================================================================
+
+  // A job that takes a new half goes to a usable core (a free job slot and
+  // a free half). Free-now cores rank first, then cores with no bound job
+  // waiting by the predicted finish of their unfinished admitted job, then
+  // cores with a bound job waiting. Ties go to the lower core.
+  localparam int RANK_FREE = 0;
+  localparam int RANK_BUSY = 1;
+  localparam int RANK_WAIT = 2;
+
+  typedef struct {
+    bit          usable;
+    int          rank;
+    logic [31:0] free_time;
+  } place_core_t;
+
+  function automatic int ref_place(input place_core_t cores[NUM_CORES]);
+    int best;
+    best = -1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!cores[c].usable) continue;
+      if (best < 0) best = c;
+      else if (cores[c].rank < cores[best].rank) best = c;
+      else if ((cores[c].rank == RANK_BUSY) && (cores[best].rank == RANK_BUSY) &&
+               later(cores[best].free_time, cores[c].free_time))
+        best = c;
+    end
+    return best;
+  endfunction
+
+  // The rule is applied to the slot, half and unit state that the
+  // dispatch sees in the cycle of the placement.
+  int place_checked = 0;
+  int place_all_free = 0;
+  int place_two_free = 0;
+  int place_equal = 0;
+  int place_waiting[8];
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.u_dispatch.half_alloc_o) begin
+      place_core_t cores      [NUM_CORES];
+      int          want;
+      int          got;
+      int          free_count;
+      int          wait_mask;
+      bit          all_usable;
+      bit          equal;
+      free_count = 0;
+      wait_mask  = 0;
+      all_usable = 1;
+      equal      = 0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        bit slot_free;
+        bit half_free;
+        bit waiting;
+        slot_free = 0;
+        half_free = 0;
+        waiting   = 0;
+        for (int k = 0; k < 2; k++) begin
+          gw_sched_pkg::slot_state_e slot;
+          slot = u_dut.u_dispatch.slot_state_i[2*c+k];
+          if (slot == gw_sched_pkg::SLOT_FREE) slot_free = 1;
+          if (slot inside {gw_sched_pkg::SLOT_ALLOC, gw_sched_pkg::SLOT_BUILDING,
+                           gw_sched_pkg::SLOT_BUILT})
+            waiting = 1;
+          if (u_dut.u_dispatch.half_state_i[2*c+k] == gw_sched_pkg::HALF_FREE) half_free = 1;
+        end
+        cores[c].usable    = slot_free && half_free;
+        cores[c].free_time = u_dut.u_dispatch.unit_free_time_i[c];
+        if (waiting) cores[c].rank = RANK_WAIT;
+        else if (u_dut.u_dispatch.unit_free_valid_i[c]) cores[c].rank = RANK_BUSY;
+        else cores[c].rank = RANK_FREE;
+        all_usable &= cores[c].usable;
+        if (cores[c].usable && (cores[c].rank == RANK_FREE)) free_count++;
+        if (waiting) wait_mask |= 1 << c;
+      end
+      want = ref_place(cores);
+      got  = int'(u_dut.u_dispatch.dec_binding_o.core);
+      if (got != want) begin
+        fail($sformatf("new half placed on core %0d, rule gives core %0d", got, want));
+      end
+      place_checked++;
+
+      // cases the three-core scenarios must reach
+      for (int i = 0; i < NUM_CORES; i++) begin
+        for (int j = i + 1; j < NUM_CORES; j++) begin
+          if (cores[i].usable && cores[j].usable && (cores[i].rank == RANK_BUSY) &&
+              (cores[j].rank == RANK_BUSY) && (cores[i].free_time == cores[j].free_time) &&
+              (free_count == 0))
+            equal = 1;
+        end
+      end
+      if (all_usable && (free_count == 3)) place_all_free++;
+      if (free_count == 2) place_two_free++;
+      if (equal) place_equal++;
+      if (all_usable && (wait_mask < 8)) place_waiting[wait_mask]++;
     end
   end
 
@@ -1094,44 +1217,53 @@ module tb_sched;
     first_field = 4'd0;
   endtask
 
-  // With one core full, both segments go to the other one, and segment 2
-  // keeps its start when segment 1 ends at its first attempt.
+  // With every other core full, both segments go to the last one, and
+  // segment 2 keeps its start when segment 1 ends at its first attempt.
   task automatic scenario_segment_chain();
-    int          blocker;
-    int          queued;
+    int          blocker[NUM_CORES-1];
+    int          queued [NUM_CORES-1];
     int          pair;
     logic [31:0] shared_addr;
     logic [31:0] second_start;
     $display("scenario: segmented pair on one core");
-    shared_addr = 32'h2600_0000;
-    first_field = 4'd1;
-    blocker = new_id();
-    end_attempt[blocker] = '{ref_attempts(1, 8), 0};
-    submit(blocker, DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
-    wait_resolved(blocker, 3000);
-    first_field = 4'd0;
-    queued = new_id();
-    submit(queued, DEC, 3, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
-    idle(20);
+    foreach (blocker[c]) begin
+      shared_addr = 32'h2600_0000 + 32'(c) * 32'h1_0000;
+      first_field = 4'd1;
+      blocker[c] = new_id();
+      end_attempt[blocker[c]] = '{ref_attempts(1, 8), 0};
+      submit(blocker[c], DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+      wait_resolved(blocker[c], 3000);
+      first_field = 4'd0;
+      queued[c] = new_id();
+      submit(queued[c], DEC, 3, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+      idle(20);
+    end
     first_field = 4'd1;
     pair = new_id();
     end_attempt[pair] = '{1, 0};
     submit(pair, UCI2, 1, cyc + 8000, addr_of(pair), 0, 0, 0, ADMIT);
     wait_resolved(pair, 3000);
     first_field = 4'd0;
-    wait_resolved(queued, 5000);
+    foreach (queued[c]) wait_resolved(queued[c], 5000);
     wait_quiet(5000);
     second_start = book[pair].finish -
         32'(ref_attempt_end(ref_con_cycles(UCI2.k, UCI2.n), book[pair].attempts));
-    if ((book[pair].core != book[pair].core2) || (book[pair].core == book[blocker].core))
-      fail($sformatf(
-           "segments of job %0d on cores %0d and %0d, job %0d on core %0d",
-           pair,
-           book[pair].core,
-           book[pair].core2,
-           blocker,
-           book[blocker].core
-           ));
+    if (book[pair].core != book[pair].core2)
+      fail($sformatf("segments of job %0d on cores %0d and %0d", pair, book[pair].core,
+                     book[pair].core2));
+    foreach (blocker[c]) begin
+      if ((book[pair].core == book[blocker[c]].core) ||
+          (book[queued[c]].core != book[blocker[c]].core))
+        fail($sformatf(
+             "job %0d on core %0d, blocker %0d on core %0d with job %0d on core %0d",
+             pair,
+             book[pair].core,
+             blocker[c],
+             book[blocker[c]].core,
+             queued[c],
+             book[queued[c]].core
+             ));
+    end
     if (!later(second_start, done_of[pair][0] + 32'(COST_TURNAROUND)))
       fail($sformatf("segment 1 of job %0d did not finish early", pair));
   endtask
@@ -1390,19 +1522,21 @@ module tb_sched;
            ));
   endtask
 
-  // Two jobs posted back to back on an idle block run on both cores, since
-  // a core whose bound job still waits for admission is not free now.
+  // Jobs posted back to back on an idle block run on every core, since a
+  // core whose bound job still waits for admission is not free now.
   task automatic scenario_placement();
-    int ids[2];
+    int ids[NUM_CORES];
     $display("scenario: placement of back-to-back jobs");
     for (int pass = 0; pass < 2; pass++) begin
       first_field = 4'(pass);
       foreach (ids[k]) ids[k] = new_id();
       foreach (ids[k]) submit(ids[k], DEC, 1, cyc + 8000, addr_of(ids[k]), 0, 0, 0, ADMIT);
       foreach (ids[k]) wait_resolved(ids[k], 3000);
-      if ((NUM_CORES > 1) && (book[ids[0]].core == book[ids[1]].core))
-        fail($sformatf("jobs %0d and %0d both placed on core %0d", ids[0], ids[1], book[ids[0]].core
-             ));
+      foreach (ids[k]) begin
+        if (book[ids[k]].core != k)
+          fail($sformatf("job %0d of %0d posted together placed on core %0d", k, NUM_CORES,
+                         book[ids[k]].core));
+      end
       wait_quiet(5000);
     end
     first_field = 4'd0;
@@ -1524,6 +1658,273 @@ module tb_sched;
   endtask
 
   // ==========================================================================
+  // Three-core placement
+  // ==========================================================================
+
+  localparam int HELD_REC = 900;
+  localparam int LONG_JOB = 1500;
+  localparam int SHORT_JOB = 40;
+
+  typedef enum int {
+    CORES_FREE,
+    CORES_BUSY,
+    CORES_EQUAL,
+    CORES_MIXED
+  } others_e;
+
+  int timed_e = 300;
+
+  // placement and finish of every job, the finish taken from trace_base
+  logic [31:0] trace_base;
+  int trace_core[$];
+  logic [31:0] trace_finish[$];
+
+  // A decode job with its own decode and recovery times. Each job takes
+  // the next E from 300 to 511, which keeps N = 512 and keys its decode
+  // time in the construction stand-in.
+  task automatic submit_timed(input int id, input logic [31:0] deadline, input int cycles,
+                              input int rec_wait, input int wanted);
+    shape_t shape;
+    shape = DEC;
+    shape.e = timed_e;
+    shape.e_seg = timed_e;
+    timed_e = (timed_e == 511) ? 300 : timed_e + 1;
+    con_cycles_by_e[shape.e] = cycles;
+    rec_slow_addr[addr_of(id)] = rec_wait;
+    submit(id, shape, 1, deadline, addr_of(id), 0, 0, 0, wanted);
+  endtask
+
+  task automatic trace(input int id);
+    trace_core.push_back(book[id].core);
+    trace_finish.push_back(book[id].finish - trace_base);
+  endtask
+
+  task automatic expect_core(input int id, input int core, input string what);
+    if (book[id].core != core)
+      fail($sformatf("%s: job %0d placed on core %0d, expected %0d", what, id, book[id].core,
+                     core));
+  endtask
+
+  // Admission spacing of jobs that are ready together
+  task automatic core3_spacing(output int spacing);
+    int ids[2];
+    ctrl.enable = 1'b0;
+    foreach (ids[k]) begin
+      ids[k] = new_id();
+      submit_timed(ids[k], cyc + 20000, 200, FIXED_REC, ADMIT);
+    end
+    idle(150);
+    ctrl.enable = 1'b1;
+    foreach (ids[k]) wait_resolved(ids[k], 3000);
+    spacing = int'(book[ids[1]].admit_cycle - book[ids[0]].admit_cycle);
+    if ((spacing <= 0) || (spacing > 20))
+      fail($sformatf("admission spacing of %0d cycles", spacing));
+    wait_quiet(5000);
+  endtask
+
+  // One job goes to each core. The cores in mask keep theirs waiting for
+  // its LLRs, and the others run theirs as the variant asks before a probe
+  // job is placed.
+  task automatic core3_probe(input int mask, input others_e others, input int spacing);
+    int ids     [3];
+    int open    [$];
+    int probe;
+    int expected;
+    string what;
+    what = $sformatf("waiting mask %0d, %s", mask, others.name());
+    for (int c = 0; c < 3; c++) if (((mask >> c) & 1) == 0) open.push_back(c);
+    if (others == CORES_EQUAL) ctrl.enable = 1'b0;
+    for (int c = 0; c < 3; c++) begin
+      int cycles;
+      int rank;
+      rank = 0;
+      foreach (open[r]) if (open[r] == c) rank = r;
+      case (others)
+        CORES_FREE:  cycles = SHORT_JOB;
+        CORES_BUSY:  cycles = LONG_JOB - 300 * c;
+        CORES_EQUAL: cycles = LONG_JOB - spacing * rank;
+        default:     cycles = ((open.size() != 0) && (c == open[0])) ? LONG_JOB : SHORT_JOB;
+      endcase
+      ids[c] = new_id();
+      submit_timed(ids[c], cyc + 30000, ((mask >> c) & 1) ? 200 : cycles,
+                   ((mask >> c) & 1) ? HELD_REC : FIXED_REC, ADMIT);
+    end
+    if (others == CORES_EQUAL) begin
+      idle(150);
+      ctrl.enable = 1'b1;
+    end
+    idle(200);
+
+    if (open.size() == 0) expected = 0;
+    else if (others == CORES_BUSY) expected = open[open.size()-1];
+    else if ((others == CORES_MIXED) && (open.size() > 1)) expected = open[1];
+    else expected = open[0];
+    probe = new_id();
+    submit_timed(probe, cyc + 30000, 100, FIXED_REC, ADMIT);
+    wait_resolved(probe, 6000);
+    foreach (ids[c]) wait_resolved(ids[c], 6000);
+    foreach (ids[c]) expect_core(ids[c], c, what);
+    expect_core(probe, expected, what);
+    if ((others == CORES_EQUAL) && (open.size() > 1)) begin
+      foreach (open[r]) begin
+        if (book[ids[open[r]]].finish != book[ids[open[0]]].finish)
+          fail($sformatf("%s: finishes %08h and %08h were meant to be equal", what,
+                         book[ids[open[0]]].finish, book[ids[open[r]]].finish));
+      end
+    end
+    foreach (ids[c]) trace(ids[c]);
+    trace(probe);
+    wait_quiet(8000);
+  endtask
+
+  task automatic scenario_core3_ties();
+    int spacing;
+    $display("scenario: three-core placement ties and waiting cores");
+    scenario_placement();
+    fixed_timing = 1;
+    core3_spacing(spacing);
+    for (int mask = 0; mask < 8; mask++) begin
+      for (int others = CORES_FREE; others <= CORES_MIXED; others++) begin
+        if ((mask != 7) || (others == CORES_FREE)) core3_probe(mask, others_e'(others), spacing);
+      end
+    end
+    fixed_timing = 0;
+    $display("placements: %0d all free, %0d two free, %0d equal finishes", place_all_free,
+             place_two_free, place_equal);
+    if ((place_all_free == 0) || (place_two_free == 0) || (place_equal == 0))
+      fail("placement ties not all reached");
+    foreach (place_waiting[m]) begin
+      if (place_waiting[m] == 0) fail($sformatf("no placement with waiting mask %0d", m));
+    end
+  endtask
+
+  // Cores 0 and 1 run long jobs to 2,105 and 2,115 and core 2 a short one
+  // to 300, counted from the start of the first. Job B is posted at 1,000
+  // and goes to core 2, where it waits some 600 cycles for its LLRs. Job C
+  // follows at once with D = 2,105 and a deadline of 4,300. Behind B it
+  // would start at 3,216 and be rejected, so it must go to core 0.
+  task automatic traffic_review();
+    int          first;
+    int          second;
+    int          short_id;
+    int          b_id;
+    int          c_id;
+    logic [31:0] base;
+    logic [31:0] start;
+    base  = cyc;
+    first = new_id();
+    submit_timed(first, base + 8000, 2105, FIXED_REC, ADMIT);
+    second = new_id();
+    submit_timed(second, base + 8000, 2105, FIXED_REC + 9, ADMIT);
+    short_id = new_id();
+    submit_timed(short_id, base + 8000, 287, FIXED_REC + 9, ADMIT);
+    wait_resolved(first, 3000);
+    wait_resolved(second, 3000);
+    wait_resolved(short_id, 3000);
+    start = book[first].finish - 32'd2105;
+    while (cyc != start + 32'd994) @(negedge clk);
+    b_id = new_id();
+    submit_timed(b_id, start + 8000, 1604, 598, ADMIT);
+    c_id = new_id();
+    submit_timed(c_id, start + 4300, 2105, 605, ADMIT);
+    wait_resolved(b_id, 4000);
+    wait_resolved(c_id, 4000);
+    $display("review case: finishes %0d, %0d and %0d, B %0d, C %0d", book[first].finish - start,
+             book[second].finish - start, book[short_id].finish - start, book[b_id].finish - start,
+             book[c_id].finish - start);
+    expect_core(first, 0, "review case");
+    expect_core(second, 1, "review case");
+    expect_core(short_id, 2, "review case");
+    expect_core(b_id, 2, "review case");
+    expect_core(c_id, 0, "review case");
+    if (book[c_id].finish != book[first].finish + 32'(COST_TURNAROUND + 2105))
+      fail($sformatf("review case: job C finishes at %0d", book[c_id].finish - start));
+    foreach (book[id]) if (id >= first && id <= c_id) trace(id);
+    wait_quiet(8000);
+  endtask
+
+  task automatic scenario_core3_review();
+    $display("scenario: placement behind a waiting job");
+    fixed_timing = 1;
+    traffic_review();
+    fixed_timing = 0;
+  endtask
+
+  // A bound job is admitted only once the result context of its own core
+  // and slot is free. Contexts are given back from core 2 down to core 0.
+  task automatic scenario_core3_contexts();
+    int ids[3];
+    $display("scenario: result contexts of three cores");
+    fixed_timing = 1;
+    ctx_free = '0;
+    foreach (ids[c]) begin
+      ids[c] = new_id();
+      submit_timed(ids[c], cyc + 30000, 200, FIXED_REC, ADMIT);
+    end
+    idle(300);
+    for (int c = 2; c >= -1; c--) begin
+      foreach (ids[k]) begin
+        if ((book[ids[k]].admits != 0) != (k > c))
+          fail($sformatf("job %0d admitted %0d times with the contexts of cores %0d and up free",
+                         ids[k], book[ids[k]].admits, c + 1));
+      end
+      if (c >= 0) begin
+        ctx_free[2*c] = 1'b1;
+        idle(40);
+      end
+    end
+    foreach (ids[c]) wait_resolved(ids[c], 3000);
+    foreach (ids[c]) expect_core(ids[c], c, "result contexts");
+    ctx_free = '1;
+    wait_quiet(5000);
+    fixed_timing = 0;
+  endtask
+
+  // The same traffic from three starting counts must give the same
+  // placement and the same finishes, counted from the start.
+  task automatic scenario_core3_wrap();
+    logic [31:0] bases[3] = '{32'h0000_0000, 32'h9000_0000, 32'hFFFF_F000};
+    int          first_core[$];
+    logic [31:0] first_finish[$];
+    $display("scenario: placement from three starting counts");
+    fixed_timing = 1;
+    foreach (bases[k]) begin
+      wait_quiet(8000);
+      @(negedge clk);
+      cyc = bases[k];
+      idle(4);
+      trace_base = bases[k];
+      trace_core.delete();
+      trace_finish.delete();
+      traffic_review();
+      core3_probe(1, CORES_BUSY, 0);
+      core3_probe(4, CORES_MIXED, 0);
+      core3_probe(0, CORES_FREE, 0);
+      if (k == 0) begin
+        first_core   = trace_core;
+        first_finish = trace_finish;
+      end else if (trace_core.size() != first_core.size()) begin
+        fail($sformatf("%0d jobs traced from %08h, %0d from 0", trace_core.size(), bases[k],
+                       first_core.size()));
+      end else begin
+        foreach (trace_core[j]) begin
+          if ((trace_core[j] != first_core[j]) || (trace_finish[j] != first_finish[j]))
+            fail($sformatf(
+                 "job %0d from %08h on core %0d finishing at +%0d, from 0 on core %0d at +%0d",
+                 j,
+                 bases[k],
+                 trace_core[j],
+                 trace_finish[j],
+                 first_core[j],
+                 first_finish[j]
+                 ));
+        end
+      end
+    end
+    fixed_timing = 0;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1563,7 +1964,14 @@ module tb_sched;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    if ($test$plusargs("reject_credit")) begin
+    if ($test$plusargs("core3_ties") || $test$plusargs("core3_review") ||
+        $test$plusargs("core3_wrap") || $test$plusargs("core3_contexts")) begin
+      if (NUM_CORES != 3) fail($sformatf("three-core scenario in a build of %0d cores", NUM_CORES));
+      else if ($test$plusargs("core3_ties")) scenario_core3_ties();
+      else if ($test$plusargs("core3_review")) scenario_core3_review();
+      else if ($test$plusargs("core3_contexts")) scenario_core3_contexts();
+      else scenario_core3_wrap();
+    end else if ($test$plusargs("reject_credit")) begin
       scenario_reject_credit();
     end else begin
       scenario_priority();
@@ -1597,6 +2005,7 @@ module tb_sched;
       end
       foreach (tally[outcome]) $display("outcome %0d: %0d jobs", outcome, tally[outcome]);
     end
+    $display("%0d placements checked against the rule", place_checked);
     $display("%0d jobs, %0d errors", next_id - 1, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;
