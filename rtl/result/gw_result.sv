@@ -83,20 +83,6 @@ module gw_result
   typedef logic [CTX_W-1:0] ctx_idx_t;
   typedef logic [SRC_W-1:0] src_idx_t;
 
-  function automatic src_idx_t rr_pick(input logic [NUM_SRC-1:0] request, input src_idx_t last);
-    src_idx_t pick;
-    src_idx_t index;
-    pick = last;
-    for (int unsigned step = NUM_SRC; step >= 1; step--) begin
-      index = (32'(last) + step >= NUM_SRC) ? src_idx_t'(32'(last) + step - NUM_SRC)
-                                            : src_idx_t'(32'(last) + step);
-      if (request[index]) begin
-        pick = index;
-      end
-    end
-    return pick;
-  endfunction
-
   function automatic logic [CYCLE_W-1:0] later(input logic [CYCLE_W-1:0] a,
                                                input logic [CYCLE_W-1:0] b);
     return cycle_after(a, b) ? a : b;
@@ -359,11 +345,12 @@ module gw_result
         if (release_ctx[core*JOB_SLOTS+int'(first_q[core])]) begin
           first_q[core] <= !first_q[core];
         end
+        if (take && (job.kind == RES_ADMIT_CORE) && (job.core == CORE_W'(core)) &&
+            (!busy_q[core*JOB_SLOTS+int'(!job.slot)] || release_ctx[core*JOB_SLOTS+int'(!job.slot)])) begin
+          first_q[core] <= job.slot;
+        end
       end
       if (take && (job.kind == RES_ADMIT_CORE)) begin
-        if (!busy_q[{job.core, !job.slot}] || release_ctx[{job.core, !job.slot}]) begin
-          first_q[job.core] <= job.slot;
-        end
         if (job.segmented && !job.seg2) begin
           seg1_ctx_q <= admit_ctx;
         end
@@ -418,7 +405,8 @@ module gw_result
 
   logic      [NUM_CTX-1:0] complete;
   logic      [NUM_SRC-1:0] ready;
-  src_idx_t                last_q;
+  logic                    pick_is_ctx;
+  ctx_idx_t                pick_idx;
   logic                    offer_valid_q;
   res_task_t               offer_q;
   logic      [NUM_CTX-1:0] offer_ctx_q;
@@ -438,16 +426,28 @@ module gw_result
 
   assign ready[SRC_ENC] = enc_busy_q && enc_done_q && enc_head_q;
   assign ready[SRC_REJ] = !rej_empty;
-  assign pick           = rr_pick(ready, last_q);
-  assign pick_load      = !offer_valid_q && !in_writer_q && (|ready);
-  assign rej_pop        = pick_load && (pick == src_idx_t'(SRC_REJ));
+  // Results ready together are written in source order ({core, slot}, then
+  // the encoder, then the reject queue), because the specification fixes it.
+  always_comb begin
+    pick = src_idx_t'(SRC_REJ);
+    for (int source = NUM_SRC - 1; source >= 0; source--) begin
+      if (ready[source]) begin
+        pick = src_idx_t'(source);
+      end
+    end
+  end
+
+  assign pick_load   = !offer_valid_q && !in_writer_q && (|ready);
+  assign rej_pop     = pick_load && (pick == src_idx_t'(SRC_REJ));
+  assign pick_is_ctx = (32'(pick) < NUM_CTX);
+  assign pick_idx    = pick_is_ctx ? ctx_idx_t'(pick) : '0;
 
   always_comb begin
     pick_ctx = '0;
-    if (32'(pick) < NUM_CTX) begin
-      pick_ctx[ctx_idx_t'(pick)] = 1'b1;
-      if (job_q[ctx_idx_t'(pick)].segmented) begin
-        pick_ctx[partner_q[ctx_idx_t'(pick)]] = 1'b1;
+    if (pick_is_ctx) begin
+      pick_ctx[pick_idx] = 1'b1;
+      if (job_q[pick_idx].segmented) begin
+        pick_ctx[partner_q[pick_idx]] = 1'b1;
       end
     end
   end
@@ -465,7 +465,7 @@ module gw_result
 
     build      = '0;
     build_miss = 1'b0;
-    ctx1       = ctx_idx_t'(pick);
+    ctx1       = pick_idx;
     ctx2       = partner_q[ctx1];
     job1       = job_q[ctx1];
     job2       = job_q[ctx2];
@@ -475,11 +475,12 @@ module gw_result
     actual2    = actual_q[ctx2];
     segmented  = job1.segmented;
 
-    if (32'(pick) < NUM_CTX) begin
+    if (pick_is_ctx) begin
       build.record.status           = !segmented ? res1.status :
                                       ((res1.status == ST_OK) && (res2.status == ST_OK)) ? ST_OK : ST_CRC_FAIL;
       build.record.job_type = job1.job_type;
-      build.record.core = job1.core;
+      build.record.core = job1.core[0];
+      build.record.core_num = job1.core;
       build.record.rnti_idx = segmented ? 2'd0 : res1.rnti_idx;
       build.record.segmented = segmented;
       build.record.ring = job1.ring;
@@ -551,7 +552,6 @@ module gw_result
       in_writer_q   <= 1'b0;
       offer_ctx_q   <= '0;
       offer_enc_q   <= 1'b0;
-      last_q        <= src_idx_t'(NUM_SRC - 1);
       miss_q        <= 1'b0;
     end else begin
       miss_q <= pick_load && build_miss;
@@ -559,7 +559,6 @@ module gw_result
         offer_valid_q <= 1'b1;
         offer_ctx_q   <= pick_ctx;
         offer_enc_q   <= (pick == src_idx_t'(SRC_ENC));
-        last_q        <= pick;
       end else if (offer_valid_q && task_ready) begin
         offer_valid_q <= 1'b0;
         in_writer_q   <= 1'b1;
@@ -669,6 +668,15 @@ module gw_result
   `GW_ASSERT_HANDSHAKE(a_job_in, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_job_held, active_q && job_valid_i && !job_ready_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_reject_credit, rej_push && rej_full, clk_i, rst_ni)
+  `GW_ASSERT(a_admit_core, (take && (job.kind == RES_ADMIT_CORE)) |-> (32'(job.core) < NUM_CORES),
+             clk_i, rst_ni)
+  `GW_ASSERT(a_pick_lowest,
+             pick_load |-> (ready[pick] && ((ready & ((NUM_SRC'(1) << pick) - NUM_SRC'(1))) == '0)),
+             clk_i, rst_ni)
+  `GW_ASSERT(a_record_core,
+             (pick_load && pick_is_ctx) |->
+             ((32'(build.src1_core) < NUM_CORES) && (32'(build.src2_core) < NUM_CORES)),
+             clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_input_early,
                    !active_q && ((|core_res_valid_i) || (|core_pay_valid_i) || enc_res_valid_i),
                    clk_i, rst_ni)

@@ -68,5 +68,8 @@ module gw_result_slice
 
   `GW_ASSERT(a_slice_pass, push |=> (out_valid_o && (out_o == $past(in_i))), clk_i, rst_ni)
   `GW_ASSERT(a_slice_empty, !push |=> !out_valid_o, clk_i, rst_ni)
+  `GW_ASSERT(a_slice_ctx,
+             (push && (in_i.kind == RES_ADMIT_CORE)) |-> (32'({in_i.core, in_i.slot}) < NUM_CTX),
+             clk_i, rst_ni)
 
 endmodule

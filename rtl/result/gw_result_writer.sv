@@ -171,7 +171,7 @@ module gw_result_writer
   logic                          s2_valid_q;
   item_e                         s2_kind_q;
   logic  [        BEAT_BITS-1:0] s2_data_q;
-  logic                          s2_core_q;
+  logic  [           CORE_W-1:0] s2_core_q;
   logic  [          NBITS_W-1:0] s2_bits_q;
   logic                          s2_drop_q;
   logic                          s2_first_q;
@@ -182,7 +182,7 @@ module gw_result_writer
   logic  [$clog2(W_DEPTH+1)-1:0] w_count;
   logic                          chunk_drop;
   logic  [          NBITS_W-1:0] chunk_bits;
-  logic                          chunk_core;
+  logic  [           CORE_W-1:0] chunk_core;
   logic                          chunk_slot;
 
   assign w_room = (32'(w_count) + 32'(s2_valid_q)) < W_DEPTH;
@@ -197,10 +197,9 @@ module gw_result_writer
                              || ((phase_q == PH_REC1) && !task_q.has_payload));
 
   always_comb begin
-    pay_re_o    = '0;
     pay_raddr_o = PAY_AW'({chunk_slot, beat_q});
-    if (issue && (phase_q == PH_PAY)) begin
-      pay_re_o[chunk_core] = 1'b1;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      pay_re_o[core] = issue && (phase_q == PH_PAY) && (chunk_core == CORE_W'(core));
     end
   end
 
@@ -311,6 +310,7 @@ module gw_result_writer
 
   logic [  BEAT_BITS-1:0] acc_q;
   logic [     FILL_W-1:0] fill_q;
+  logic [  BEAT_BITS-1:0] chunk_data;
   logic [  BEAT_BITS-1:0] chunk;
   logic [2*BEAT_BITS-1:0] joined;
   logic [      NBITS_W:0] fill_sum;
@@ -327,7 +327,16 @@ module gw_result_writer
   // The filler bit of segment 1 is its bit 0, so the first chunk is shifted
   // down by one before it joins the stream. The core clears payload bits past
   // A, so the chunk needs no mask.
-  assign chunk    = pay_rdata_i[s2_core_q] >> s2_drop_q;
+  always_comb begin
+    chunk_data = pay_rdata_i[0];
+    for (int core = 1; core < NUM_CORES; core++) begin
+      if (s2_core_q == CORE_W'(core)) begin
+        chunk_data = pay_rdata_i[core];
+      end
+    end
+  end
+
+  assign chunk    = chunk_data >> s2_drop_q;
   assign joined   = {{BEAT_BITS{1'b0}}, acc_q} | ({{BEAT_BITS{1'b0}}, chunk} << fill_q);
   assign fill_sum = (NBITS_W + 1)'(fill_q) + (NBITS_W + 1)'(s2_bits_q);
 
@@ -561,6 +570,11 @@ module gw_result_writer
   `GW_ASSERT_NEVER(a_chunk_clear,
                    s2_valid_q && (s2_kind_q == ITEM_CHUNK) && ((chunk >> s2_bits_q) != '0), clk_i,
                    rst_ni)
+  `GW_ASSERT(a_task_core,
+             (task_valid_i && task_i.has_payload) |->
+             ((32'(task_i.src1_core) < NUM_CORES) &&
+              (!task_i.segmented || (32'(task_i.src2_core) < NUM_CORES))),
+             clk_i, rst_ni)
   `GW_ASSERT(a_task_hold, (task_valid_i && !task_ready_o) |=> task_valid_i, clk_i, rst_ni)
   `GW_ASSERT(a_pay_beats, (issue && (phase_q == PH_PAY)) |-> (32'(beat_q) < PAY_BEATS), clk_i,
              rst_ni)
