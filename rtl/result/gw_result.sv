@@ -216,6 +216,7 @@ module gw_result
   logic [NUM_CORES-1:0]                 done_slot;
   logic [NUM_CORES-1:0]                 head_slot;
   logic [NUM_CORES-1:0]                 pay_slot;
+  logic [NUM_CORES-1:0]                 first_set;
   logic [NUM_CORES-1:0][   PBEAT_W-1:0] pay_count_q;
   logic [NUM_CORES-1:0][MEM_DATA_W-1:0] pay_rdata;
   logic [NUM_CORES-1:0]                 pay_re;
@@ -224,11 +225,17 @@ module gw_result
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     localparam int unsigned CTX0 = core * JOB_SLOTS;
     logic first_ctx;
+    logic other_free;
 
     assign first_ctx = first_q[core];
     assign done_slot[core]  = (busy_q[CTX0 + first_ctx] && !done_q[CTX0 + first_ctx]) ? first_ctx : !first_ctx;
     assign head_slot[core]  = (busy_q[CTX0 + first_ctx] && !head_q[CTX0 + first_ctx]) ? first_ctx : !first_ctx;
     assign pay_slot[core]   = (busy_q[CTX0 + first_ctx] && !pay_q[CTX0 + first_ctx]) ? first_ctx : !first_ctx;
+
+    // a job admitted beside an empty slot is the oldest of its core
+    assign other_free = !busy_q[CTX0+!job.slot] || release_ctx[CTX0+!job.slot];
+    assign first_set[core] = take && (job.kind == RES_ADMIT_CORE) && (job.core == CORE_W'(core)) &&
+                             other_free;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -345,8 +352,7 @@ module gw_result
         if (release_ctx[core*JOB_SLOTS+int'(first_q[core])]) begin
           first_q[core] <= !first_q[core];
         end
-        if (take && (job.kind == RES_ADMIT_CORE) && (job.core == CORE_W'(core)) &&
-            (!busy_q[core*JOB_SLOTS+int'(!job.slot)] || release_ctx[core*JOB_SLOTS+int'(!job.slot)])) begin
+        if (first_set[core]) begin
           first_q[core] <= job.slot;
         end
       end
@@ -673,9 +679,9 @@ module gw_result
   `GW_ASSERT(a_pick_lowest,
              pick_load |-> (ready[pick] && ((ready & ((NUM_SRC'(1) << pick) - NUM_SRC'(1))) == '0)),
              clk_i, rst_ni)
-  `GW_ASSERT(a_record_core,
-             (pick_load && pick_is_ctx) |->
-             ((32'(build.src1_core) < NUM_CORES) && (32'(build.src2_core) < NUM_CORES)),
+  `GW_ASSERT(a_record_core1, (pick_load && pick_is_ctx) |-> (32'(build.src1_core) < NUM_CORES),
+             clk_i, rst_ni)
+  `GW_ASSERT(a_record_core2, (pick_load && pick_is_ctx) |-> (32'(build.src2_core) < NUM_CORES),
              clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_input_early,
                    !active_q && ((|core_res_valid_i) || (|core_pay_valid_i) || enc_res_valid_i),

@@ -570,11 +570,12 @@ module gw_result_writer
   `GW_ASSERT_NEVER(a_chunk_clear,
                    s2_valid_q && (s2_kind_q == ITEM_CHUNK) && ((chunk >> s2_bits_q) != '0), clk_i,
                    rst_ni)
-  `GW_ASSERT(a_task_core,
-             (task_valid_i && task_i.has_payload) |->
-             ((32'(task_i.src1_core) < NUM_CORES) &&
-              (!task_i.segmented || (32'(task_i.src2_core) < NUM_CORES))),
-             clk_i, rst_ni)
+  `GW_ASSERT(a_task_core1,
+             (task_valid_i && task_i.has_payload) |-> (32'(task_i.src1_core) < NUM_CORES), clk_i,
+             rst_ni)
+  `GW_ASSERT(a_task_core2,
+             (task_valid_i && task_i.segmented) |-> (32'(task_i.src2_core) < NUM_CORES), clk_i,
+             rst_ni)
   `GW_ASSERT(a_task_hold, (task_valid_i && !task_ready_o) |=> task_valid_i, clk_i, rst_ni)
   `GW_ASSERT(a_pay_beats, (issue && (phase_q == PH_PAY)) |-> (32'(beat_q) < PAY_BEATS), clk_i,
              rst_ni)
