@@ -250,6 +250,7 @@ module tb_gw_result;
   int unsigned                  w_beat;
   bit                           w_burst_err;
   int unsigned                  reset_era;
+  bit                           b_hold = 0;
 
   always @(posedge clk) begin
     aw_ready <= ($urandom_range(99) >= stall_pct);
@@ -321,7 +322,7 @@ module tb_gw_result;
     b_resp  <= OKAY;
     forever begin
       @(posedge clk);
-      if (b_queue.size() != 0 && rst_n) begin
+      if (b_queue.size() != 0 && rst_n && !b_hold) begin
         burst_t      head;
         int unsigned era;
         head = b_queue.pop_front();
@@ -608,9 +609,14 @@ module tb_gw_result;
     return id;
   endfunction
 
+  // A forced finish lets several cores end in one cycle. It never moves a
+  // job ahead of the one before it on its core.
+  logic [31:0] finish_forced = '0;
+  logic [31:0] enc_forced = '0;
+
   function automatic logic [31:0] finish_on(input int unsigned core);
     logic [31:0] finish;
-    finish = cycle + 40 + $urandom_range(30);
+    finish = (finish_forced != '0) ? finish_forced : cycle + 40 + $urandom_range(30);
     if (core_last_finish[core] + 60 > finish) finish = core_last_finish[core] + 60;
     core_last_finish[core] = finish;
     return finish;
@@ -635,7 +641,7 @@ module tb_gw_result;
         ahead_of(jobs[id].attempts, jobs[id].last, jobs[id].cycles);
     value = base_job(id);
     value.kind = RES_ADMIT_CORE;
-    value.core = 1'(core);
+    value.core = CORE_W'(core);
     value.slot = 1'(slot);
     value.cycles = jobs[id].cycles;
     value.predicted_finish = jobs[id].predicted;
@@ -678,7 +684,7 @@ module tb_gw_result;
     value.kind = RES_ADMIT_CORE;
     value.segmented = 1'b1;
     value.filler = a_len[0];
-    value.core = 1'(core1);
+    value.core = CORE_W'(core1);
     value.slot = 1'(slot1);
     value.cycles = jobs[id].cycles;
     value.predicted_finish = jobs[id].predicted;
@@ -687,7 +693,7 @@ module tb_gw_result;
     core_queue[core1].push_back(id);
     core_seg[core1].push_back(0);
     value.seg2             = 1'b1;
-    value.core             = 1'(core2);
+    value.core             = CORE_W'(core2);
     value.slot             = 1'(slot2);
     value.cycles           = jobs[id].cycles2;
     value.predicted_finish = jobs[id].predicted2;
@@ -704,7 +710,7 @@ module tb_gw_result;
     id = new_job(KIND_ENC, JOB_ENC_UCI, a_len);
     jobs[id].status = ($urandom_range(4) == 0) ? ST_MEM_ERR : ST_OK;
     while (!enc_free) @(posedge clk);
-    jobs[id].predicted     = cycle + 30 + $urandom_range(40);
+    jobs[id].predicted     = (enc_forced != '0) ? enc_forced : cycle + 30 + $urandom_range(40);
     value                  = base_job(id);
     value.kind             = RES_ADMIT_ENC;
     value.cycles           = jobs[id].cycles;
@@ -745,6 +751,7 @@ module tb_gw_result;
 
   int unsigned host_cons;
   int unsigned ring_size;
+  int unsigned cpl_order   [$];
   bit          host_paused;
   int unsigned completed;
 
@@ -760,6 +767,7 @@ module tb_gw_result;
     int unsigned beats;
     id = entry.job_id;
     if (!jobs.exists(id)) return;
+    cpl_order.push_back(id);
     if (jobs[id].expect_error)
       fail($sformatf("job %0d completed although its record write failed", id));
     jobs[id].completions++;
@@ -774,6 +782,7 @@ module tb_gw_result;
       KIND_DEC: begin
         want.status           = jobs[id].status;
         want.core             = 1'(jobs[id].core);
+        want.core_num         = CORE_W'(jobs[id].core);
         want.rnti_idx         = jobs[id].rnti_idx;
         want.predicted_finish = jobs[id].predicted;
         want.actual_finish    = jobs[id].actual;
@@ -787,6 +796,7 @@ module tb_gw_result;
         int unsigned skip;
         want.status = (jobs[id].status == ST_OK && jobs[id].status2 == ST_OK) ? ST_OK : ST_CRC_FAIL;
         want.core = 1'(jobs[id].core);
+        want.core_num = CORE_W'(jobs[id].core);
         want.segmented = 1'b1;
         want.predicted_finish = later(jobs[id].predicted, jobs[id].predicted2);
         want.actual_finish = later(jobs[id].actual, jobs[id].actual2);
@@ -932,6 +942,12 @@ module tb_gw_result;
         end
       end
       begin
+        for (int index = 0; index < count; index++) begin
+          if (NCORES > 2)
+            run_decode(1, index % 2, JOB_DEC_UCI, 12 + $urandom_range(max_a() - 12), 0);
+        end
+      end
+      begin
         for (int index = 0; index < count / 3; index++) begin
           repeat ($urandom_range(50)) @(posedge clk);
           run_encode(12 + $urandom_range(100));
@@ -940,33 +956,271 @@ module tb_gw_result;
     join
   endtask
 
-  initial begin
-    cycle       = 0;
-    errors      = 0;
-    next_job_id = 1;
-    port_busy   = 0;
-    rej_credits = REJ_DEPTH;
-    foreach (core_last_finish[core]) core_last_finish[core] = 0;
-    stall_pct = 20;
-    void'($value$plusargs("stall=%d", stall_pct));
-    ring_size   = 4;
-    host_cons   = 0;
-    host_paused = 0;
-    rst_n       = 1'b0;
-    job_valid    <= 1'b0;
-    job          <= '0;
-    slot_strobe  <= 1'b0;
-    cpl_addr     <= CPL_BASE;
-    cpl_size     <= 16'd4;
-    cpl_cons     <= '0;
-    irq_mask     <= 2'b11;
-    irq_coalesce <= 8'd0;
-    irq_clear    <= 2'b00;
-    irq_err_set  <= 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+  // --------------------------------------------------------------------------
+  // Three-core scenarios
+  // --------------------------------------------------------------------------
 
+  int unsigned meet_cycles = 0;
+  int unsigned meet_full_cycles = 0;
+
+  function automatic bit ring_full();
+    return ((32'(cpl_prod) + 1) % ring_size) == host_cons;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && (NCORES > 2) && (core_done == '1)) begin
+      meet_cycles++;
+      if (ring_full()) meet_full_cycles++;
+    end
+  end
+
+  function automatic int unsigned records_started();
+    int unsigned count;
+    count = 0;
+    foreach (jobs[id]) count += (jobs[id].bursts_issued != 0) ? 1 : 0;
+    return count;
+  endfunction
+
+  // writer source of a record, as the writer orders them
+  function automatic int unsigned source_of(input int unsigned id);
+    case (jobs[id].kind)
+      KIND_DEC, KIND_SEG: return jobs[id].core * JOB_SLOTS + jobs[id].slot;
+      KIND_ENC: return NCTX;
+      default: return NCTX + 1;
+    endcase
+  endfunction
+
+  task automatic wait_cores_quiet();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = (enc_queue.size() != 0);
+      foreach (core_queue[core]) if (core_queue[core].size() != 0) busy = 1;
+    end while (busy);
+    // last header and payload beats
+    repeat (100) @(posedge clk);
+  endtask
+
+  function automatic int unsigned fill_count();
+    return gw_result_pkg::RES_LIVE + ring_size - 1;
+  endfunction
+
+  // Fills the completion ring and then the live records, so that the next
+  // result is held in the offer register.
+  task automatic fill_writer();
+    int unsigned first;
+    int unsigned count;
+    int unsigned waited;
+    first       = records_started();
+    count       = fill_count();
+    host_paused = 1;
+    for (int index = 0; index < count; index++) begin
+      int unsigned a_len;
+      a_len = 20 + $urandom_range(max_a() - 20);
+      run_decode(index % NCORES, (index / NCORES) % 2, JOB_DEC_UCI, a_len, 0);
+    end
+    waited = 0;
+    while ((records_started() != first + count || !ring_full()) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+    if (!ring_full()) fail("completion ring did not fill");
+    if (records_started() != first + count)
+      fail($sformatf("%0d records written, expected %0d", records_started() - first, count));
+    if (u_dut.u_writer.live_q != gw_result_pkg::RES_LIVE)
+      fail($sformatf(
+           "%0d live records, expected %0d", u_dut.u_writer.live_q, gw_result_pkg::RES_LIVE));
+  endtask
+
+  // Every core ends a job in one cycle with the ring full, twice, and the
+  // encoder joins the first meeting. The records wait until the ring drains
+  // and must then leave in source order.
+  task automatic meet_round(input bit with_segment);
+    int unsigned held;
+    int unsigned first_cpl;
+    int unsigned started;
+    int unsigned meets;
+    int unsigned waiting[$];
+    int unsigned want[$];
+    logic [31:0] finish;
+
+    first_cpl = cpl_order.size();
+    meets     = meet_full_cycles;
+    fill_writer();
+
+    // a reject is taken into the offer register and stays there
+    held = next_job_id;
+    run_reject(ST_DEADLINE);
+    repeat (50) @(posedge clk);
+    if (jobs[held].bursts_issued != 0) fail("record written past the live limit");
+    started = records_started();
+
+    // slot 1 of each core ends first, and the cores are loaded from the top
+    finish  = cycle + 200;
+    for (int core = NCORES - 1; core >= 0; core--) begin
+      finish_forced = finish;
+      waiting.push_back(next_job_id);
+      run_decode(core, 1, JOB_DEC_UCI, 12 + $urandom_range(max_a() - 12), 0);
+    end
+    finish_forced = finish + 200;
+    if (with_segment) begin
+      waiting.push_back(next_job_id);
+      run_segmented(2, 0, 0, 0, 401 + $urandom_range(max_a() - 400));
+      waiting.push_back(next_job_id);
+      run_decode(1, 0, JOB_DEC_UCI, 12 + $urandom_range(max_a() - 12), 0);
+    end else begin
+      for (int core = NCORES - 1; core >= 0; core--) begin
+        waiting.push_back(next_job_id);
+        run_decode(core, 0, JOB_DEC_UCI, 12 + $urandom_range(max_a() - 12), 0);
+      end
+    end
+    finish_forced = '0;
+    enc_forced = finish;
+    waiting.push_back(next_job_id);
+    run_encode(12 + $urandom_range(100));
+    enc_forced = '0;
+    waiting.push_back(next_job_id);
+    run_reject(ST_INVALID);
+    if (ctx_free != '0) fail($sformatf("contexts %b free with all six taken", ctx_free));
+    foreach (waiting[index]) begin
+      int unsigned id;
+      id = waiting[index];
+      if ((jobs[id].kind == KIND_DEC || jobs[id].kind == KIND_SEG) &&
+          jobs[id].finish_at != finish && jobs[id].finish_at != finish + 200)
+        fail($sformatf("job %0d not on a meeting cycle", id));
+    end
+
+    wait_cores_quiet();
+    if (meet_full_cycles != meets + 2)
+      fail($sformatf("%0d meetings with the ring full, expected 2", meet_full_cycles - meets));
+    if (records_started() != started) fail("record written while the ring was full");
+    if (ctx_free != '0) fail("context released while its record waits");
+
+    // expected order: the held reject, then by writer source
+    waiting.sort() with (source_of(item) * 65536 + item);
+    want.push_back(held);
+    foreach (waiting[index]) want.push_back(waiting[index]);
+
+    host_paused = 0;
+    wait_all(20000);
+    if (cpl_order.size() != first_cpl + fill_count() + want.size())
+      fail($sformatf(
+           "%0d completions in the round, expected %0d",
+           cpl_order.size() - first_cpl,
+           fill_count() + want.size()
+           ));
+    for (int index = 0; index < want.size(); index++) begin
+      int unsigned position;
+      position = cpl_order.size() - want.size() + index;
+      if (position < cpl_order.size() && cpl_order[position] != want[index])
+        fail($sformatf(
+             "completion %0d after the fill is job %0d, expected job %0d",
+             index,
+             cpl_order[position],
+             want[index]
+             ));
+    end
+  endtask
+
+  task automatic scenario_meet();
+    meet_round(0);
+    meet_round(1);
+    $display("meet: %0d completions in order at cycle %0d", completed, cycle);
+  endtask
+
+  // All six contexts taken at once, by single jobs and segment pairs over
+  // every pair of cores, with the first job of each core ending in one
+  // cycle in every other round
+  task automatic scenario_busy();
+    int unsigned meets;
+    meets = meet_cycles;
+    for (int round = 0; round < 24; round++) begin
+      int unsigned        free_ctx[     $];
+      bit                 meet;
+      bit                 used    [NCORES];
+      logic        [31:0] finish;
+      meet   = (round % 2 == 0);
+      finish = cycle + 150;
+      foreach (used[core]) used[core] = 0;
+      for (int ctx = 0; ctx < NCTX; ctx++) free_ctx.push_back(ctx);
+      free_ctx.shuffle();
+      while (free_ctx.size() != 0) begin
+        if (!meet && free_ctx.size() >= 2 && $urandom_range(1) == 1) begin
+          int unsigned first;
+          int unsigned second;
+          int unsigned a_len;
+          first  = free_ctx.pop_front();
+          second = free_ctx.pop_front();
+          a_len  = 401 + $urandom_range(max_a() - 400);
+          run_segmented(first / 2, first % 2, second / 2, second % 2, a_len);
+        end else begin
+          int unsigned ctx;
+          ctx           = free_ctx.pop_front();
+          finish_forced = (meet && !used[ctx/2]) ? finish : '0;
+          used[ctx/2]   = 1;
+          run_decode(ctx / 2, ctx % 2, JOB_DEC_UCI, 12 + $urandom_range(max_a() - 12), 0);
+          finish_forced = '0;
+        end
+      end
+      if (ctx_free != '0)
+        fail($sformatf("round %0d: contexts %b free with all six taken", round, ctx_free));
+      if (round % 4 == 1) run_encode(12 + $urandom_range(100));
+      if (round % 4 == 3) run_reject(ST_LLR_TAG);
+      wait_all(20000);
+    end
+    if (meet_cycles - meets < 12)
+      fail($sformatf("%0d cycles with three done pulses, expected 12", meet_cycles - meets));
+    $display("busy: %0d completions at cycle %0d", completed, cycle);
+  endtask
+
+  // Eight live records, first held by a full ring and then by write
+  // responses that do not come
+  task automatic scenario_live();
+    int unsigned extra;
+    int unsigned started;
+    int unsigned waited;
+
+    fill_writer();
+    if (u_dut.u_writer.u_pending.count_q != gw_result_pkg::RES_LIVE)
+      fail("pending completions not full");
+    extra = next_job_id;
+    run_decode(1, 1, JOB_DEC_UCI, 12 + $urandom_range(max_a() - 12), 0);
+    wait_cores_quiet();
+    if (jobs[extra].bursts_issued != 0) fail("ninth live record written");
+    host_paused = 0;
+    wait_all(20000);
+    if (jobs[extra].completions != 1) fail("held record lost");
+
+    b_hold  = 1;
+    started = records_started();
+    for (int index = 0; index < 10; index++) begin
+      int unsigned a_len;
+      a_len = 12 + $urandom_range(max_a() - 12);
+      run_decode(index % NCORES, (index / NCORES) % 2, JOB_DEC_UCI, a_len, 0);
+    end
+    waited = 0;
+    while (records_started() != started + gw_result_pkg::RES_LIVE && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cores_quiet();
+    if (records_started() != started + gw_result_pkg::RES_LIVE)
+      fail($sformatf(
+           "%0d records written without responses, expected %0d",
+           records_started() - started,
+           gw_result_pkg::RES_LIVE
+           ));
+    if (u_dut.u_writer.live_q != gw_result_pkg::RES_LIVE) fail("live count below the limit");
+    if (u_dut.u_writer.u_track.count_q != gw_result_pkg::RES_LIVE) fail("write tracker not full");
+    b_hold = 0;
+    wait_all(20000);
+    $display("live: %0d completions at cycle %0d", completed, cycle);
+  endtask
+
+  // decode, encode and rejects mixed, then segments, a full ring, errors,
+  // interrupts and a reset
+  task automatic mixed_sequence();
     // decode, encode and rejects mixed, with memory stalls
     fork
       random_traffic(12);
@@ -989,6 +1243,11 @@ module tb_gw_result;
       run_segmented(1, 0, 0, 0, 360);
       run_segmented(0, 1, 1, 1, 1023);
       run_segmented(1, 1, 1, 0, 1537);
+      if (NCORES > 2) begin
+        run_segmented(2, 0, 0, 0, 1011);
+        run_segmented(1, 0, 2, 1, 1706);
+        run_segmented(2, 1, 2, 0, 777);
+      end
 
       // adaptive segments on two cores ending at different attempts
       plan_forced  = 1;
@@ -1148,6 +1407,48 @@ module tb_gw_result;
     run_reject(ST_MEM_ERR);
     run_decode(1 % NCORES, 1, JOB_DEC_DCI, 33, 0);
     wait_all(20000);
+    repeat (10) @(posedge clk);
+  endtask
+
+  string scenario;
+
+  initial begin
+    cycle       = 0;
+    errors      = 0;
+    next_job_id = 1;
+    port_busy   = 0;
+    rej_credits = REJ_DEPTH;
+    foreach (core_last_finish[core]) core_last_finish[core] = 0;
+    stall_pct = 20;
+    void'($value$plusargs("stall=%d", stall_pct));
+    ring_size   = 4;
+    host_cons   = 0;
+    host_paused = 0;
+    rst_n       = 1'b0;
+    job_valid    <= 1'b0;
+    job          <= '0;
+    slot_strobe  <= 1'b0;
+    cpl_addr     <= CPL_BASE;
+    cpl_size     <= 16'd4;
+    cpl_cons     <= '0;
+    irq_mask     <= 2'b11;
+    irq_coalesce <= 8'd0;
+    irq_clear    <= 2'b00;
+    irq_err_set  <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    if ($value$plusargs("scenario=%s", scenario)) begin
+      if (NCORES != 3)
+        fail($sformatf("scenario %s needs three cores, the build has %0d", scenario, NCORES));
+      else if (scenario == "meet") scenario_meet();
+      else if (scenario == "busy") scenario_busy();
+      else if (scenario == "live") scenario_live();
+      else fail($sformatf("unknown scenario %s", scenario));
+    end else begin
+      mixed_sequence();
+    end
     repeat (10) @(posedge clk);
 
     // totals
