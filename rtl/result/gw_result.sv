@@ -432,6 +432,7 @@ module gw_result
 
   assign ready[SRC_ENC] = enc_busy_q && enc_done_q && enc_head_q;
   assign ready[SRC_REJ] = !rej_empty;
+
   // Results ready together are written in source order ({core, slot}, then
   // the encoder, then the reject queue), because the specification fixes it.
   always_comb begin

@@ -324,9 +324,7 @@ module gw_result_writer
   logic [    BEATS_W-1:0] out_split;
   logic                   out_last;
 
-  // The filler bit of segment 1 is its bit 0, so the first chunk is shifted
-  // down by one before it joins the stream. The core clears payload bits past
-  // A, so the chunk needs no mask.
+  // payload buffer of the chunk's core
   always_comb begin
     chunk_data = pay_rdata_i[0];
     for (int core = 1; core < NUM_CORES; core++) begin
@@ -336,6 +334,9 @@ module gw_result_writer
     end
   end
 
+  // The filler bit of segment 1 is its bit 0, so the first chunk is shifted
+  // down by one before it joins the stream. The core clears payload bits past
+  // A, so the chunk needs no mask.
   assign chunk    = chunk_data >> s2_drop_q;
   assign joined   = {{BEAT_BITS{1'b0}}, acc_q} | ({{BEAT_BITS{1'b0}}, chunk} << fill_q);
   assign fill_sum = (NBITS_W + 1)'(fill_q) + (NBITS_W + 1)'(s2_bits_q);
