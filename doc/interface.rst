@@ -1595,10 +1595,11 @@ register, tag or resource in the same cycle.
        after the write. The job's record and finish do not change.
    * - Restart of an adaptive job and a scheduler start on the same core
      - Cannot occur (section 6.5)
-   * - Results of several cores ready at the result writer in the same
-       cycle
-     - Among results ready in the same cycle, the lowest core number is
-       taken first, then the lower job slot.
+   * - Several results ready at the result writer in the same cycle
+     - The record of the lowest core number is written first, then the
+       lower job slot, then the encoder's, then the reject queue's in
+       arrival order. A segmented record takes the place of its segment 1,
+       and completion entries follow the order of the records.
    * - Early finish of an adaptive job while the next job for its core
        waits for admission
      - The next job is held until the finish (section 6.5), so its S
