@@ -214,19 +214,15 @@ the group step ran out of 10 minutes by k-induction with smtbmc yices and by
 abc pdr. `counts16` ran out of 4 minutes with smtbmc yices and of 2 minutes
 with boolector, which is why it uses bitwuzla.
 
-## 8. Open failures at three cores
+## 8. Faults found at three cores
 
-Six tasks fail on the scheduler RTL at the time of writing. The two-core
-tasks pass, so the faults are in the decode of core numbers above 1.
+The allocation proofs at three cores failed on the first scheduler RTL of
+this release, in the decode of core numbers above 1. Each counterexample
+below was repaired, and every task of this folder now passes.
 
 | Task                               | Counterexample                                                                                                              |
 |------------------------------------|-----------------------------------------------------------------------------------------------------------------------------|
-| `gw_sched_slots prove3`, `cover3`  | Slot 5 (core 2, slot 1) raises a construction request with target TGT_CORE1, and its done lands on slot 3                   |
-| `gw_sched_halves prove3`, `cover3` | Half 4 (core 2, half 0) raises a recovery request for core 0 half 0, because the request takes only bit 1 of the half index |
-| `gw_sched_dispatch prove3`         | A job joining a live half of core 2 is bound to core 0, because the join binding casts h / HALVES to one bit                |
-| `gw_sched_dispatch cover3`         | No new half is ever placed on core 2, because the placement choice is one bit wide                                          |
-
-With all four repaired (the target and core taken from the whole index,
-and the placement choice two bits wide), every task of this folder passes,
-and the allocation checkers hold in every scheduler unit test at three
-cores.
+| `gw_sched_slots prove3`, `cover3`  | Slot 5 (core 2, slot 1) raised a construction request with target TGT_CORE1, and its done landed on slot 3                  |
+| `gw_sched_halves prove3`, `cover3` | Half 4 (core 2, half 0) raised a recovery request for core 0 half 0, because the request took only bit 1 of the half index  |
+| `gw_sched_dispatch prove3`         | A job joining a live half of core 2 was bound to core 0, because the join binding cast h / HALVES to one bit                |
+| `gw_sched_dispatch cover3`         | No new half was ever placed on core 2, because the placement choice was one bit wide                                        |
