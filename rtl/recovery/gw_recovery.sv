@@ -144,7 +144,7 @@ module gw_recovery #(
   logic                                  fold_busy;
   logic                                  fold_idle;
   logic                                  fold_done;
-  logic                                  fold_done_core;
+  logic      [ CORE_W-1:0]               fold_done_core;
   logic                                  fold_done_half;
 
   logic                                  done_valid_q;
@@ -584,6 +584,7 @@ module gw_recovery #(
       accept && ((req_i.rm_mode == RM_REPEAT) != (32'(req_i.e_len) >= (32'(1) << req_i.n_log2))),
       clk_i, rst_ni)
   `GW_ASSERT_ONEHOT0(core_valid, llr_wr_valid_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(core_out_of_range, accept && (32'(req_i.core) >= NUM_CORES), clk_i, rst_ni)
   `GW_ASSERT_NEVER(launch_while_loading, launch && (state_q == ST_LOAD) && !job_end, clk_i, rst_ni)
   `GW_ASSERT_NEVER(fold_done_in_drain, fold_done && drain_done, clk_i, rst_ni)
   `GW_ASSERT_NEVER(queue_counts,

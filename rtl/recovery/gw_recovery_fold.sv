@@ -19,7 +19,7 @@ module gw_recovery_fold #(
     input  gw_pkg::rm_mode_e                      rm_mode_i,
     input  logic             [   gw_pkg::E_W-1:0] e_len_i,
     input  logic                                  half_i,
-    input  logic                                  core_i,
+    input  logic             [gw_pkg::CORE_W-1:0] core_i,
     input  logic                                  abort_i,
 
     input logic                                   chunk_valid_i,
@@ -31,7 +31,7 @@ module gw_recovery_fold #(
     output logic busy_o,
     output logic idle_o,
     output logic done_o,
-    output logic done_core_o,
+    output logic [gw_pkg::CORE_W-1:0] done_core_o,
     output logic done_half_o,
 
     output logic            [NUM_CORES-1:0] wr_valid_o,
@@ -158,7 +158,7 @@ module gw_recovery_fold #(
   logic       [ SETS-1:0][   E_W-1:0] set_e_len_q;
   logic       [ SETS-1:0][   E_W-1:0] set_offset_q;
   logic       [ SETS-1:0]             set_half_q;
-  logic       [ SETS-1:0]             set_core_q;
+  logic       [ SETS-1:0][CORE_W-1:0] set_core_q;
 
   function automatic logic [SET_W-1:0] after(input logic [SET_W-1:0] set);
     return (set == SET_W'(SETS - 1)) ? '0 : set + SET_W'(1);
@@ -488,7 +488,7 @@ module gw_recovery_fold #(
   rm_mode_e                                   ret_rm_mode_q;
   logic        [          E_W-1:0]            ret_e_len_q;
   logic        [          E_W-1:0]            ret_offset_q;
-  logic                                       ret_core_q;
+  logic        [       CORE_W-1:0]            ret_core_q;
   logic                                       ret_half_q;
   logic                                       ret_last_q;
   logic                                       ret_small;
@@ -553,7 +553,7 @@ module gw_recovery_fold #(
       ret_rm_mode_q     <= RM_REPEAT;
       ret_e_len_q       <= '0;
       ret_offset_q      <= '0;
-      ret_core_q        <= 1'b0;
+      ret_core_q        <= '0;
       ret_half_q        <= 1'b0;
       ret_last_q        <= 1'b0;
     end else begin
@@ -617,7 +617,7 @@ module gw_recovery_fold #(
   // --------------------------------------------------------------------------
 
   logic                    emit;
-  logic                    emit_core;
+  logic    [   CORE_W-1:0] emit_core;
   logic                    emit_last;
   logic    [  GROUP_W-1:0] large_group;
   logic    [          4:0] block;
@@ -627,7 +627,7 @@ module gw_recovery_fold #(
   logic    [NUM_CORES-1:0] out_valid_q;
   llr_wr_t [NUM_CORES-1:0] out_q;
   logic                    done_q;
-  logic                    done_core_q;
+  logic    [   CORE_W-1:0] done_core_q;
   logic                    done_half_q;
 
   assign emit = ret_valid_q;
@@ -657,13 +657,13 @@ module gw_recovery_fold #(
       out_valid_q <= '0;
       out_q       <= '0;
       done_q      <= 1'b0;
-      done_core_q <= 1'b0;
+      done_core_q <= '0;
       done_half_q <= 1'b0;
     end else begin
       done_q <= emit && emit_last;
       for (int core = 0; core < NUM_CORES; core++) begin
-        out_valid_q[core] <= emit && (emit_core == 1'(core));
-        if (emit && (emit_core == 1'(core))) begin
+        out_valid_q[core] <= emit && (emit_core == CORE_W'(core));
+        if (emit && (emit_core == CORE_W'(core))) begin
           out_q[core] <= emit_wr;
         end
       end
@@ -726,6 +726,8 @@ module gw_recovery_fold #(
   end
 
   `GW_ASSERT_NEVER(start_not_free, start_i && !start_ready_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(start_core_range, start_i && (32'(core_i) >= NUM_CORES), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(emit_core_range, emit && (32'(emit_core) >= NUM_CORES), clk_i, rst_ni)
   `GW_ASSERT_NEVER(abort_while_busy, abort_i && busy_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(abort_not_filling, abort_i && (set_state_q[fill_set_q] != SET_FILL), clk_i,
                    rst_ni)

@@ -12,6 +12,7 @@ from py3gpp.nrRateMatchPolar import subblock_interleaving
 
 NMAX = {"handset": 512, "smallcell": 1024}
 CHANNEL_ILV = {"handset": False, "smallcell": True}
+CORES = {"handset": 2, "smallcell": 3}
 EMAX = 8192
 CH_MAX = 31
 
@@ -178,11 +179,15 @@ def random_case(build, rng):
     return (n_log2, e_len, rm_mode, ibil)
 
 
-def write_case(out, index, spec, rng):
+def write_case(out, index, spec, rng, cores):
     n_log2, e_len, rm_mode, ibil = spec[:4]
     style = spec[4] if len(spec) > 4 else "gauss"
     n_size = 1 << n_log2
+    # The two-core draw is kept so that the cases of those builds stay as
+    # they were. A third core takes every third case.
     core = rng.randint(0, 1)
+    if cores > 2 and index % 3 == 2:
+        core = 2
     half = rng.randint(0, 1)
     shift = rng.choice([0, 0, 1, 2, 3, 7])
     base = rng.randrange(0x1000, 0x40000, 16)
@@ -236,7 +241,7 @@ def main():
         specs = directed(opts.build) + [random_case(opts.build, rng) for _ in range(opts.count)]
     lines = []
     for index, spec in enumerate(specs):
-        write_case(lines, index, spec, rng)
+        write_case(lines, index, spec, rng, CORES[opts.build])
     out = pathlib.Path(opts.out)
     out.mkdir(parents=True, exist_ok=True)
     (out / "recovery.txt").write_text("\n".join(lines) + "\n")

@@ -67,6 +67,7 @@ module tb_recovery;
   bit          rate_check = 0;
   bit          overlap_check = 0;
   bit          deep_check = 0;
+  bit          all_cores = 0;
   int unsigned error_every = 0;
   int          reset_after = -1;
   int unsigned failures = 0;
@@ -241,6 +242,7 @@ module tb_recovery;
   int unsigned        groups_seen    [int];
   int unsigned        cases_done = 0;
   longint             last_done = 0;
+  int unsigned        core_writes    [NUM_CORES];
 
   // write of whichever core is valid
   always_comb begin
@@ -319,6 +321,9 @@ module tb_recovery;
         end
         seen_group[key] = 1'b1;
         groups_seen[index]++;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (wr_valid[core]) core_writes[core]++;
+        end
       end
     end
   end
@@ -412,6 +417,7 @@ module tb_recovery;
     rate_check = $test$plusargs("rate");
     overlap_check = $test$plusargs("overlap");
     deep_check = $test$plusargs("deep");
+    all_cores = $test$plusargs("all_cores");
 
     file = $fopen(cases_path, "r");
     if (file == 0) begin
@@ -445,7 +451,8 @@ module tb_recovery;
               shift
           ));
           request           = '0;
-          request.core      = 1'(core);
+          request.core      = CORE_W'(core);
+          if (core >= NUM_CORES) fail($sformatf("case %0d asks for core %0d", index, core));
           request.half      = 1'(half);
           request.llr_addr  = ADDR_W'(addr + span);
           request.e_len     = E_W'(e_len);
@@ -536,6 +543,10 @@ module tb_recovery;
       fail("no error met with the reads of two jobs out");
     if (deep_check && (later_failed_first == 0))
       fail("no error met on a job two or more places behind the oldest open one");
+    for (int core = 0; core < NUM_CORES; core++) begin
+      $display("core %0d: %0d group writes", core, core_writes[core]);
+      if (all_cores && (core_writes[core] == 0)) fail($sformatf("no write reached core %0d", core));
+    end
     if (rate_check) report_rates();
     if ((reset_after < 0) && (cases_done != requests.size())) fail("not every case finished");
     if ((reset_after >= 0) && (cases_done + lost_at_reset != requests.size()))
