@@ -503,7 +503,9 @@ module gw_construct
       a_core_type,
       handoff && front_job_q.target != TGT_ENC && !gw_cfg_pkg::DEC_TYPES[front_job_q.job_type[2:0]],
       clk_i, rst_ni)
-  `GW_ASSERT_NEVER(a_req_target, req_valid_i && req_ready_o && req_i.target > TGT_ENC, clk_i,
+  `GW_ASSERT_NEVER(a_req_target, req_valid_i && req_ready_o && (req_i.target != TGT_ENC) &&
+                   (32'(req_i.target) >= NUM_CORES), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_wr_port, wr_valid_d && core_target && (32'(wr_port) >= NUM_CORES), clk_i,
                    rst_ni)
   `GW_ASSERT_NEVER(a_info_early, info_wr_valid && state_q != ST_INFO, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)

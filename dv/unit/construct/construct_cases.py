@@ -11,7 +11,7 @@ import sys
 from gwmodel import construct as con
 from gwmodel import params as prm
 
-TGT_ENC = 2
+TGT_ENC = 3
 
 # (job type, A, E) at the limits of each build
 CORE_JOBS = {
@@ -118,6 +118,7 @@ def main():
     folder.mkdir(parents=True, exist_ok=True)
     path = folder / "construct.txt"
     fork = prm.BUILDS[opts.build]["fork"]
+    cores = prm.BUILDS[opts.build]["cores"]
     index = 0
     with open(path, "w") as handle:
         for job in CORE_JOBS[opts.build]:
@@ -127,7 +128,8 @@ def main():
                 code = con.build(*job, tuple(bool(flag) for flag in flags), fork=fork)
                 if len(code.info_table) != code.k:
                     sys.exit("job {}: {} table entries for K = {}".format(job, len(code.info_table), code.k))
-                write_case(handle, index, index % 2, (index >> 1) % 2, job, flags, code.slot_writes(), code.cycles)
+                write_case(handle, index, index % cores, (index // cores) % 2, job, flags, code.slot_writes(),
+                           code.cycles)
                 index += 1
         for job in ENC_JOBS[opts.build]:
             if not prm.fields_ok(*job, build=opts.build):

@@ -49,6 +49,8 @@ module tb_construct;
   int unsigned                   finished;
   int unsigned                   resets;
   longint unsigned               last_done;
+  int unsigned                   port_writes   [NUM_CORES+1];
+  bit                            all_ports;
 
   // --------------------------------------------------------------------------
   // Clock, reset and design
@@ -165,6 +167,7 @@ module tb_construct;
             errors++;
           end else begin
             head.seen[key] = 1'b1;
+            port_writes[port]++;
             if (slot_wr.data !== head.data[key]) begin
               $display("TEST FAILED: case %0d mem %0d addr %0d\n  got      %h\n  expected %h",
                        head.index, slot_wr.mem, slot_wr.addr, slot_wr.data, head.data[key]);
@@ -225,6 +228,7 @@ module tb_construct;
       $finish;
     end
     read_cases(path);
+    all_ports = $test$plusargs("all_ports");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -278,6 +282,15 @@ module tb_construct;
       span++;
     end
     repeat (5) @(posedge clk);
+
+    // port NUM_CORES is the encoder
+    for (int port = 0; port <= NUM_CORES; port++) begin
+      $display("port %0d: %0d slot writes", port, port_writes[port]);
+      if (all_ports && (port_writes[port] == 0)) begin
+        $display("TEST FAILED: no write reached port %0d", port);
+        errors++;
+      end
+    end
 
     if (open.size() != 0) begin
       $display("TEST FAILED: %0d cases did not finish", open.size());
