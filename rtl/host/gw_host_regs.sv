@@ -74,20 +74,21 @@ module gw_host_regs
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int unsigned NUM_CNT = 8;
+  localparam int unsigned NUM_CNT = 9;
   localparam int unsigned SIZE_W = 13;
   localparam int unsigned TAG_LEN_W = E_W + 1;
   localparam int unsigned WORD_W = REG_ADDR_W - 2;
 
-  typedef enum logic [2:0] {
-    CNT_DONE     = 3'd0,
-    CNT_CRC_FAIL = 3'd1,
-    CNT_REJECT   = 3'd2,
-    CNT_DEADLINE = 3'd3,
-    CNT_MISS     = 3'd4,
-    CNT_BUSY0    = 3'd5,
-    CNT_BUSY1    = 3'd6,
-    CNT_SLOT     = 3'd7
+  typedef enum logic [3:0] {
+    CNT_DONE     = 4'd0,
+    CNT_CRC_FAIL = 4'd1,
+    CNT_REJECT   = 4'd2,
+    CNT_DEADLINE = 4'd3,
+    CNT_MISS     = 4'd4,
+    CNT_BUSY0    = 4'd5,
+    CNT_BUSY1    = 4'd6,
+    CNT_SLOT     = 4'd7,
+    CNT_BUSY2    = 4'd8
   } counter_e;
 
   typedef logic [WORD_W-1:0] word_t;
@@ -164,7 +165,7 @@ module gw_host_regs
       word(REG_ERR_TAG):      result.sel = SEL_ERR_TAG;
       word(REG_POOL):         result.sel = SEL_POOL;
       default: begin
-        if ((addr >= REG_CNT_DONE) && (addr <= REG_CNT_SLOT + 12'd3)) begin
+        if ((addr >= REG_CNT_DONE) && (addr <= REG_CNT_BUSY2 + 12'd3)) begin
           result.sel  = SEL_CNT;
           result.unit = 4'(index - word(REG_CNT_DONE));
         end else if ((addr >= REG_RING_BASE) &&
@@ -493,19 +494,25 @@ module gw_host_regs
     cnt_inc[CNT_DEADLINE] = res_events_i.deadline;
     cnt_inc[CNT_MISS]     = res_events_i.miss;
     cnt_inc[CNT_BUSY0]    = core_busy_i[0];
-    cnt_inc[CNT_BUSY1]    = (NUM_CORES > 1) ? core_busy_i[NUM_CORES-1] : 1'b0;
+    cnt_inc[CNT_BUSY1]    = core_busy_i[1];
     cnt_inc[CNT_SLOT]     = slot_strobe_i;
+    cnt_inc[CNT_BUSY2]    = (NUM_CORES > 2) ? core_busy_i[NUM_CORES-1] : 1'b0;
   end
 
-  // Any write clears a counter, whatever its data and strobes.
+  // Any write clears a counter, whatever its data and strobes. CNT_BUSY2 is
+  // a constant zero in a two-core build.
   for (genvar index = 0; index < NUM_CNT; index++) begin : g_cnt
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cnt_q[index] <= '0;
-      end else if (we_cnt[index]) begin
-        cnt_q[index] <= '0;
-      end else if (cnt_inc[index]) begin
-        cnt_q[index] <= cnt_q[index] + 32'd1;
+    if ((index == CNT_BUSY2) && (NUM_CORES < 3)) begin : g_absent
+      assign cnt_q[index] = '0;
+    end else begin : g_count
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cnt_q[index] <= '0;
+        end else if (we_cnt[index]) begin
+          cnt_q[index] <= '0;
+        end else if (cnt_inc[index]) begin
+          cnt_q[index] <= cnt_q[index] + 32'd1;
+        end
       end
     end
   end
@@ -564,7 +571,7 @@ module gw_host_regs
       SEL_ERR_RESULT:   rdata = err_result_q;
       SEL_ERR_TAG:      rdata = 32'(err_tag_q);
       SEL_POOL:         rdata = 32'(pool_count_i);
-      SEL_CNT:          rdata = cnt_q[3'(read_dec.unit)];
+      SEL_CNT:          rdata = cnt_q[read_dec.unit];
       SEL_RING: begin
         unique case (read_dec.field)
           2'd0:    rdata = ring_addr_q[2'(read_dec.unit)];

@@ -775,12 +775,13 @@ module tb_gw_host;
     logic [ 1:0] resp;
     logic [31:0] build;
 
-    // BUILD of each build, with a list limit of 16 reading as 0 in [19:16]
+    // BUILD of each build in release 6, with a list limit of 16 reading as 0
+    // in [19:16] and the core count in [15:12]
     case (gw_cfg_pkg::BUILD_ID)
-      1:       build = 32'h5408_2A91;
-      2:       build = 32'h5408_29A2;
-      3:       build = 32'h5082_1773;
-      4:       build = 32'h5400_29A4;
+      1:       build = 32'h6408_2A91;
+      2:       build = 32'h6408_39A2;
+      3:       build = 32'h6082_1773;
+      4:       build = 32'h6400_29A4;
       default: fail($sformatf("no BUILD value known for build %0d", gw_cfg_pkg::BUILD_ID));
     endcase
     check_read(REG_ID, 32'h4757_5343, "ID");
@@ -917,6 +918,29 @@ module tb_gw_host;
     reg_write(REG_CNT_DONE, 32'h1234, 4'h0, resp);
     check_read(REG_CNT_DONE, 32'd0, "CNT_DONE after write");
     check_read(REG_CNT_MISS, 32'd3, "CNT_MISS untouched");
+
+    // busy counters of each core, busy for 2, 5 and 7 cycles
+    wr(REG_CNT_BUSY0, 32'd0);
+    wr(REG_CNT_BUSY1, 32'd0);
+    wr(REG_CNT_BUSY2, 32'd0);
+    @(posedge clk);
+    for (int step = 0; step < 7; step++) begin
+      core_busy[0] <= (step < 2);
+      core_busy[1] <= (step < 5);
+      if (NCORES > 2) core_busy[NCORES-1] <= 1'b1;
+      @(posedge clk);
+    end
+    core_busy <= '0;
+    @(posedge clk);
+    check_read(REG_CNT_BUSY0, 32'd2, "CNT_BUSY0 of core 0");
+    check_read(REG_CNT_BUSY1, 32'd5, "CNT_BUSY1 of core 1");
+    check_read(REG_CNT_BUSY2, (NCORES > 2) ? 32'd7 : 32'd0, "CNT_BUSY2 of core 2");
+    wr(REG_CNT_BUSY2, 32'hFFFF_FFFF);
+    check_read(REG_CNT_BUSY2, 32'd0, "CNT_BUSY2 after write");
+    check_read(REG_CNT_BUSY1, 32'd5, "CNT_BUSY1 untouched");
+    check_read(REG_CNT_BUSY0, 32'd2, "CNT_BUSY0 untouched");
+    reg_read(REG_CNT_BUSY2 + 12'd4, data, resp);
+    if (resp != SLVERR || data != 0) fail("read past CNT_BUSY2 not SLVERR");
 
     // status
     pool_count  = 5'd7;
