@@ -81,6 +81,8 @@ module gw_top #(
 
   import gw_pkg::*;
 
+  `include "gw_assert.svh"
+
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
@@ -471,6 +473,34 @@ module gw_top #(
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
 
+    // ------------------------------------------------------------------------
+    // Boundary registers
+    // ------------------------------------------------------------------------
+
+    // Every core keeps its own copy of the front-end writes, loaded only on
+    // its own valid, so synthesis cannot merge the copies and the long wires
+    // end at the core. The last write of a half or slot now lands in the
+    // cycle of rec_done or con_done, and admission waits for both.
+    logic     slot_wr_valid_q;
+    slot_wr_t slot_wr_q;
+    logic     llr_wr_valid_q;
+    llr_wr_t  llr_wr_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_wr_valid_q <= 1'b0;
+        llr_wr_valid_q  <= 1'b0;
+      end else begin
+        slot_wr_valid_q <= slot_wr_valid[core];
+        llr_wr_valid_q  <= llr_wr_valid[core];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (slot_wr_valid[core]) slot_wr_q <= slot_wr;
+      if (llr_wr_valid[core]) llr_wr_q <= llr_wr[core];
+    end
+
     gw_core #(
       .LANES    (LANES),
       .LMAX     (LMAX),
@@ -478,10 +508,10 @@ module gw_top #(
     ) u_core (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .slot_wr_valid_i (slot_wr_valid[core]),
-      .slot_wr_i       (slot_wr),
-      .llr_wr_valid_i  (llr_wr_valid[core]),
-      .llr_wr_i        (llr_wr[core]),
+      .slot_wr_valid_i (slot_wr_valid_q),
+      .slot_wr_i       (slot_wr_q),
+      .llr_wr_valid_i  (llr_wr_valid_q),
+      .llr_wr_i        (llr_wr_q),
       .start_i         (core_start[core]),
       .job_i           (core_job[core]),
       .clk_on_i        (ctrl.clk_on),
@@ -497,6 +527,51 @@ module gw_top #(
       .pay_data_o      (core_pay_data[core]),
       .pay_last_o      (core_pay_last[core])
     );
+
+`ifndef SYNTHESIS
+
+    // ------------------------------------------------------------------------
+    // Write to start spacing
+    // ------------------------------------------------------------------------
+
+    // cycles since the last boundary write of each half and job slot
+    localparam int unsigned QUIET_MAX = 15;
+
+    logic [HALVES-1:0][3:0]    half_quiet_q;
+    logic [JOB_SLOTS-1:0][3:0] slot_quiet_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        half_quiet_q <= '{default: 4'(QUIET_MAX)};
+        slot_quiet_q <= '{default: 4'(QUIET_MAX)};
+      end else begin
+        for (int half = 0; half < HALVES; half++) begin
+          if (llr_wr_valid_q && (llr_wr_q.half == 1'(half))) begin
+            half_quiet_q[half] <= 4'd1;
+          end else if (half_quiet_q[half] != 4'(QUIET_MAX)) begin
+            half_quiet_q[half] <= half_quiet_q[half] + 4'd1;
+          end
+        end
+        for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+          if (slot_wr_valid_q && (slot_wr_q.slot == 1'(slot))) begin
+            slot_quiet_q[slot] <= 4'd1;
+          end else if (slot_quiet_q[slot] != 4'(QUIET_MAX)) begin
+            slot_quiet_q[slot] <= slot_quiet_q[slot] + 4'd1;
+          end
+        end
+      end
+    end
+
+    // The start pulse comes one cycle ahead of the start, so a job's half
+    // and slot must have been quiet for the whole admission latency.
+    `GW_ASSERT_NEVER(start_after_llr_write,
+                     core_start[core] && (32'(half_quiet_q[core_job[core].half]) < ADMIT_LATENCY),
+                     clk_i, rst_n)
+    `GW_ASSERT_NEVER(start_after_slot_write,
+                     core_start[core] && (32'(slot_quiet_q[core_job[core].slot]) < ADMIT_LATENCY),
+                     clk_i, rst_n)
+
+`endif
 
   end
 
