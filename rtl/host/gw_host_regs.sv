@@ -483,6 +483,10 @@ module gw_host_regs
   // Counters
   // --------------------------------------------------------------------------
 
+  // core indexes kept in range for builds without the core
+  localparam int unsigned CORE1 = (NUM_CORES > 1) ? 1 : 0;
+  localparam int unsigned CORE2 = (NUM_CORES > 2) ? 2 : 0;
+
   logic [NUM_CNT-1:0]       cnt_inc;
   logic [NUM_CNT-1:0][31:0] cnt_q;
 
@@ -494,9 +498,9 @@ module gw_host_regs
     cnt_inc[CNT_DEADLINE] = res_events_i.deadline;
     cnt_inc[CNT_MISS]     = res_events_i.miss;
     cnt_inc[CNT_BUSY0]    = core_busy_i[0];
-    cnt_inc[CNT_BUSY1]    = core_busy_i[1];
+    cnt_inc[CNT_BUSY1]    = (NUM_CORES > 1) && core_busy_i[CORE1];
     cnt_inc[CNT_SLOT]     = slot_strobe_i;
-    cnt_inc[CNT_BUSY2]    = (NUM_CORES > 2) ? core_busy_i[NUM_CORES-1] : 1'b0;
+    cnt_inc[CNT_BUSY2]    = (NUM_CORES > 2) && core_busy_i[CORE2];
   end
 
   // Any write clears a counter, whatever its data and strobes. CNT_BUSY2 is
