@@ -298,13 +298,15 @@ core number is below NUM_CORES.
 
    * - Test
      - Checks
-   * - ``sched_unit_core3_*``
-     - The scheduler at three cores against the testbench's placement
-       reference: the case of design review SR-CORE3-1, ties between cores
-       on each rank of the rule, cores without a free job slot or half
-       left out, jobs posted together on different cores, segmented pairs,
-       the admission hold, and no admission without a reserved result slot
-       among eight
+   * - ``sched_unit_core3_ties``, ``_review``, ``_wrap``, ``_contexts``
+     - The scheduler at three cores: ties on every rank of the placement
+       rule with every combination of waiting cores, the case of design
+       review SR-CORE3-1 with its cycle counts, the same traffic from cycle
+       counts 0, 0x9000_0000 and 0xFFFF_F000 with equal cores and offsets,
+       and no admission before the job's result context is free. The
+       testbench's own copy of the rule checks every new-half placement in
+       every scheduler unit test, so segmented pairs and the admission hold
+       at three cores run in ``sched_unit_smallcell``.
    * - ``result_writer_core3_*``
      - The result writer with six contexts and eight live records:
        completions of two and three cores in one cycle, taken lowest core
@@ -328,12 +330,20 @@ core number is below NUM_CORES.
        least 90 % busy from its first start to its last finish, counted
        from the records and checked against CNT_BUSY0 to CNT_BUSY2.
    * - ``top_core3_util40``
-     - The same traffic with 40 jobs (design review SR-CORE3-3). Records
-       are checked, and the busy fraction of each core is reported without
-       a bound.
+     - The same traffic with 40 jobs (design review SR-CORE3-3), each
+       core measured from its first start to its last finish and checked
+       against the model's figure less 3 points. Fill and drain fall
+       outside that window, so only the figure over the whole span is
+       lower.
    * - ``top_core3_slot1024``
-     - Rate-1/2 decodes of N = 1,024 on all three cores, each within
-       3,500 cycles of its start and at the decode time of the cost table
+     - Rate-1/2 decodes of N = 1,024 at L = 8 posted at once. The jobs
+       whose actual finish lies within 48,000 cycles (one 125 µs slot) are
+       counted against the model's count for three cores, and the model's
+       count for two cores is printed beside it. Every job stays within
+       3,500 cycles.
+   * - ``top_core3_busy2``
+     - In all three builds, CNT_BUSY0 to CNT_BUSY2 against the records of
+       three long decodes, and CNT_BUSY2 reading 0 in the two-core builds
    * - ``top_core3_adapt``
      - Adaptive jobs on all three cores ending at every attempt, with
        word 2 = word 1 - (a - k) (D + 4) exact and CNT_MISS read as 0
@@ -352,9 +362,11 @@ core number is below NUM_CORES.
      - A memory error on an LLR fetch for a half of each core, every
        sharer with LLR_FETCH and the other cores unaffected
    * - ``top_core3_cpl_full``
-     - A full completion ring while all three cores complete. The result
-       writer waits with all eight result slots held, admission stops,
-       and nothing is dropped (SR-CORE3-4).
+     - A full completion ring while three cores raise done in one cycle
+       (a chain of short jobs on core 0 and a segmented job on cores 1
+       and 2, its post moved one cycle per round). The result writer waits,
+       admission stops, and nothing is dropped (SR-CORE3-4). The test
+       fails unless some cycle had three done pulses (``donemeet 3``).
    * - ``top_core3_reset``
      - Resets while all three cores decode, an access in the first cycle
        after each, then traffic against the model
@@ -627,11 +639,17 @@ formal/. The following table summarizes them.
      - As at L = 8, with the page memory, page register and node
        ownership properties
      - k-induction at depth 4 (41 s)
-   * - Scheduler result slots, three cores (formal/sched)
-     - A job is admitted only with a reserved result slot, no slot is
-       held by two jobs, and every slot is freed once, over the six job
-       slots and eight result slots
-     - Not yet run
+   * - Scheduler allocation, two and three cores (formal/sched,
+       ``gw_sched_slots``, ``gw_sched_halves``, ``gw_sched_dispatch``,
+       ``gw_sched_records``, ``gw_sched_cores``)
+     - No job slot, half or result slot is handed out twice or to a core
+       number at or above NUM_CORES, sharer counts stay consistent, every
+       reserved result slot leaves the record queue once with RES_DEPTH
+       of 4 and 8, and the whole scheduler pushes each core queue only
+       for its own core
+     - k-induction at depth 8 (slots, halves), 4 (records) and 1 (the
+       one-cycle dispatch and core properties), each under 25 s, with
+       cover tasks on core 2
 
 The pool and start queue properties, the watched descriptor included, also
 run as concurrent assertions bound into the scheduler unit testbench
