@@ -1071,7 +1071,7 @@ module tb_top;
     short1 = early_by(count, jobs[id].attempt, decode);
     short2 = early_by(count, jobs[id].attempt2, decode2);
     $display("job %0d: core %0d, finish %08h predicted and %08h actual, D %0d, list size %0d of attempt %0d",
-             id, record[0][8], record[1], record[2], decode, record[3][24:20], jobs[id].attempt);
+             id, record[0][15:14], record[1], record[2], decode, record[3][24:20], jobs[id].attempt);
     if (record[3][24:20] != 5'(jobs[id].list_used)) begin
       fail($sformatf("job %0d: list size of the last attempt %0d, expected %0d", id, record[3][24:20],
                      jobs[id].list_used));
