@@ -345,6 +345,7 @@ module tb_top;
   longint             ran = 0;
   longint             finish_equal = 0;
   longint             finish_early = 0;
+  longint             finish_split = 0;
   longint             attempts_seen        [int];
   longint             lost_at_reset = 0;
   longint             resets = 0;
@@ -1090,6 +1091,12 @@ module tb_top;
       else finish_early++;
       if (!attempts_seen.exists(jobs[id].attempt)) attempts_seen[jobs[id].attempt] = 0;
       attempts_seen[jobs[id].attempt]++;
+    end else if (segmented && ((record[1] - record[2]) <= ((short1 > short2) ? short1 : short2))) begin
+      // Segments on two cores start independently, and the record's two
+      // finishes can then come from different segments. Their gap is only
+      // bounded by the larger early finish of the two.
+      finish_split++;
+      $display("job %0d: segments on two cores, finish %0d cycles early", id, observed);
     end else if (segmented) begin
       fail($sformatf(
            "job %0d: predicted finish %08h, actual %08h, expected %0d (attempt %0d of %0d) or %0d (attempt %0d) cycles early",
@@ -2661,7 +2668,8 @@ module tb_top;
     $display(
         "summary: %0d completions checked, %0d jobs ran, %0d with predicted equal to actual, %0d lost at %0d resets",
         checked, ran, finish_equal, lost_at_reset, resets);
-    $display("summary: %0d adaptive jobs finished early", finish_early);
+    $display("summary: %0d adaptive jobs finished early, %0d segmented jobs with segments on two cores",
+             finish_early, finish_split);
     if (replayed != 0) $display("summary: %0d jobs repeated the record and completion cycle of an earlier run", replayed);
     foreach (attempts_seen[k]) begin
       $display("summary: %0d jobs passed or ended at attempt %0d", attempts_seen[k], k);

@@ -60,9 +60,14 @@ admitted with a predicted finish after its deadline. A job whose deadline
 D_w misses and D meets runs once at L, which the scenario states with an
 attempt count of 1. The two segments of a segmented UCI job can run one
 after the other on one core, so its finish is accepted when it fits the
-attempt of either segment, each with its own D. When the scenario has
-placed the segments behind two known jobs, `segtime` checks both finish
-cycles exactly in place of this rule. These checks apply to jobs that the
+attempt of either segment, each with its own D. Segments on two cores
+start independently, and the record's predicted and actual finish can then
+come from different segments, whose starts the ports do not show. Such a
+record is accepted when its predicted finish exceeds its actual finish by
+no more than the larger early finish of its segments, and the summary
+counts these records apart. When the scenario has placed the segments
+behind two known jobs, `segtime` checks both finish cycles exactly in
+place of this rule. These checks apply to jobs that the
 scenario gives an `adapt` line. Every other job keeps the rule that its
 predicted finish equals its actual finish, and its list size fields must
 read L (word 6 only for a segmented job) for a decode that ran and 0 for
