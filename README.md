@@ -3,7 +3,8 @@
 Guwahati-SCL is a 5G NR polar control-channel codec subsystem in
 SystemVerilog. It decodes with CRC-aided successive-cancellation list
 decoding (list size 1 to 8, or 1 to 16 in the L=16 build, mother code 32
-to 1,024 bits) on two decoder cores, predicts the finish cycle of every
+to 1,024 bits) on two decoder cores, or three in the small-cell build,
+predicts the finish cycle of every
 job before it admits it, and includes rate recovery, LLR intake with soft
 combining, code construction, an encoder and rate matcher, and the host,
 memory and result ports. Three builds come from one RTL tree: a handset
@@ -13,7 +14,7 @@ build, which is the small-cell build with a list size limit of 16. A
 decode job can use an adaptive list size, which stops at the first list
 size whose CRC passes while admission still plans for the worst case, and
 each core stops the clocks of its idle path lanes. This tree is release
-1.4, which reads as 5 in BUILD[31:28]. Its changes are listed in section
+1.5, which reads as 6 in BUILD[31:28]. Its changes are listed in section
 5, and its open items in section 6.
 
 ```
@@ -21,7 +22,9 @@ each core stops the clocks of its idle path lanes. This tree is release
                             |               |                |
  AXI4-Lite --> gw_host <====+==> gw_recovery+--> gw_core 1 --+--> gw_result --> AXI4 memory, irq
  (registers,  (rings,       |               |                |
-  rings)       arbiter)     +--> gw_sched --+--> gw_enc -----+
+  rings)       arbiter)     |               +--> gw_core 2 --+   (small-cell build)
+                            |               |                |
+                            +--> gw_sched --+--> gw_enc -----+
                                   gw_construct
 ```
 
@@ -90,9 +93,13 @@ reference model and py3gpp:
   deinterleaver, shared recoveries and read-ahead of up to four jobs;
 - code construction at run time with Rate-0, Rate-1, repetition and SPC
   shortcuts, PC bits and segmentation;
-- CA-SCL decoding at L = 1 to 8 on two cores (L = 1 to 16 in the L=16
-  build), bit-exact against the model in the full-tree walk and with
-  shortcuts, with RNTI lists for DCI;
+- CA-SCL decoding at L = 1 to 8 on two cores, or three in the small-cell
+  build (L = 1 to 16 in the L=16 build), bit-exact against the model in
+  the full-tree walk and with shortcuts, with RNTI lists for DCI;
+- placement of each new job on a core with a free job slot and half: a
+  core that is free now first, then cores without a bound job waiting by
+  the predicted finish of their unfinished job, then the rest, ties to the
+  lower core, so placement never depends on the absolute cycle count;
 - adaptive list size with CRC early stop: attempts at the first list size
   and at twice the list size of the attempt before, up to L, ending at the
   first attempt that passes, on the same core and recovered LLRs;
@@ -135,7 +142,9 @@ names the command that measured it.
 | Jobs with actual finish different from predicted (fixed list), or from predicted - (a - k) (D + 4) (adaptive) | 0 | 0 | `make test` (every core and top-level test, every build) |
 | Adaptive decoder from list size 1 at 1 % BLER, against floating-point CA-SCL at L | L = 8: -0.014 dB (N = 512), +0.001 dB (N = 1,024); L = 16: +0.007 dB and +0.009 dB; mean attempts per frame 1.22 to 1.87 at L = 8 and 1.28 to 2.08 at L = 16 over the points around 1 % | 0.25 dB | `make bler BLER_FIRST=1` and `make bler BLER_FIRST=1 BLER_L=16` (78,400 and 120,000 frames) |
 | False passes on noise, fixed L = 8 against adaptive from list size 1 | CRC-6 UCI 12.1 % and 12.9 %, CRC-11 UCI 0.355 % and 0.630 %, CRC-24 DCI 0 and 0 (union bounds 12.5 % / 23.4 %, 0.391 % / 0.732 %) | none given | `make bler BLER_FIRST=1` (40,000 noise frames per code) |
-| Core utilization, 40 short UCI jobs (small-cell) | 92.2 % (both cores, since jobs posted together are placed on different cores) | none given | `make test TESTS=top_dr7_uci_utilization` |
+| Core utilization, 60 short UCI jobs posted together (small-cell, three cores), each core from its first start to its last finish | 98.9 % on each core (20 jobs each, CNT_BUSY0 to CNT_BUSY2 5,020 cycles), model 98.5 %; 96.3 % over the whole span, model 97.0 % | 90 % per core | `make test TESTS=top_core3_util60` |
+| The same with 40 jobs | 98.9 % on each core (14, 13 and 13 jobs), model 98.5 %; 94.2 % over the whole span, model 93.8 % | none given (design review SR-CORE3-3) | `make test TESTS=top_core3_util40` |
+| Rate-1/2 N = 1,024 decodes at L = 8 finished within one 125 µs slot (48,000 cycles) of their post | 66 with three cores; the model gives 66 with three cores and 44 with two | none given | `make test TESTS=top_core3_slot1024` |
 | Path-lane register clock pulses removed by gating, while the core is busy (over the whole test in parentheses) | N = 1,024 rate-1/2 at L = 8 (small-cell) 90.3 % (93.6 %); 48 PDCCH candidates 91.4 % per core (92.1 %); adaptive UCI jobs from L_1 = 1 to L = 8 94.7 % (95.6 %); N = 1,024 at L = 2 (small-cell) 97.6 % (98.4 %); 0 with CTRL bit 5 set | none given | `make test TESTS=gate_stats` |
 | BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
 | The same gap at L = 16 | +0.008 dB (N = 512), +0.006 dB (N = 1,024); with SPC +0.007 dB and +0.007 dB; no path metric clipped (largest live metric 391 of 4,095) | 0.25 dB | `make bler BLER_L=16` and `make bler BLER_L=16 BLER_SPC=1` (137,800 frames each) |
@@ -151,37 +160,49 @@ names the command that measured it.
 | Gate-level core test | On the routed netlist of commit 1143e2c: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run of this tree; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
 | Power of the routed layout build, slow corner, 4 jobs at N = 128 | L = 1: 30.613 mW gated against 32.203 mW with CTRL bit 5 set (clock network 1.831 against 2.864 mW); L = 2: 30.859 against 32.328 mW (1.898 against 2.864 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
 
-## 5. Release 1.4
+## 5. Release 1.5
 
-Release 1.4 adds the gating of idle path lanes (interface specification,
-section 3.9; architecture, section 10; design review rows SR-GATE-1 to
-SR-GATE-3). Its main points are these.
+Release 1.5 adds a third decoder core to the small-cell build (interface
+specification, sections 4.2, 5.3, 6.4, 6.5, 9 and 10; architecture,
+section 11; design review rows SR-CORE3-1 to SR-CORE3-4). The handset and
+L=16 builds keep two cores, and no cost-table entry, decode time or
+error-rate figure changes. Its main points are these.
 
-- Every per-slot register bank of gw_scl, gw_path and gw_select is
-  clocked through a clock gate of its slot (`gw_clk_gate`, the platform's
-  integrated clock gate in synthesis), and the crossbar operands of gw_scl
-  through one gate per 8-lane group. A handset core has 208 gates over
-  32,440 register bits (36,352 in the small-cell build). A gate's enable is
-  the OR of its bank's write enables, formed from registers, so no cycle of
-  any operation moved and every build keeps its cost table.
-- Slots at or above the list size of the running attempt, every slot of a
-  core without a decode, lane groups above the width of an F or G
-  operation and every lane outside F and G are idle. Their lane inputs are
-  held at zero, and a stage-memory column group that holds only idle slots
-  gets no chip enable, through the new column-group enables of
-  `gw_ram_1p`. The macro count of every build is unchanged.
-- Every job start and attempt restart writes all slots that the sorter,
-  selection and traceback read (SR-GATE-1), so a record never depends on
-  an earlier job on the core.
-- CTRL bit 5 holds every gated clock on. It is clear after reset. The gates
-  are also open while a core is in reset.
-- Every gated bank asserts that no write enable is set while its gate
-  enable is low (proven by SymbiYosys for gw_scl, gw_path and gw_select),
-  and in simulation every per-slot bank carries the attempt of its last
-  write, which every live read must find (SR-GATE-2).
-- The elaboration check lists every latch by cell and waives only the
-  enable latch of `gw_clk_gate`. Its earlier form matched latches by name
-  and would have missed unnamed ones.
+- NUM_CORES is 3 in the small-cell build and legal at 2 and 3 in
+  `gw_top`. `make elab` elaborates both counts and refuses 1 and 4. The
+  scheduler places jobs over six job slots and six recovered-LLR halves,
+  and the result writer holds six result contexts. Core numbers are two
+  bits wide everywhere, and assertions check every core number formed.
+- Placement follows one rule in every build: a core that is free now,
+  then cores without a bound job waiting by the predicted finish of their
+  unfinished admitted job, then cores with a bound job waiting, ties to
+  the lower core (SR-CORE3-1). In a two-core build this differs from
+  release 1.4 only when core 0 has a bound job waiting and core 1 is busy
+  without one, where core 1 is now taken.
+- Result slots and live records are 8 with three cores and stay 4 with
+  two (SR-CORE3-4). Results ready together are written lowest core first,
+  then lower job slot, then the encoder's, then rejects, in every build
+  (release 1.4 used a round robin).
+- Each core's construction and recovery writes are registered at its
+  boundary in `gw_top`. The last write still lands before the admission
+  that it enables, so no cost-table entry changed (SR-CORE3-2). gw_core
+  is unchanged from release 1.4.
+- Record word 0 bits [15:14] hold the core number, and bit 8 keeps its
+  bit 0. CNT_BUSY2 at 0x060 counts core 2's busy cycles and reads 0 in
+  two-core builds. BUILD[15:12] reads the core count.
+- The scheduler's job slots, halves, binding, record queue and core queue
+  pushes are proven at two and three cores (formal/sched). These proofs
+  found four faults in the first three-core scheduler RTL, which were
+  repaired.
+
+Release 1.4 added the gating of idle path lanes (interface specification,
+section 3.9): a clock gate (`gw_clk_gate`) on every per-slot register bank
+of gw_scl, gw_path and gw_select and on every 8-lane group of the gw_scl
+crossbar operands, 208 per core, each enabled by the OR of its bank's
+write enables; lane inputs of idle slots and lanes held at zero;
+column-group enables in `gw_ram_1p` so that idle stage-memory columns get
+no enable; all slots written at every start and restart (SR-GATE-1); and
+CTRL bit 5 to hold every gated clock on.
 
 Release 1.3 added the adaptive list size with CRC early stop (descriptor
 word 0, bits 31:28, attempts at L_1, 2 L_1 and so on up to L on the same
