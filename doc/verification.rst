@@ -816,14 +816,44 @@ built.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- ``make synth-top`` was not run on release 1.4 for any build, because the
-  layout run held most of the machine's memory during the session. The
-  small-cell build was timed on release 1.3 (commit 149514a) as the
-  baseline for the third core: +302.1 ps, TNS 0, worst path in
-  gw_recovery, and its gw_core +442.1 ps in its own run (781,463 cells, 64
-  stage macros per core). The clock gates of a full build are therefore
-  not yet timed, and the stage macro count after gating is measured in the
-  layout build only.
+- Hierarchical timing of the small-cell build (``make synth-top
+  SYN_BUILD=smallcell``, setup before placement): release 1.4 with two
+  cores (commit 4d5e5f9) has +302.1 ps, TNS 0, worst path inside
+  gw_recovery, and its gated gw_core +415.7 ps in its own run (765,736
+  cells, 208 clock gates, 64 stage macros per core as in release 1.3).
+  The three-core figure of this release is given in the README, section
+  4. The handset and L=16 builds were not timed on releases 1.4 and 1.5,
+  so the clock gates at LMAX = 16 are not yet timed in synthesis.
+- Results ready together at the result writer are taken in a fixed order
+  (lowest core, then lower job slot, then the encoder, then the reject
+  queue). Under long memory back-pressure a steady flow of core results
+  can delay the encoder's record and the reject records, which the round
+  robin of release 1.4 bounded. No test measures that delay.
+- An adaptive segmented job whose segments ran on two cores is checked at
+  the top level only by a bound (its predicted finish may exceed its
+  actual finish by at most the larger early finish of its segments),
+  because the record's two finishes can come from different segments
+  whose starts the ports do not show. The exact finish of each segment is
+  checked by the ``segtime`` scenarios, which place both segments behind
+  known jobs.
+- The model of placement and utilization (model/gwmodel/schedule.py)
+  takes its front-end times from estimates of the plan, not from the
+  design. A placement scenario is accepted only when its placement is the
+  same over front ends from half to three times those times, but the
+  utilization figures of the model depend on them.
+- Over the whole span of 40 short UCI jobs, from the post to the last
+  completion, three cores are 89.1 % busy (``top_dr7_uci_utilization``),
+  in line with the bound of design review SR-CORE3-3. From each core's
+  first start to its last finish they are 98.9 % busy.
+- The scheduler unit test of equal finishes (``sched_unit_core3_ties``)
+  sets up equal finishes from the admission spacing of its own testbench,
+  and fails rather than passes if that spacing changes.
+- The new mutant rows of this release were drawn from the changed lines of
+  the scheduler, result writer, recovery and host units. No changed line
+  of gw_construct carries an operator of the draw, and the boundary
+  registers of gw_top are not in a unit folder, so neither has a row.
+- The recovery and construction unit tests send directed cases to core 2,
+  but their model-generated cases still use cores 0 and 1.
 - Hierarchical timing of release 1.3 (``make synth-top``, setup before
   placement): the handset build on commit a0406f9 has +336.6 ps, TNS 0,
   worst path inside gw_recovery (col_top_q to u_fetch reserved_q), and its
