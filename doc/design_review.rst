@@ -678,9 +678,10 @@ small-cell build are listed in the following table.
        rate or read-ahead depth, construction, memory port or admission)
        is measured and fixed where it points (architecture, section
        11.5).
-     - top_core3_util60 (the budget on 60 jobs); top_core3_util40 (the
-       same traffic on 40 jobs, records checked and the busy fraction of
-       each core reported without a bound)
+     - top_core3_util60 (the budget on 60 jobs, with CNT_BUSY0 to
+       CNT_BUSY2 against the records); top_core3_util40 (the same traffic
+       on 40 jobs against the model's figure); top_dr7_uci_utilization
+       (40 jobs from the post to the last completion, 89.1 %)
    * - SR-CORE3-4
      - low
      - With the four result slots and live records of release 1.4, cores
