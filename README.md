@@ -150,9 +150,9 @@ names the command that measured it.
 | The same gap at L = 16 | +0.008 dB (N = 512), +0.006 dB (N = 1,024); with SPC +0.007 dB and +0.007 dB; no path metric clipped (largest live metric 391 of 4,095) | 0.25 dB | `make bler BLER_L=16` and `make bler BLER_L=16 BLER_SPC=1` (137,800 frames each) |
 | Shortcuts against the full-tree walk (wide, non-saturating model), L = 1 to 16 | 0 mismatches on 301 tie-free random codes (Rate-0, Rate-1, repetition); SPC: 0 on 283 tie-free codes and 2,875 tie-free single nodes | 0 | `make test TESTS=model_equivalence` and `make test TESTS=model_spc` |
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs | 60 of 63 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 11 rows over the gating lines (10 drawn, 1 written to drop a term of a gate enable) are all killed, and row 55 is now killed by a new assertion | every one killed or proved equivalent, at most two waived | `make mutants` |
-| Proofs | 55 SymbiYosys tasks pass, among them the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
-| Line, branch and cover-point coverage of rtl/ | 99.8 % (4,949 of 4,961), 99.7 % (3,229 of 3,240) and 165 of 165 plan points, over 292 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
+| Deliberate test bugs | 66 of 69 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 6 rows drawn over the three-core lines of the scheduler, result writer, recovery and host are all killed, and the 12 rows whose lines moved were run again at their new lines | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Proofs | 69 SymbiYosys tasks pass, among them the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
+| Line, branch and cover-point coverage of rtl/ | not run on releases 1.4 and 1.5; release 1.3: 99.8 % (4,949 of 4,961), 99.7 % (3,229 of 3,240) and 165 of 165 plan points, over 292 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
 | Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | not run on this release; small-cell +302.1 ps (TNS 0, worst path in gw_recovery) on release 1.3 (commit 149514a, taken as the baseline of the third core); release 1.3 handset +336.6 ps (commit a0406f9) and L=16 +302.1 ps (commit f8bb674) | 0 ps or more | `make synth-top SYN_BUILD=smallcell`, `handset`, `l16` |
 | Worst setup slack of gw_core in its own run | release 1.3: handset +780.8 ps (710,756 cells), small-cell +442.1 ps (781,463 cells, 64 stage macros per core), L=16 +429.8 ps (2,180,573 cells); not yet measured with the clock gates in a full build | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 5.9 GB in 49 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
@@ -229,17 +229,22 @@ L = 16), so the full builds are timed hierarchically before placement and
 setup only (hold across unit boundaries is checked only where a layout
 runs, design review SR-TIM-2). The open items are these.
 
-- `make synth-top` was not run on this release for any build, because the
-  layout run held the machine's memory for most of the session. The
-  small-cell build was timed on release 1.3 (+302.1 ps) as the baseline of
-  the third core, and the handset and L=16 builds have their release 1.3
-  figures. The clock gates of a full build, their enable timing at
-  LMAX = 8 and 16 and the stage macro count per core after gating are
-  therefore not yet measured in synthesis. The layout build keeps its
-  macro count.
-- `make coverage` was not run on this release. The gating logic is
-  exercised by every core and top-level test, but its line and branch
-  coverage is not measured.
+- `make synth-top` was run for the small-cell build only, on release 1.4
+  and on this release (section 4). The handset and L=16 builds keep their
+  release 1.3 figures, so the clock gates at LMAX = 16 are not yet timed
+  in synthesis.
+- `make coverage` was not run on releases 1.4 and 1.5, because the session
+  time went to the three-core tests and the synthesis runs. The gating
+  logic and the three-core logic are exercised by the core and top-level
+  tests, but their line and branch coverage is not measured, and the
+  coverage exclusions were not checked against the moved lines.
+- Results ready together at the result writer are taken in a fixed order,
+  so under long memory back-pressure core results can delay the encoder's
+  and the reject queue's records, which the round robin of release 1.4
+  bounded.
+- An adaptive segmented job whose two segments ran on different cores is
+  checked at the top level by a bound on its finish gap, not exactly,
+  because the ports do not show each segment's start.
 - The power figures of `make power` come from the reduced layout build at
   the slow corner with four-job activity files. The fakeram Liberty files
   charge every clock edge whatever the enables, so the stage-memory column
