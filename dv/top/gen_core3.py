@@ -39,6 +39,40 @@ def expect_cores(sc, ids, first_core=0):
         sc.emit("oncore", job_id, first_core + index)
 
 
+def burst_cores(segment_counts):
+    """Core of segment 1 of each job of one code posted together on an idle block."""
+    # How far admission has got when a segment is placed is not visible at
+    # the ports, so every admitted prefix is tried and all must agree. Jobs
+    # of one code are admitted in bind order and finish in that order, and
+    # the two segments of one job finish together.
+    outcomes = set()
+
+    def rank(owners, admitted, core):
+        if not owners:
+            return (0, 0, core)
+        if max(owners) < admitted:
+            return (1, max(owners), core)
+        return (2, 0, core)
+
+    def place(job, segment, admitted, cores, firsts):
+        if job == len(segment_counts):
+            outcomes.add(tuple(firsts))
+            return
+        following = (job, segment + 1) if segment + 1 < segment_counts[job] else (job + 1, 0)
+        for count in range(admitted, job + 1):
+            open_cores = [core for core in range(CORES) if len(cores[core]) < 2]
+            if not open_cores:
+                raise RuntimeError(f"a burst of {segment_counts} fills every job slot")
+            chosen = min(open_cores, key=lambda core: rank(cores[core], count, core))
+            placed = [owners + [job] if core == chosen else owners for core, owners in enumerate(cores)]
+            place(*following, count, placed, firsts + [chosen] if segment == 0 else firsts)
+
+    place(0, 0, 0, [[] for _ in range(CORES)], [])
+    if len(outcomes) != 1:
+        raise RuntimeError(f"placement of {segment_counts} depends on admission timing: {sorted(outcomes)}")
+    return list(outcomes.pop())
+
+
 def noise_decode(g, sc, a, e, list_size, ring, **extra):
     for _ in range(50):
         llrs = g.noise_llrs(sc, e)
@@ -144,7 +178,9 @@ def scenario_core3_segmented(g, sc):
 
     # Three fixed-list blockers leave one job slot free on every core. The
     # segments go to the two cores whose blockers finish first and start 4
-    # cycles after them, which checks the ranking by predicted finish.
+    # cycles after them, which checks the ranking by predicted finish. The
+    # segmented job is posted only when every blocker has started, because a
+    # blocker still bound and not admitted ranks its core last.
     list_size = sc.list_max
     count = len(g.attempt_sizes(1, list_size))
     long_code, mid_code = (501, 1024), (250, 800)
@@ -156,10 +192,12 @@ def scenario_core3_segmented(g, sc):
     for codes, chosen in layouts:
         for targets in ((count, 1), (1, count), (0, 2)):
             sc.comment(f"blockers {codes}, segments behind cores {chosen}, ending at attempts {targets} (0: all fail)")
+            clear_busy(g, sc)
             blockers = []
             for a, e in codes:
                 blockers.append(sc.decode(g.DEC_UCI, a, e, list_size, 0, snr_db=10.0)[0])
                 sc.wait(200)
+            wait_all_busy(g, sc)
             llrs = g.segment_search(sc, 360, 1088, list_size, 1, targets)
             job_id, _ = sc.decode(g.DEC_UCI, 360, 1088, list_size, 0, llrs=llrs, first_list=1,
                                   flags=g.FLAG_SEGTIME)
@@ -200,11 +238,13 @@ def scenario_core3_crc_fail(g, sc):
     sc.setup()
     sc.comment("noise on CRC-11, CRC-6 and a segmented code, one job per core")
     for a, e in ((100, 400), (40, 1000), (15, 120), (500, 2000)):
+        segments = 1 + gwparams.code_params(g.DEC_UCI, a, e)["segmented"]
         for list_size in (1, 8):
             ids = post_together(sc, 1, [lambda **kw: noise_decode(g, sc, a, e, list_size, **kw)
                                         for _ in range(CORES)])
             g.settle(sc)
-            expect_cores(sc, ids)
+            for job_id, core in zip(ids, burst_cores([segments] * CORES)):
+                sc.emit("oncore", job_id, core)
 
     sc.comment("adaptive jobs failing every attempt, one per core")
     for list_size, first_list in ((8, 1), (8, 2), (4, 1)):
@@ -360,17 +400,19 @@ def scenario_core3_llr_error(g, sc):
 # Three completions in one cycle behind a full completion ring
 # ----------------------------------------------------------------------------
 
-TOOTH_CODE = (12, 32)
-PAIR_CODE = (360, 1088)
-TEETH = 14
+TOOTH_CODE  = (12, 32)
+ANCHOR_CODE = (40, 1000)
+PAIR_CODE   = (360, 1088)
+TEETH       = 14
 
 
 def scenario_core3_cpl_full(g, sc):
-    # Core 0 runs a comb of short jobs, each queued behind the one before,
-    # so its finishes are D + 4 apart. The two segments of a segmented job
-    # are admitted in one decision on cores 1 and 2 and finish together.
-    # Moving the post of the segmented job one cycle per round walks its
-    # finish over every phase of the comb, and one round lines up all three.
+    # Two anchor jobs on one set of LLRs share a half, so both job slots of
+    # core 0 are taken before the segmented jobs lead and trail arrive. Their
+    # segments fill cores 1 and 2, and the teeth of the comb can then only go
+    # to core 0, each queued behind the one before, with finishes D + 4 apart.
+    # Moving the post of lead one cycle per round walks its finish over every
+    # phase of the comb, and one round lines up all three cores.
     from gwmodel import decoder
     check_three_cores(sc)
     size = 4
@@ -378,32 +420,47 @@ def scenario_core3_cpl_full(g, sc):
     sc.emit("lat", 0xFFFFFFFF, 6, 6)
     sc.setup(cpl_size=size)
     tooth = decoder.decode_cycles(g.DEC_UCI, *TOOTH_CODE, sc.shortcuts, fork=sc.fork)
+    anchor = decoder.decode_cycles(g.DEC_UCI, *ANCHOR_CODE, sc.shortcuts, fork=sc.fork)
     pair = decoder.decode_cycles(g.DEC_UCI, *PAIR_CODE, sc.shortcuts, fork=sc.fork)
     period = tooth + g.ATTEMPT_GAP
     pair_llrs = [sc.noisy_job(g.DEC_UCI, *PAIR_CODE, 6.0)[1] for _ in range(2)]
     tooth_llrs = [sc.noisy_job(g.DEC_UCI, *TOOTH_CODE, 6.0)[1] for _ in range(4)]
+    anchor_llrs = sc.noisy_job(g.DEC_UCI, *ANCHOR_CODE, 6.0)[1]
+    anchor_addr = sc.alloc(ANCHOR_CODE[1])
+    sc.mem(anchor_addr, g.pack_bytes(anchor_llrs))
 
-    def comb_job(index):
-        return sc.decode(g.DEC_UCI, *TOOTH_CODE, 8, 0, llrs=tooth_llrs[index % len(tooth_llrs)])[0]
+    def anchor_job():
+        return sc.decode(g.DEC_UCI, *ANCHOR_CODE, 8, 0, llrs=anchor_llrs, in_addr=anchor_addr)[0]
+
+    def tooth_job(index, kick=True):
+        return sc.decode(g.DEC_UCI, *TOOTH_CODE, 8, 0, llrs=tooth_llrs[index % len(tooth_llrs)], kick=kick)[0]
 
     def pair_job(index):
         return sc.decode(g.DEC_UCI, *PAIR_CODE, 8, 0, llrs=pair_llrs[index])[0]
 
-    # the offset starts past the recovery and construction of the first tooth
-    first_offset = 160
+    # Timing of a round
+    first_offset = 120
+    teeth_after = 60
+    pause_after = max(0, pair - 5 * period)
+    if first_offset + period + 16 + teeth_after >= anchor:
+        raise RuntimeError("the teeth must be posted before the first anchor job frees its slot")
+
     for offset in range(first_offset, first_offset + period + 16):
-        sc.comment(f"segmented job posted {offset} cycles after the first tooth")
-        comb = [comb_job(0)]
+        sc.comment(f"lead posted {offset} cycles after the anchor jobs")
+        anchors = [anchor_job(), anchor_job()]
         sc.wait(offset)
         lead = pair_job(0)
-        comb.append(comb_job(1))
         trail = pair_job(1)
+
+        # The teeth wait in the pool until the first anchor job finishes.
+        sc.wait(teeth_after)
+        comb = [tooth_job(index, kick=False) for index in range(TEETH - 2)]
+        sc.emit("kick", 0)
 
         # The consumer stops about five teeth before the pair finishes, so
         # the ring is full when it does and at most eight results are held.
-        sc.wait(max(0, pair - 5 * period))
+        sc.wait(max(0, pause_after - teeth_after))
         sc.emit("cpause", 1)
-        comb += [comb_job(index) for index in range(2, TEETH)]
         sc.wait(3 * pair)
         sc.emit("rdsave", 0, g.REG_CPL_PROD)
         sc.wait(1000)
@@ -411,10 +468,14 @@ def scenario_core3_cpl_full(g, sc):
         sc.rd(g.REG_STATUS, 0, 0x10)
         sc.emit("cpause", 0)
         g.settle(sc)
-        sc.emit("oncore", comb[0], 0)
-        sc.emit("oncore", comb[1], 0)
+
+        # Placement that follows from the rule whatever the front-end timing
+        sc.emit("core", anchors[0], anchors[1], 1)
+        sc.emit("oncore", anchors[0], 0)
         sc.emit("oncore", lead, 1)
         sc.emit("oncore", trail, 1)
+        sc.emit("oncore", comb[0], 0)
+        sc.emit("oncore", comb[1], 0)
     sc.emit("donemeet", 3)
     g.expect_counters(sc)
     sc.finish()
