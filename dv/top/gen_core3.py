@@ -17,9 +17,9 @@ def busy_registers(g):
 
 
 def clear_busy(g, sc):
-    # the busy counters clear on read
+    # counters clear on a write, not on a read
     for addr in busy_registers(g):
-        sc.rd(addr, 0, mask=0)
+        sc.wr(addr, 0)
 
 
 def wait_all_busy(g, sc):
@@ -271,7 +271,9 @@ def scenario_core3_crc_fail(g, sc):
 def deadline_probes(g, sc):
     # Deadlines come from a reference job timed on an idle core 0. Long
     # decodes keep the lower cores busy, so the probe runs on the next core
-    # with the same post-to-finish time.
+    # with the same post-to-finish time. The probe is posted only once every
+    # blocker has started, because the construction of a blocker still in
+    # progress holds up the probe's own and so its start.
     jitter = 4
     code, rntis, clean, in_addr = g.clean_timed_job(sc)
     reference = sc.decode(*code, 8, 0, llrs=clean, rntis=rntis, in_addr=in_addr)[0]
@@ -279,8 +281,11 @@ def deadline_probes(g, sc):
     for core in range(CORES):
         for delta, status in ((jitter, None), (-jitter - 1, g.ST_DEADLINE)):
             sc.comment(f"deadline {delta} cycles past the reference time, on core {core}")
+            clear_busy(g, sc)
             blockers = [g.long_decode(sc, ring=2)[0] for _ in range(core)]
-            sc.wait(400)
+            for addr in busy_registers(g)[:core]:
+                sc.poll(addr, 0, equal=False)
+            sc.wait(100)
             job_id, words = sc.decode(*code, 8, 0, llrs=clean, rntis=rntis, in_addr=in_addr, post=False,
                                       status=status)
             sc.emit("postrel", 0, reference, delta & 0xFFFFFFFF, *words)
