@@ -363,8 +363,9 @@ core number is below NUM_CORES.
        sharer with LLR_FETCH and the other cores unaffected
    * - ``top_core3_cpl_full``
      - A full completion ring while three cores raise done in one cycle
-       (a chain of short jobs on core 0 and a segmented job on cores 1
-       and 2, its post moved one cycle per round). The result writer waits,
+       (two anchor jobs sharing a half hold core 0, segmented jobs fill
+       cores 1 and 2, and a chain of short jobs on core 0 is moved one
+       cycle per round against them). The result writer waits,
        admission stops, and nothing is dropped (SR-CORE3-4). The test
        fails unless some cycle had three done pulses (``donemeet 3``).
    * - ``top_core3_reset``
