@@ -329,8 +329,15 @@ and "all" for these and the L=16 build.
 | `top_core3_users` | small-cell | 60 UCI jobs of many users (N = 32 to 1,024, random L, SNR and LLR shift) posted together over four rings, with deadlines in a random order beyond the model's last finish. Twelve of them read their LLRs from their own tags, streamed after the posts. Every record is checked against the model, none may be rejected, and every core must run jobs |
 | `top_core3_util60` | small-cell | 60 short UCI jobs (A = 40, E = 120, N = 128, L = 8) posted together over four rings. Each core must run 20 of them and be at least 90 % busy from its first start to its last finish. The model's figures are reported beside the measured ones |
 | `top_core3_util40` | small-cell | The same with 40 jobs, 14, 13 and 13 per core. The minimum is the model's per-core figure less 3 points |
-| `top_core3_slot1024` | small-cell | 69 N = 1,024 rate-1/2 jobs at L = 8 posted together. The jobs reported within 48,000 cycles of the mark must reach the model's count for three cores, and the count for two cores is reported beside it. Every decode must take at most 3,500 cycles |
+| `top_core3_slot1024` | small-cell | 69 N = 1,024 rate-1/2 jobs at L = 8 posted together. The jobs whose actual finish lies within 48,000 cycles of the mark must reach the model's count for three cores, and the count for two cores is reported beside it. Every decode must take at most 3,500 cycles |
 | `top_core3_busy2`, `_smallcell`, `_l16` | all | Three long jobs posted together on an idle block. CNT_BUSY0 to CNT_BUSY2 must match the jobs on each core, CNT_BUSY2 reads 0 in the two-core builds and a write clears it |
+| `top_core3_adapt` | small-cell | Adaptive jobs on all three cores ending at every attempt k, every core at every k, groups failing every attempt and rounds of six jobs for the admission hold; CNT_MISS read as 0 (SR-CORE3-2) |
+| `top_core3_segmented` | small-cell | Segmented UCI jobs with PC bits, segments on pairs of cores behind blockers (`segtime`) and both segments on core 2 |
+| `top_core3_crc_fail` | small-cell | Noise on CRC-11, CRC-6 and segmented codes and adaptive jobs failing every attempt, one per core, counters at the end |
+| `top_core3_deadline` | small-cell | Deadlines just met and just missed on each core, from an idle reference job, then unreachable deadlines while both job slots of all three cores are taken |
+| `top_core3_llr_error` | small-cell | Memory errors on LLR fetches while all three cores are busy, one owner per core with sharers and later jobs in read-ahead |
+| `top_core3_cpl_full` | small-cell | Completion ring full while three cores raise done in one cycle (`donemeet 3`): anchor jobs hold core 0, segmented jobs fill cores 1 and 2, and a chain of short jobs is moved one cycle per round |
+| `top_core3_reset` | small-cell | Eight resets while all three cores decode, each with a register access in the first cycle after it |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
