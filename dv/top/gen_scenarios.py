@@ -3860,8 +3860,7 @@ SCENARIOS = {
 
 # scenarios of the three-core build, in their own files
 for extra in ("gen_place", "gen_core3"):
-    if (pathlib.Path(__file__).parent / f"{extra}.py").exists():
-        importlib.import_module(extra).register(sys.modules[__name__])
+    importlib.import_module(extra).register(sys.modules[__name__])
 
 
 def main():
