@@ -856,8 +856,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - Mutant row 59 (the adaptive mark of a core in the predictor) was
   killed by ``sched_unit_smallcell`` up to release 1.4. With three cores
   that traffic always finds a core that no adaptive job holds, so the row
-  now names ``sched_unit_l16``, which kills it. No three-core test kills
-  it.
+  now names ``sched_unit_l16``, which kills it. Whether a three-core
+  top-level test kills it was not run.
 - The recovery and construction unit tests send directed cases to core 2,
   but their model-generated cases still use cores 0 and 1.
 - Hierarchical timing of release 1.3 (``make synth-top``, setup before
