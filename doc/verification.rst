@@ -1034,8 +1034,15 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory ID are found only through the data they carry. The stream tests
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
-- The 10-minute aim for CI is not met. A clean ``.ci/run`` with an empty
-  HOME passed in 14 minutes 57 seconds on 8 cores (76.5 CPU-minutes),
+- The 10-minute aim for CI is not met. On release 1.5 a clean
+  ``.ci/run`` with an empty HOME took about 21 minutes on 8 cores while a
+  synthesis run shared the machine: lint and elaboration 5.5 minutes,
+  362 tests 17.8 minutes, 69 proofs 21.2 minutes beside the two
+  equivalence proofs of the waived mutants, and the mutant runs 3.4
+  minutes after the tests. That run failed on mutant row 59, whose
+  catching test was then changed (see below), and the row passed alone.
+  An earlier clean ``.ci/run`` with an empty HOME passed in 14
+  minutes 57 seconds on 8 cores (76.5 CPU-minutes),
   while ``make coverage`` with 3 jobs and a synthesis run shared the
   machine: tests 12.7 minutes for 303 tests, lint and elaboration 5.7
   minutes, proofs 6.5 minutes for 47 tasks, and the mutant runs 2.2
