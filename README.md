@@ -153,8 +153,8 @@ names the command that measured it.
 | Deliberate test bugs | 66 of 69 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 6 rows drawn over the three-core lines of the scheduler, result writer, recovery and host are all killed, and the 12 rows whose lines moved were run again at their new lines | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 69 SymbiYosys tasks pass, among them the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | not run on releases 1.4 and 1.5; release 1.3: 99.8 % (4,949 of 4,961), 99.7 % (3,229 of 3,240) and 165 of 165 plan points, over 292 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | not run on this release; small-cell +302.1 ps (TNS 0, worst path in gw_recovery) on release 1.3 (commit 149514a, taken as the baseline of the third core); release 1.3 handset +336.6 ps (commit a0406f9) and L=16 +302.1 ps (commit f8bb674) | 0 ps or more | `make synth-top SYN_BUILD=smallcell`, `handset`, `l16` |
-| Worst setup slack of gw_core in its own run | release 1.3: handset +780.8 ps (710,756 cells), small-cell +442.1 ps (781,463 cells, 64 stage macros per core), L=16 +429.8 ps (2,180,573 cells); not yet measured with the clock gates in a full build | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | small-cell with three cores: +354.9 ps, TNS 0, worst path inside gw_recovery (2,883,430 cells; gw_sched alone +424.4 ps, the core boundary registers +1,951.3 ps to the core ports); release 1.4 small-cell with two cores +302.1 ps (commit 4d5e5f9, worst path also in gw_recovery, gw_sched alone +598.8 ps); handset +336.6 ps and L=16 +302.1 ps on release 1.3 (commits a0406f9 and f8bb674), not run since | 0 ps or more | `make synth-top SYN_BUILD=smallcell`, `handset`, `l16` |
+| Worst setup slack of gw_core in its own run | small-cell with the clock gates (release 1.4 and this release, same RTL): +415.7 ps (765,736 cells, 208 clock gates, 64 stage macros per core as before gating); release 1.3: handset +780.8 ps (710,756 cells), small-cell +442.1 ps (781,463 cells), L=16 +429.8 ps (2,180,573 cells) | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 5.9 GB in 49 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (43,487 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 as in release 1.1, 36 % utilization): setup +801.8 ps and hold +11.8 ps at WC, setup +932.6 ps and hold +9.9 ps at BC, clock-gate enable checks +1,295.2 ps setup and +323.1 ps hold at WC, +1,999.6 ps and +153.0 ps at BC, on commit 1143e2c of this release, whose core logic differs from this tree only in the reset term of the gate force (syn/pnr/README.md, section 4) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 | Gate-level core test | On the routed netlist of commit 1143e2c: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run of this tree; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
@@ -232,7 +232,8 @@ runs, design review SR-TIM-2). The open items are these.
 - `make synth-top` was run for the small-cell build only, on release 1.4
   and on this release (section 4). The handset and L=16 builds keep their
   release 1.3 figures, so the clock gates at LMAX = 16 are not yet timed
-  in synthesis.
+  in synthesis. The third core adds no layout, because gw_core did not
+  change, and the three-core block has none.
 - `make coverage` was not run on releases 1.4 and 1.5, because the session
   time went to the three-core tests and the synthesis runs. The gating
   logic and the three-core logic are exercised by the core and top-level
