@@ -827,8 +827,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   gw_recovery, 2,883,430 cells, gw_sched alone +424.4 ps against +598.8
   ps with two cores, and +1,951.3 ps from the new boundary registers to
   the core ports. The gw_core runs of both releases give the same cell
-  count and slack. The handset and L=16 builds were not timed on releases 1.4 and 1.5,
-  so the clock gates at LMAX = 16 are not yet timed in synthesis.
+  count and slack. The handset and L=16 builds were not timed on
+  releases 1.4 and 1.5, so the clock gates at LMAX = 16 are not yet timed
+  in synthesis.
 - Results ready together at the result writer are taken in a fixed order
   (lowest core, then lower job slot, then the encoder, then the reject
   queue). Under long memory back-pressure a steady flow of core results
