@@ -1045,7 +1045,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   362 tests 17.8 minutes, 69 proofs 21.2 minutes beside the two
   equivalence proofs of the waived mutants, and the mutant runs 3.4
   minutes after the tests. That run failed on mutant row 59, whose
-  catching test was then changed (see below), and the row passed alone.
+  catching test was then changed (see below). A second clean run after
+  that change passed in about 21 minutes, with every step as before.
   An earlier clean ``.ci/run`` with an empty HOME passed in 14
   minutes 57 seconds on 8 cores (76.5 CPU-minutes),
   while ``make coverage`` with 3 jobs and a synthesis run shared the
