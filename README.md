@@ -139,7 +139,7 @@ names the command that measured it.
 | 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,034 cycles, 9,599 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
 | N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles, 2,010 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
 | N = 1,024 rate-1/2 decode at L = 16 and at L = 8 (L=16 build) | 2,617 cycles at both list sizes, 2,522 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency_l16` (and `top_n1024_latency_l16_spc`) |
-| Jobs with actual finish different from predicted (fixed list), or from predicted - (a - k) (D + 4) (adaptive) | 0 | 0 | `make test` (every core and top-level test, every build) |
+| Jobs with actual finish different from predicted (fixed list), or from predicted - (a - k) (D + 4) (adaptive) | 0 (an adaptive segmented job with its segments on two cores is checked by a bound, section 6) | 0 | `make test` (every core and top-level test, every build) |
 | Adaptive decoder from list size 1 at 1 % BLER, against floating-point CA-SCL at L | L = 8: -0.014 dB (N = 512), +0.001 dB (N = 1,024); L = 16: +0.007 dB and +0.009 dB; mean attempts per frame 1.22 to 1.87 at L = 8 and 1.28 to 2.08 at L = 16 over the points around 1 % | 0.25 dB | `make bler BLER_FIRST=1` and `make bler BLER_FIRST=1 BLER_L=16` (78,400 and 120,000 frames) |
 | False passes on noise, fixed L = 8 against adaptive from list size 1 | CRC-6 UCI 12.1 % and 12.9 %, CRC-11 UCI 0.355 % and 0.630 %, CRC-24 DCI 0 and 0 (union bounds 12.5 % / 23.4 %, 0.391 % / 0.732 %) | none given | `make bler BLER_FIRST=1` (40,000 noise frames per code) |
 | Core utilization, 60 short UCI jobs posted together (small-cell, three cores), each core from its first start to its last finish | 98.9 % on each core (20 jobs each, CNT_BUSY0 to CNT_BUSY2 5,020 cycles), model 98.5 %; 96.3 % over the whole span, model 97.0 % | 90 % per core | `make test TESTS=top_core3_util60` |
