@@ -150,7 +150,7 @@ names the command that measured it.
 | The same gap at L = 16 | +0.008 dB (N = 512), +0.006 dB (N = 1,024); with SPC +0.007 dB and +0.007 dB; no path metric clipped (largest live metric 391 of 4,095) | 0.25 dB | `make bler BLER_L=16` and `make bler BLER_L=16 BLER_SPC=1` (137,800 frames each) |
 | Shortcuts against the full-tree walk (wide, non-saturating model), L = 1 to 16 | 0 mismatches on 301 tie-free random codes (Rate-0, Rate-1, repetition); SPC: 0 on 283 tie-free codes and 2,875 tie-free single nodes | 0 | `make test TESTS=model_equivalence` and `make test TESTS=model_spc` |
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs | 66 of 69 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 6 rows drawn over the three-core lines of the scheduler, result writer, recovery and host are all killed, and the 12 rows whose lines moved were run again at their new lines | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Deliberate test bugs | 66 of 69 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 6 rows drawn over the three-core lines of the scheduler, result writer, recovery and host are all killed, and the 12 rows whose lines moved were run again at their new lines; row 59 is now caught by `sched_unit_l16`, because the three-core `sched_unit_smallcell` no longer reaches it | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 69 SymbiYosys tasks pass, among them the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | not run on releases 1.4 and 1.5; release 1.3: 99.8 % (4,949 of 4,961), 99.7 % (3,229 of 3,240) and 165 of 165 plan points, over 292 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
 | Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | small-cell with three cores: +354.9 ps, TNS 0, worst path inside gw_recovery (2,883,430 cells; gw_sched alone +424.4 ps, the core boundary registers +1,951.3 ps to the core ports); release 1.4 small-cell with two cores +302.1 ps (commit 4d5e5f9, worst path also in gw_recovery, gw_sched alone +598.8 ps); handset +336.6 ps and L=16 +302.1 ps on release 1.3 (commits a0406f9 and f8bb674), not run since | 0 ps or more | `make synth-top SYN_BUILD=smallcell`, `handset`, `l16` |
