@@ -234,8 +234,9 @@ runs, design review SR-TIM-2). The open items are these.
   release 1.3 figures, so the clock gates at LMAX = 16 are not yet timed
   in synthesis. The third core adds no layout, because gw_core did not
   change, and the three-core block has none.
-- `make coverage` was not run on releases 1.4 and 1.5, because the session
-  time went to the three-core tests and the synthesis runs. The gating
+- `make coverage` was not run to the end on releases 1.4 and 1.5. On this
+  release it was started on a clean clone and stopped after 45 minutes,
+  still building the instrumented images, to leave the machine to CI. The gating
   logic and the three-core logic are exercised by the core and top-level
   tests, but their line and branch coverage is not measured, and the
   coverage exclusions were not checked against the moved lines.
