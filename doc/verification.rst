@@ -972,9 +972,13 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   the SCL unit testbench only. No test checks that the gates of idle slots
   in gw_path and gw_select stay closed after the start cycle, or that the
   stage memories give no enable to a column of idle slots.
-- ``make coverage`` was not run on release 1.4. It was started and
-  stopped to leave the machine to the layout run and CI, so the figures of
-  section 5 are those of release 1.3 and do not cover the gating logic.
+- ``make coverage`` was not run to the end on releases 1.4 and 1.5. Each
+  time it was started and stopped to leave the machine to other runs and
+  CI (on release 1.5 after 45 minutes of building instrumented images), so
+  the figures of section 5 are those of release 1.3. They cover neither
+  the gating logic nor the three-core logic, and the 90 % goal per unit
+  is not shown for the changed units (gw_sched, gw_result, gw_recovery,
+  gw_host, gw_top).
 - Coverage (section 5) met its target on release 1.3, with six lines
   and seven branches never hit. The seven branches were not broken down. Toggle
   and expression coverage are not collected. Verilator never counts case
