@@ -25,6 +25,7 @@ def case_build(name, list_sizes):
         "lanes":      build["lanes"],
         "list_max":   build["list_max"],
         "fork":       build["fork"],
+        "cores":      build["cores"],
         "list_sizes": list_sizes,
     }
 
@@ -89,6 +90,26 @@ def random_job(rng, build, n_choices, tries=4000):
         if prm.code_params(job_type, a, e)["n_log2"] == n_log2:
             return job_type, a, e
     return None
+
+
+def case_cores(opts):
+    """Core of each construction or recovery case, called with the 0/1 draw of the case stream."""
+    cores = BUILDS[opts.build]["cores"]
+    if cores <= 2:
+        return lambda drawn: drawn
+
+    # A three-core build takes its cores from a stream of its own, so the
+    # jobs, addresses and LLRs stay those of the case stream. Each run of
+    # three cases visits every core once in a random order.
+    spread = np.random.default_rng((opts.seed, cores))
+    order = []
+
+    def core_of(_drawn):
+        if not order:
+            order.extend(int(core) for core in spread.permutation(cores))
+        return order.pop(0)
+
+    return core_of
 
 
 def shortcut_flags(rng, mode):
@@ -449,6 +470,7 @@ def generate_sequence(opts, rng, handle):
 # ----------------------------------------------------------------------------
 
 def generate_construct(opts, rng, handle):
+    core_of = case_cores(opts)
     count = 0
     attempts = 0
     while count < opts.count and attempts < 20 * opts.count + 20:
@@ -459,10 +481,11 @@ def generate_construct(opts, rng, handle):
         job_type, a, e = choice
         flags = shortcut_flags(rng, opts.shortcuts)
         code = con.build(job_type, a, e, flags, BUILDS[opts.build]["lanes"], BUILDS[opts.build]["fork"])
+        core = core_of(int(rng.integers(0, 2)))
+        slot = int(rng.integers(0, 2))
         lines = ["case {}".format(count),
                  "req {} {} {} {} {} {} {} {} {}".format(
-                     int(rng.integers(0, 2)), int(rng.integers(0, 2)), job_type, a, e,
-                     int(flags[0]), int(flags[1]), int(flags[2]), int(flags[3]))]
+                     core, slot, job_type, a, e, int(flags[0]), int(flags[1]), int(flags[2]), int(flags[3]))]
         for mem, address, data in code.slot_writes():
             lines.append("wr {} {} {}".format(mem, address, hex_width(data, con.SLOT_WR_BITS)))
         lines.append("cycles {}".format(code.cycles))
@@ -477,6 +500,7 @@ def generate_construct(opts, rng, handle):
 # ----------------------------------------------------------------------------
 
 def generate_recovery(opts, rng, handle):
+    core_of = case_cores(opts)
     count = 0
     attempts = 0
     while count < opts.count and attempts < 20 * opts.count + 20:
@@ -499,10 +523,12 @@ def generate_recovery(opts, rng, handle):
             memory = np.clip(memory, -128, 127)
 
         y = ratematch.recover(memory, params["n_log2"], params["rm_mode"], params["uplink"], shift)
+        core = core_of(int(rng.integers(0, 2)))
+        half = int(rng.integers(0, 2))
         lines = ["case {}".format(count),
                  "req {} {} {} {} {} {} {} {}".format(
-                     int(rng.integers(0, 2)), int(rng.integers(0, 2)), format(address, "08x"), e_seg,
-                     params["n_log2"], params["rm_mode"], params["uplink"], shift)]
+                     core, half, format(address, "08x"), e_seg, params["n_log2"], params["rm_mode"],
+                     params["uplink"], shift)]
         first = address & ~15
         last = (address + e_seg + 15) & ~15
         image = rng.integers(0, 256, last - first)
