@@ -51,6 +51,7 @@ module tb_construct;
   longint unsigned               last_done;
   int unsigned                   port_writes   [NUM_CORES+1];
   bit                            all_ports;
+  bit                            all_cores;
 
   // --------------------------------------------------------------------------
   // Clock, reset and design
@@ -125,8 +126,15 @@ module tb_construct;
           item.seen[{2'(mem), SLOT_ADDR_W'(addr)}] = 1'b0;
         end
         "cycles": void'($sscanf(line, "cycles %d", item.cycles));
-        "end": cases.push_back(item);
-        default: ;
+        "end": begin
+          if ((item.target >= NUM_CORES) && (item.target != TGT_ENC)) begin
+            $display("TEST FAILED: case %0d asks for target %0d with %0d cores", item.index,
+                     item.target, NUM_CORES);
+            errors++;
+          end
+          cases.push_back(item);
+        end
+        default:  ;
       endcase
     end
     $fclose(handle);
@@ -229,6 +237,7 @@ module tb_construct;
     end
     read_cases(path);
     all_ports = $test$plusargs("all_ports");
+    all_cores = $test$plusargs("all_cores");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -286,7 +295,7 @@ module tb_construct;
     // port NUM_CORES is the encoder
     for (int port = 0; port <= NUM_CORES; port++) begin
       $display("port %0d: %0d slot writes", port, port_writes[port]);
-      if (all_ports && (port_writes[port] == 0)) begin
+      if ((all_ports || (all_cores && (port < NUM_CORES))) && (port_writes[port] == 0)) begin
         $display("TEST FAILED: no write reached port %0d", port);
         errors++;
       end
