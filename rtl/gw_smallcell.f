@@ -69,5 +69,6 @@ rtl/result/gw_result_pkg.sv
 rtl/result/gw_result_irq.sv
 rtl/result/gw_result_writer.sv
 rtl/result/gw_result_slice.sv
+rtl/result/gw_result_age.sv
 rtl/result/gw_result.sv
 rtl/gw_top.sv

@@ -73,10 +73,11 @@ module gw_result
   localparam int unsigned PAY_BEATS = gw_cfg_pkg::NMAX_DEC / MEM_DATA_W;
   localparam int unsigned PBEAT_W = $clog2(PAY_BEATS);
   localparam int unsigned PAY_AW = $clog2(JOB_SLOTS * PAY_BEATS);
-  localparam int unsigned NUM_SRC = NUM_CTX + 2;
+  localparam int unsigned NUM_SRC = NUM_CTX + 1 + REJ_DEPTH;
   localparam int unsigned SRC_W = $clog2(NUM_SRC);
   localparam int unsigned SRC_ENC = NUM_CTX;
   localparam int unsigned SRC_REJ = NUM_CTX + 1;
+  localparam int unsigned WAIT_BOUND = NUM_SRC;
 
   localparam int unsigned STEP_W = CYCLES_W + 3;
 
@@ -149,6 +150,10 @@ module gw_result
   logic                                   rej_push;
   logic                                   rej_full;
   logic                                   rej_empty;
+  logic      [REJ_DEPTH-1:0]              rej_valid_q;
+  res_job_t  [REJ_DEPTH-1:0]              rej_job_q;
+  logic      [REJ_DEPTH-1:0]              rej_fill;
+  logic      [REJ_DEPTH-1:0]              rej_leave;
   res_job_t                               rej_head;
   logic                                   rej_pop;
   logic                                   rej_free_q;
@@ -192,20 +197,37 @@ module gw_result
   assign admit_ctx = ctx_idx_t'({job.core, job.slot});
   assign rej_push  = take && (job.kind == RES_REJECT);
 
-  gw_host_fifo #(
-      .WIDTH($bits(res_job_t)),
-      .DEPTH(REJ_DEPTH)
-  ) u_reject (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rej_push),
-      .data_i (job),
-      .pop_i  (rej_pop),
-      .data_o (rej_head),
-      .empty_o(rej_empty),
-      .full_o (rej_full),
-      .count_o()
-  );
+  // A reject takes the lowest entry that was free at the start of the cycle.
+  // An entry therefore never leaves and fills in one cycle, so the age order
+  // sees every reject enter as a new source.
+  always_comb begin
+    rej_fill = '0;
+    for (int entry = REJ_DEPTH - 1; entry >= 0; entry--) begin
+      if (!rej_valid_q[entry]) begin
+        rej_fill = '0;
+        rej_fill[entry] = rej_push;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rej_valid_q <= '0;
+    end else begin
+      rej_valid_q <= (rej_valid_q & ~rej_leave) | rej_fill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < REJ_DEPTH; entry++) begin
+      if (rej_fill[entry]) begin
+        rej_job_q[entry] <= job;
+      end
+    end
+  end
+
+  assign rej_empty = !(|rej_valid_q);
+  assign rej_full  = &rej_valid_q;
 
   // --------------------------------------------------------------------------
   // Core results
@@ -411,6 +433,7 @@ module gw_result
 
   logic      [NUM_CTX-1:0] complete;
   logic      [NUM_SRC-1:0] ready;
+  logic      [NUM_SRC-1:0] oldest;
   logic                    pick_is_ctx;
   ctx_idx_t                pick_idx;
   logic                    offer_valid_q;
@@ -431,21 +454,36 @@ module gw_result
   end
 
   assign ready[SRC_ENC] = enc_busy_q && enc_done_q && enc_head_q;
-  assign ready[SRC_REJ] = !rej_empty;
+  assign ready[SRC_REJ+:REJ_DEPTH] = rej_valid_q;
 
-  // Results ready together are written in source order ({core, slot}, then
-  // the encoder, then the reject queue), because the specification fixes it.
+  // oldest ready record, ties in source order
+  gw_result_age #(
+      .NUM_SRC(NUM_SRC)
+  ) u_age (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .ready_i (ready),
+      .oldest_o(oldest)
+  );
+
   always_comb begin
-    pick = src_idx_t'(SRC_REJ);
-    for (int source = NUM_SRC - 1; source >= 0; source--) begin
-      if (ready[source]) begin
-        pick = src_idx_t'(source);
+    pick     = '0;
+    rej_head = '0;
+    for (int source = 0; source < NUM_SRC; source++) begin
+      if (oldest[source]) begin
+        pick = pick | src_idx_t'(source);
+      end
+    end
+    for (int entry = 0; entry < REJ_DEPTH; entry++) begin
+      if (oldest[SRC_REJ+entry]) begin
+        rej_head = rej_head | rej_job_q[entry];
       end
     end
   end
 
   assign pick_load   = !offer_valid_q && !in_writer_q && (|ready);
-  assign rej_pop     = pick_load && (pick == src_idx_t'(SRC_REJ));
+  assign rej_leave   = pick_load ? oldest[SRC_REJ+:REJ_DEPTH] : '0;
+  assign rej_pop     = |rej_leave;
   assign pick_is_ctx = (32'(pick) < NUM_CTX);
   assign pick_idx    = pick_is_ctx ? ctx_idx_t'(pick) : '0;
 
@@ -677,9 +715,7 @@ module gw_result
   `GW_ASSERT_NEVER(a_reject_credit, rej_push && rej_full, clk_i, rst_ni)
   `GW_ASSERT(a_admit_core, (take && (job.kind == RES_ADMIT_CORE)) |-> (32'(job.core) < NUM_CORES),
              clk_i, rst_ni)
-  `GW_ASSERT(a_pick_lowest,
-             pick_load |-> (ready[pick] && ((ready & ((NUM_SRC'(1) << pick) - NUM_SRC'(1))) == '0)),
-             clk_i, rst_ni)
+  `GW_ASSERT(a_pick_ready, pick_load |-> ready[pick], clk_i, rst_ni)
   `GW_ASSERT(a_record_core1, (pick_load && pick_is_ctx) |-> (32'(build.src1_core) < NUM_CORES),
              clk_i, rst_ni)
   `GW_ASSERT(a_record_core2, (pick_load && pick_is_ctx && build.segmented) |-> (32'(build.src2_core) < NUM_CORES),
@@ -687,5 +723,61 @@ module gw_result
   `GW_ASSERT_NEVER(a_input_early,
                    !active_q && ((|core_res_valid_i) || (|core_pay_valid_i) || enc_res_valid_i),
                    clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+
+  // --------------------------------------------------------------------------
+  // Age reference
+  // --------------------------------------------------------------------------
+
+  // Every ready source keeps the cycle it turned ready and the number of
+  // records taken by the writer ahead of it. A record held in the offer
+  // register or in the writer when the source turns ready counts as one.
+  logic [       31:0]       tick_q;
+  logic [NUM_SRC-1:0]       seen_q;
+  logic [NUM_SRC-1:0][31:0] entered_q;
+  logic [NUM_SRC-1:0][31:0] entered;
+  logic [NUM_SRC-1:0][31:0] queued_q;
+  logic [NUM_SRC-1:0][31:0] queued;
+  logic                     pick_oldest;
+
+  always_comb begin
+    pick_oldest = 1'b1;
+    for (int source = 0; source < NUM_SRC; source++) begin
+      entered[source] = seen_q[source] ? entered_q[source] : tick_q;
+      queued[source]  = seen_q[source] ? queued_q[source] : 32'(offer_valid_q || in_writer_q);
+    end
+    for (int source = 0; source < NUM_SRC; source++) begin
+      if (ready[source] && (source != int'(pick)) &&
+          ((entered[source] < entered[pick]) ||
+           ((entered[source] == entered[pick]) && (source < int'(pick))))) begin
+        pick_oldest = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= '0;
+      seen_q <= '0;
+      entered_q <= '0;
+      queued_q <= '0;
+    end else begin
+      tick_q <= tick_q + 32'd1;
+      seen_q <= ready;
+      for (int source = 0; source < NUM_SRC; source++) begin
+        entered_q[source] <= entered[source];
+        queued_q[source]  <= queued[source] + 32'(pick_load && (source != int'(pick)));
+      end
+    end
+  end
+
+  `GW_ASSERT(a_pick_oldest, pick_load |-> pick_oldest, clk_i, rst_ni)
+
+  for (genvar source = 0; source < NUM_SRC; source++) begin : g_wait
+    `GW_ASSERT(a_wait_bound, ready[source] |-> (queued[source] <= WAIT_BOUND), clk_i, rst_ni)
+  end
+
+`endif
 
 endmodule
