@@ -10,6 +10,8 @@ module tb_gw_result;
   localparam int unsigned NCORES = gw_cfg_pkg::NUM_CORES;
   localparam int unsigned NCTX = NCORES * JOB_SLOTS;
   localparam int unsigned REJ_DEPTH = 4;
+  // records taken ahead of a ready one, at most
+  localparam int unsigned WAIT_BOUND = NCTX + 1 + REJ_DEPTH;
   localparam int unsigned PAY_BEATS = gw_cfg_pkg::NMAX_DEC / MEM_DATA_W;
   localparam logic [31:0] CPL_BASE = 32'h0080_0000;
   localparam logic [31:0] RES_BASE = 32'h0100_0000;
@@ -191,6 +193,12 @@ module tb_gw_result;
     int unsigned       bursts_answered;
     int unsigned       last_b_cycle;
     int unsigned       completions;
+    logic [31:0]       ready1;
+    logic [31:0]       ready2;
+    int unsigned       parts_ready;
+    logic [31:0]       ready_at;
+    int unsigned       queued;
+    int unsigned       passed;
   } job_t;
 
   job_t                     jobs            [int unsigned];
@@ -228,6 +236,89 @@ module tb_gw_result;
   end
 
   // --------------------------------------------------------------------------
+  // Age order
+  // --------------------------------------------------------------------------
+
+  int unsigned        ready_list     [$];
+  int unsigned        cpl_list       [$];
+  int unsigned        max_passed = 0;
+  int unsigned        max_queued     [4] = '{0, 0, 0, 0};
+  int unsigned        order_era = 0;
+  logic        [63:0] last_key = '0;
+
+  // A decode is ready in the cycle after its last payload beat, a segmented
+  // one after the later segment, and an encode in the cycle after its result.
+  function automatic void part_ready(input int unsigned id, input bit second);
+    if (second) jobs[id].ready2 = cycle + 1;
+    else jobs[id].ready1 = cycle + 1;
+    jobs[id].parts_ready++;
+    if (jobs[id].kind == KIND_SEG && jobs[id].parts_ready < 2) return;
+    jobs[id].ready_at = jobs[id].ready1;
+    if (jobs[id].kind == KIND_SEG && jobs[id].ready2 > jobs[id].ready1)
+      jobs[id].ready_at = jobs[id].ready2;
+    ready_list.push_back(id);
+    cpl_list.push_back(id);
+  endfunction
+
+  // Completion entries of other records written from the ready cycle on
+  task automatic entry_written(input int unsigned written);
+    int found;
+    found = -1;
+    foreach (cpl_list[index]) begin
+      if (cpl_list[index] == written) found = index;
+      else if (jobs[cpl_list[index]].ready_at <= cycle) jobs[cpl_list[index]].passed++;
+    end
+    if (found >= 0) begin
+      if (jobs[written].passed > max_passed) max_passed = jobs[written].passed;
+      if (jobs[written].passed > WAIT_BOUND + gw_result_pkg::RES_LIVE)
+        fail($sformatf(
+             "%0d completion entries written ahead of job %0d", jobs[written].passed, written));
+      cpl_list.delete(found);
+    end
+  endtask
+
+  // Every record taken by the writer counts against each ready record it
+  // passes, and so does a record the writer already holds when one turns
+  // ready.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int unsigned picked;
+      int          found;
+      int unsigned id;
+      foreach (ready_list[index]) begin
+        id = ready_list[index];
+        if (jobs[id].ready_at == cycle)
+          jobs[id].queued = (u_dut.offer_valid_q || u_dut.in_writer_q) ? 1 : 0;
+      end
+      if (u_dut.pick_load) begin
+        picked = u_dut.build.cpl.job_id;
+        found  = -1;
+        foreach (ready_list[index]) begin
+          id = ready_list[index];
+          if (jobs[id].ready_at <= cycle) begin
+            if (id == picked) found = index;
+            else jobs[id].queued++;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("job %0d taken by the writer before it was ready", picked));
+        end else begin
+          if (jobs[picked].queued > max_queued[jobs[picked].kind])
+            max_queued[jobs[picked].kind] = jobs[picked].queued;
+          if (jobs[picked].queued > WAIT_BOUND)
+            fail($sformatf(
+                 "job %0d taken after %0d records, bound %0d",
+                 picked,
+                 jobs[picked].queued,
+                 WAIT_BOUND
+                 ));
+          ready_list.delete(found);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Memory model
   // --------------------------------------------------------------------------
 
@@ -240,20 +331,21 @@ module tb_gw_result;
     int unsigned       cycle;
   } burst_t;
 
-  logic        [MEM_DATA_W-1:0] mem         [logic [ADDR_W-5:0]];
-  bit                           mem_err     [logic [ADDR_W-5:0]];
-  int unsigned                  owner_of    [logic [ADDR_W-1:0]];
-  burst_t                       aw_queue    [$];
-  burst_t                       b_queue     [$];
+  logic        [MEM_DATA_W-1:0] mem            [logic [ADDR_W-5:0]];
+  bit                           mem_err        [logic [ADDR_W-5:0]];
+  int unsigned                  owner_of       [logic [ADDR_W-1:0]];
+  burst_t                       aw_queue       [$];
+  burst_t                       b_queue        [$];
   int unsigned                  last_owner;
   int unsigned                  stall_pct;
   int unsigned                  w_beat;
   bit                           w_burst_err;
   int unsigned                  reset_era;
   bit                           b_hold = 0;
+  bit                           write_hold = 0;
 
   always @(posedge clk) begin
-    aw_ready <= ($urandom_range(99) >= stall_pct);
+    aw_ready <= ($urandom_range(99) >= stall_pct) && !write_hold;
     if (rst_n && aw_valid && aw_ready) begin
       burst_t item;
       item.addr   = aw.addr;
@@ -291,6 +383,7 @@ module tb_gw_result;
           if (!jobs.exists(entry.job_id)) begin
             fail($sformatf("completion for unknown job %0d", entry.job_id));
           end else begin
+            entry_written(entry.job_id);
             if (jobs[entry.job_id].bursts_answered != jobs[entry.job_id].bursts_issued ||
                 jobs[entry.job_id].bursts_issued == 0 || jobs[entry.job_id].last_b_cycle >= head.cycle) begin
               fail($sformatf(
@@ -314,7 +407,7 @@ module tb_gw_result;
       end
     end
     // W waits for its AW, as a subordinate may
-    w_ready <= ($urandom_range(99) >= stall_pct) && (aw_queue.size() != 0);
+    w_ready <= ($urandom_range(99) >= stall_pct) && (aw_queue.size() != 0) && !write_hold;
   end
 
   initial begin
@@ -500,6 +593,7 @@ module tb_gw_result;
               if (beat != beats - 1) @(posedge clk);
             end
           end
+          if (era == reset_era) part_ready(id, second);
         end
       end
     end
@@ -526,6 +620,7 @@ module tb_gw_result;
         enc_res.status <= jobs[id].status;
         @(posedge clk);
         enc_res_valid <= 1'b0;
+        part_ready(id, 0);
       end
     end
   end
@@ -554,10 +649,13 @@ module tb_gw_result;
     if (rst_n && rej_free) rej_credits++;
   end
 
+  logic [31:0] sent_at;
+
   task automatic send(input res_job_t value);
     job_valid <= 1'b1;
     job       <= value;
     do @(posedge clk); while (!job_ready);
+    sent_at = cycle;
     job_valid <= 1'b0;
     // Keeps this deassertion and the next assertion in separate time steps.
     @(negedge clk);
@@ -735,6 +833,9 @@ module tb_gw_result;
     port_take();
     send(value);
     port_give();
+    jobs[id].ready_at = sent_at + 2;
+    ready_list.push_back(id);
+    cpl_list.push_back(id);
     count_status(status);
   endtask
 
@@ -760,14 +861,25 @@ module tb_gw_result;
   endfunction
 
   task automatic check_entry(input cpl_t entry);
-    int unsigned id;
-    record_t     want;
-    record_t     got;
-    bit          merged[];
-    int unsigned beats;
+    int unsigned        id;
+    record_t            want;
+    record_t            got;
+    bit                 merged[];
+    int unsigned        beats;
+    logic        [63:0] key;
     id = entry.job_id;
     if (!jobs.exists(id)) return;
     cpl_order.push_back(id);
+    key = {jobs[id].ready_at, 32'(source_of(id))};
+    if (order_era == reset_era && key <= last_key)
+      fail($sformatf(
+           "completion of job %0d (ready at %0d, source %0d) out of age order",
+           id,
+           key[63:32],
+           key[31:0]
+           ));
+    order_era = reset_era;
+    last_key  = key;
     if (jobs[id].expect_error)
       fail($sformatf("job %0d completed although its record write failed", id));
     jobs[id].completions++;
@@ -981,7 +1093,7 @@ module tb_gw_result;
     return count;
   endfunction
 
-  // writer source of a record, as the writer orders them
+  // source of a record, which orders records ready in one cycle
   function automatic int unsigned source_of(input int unsigned id);
     case (jobs[id].kind)
       KIND_DEC, KIND_SEG: return jobs[id].core * JOB_SLOTS + jobs[id].slot;
@@ -1035,7 +1147,7 @@ module tb_gw_result;
 
   // Every core ends a job in one cycle with the ring full, twice, and the
   // encoder joins the first meeting. The records wait until the ring drains
-  // and must then leave in source order.
+  // and must then leave in age order.
   task automatic meet_round(input bit with_segment);
     int unsigned held;
     int unsigned first_cpl;
@@ -1097,8 +1209,8 @@ module tb_gw_result;
     if (records_started() != started) fail("record written while the ring was full");
     if (ctx_free != '0) fail("context released while its record waits");
 
-    // expected order: the held reject, then by writer source
-    waiting.sort() with (source_of(item) * 65536 + item);
+    // expected order: the held reject, then by ready cycle and source
+    waiting.sort() with ({jobs[item].ready_at, 32'(source_of(item))});
     want.push_back(held);
     foreach (waiting[index]) want.push_back(waiting[index]);
 
@@ -1216,6 +1328,59 @@ module tb_gw_result;
     b_hold = 0;
     wait_all(20000);
     $display("live: %0d completions at cycle %0d", completed, cycle);
+  endtask
+
+  // Short jobs end back to back on every core while the write channels are
+  // held off for thousands of cycles, several times, with encode and reject
+  // records in the mix.
+  bit hold_over;
+
+  task automatic hold_core(input int unsigned core);
+    int unsigned slot;
+    slot = 0;
+    while (!hold_over) begin
+      run_decode(core, slot, JOB_DEC_DCI, 12 + $urandom_range(60), 0);
+      slot = 1 - slot;
+    end
+  endtask
+
+  task automatic scenario_hold();
+    hold_over = 0;
+    fork
+      begin
+        for (int round = 0; round < 5; round++) begin
+          repeat (300 + $urandom_range(700)) @(posedge clk);
+          write_hold = 1;
+          repeat (2000 + $urandom_range(3000)) @(posedge clk);
+          write_hold = 0;
+        end
+        hold_over = 1;
+      end
+      for (int core = 0; core < NCORES; core++) begin
+        fork
+          automatic int unsigned index = core;
+          hold_core(index);
+        join_none
+      end
+      while (!hold_over) begin
+        repeat (100 + $urandom_range(400)) @(posedge clk);
+        if (!hold_over) run_encode(12 + $urandom_range(100));
+      end
+      while (!hold_over) begin
+        repeat (50 + $urandom_range(300)) @(posedge clk);
+        if (!hold_over) run_reject(($urandom_range(1) == 0) ? ST_DEADLINE : ST_LLR_TAG);
+      end
+    join
+    wait fork;
+    wait_all(50000);
+    $display("hold: %0d completions at cycle %0d", completed, cycle);
+    $display(
+        "hold: longest wait in records taken ahead: decode %0d, encode %0d, reject %0d, bound %0d",
+        max_queued[KIND_DEC], max_queued[KIND_ENC], max_queued[KIND_REJ], WAIT_BOUND);
+    $display("hold: most completion entries written ahead of a ready record %0d, bound %0d",
+             max_passed, WAIT_BOUND + gw_result_pkg::RES_LIVE);
+    if (max_queued[KIND_ENC] < NCORES || max_queued[KIND_REJ] < NCORES)
+      fail("encode or reject records never waited behind a full set of cores");
   endtask
 
   // decode, encode and rejects mixed, then segments, a full ring, errors,
@@ -1392,6 +1557,8 @@ module tb_gw_result;
       core_seg[core].delete();
     end
     enc_queue.delete();
+    ready_list.delete();
+    cpl_list.delete();
     foreach (jobs[id]) begin
       if (jobs[id].completions == 0) jobs[id].expect_error = 1;
     end
@@ -1439,7 +1606,10 @@ module tb_gw_result;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    if ($value$plusargs("scenario=%s", scenario)) begin
+    void'($value$plusargs("scenario=%s", scenario));
+    if (scenario == "hold") begin
+      scenario_hold();
+    end else if (scenario != "") begin
       if (NCORES != 3)
         fail($sformatf("scenario %s needs three cores, the build has %0d", scenario, NCORES));
       else if (scenario == "meet") scenario_meet();
