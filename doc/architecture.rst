@@ -865,11 +865,9 @@ gw_result holds one result context per job slot, six with three cores.
 The result slots and live records (RES_DEPTH and RES_LIVE) both equal
 RES_SLOTS, which is 4 with two cores and 8 with three, so every core can
 hold one running and one admitted job, each with its reserved result slot
-(design review SR-CORE3-4). With three cores, completions of several cores
-can meet in one cycle at the result writer. They are taken in the order of
-section 9 of the interface specification. The segment sources of a
-segmented record carry 2-bit core numbers, because its two segments can
-run on any two of the three cores.
+(design review SR-CORE3-4). The segment sources of a segmented record
+carry 2-bit core numbers, because its two segments can run on any two of
+the three cores.
 
 11.5 Front-end budget
 ---------------------
@@ -886,3 +884,60 @@ Where the front end falls short, the bottleneck is measured before it is
 fixed. The candidates are the recovery rate and its read-ahead depth,
 construction, the memory port and admission. Measured figures are given
 in the README with the test that produced them.
+
+11.6 Result order
+-----------------
+
+The result writer takes records oldest first, in the order of section 9 of
+the interface specification. Every result context, the encoder context and
+every entry of the reject queue is a source of its own, 11 with three
+cores and 9 with two. gw_result_age keeps one bit per pair of sources that
+is set when the lower-numbered source is the older one. A source that was
+ready in the previous cycle is older than one that becomes ready now, and
+sources that become ready together are ordered by number ({core, slot},
+then the encoder, then the reject entries). The pick is the ready source
+that no other ready source is older than. It is formed from the ready
+vector in the same cycle as the fixed-order pick it replaces, so no record
+is taken later than before, and the offer register and the writer are
+unchanged. Under long memory back-pressure a steady flow of core results
+held back the encoder's and the reject queue's records without limit under
+the fixed order.
+
+The reject queue is now a set of four entries rather than a FIFO. A reject
+takes the lowest entry that was free at the start of the cycle, and the age
+bits keep the entries in arrival order. Rejects enter one per cycle, so
+they never tie among themselves. The credit for an entry still returns in
+the cycle after the writer takes its record.
+
+The following table lists the registers of the age order at three cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Content
+   * - present_q
+     - 11
+     - Source ready in the previous cycle
+   * - lower_first_q
+     - 55
+     - Lower source older, one bit per pair
+   * - rej_valid_q
+     - 4
+     - Reject entry holds a record
+   * - rej_job_q
+     - 4 job records
+     - Reject entries
+
+A source that becomes ready is younger than every source that is already
+ready, so only older sources are taken ahead of it, each at most once. The
+record that the writer holds at that moment counts as well. It belongs to
+one of those older sources, except for a reject whose entry was freed when
+the writer took it and has been filled again. This gives the bound of
+2 NUM_CORES + 5 records in the interface specification, and the
+``result_writer_hold_handset`` test reaches it. In simulation gw_result
+checks every pick against ready stamps of its own (a_pick_oldest) and
+counts the records taken ahead of each ready source (a_wait_bound). The
+pick adds an AND-OR level over the ready vector ahead of the record
+multiplexer, and it has not yet been timed in synthesis.

@@ -1202,6 +1202,36 @@ writes of the record and its payload have been acknowledged.
      - [31:0]
      - Actual finish cycle
 
+The result writer takes records in the order of the cycles in which they
+become ready (section 9). The ready cycle of each kind of record is given
+in the following table, where the signals named are the inputs of the
+result writer inside gw_top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Ready cycle
+   * - Decode job
+     - The cycle after the core delivers the last payload beat of the job
+       (``core_pay_valid`` with ``core_pay_last``)
+   * - Segmented decode job
+     - The cycle after the later of the last payload beats of its two
+       segments
+   * - Encode job
+     - The cycle after the encoder reports the job's status
+       (``enc_res_valid``), which it does once every write of its coded bits
+       has been acknowledged, or right after its finish when it writes none
+   * - Rejected job
+     - The second cycle after the scheduler hands the record to the result
+       writer (``res_job_valid``). That is the third cycle after the
+       rejection is decided, plus one cycle for every job record queued
+       ahead of it in the scheduler.
+
+The payload beats follow the traceback of the chosen path, whose length
+depends on the code. The ready cycle of a decode record is therefore not a
+fixed number of cycles after its actual finish.
+
 5.5 Status codes
 ----------------
 
@@ -1504,7 +1534,8 @@ The records of rejected jobs wait for the result writer in a queue of four
 entries. One entry is kept for the DEADLINE record that an admission in
 progress can still produce. While the other three are taken, a rejected job
 keeps its pool entry, and while all four are taken, no job is admitted. The
-record of an admitted job never waits behind a rejected one.
+record of an admitted job never waits behind a rejected one on its way to
+the result writer, which then writes records in the order of section 9.
 
 Rate recovery reads up to four jobs ahead. It accepts up to four requests
 behind the job that loads and issues the reads of each as soon as the reads
@@ -1596,10 +1627,17 @@ register, tag or resource in the same cycle.
    * - Restart of an adaptive job and a scheduler start on the same core
      - Cannot occur (section 6.5)
    * - Several results ready at the result writer in the same cycle
-     - The record of the lowest core number is written first, then the
-       lower job slot, then the encoder's, then the reject queue's in
-       arrival order. A segmented record takes the place of its segment 1,
-       and completion entries follow the order of the records.
+     - Records are written in the order in which they became ready
+       (section 5.4). Records that became ready in the same cycle go by
+       the lowest core number, then the lower job slot, then the encoder,
+       then the reject queue. A segmented record becomes ready when both
+       segments are complete and takes the place of its segment 1.
+       Completion entries follow the order of the records. From the cycle
+       in which a record becomes ready, the result writer takes at most
+       2 NUM_CORES + 5 records ahead of it (11 with three cores, 9 with
+       two), counting the record that the writer holds in that cycle. At
+       most 2 NUM_CORES + 5 + RES_SLOTS completion entries of other records
+       (19 and 13) are written from that cycle up to its own entry.
    * - Early finish of an adaptive job while the next job for its core
        waits for admission
      - The next job is held until the finish (section 6.5), so its S
