@@ -559,6 +559,24 @@ table, because the gating rewrote their lines as banks per slot (the
 metric registers of gw_path, and the SPC path state and position compare
 of gw_scl_spc).
 
+Rows 81 to 85 were drawn over the lines that the age order of the result
+writer added or changed in gw_result and gw_result_age (``mutants.py draw
+--since`` with the revision before that change, ``--files`` with those two
+files, seed 1501). Only two of the nine candidate lines are datapath logic,
+so a draw of six gave three control and two datapath rows. All five are
+killed by ``result_writer_smallcell``. Rows 81, 82 and 84 corrupt the
+older-source vector or the oldest flag of gw_result_age, and the assertions
+``a_oldest_found`` and ``a_oldest_single`` fire first. Row 85 makes the
+lower source of every waiting pair the older one, so sources that wait
+together leave in index order, and ``a_pick_oldest`` of gw_result fires.
+With the assertion macros compiled out, the testbench's own ready and
+order checks still kill all four. Row 83 inverts the empty flag of the
+reject entries, which feeds the idle output, and the idle check in reset
+kills it. Row 78 (the pop of the old reject FIFO) left the table, because
+each reject entry now leaves by its own bit of the age order. Rows 56, 58,
+61, 62 and 77 moved with the rewrite and were killed again at their new
+lines.
+
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
 depth, engine, result and time. The proofs, their assumptions and the
