@@ -701,3 +701,74 @@ small-cell build are listed in the following table.
        with cores_1 and cores_4 refused); the result-slot proofs of the
        scheduler at three cores (formal/sched); result_writer_core3_*;
        top_core3_cpl_full
+
+The plan to write records in the order in which they become ready was
+reviewed before its RTL was written. Its cases are listed in the following
+table, with the fix proposed for each and the test that must cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-RES-1
+     - high
+     - A source can take its next record before its last one is released.
+       In the handset build the completion ring is full and no record is
+       live. Six INVALID descriptors are posted, and rejects R1 to R4 fill
+       reject entries 0 to 3. R1 is picked and written, and its completion
+       entry waits for the ring. The credit of R1 returns at the pick, so
+       R5 is placed in entry 0 while R1 is still in the matrix. The result
+       of core 0 slot 0 becomes ready after the pick of R1 and before R5
+       arrives, and it waits behind R2 to R4. If the rise of ready on
+       entry 0 enters R5, the completion entry of R1, written when the host
+       frees one ring entry, removes entry 0 from the matrix while R5
+       waits. R5 is then never picked and
+       its credit never returns. If it does not enter R5, R5 keeps the age
+       of R1 and is written before the record of core 0 slot 0. A context
+       is reused in the same way while its record is live, because six
+       contexts feed eight live records in the three-core build.
+     - A source leaves the matrix, and its ready falls, in the cycle its
+       record is picked into the offer register. An entrant that is picked
+       in its own entry cycle never becomes present. The offer register,
+       the writer, the live records and the completion entries already
+       keep pick order, so no age is needed after the pick. Reject entries
+       and contexts are freed as today, and the end of a record
+       (completion entry written, or record dropped after a memory error)
+       frees only its result slot and live record.
+     - result_writer_res_reuse (the case above, with every record written
+       once in the order of its ready cycle and all four credits back);
+       result_writer_res_reuse_core3 (a context reused while its record
+       is live, with the ring full)
+   * - SR-RES-2
+     - medium
+     - The bound of 2 NUM_CORES + 4 leaves out the records picked before
+       the ready cycle. In the small-cell build with the ring full, the
+       writer holds eight live reject records and a ninth in the offer
+       register, their credits have brought R10 to R13 into the reject
+       entries, and five contexts and the encoder are ready. Core 2 slot 1
+       then becomes ready, and 19 completion entries are written ahead of
+       its own against a bound of 10. With the ring free but the memory
+       stalling, R1 being written and R2 in the offer register have
+       already let R5 and R6 into entries 0 and 1, so 12 records are
+       written ahead of core 2 slot 1. The handset build reaches 9 against
+       8 in the same way, because its four result slots allow three other
+       admitted jobs, and 12 with the ring full. The planned assertion
+       counts only the picks after the ready cycle, which stay within 10
+       and 7, so it passes in every one of these cases.
+     - The bound is given in two parts. At most 2 NUM_CORES + 4 records
+       are picked after a record becomes ready, which the assertion checks
+       and which is reached with three cores. At most RES_LIVE + 1 records
+       picked earlier also come ahead of its completion entry, so at most
+       2 NUM_CORES + 5 + RES_LIVE completion entries are written ahead of
+       it. This is 19 with three cores, and 12 with two cores, where the
+       four result slots keep it below 13.
+     - result_writer_res_bound (both cases in the small-cell build, with
+       the completion entries ahead of every record counted from the ports
+       and the maximum of 19 reached); result_writer_res_bound_handset (the
+       same with two cores, maximum 12); the pick-count assertion in every
+       result writer test
