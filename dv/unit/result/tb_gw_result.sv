@@ -1577,6 +1577,365 @@ module tb_gw_result;
     repeat (10) @(posedge clk);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Source reuse and wait bound
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned ENTRY_BOUND = WAIT_BOUND + RES_SLOTS;
+
+  int unsigned          record_writes    [int unsigned];
+  logic        [  31:0] taken_at         [int unsigned];
+  logic        [  31:0] free_at          [NCTX+1];
+  logic        [NCTX:0] free_last = '0;
+  logic        [NCTX:0] free_now;
+  int unsigned          credits_back = 0;
+  logic        [  31:0] credit_at = '0;
+
+  assign free_now = {enc_free, ctx_free};
+
+  // The pick is read inside the unit, as the age checks above do, to time
+  // the credit and the release against it.
+  always @(posedge clk) begin
+    if (rst_n && aw_valid && aw_ready && owner_of.exists(aw.addr)) begin
+      if (record_writes.exists(owner_of[aw.addr])) record_writes[owner_of[aw.addr]]++;
+      else record_writes[owner_of[aw.addr]] = 1;
+    end
+    if (rst_n && u_dut.pick_load) taken_at[u_dut.build.cpl.job_id] = cycle;
+    if (rst_n && rej_free) begin
+      credits_back++;
+      credit_at = cycle;
+    end
+    for (int source = 0; source <= NCTX; source++) begin
+      if (rst_n && free_now[source] && !free_last[source]) free_at[source] = cycle;
+    end
+    free_last = free_now;
+  end
+
+  function automatic int unsigned writes_of(input int unsigned ids[$]);
+    int unsigned count;
+    count = 0;
+    foreach (ids[index]) count += record_writes.exists(ids[index]) ? record_writes[ids[index]] : 0;
+    return count;
+  endfunction
+
+  // The rejects of the fill end completely, so no record is live afterwards.
+  task automatic fill_ring(ref int unsigned ids[$]);
+    int unsigned waited;
+    host_paused = 1;
+    for (int index = 0; index < ring_size - 1; index++) begin
+      ids.push_back(next_job_id);
+      run_reject(ST_DEADLINE);
+    end
+    waited = 0;
+    while (!(ring_full() && idle) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!ring_full() || !idle) fail("completion ring not full and idle after the fill");
+  endtask
+
+  task automatic free_one_entry();
+    int unsigned old_cons;
+    int unsigned waited;
+    old_cons    = host_cons;
+    host_paused = 0;
+    wait (host_cons != old_cons);
+    host_paused = 1;
+    waited      = 0;
+    while (!ring_full() && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!ring_full()) fail("no completion entry written into a freed ring entry");
+  endtask
+
+  task automatic check_once(input int unsigned ids[$]);
+    foreach (ids[index]) begin
+      int unsigned id;
+      int unsigned writes;
+      id     = ids[index];
+      writes = record_writes.exists(id) ? record_writes[id] : 0;
+      if (writes != 1 || jobs[id].completions != 1)
+        fail($sformatf(
+             "job %0d: record written %0d times, %0d completion entries",
+             id,
+             writes,
+             jobs[id].completions
+             ));
+    end
+  endtask
+
+  task automatic check_order(input int unsigned first, input int unsigned want[$]);
+    if (cpl_order.size() != first + want.size())
+      fail($sformatf("%0d completions, expected %0d", cpl_order.size() - first, want.size()));
+    foreach (want[index]) begin
+      if (first + index < cpl_order.size() && cpl_order[first+index] != want[index])
+        fail($sformatf(
+             "completion %0d is job %0d, expected job %0d",
+             index,
+             cpl_order[first+index],
+             want[index]
+             ));
+    end
+  endtask
+
+  // Rejects R1 to R4 take the four reject entries with the ring full. The
+  // core 0 slot 0 record turns ready after R1 is taken, and R5 and R6 are
+  // sent on returned credits only after that. With hold_writes the writer
+  // is stalled until R6 is in, so the decode turns ready while R2 to R4
+  // still wait.
+  task automatic reuse_round(input bit hold_writes);
+    int unsigned        first_cpl;
+    int unsigned        decode;
+    int unsigned        fill      [$];
+    int unsigned        rejects   [$];
+    int unsigned        records   [$];
+    int unsigned        want      [$];
+    int unsigned        credits;
+    logic        [31:0] taken;
+
+    first_cpl = cpl_order.size();
+    fill_ring(fill);
+
+    // decode ending well after the first pick
+    finish_forced = cycle + 200;
+    decode        = next_job_id;
+    run_decode(0, 0, JOB_DEC_DCI, 12 + $urandom_range(60), 0);
+    finish_forced = '0;
+
+    // R1 to R4
+    write_hold = hold_writes;
+    credits    = credits_back;
+    for (int index = 0; index < REJ_DEPTH; index++) begin
+      rejects.push_back(next_job_id);
+      run_reject(ST_INVALID);
+    end
+    while (credits_back == credits) @(posedge clk);
+    taken = credit_at - 1;
+    if (!taken_at.exists(rejects[0]) || taken_at[rejects[0]] != taken)
+      fail("R1 credit not returned in the cycle after its pick");
+
+    while (jobs[decode].parts_ready == 0) @(posedge clk);
+    @(posedge clk);
+    if (jobs[decode].ready_at <= taken)
+      fail($sformatf(
+           "decode ready at %0d, not after R1 was taken at %0d", jobs[decode].ready_at, taken));
+
+    // R5 and R6 on returned credits
+    for (int index = 0; index < 2; index++) begin
+      rejects.push_back(next_job_id);
+      run_reject(ST_INVALID);
+    end
+    repeat (20) @(posedge clk);
+    write_hold = 0;
+    repeat (300) @(posedge clk);
+
+    // live records only, nothing completed
+    for (int index = 0; index < REJ_DEPTH; index++) records.push_back(rejects[index]);
+    records.push_back(decode);
+    records.push_back(rejects[REJ_DEPTH]);
+    records.push_back(rejects[REJ_DEPTH+1]);
+    if (!ring_full()) fail("completion entry written with the ring full");
+    if (writes_of(records) != ((gw_result_pkg::RES_LIVE < 7) ? gw_result_pkg::RES_LIVE : 7))
+      fail($sformatf("%0d records written with the ring full", writes_of(records)));
+
+    foreach (records[index]) free_one_entry();
+    host_paused = 0;
+    wait_all(20000);
+
+    foreach (fill[index]) want.push_back(fill[index]);
+    foreach (records[index]) want.push_back(records[index]);
+    check_order(first_cpl, want);
+    check_once(records);
+    if (rej_credits != REJ_DEPTH)
+      fail($sformatf("%0d reject credits held, expected %0d", rej_credits, REJ_DEPTH));
+    $display("reuse: writer %s, R1 taken at %0d, core 0 slot 0 ready at %0d, R5 ready at %0d",
+             hold_writes ? "held" : "free", taken, jobs[decode].ready_at,
+             jobs[rejects[REJ_DEPTH]].ready_at);
+  endtask
+
+  // The encoder and every context but the top one end a job with the ring
+  // full, and their records stay live. Each source then takes a second job
+  // at once, and the second jobs end with context 0 last and the encoder
+  // between the contexts.
+  task automatic reuse_context_round();
+    int unsigned        first_cpl;
+    int unsigned        waited;
+    int unsigned        written;
+    int unsigned        release_min;
+    int unsigned        release_max;
+    int unsigned        fill        [$];
+    int unsigned        first       [$];
+    int unsigned        records     [$];
+    int unsigned        want        [$];
+    logic        [31:0] start;
+
+    first_cpl = cpl_order.size();
+    fill_ring(fill);
+
+    // first jobs
+    start = cycle + 100;
+    for (int ctx = 0; ctx < NCTX - 1; ctx++) begin
+      finish_forced = start + 10 * ctx;
+      first.push_back(next_job_id);
+      run_decode(ctx / 2, ctx % 2, JOB_DEC_DCI, 12 + $urandom_range(60), 0);
+    end
+    finish_forced = '0;
+    enc_forced    = start + 10 * NCTX;
+    first.push_back(next_job_id);
+    run_encode(12 + $urandom_range(100));
+    enc_forced = '0;
+
+    waited = 0;
+    written = writes_of(first);
+    while ((written != NCTX || ctx_free != '1 || !enc_free) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+      written = writes_of(first);
+    end
+    if (written != NCTX || ctx_free != '1 || !enc_free)
+      fail($sformatf(
+           "first jobs: %0d records written, contexts %b and encoder %b free",
+           written,
+           ctx_free,
+           enc_free
+           ));
+    if (!ring_full()) fail("completion entry written with the ring full");
+
+    // release against pick, after the monitor has seen the last rise
+    @(posedge clk);
+    release_min = '1;
+    release_max = 0;
+    foreach (first[index]) begin
+      int unsigned id;
+      int unsigned delay;
+      id    = first[index];
+      delay = free_at[source_of(id)] - taken_at[id];
+      if (delay < release_min) release_min = delay;
+      if (delay > release_max) release_max = delay;
+    end
+
+    // second jobs, slot 1 from the top core down, then slot 0
+    start = cycle + 100;
+    for (int rank = 0; rank < NCTX; rank++) begin
+      int unsigned core;
+      int unsigned slot;
+      slot          = (rank < NCORES) ? 1 : 0;
+      core          = NCORES - 1 - (rank % NCORES);
+      finish_forced = start + 30 * rank;
+      records.push_back(next_job_id);
+      run_decode(core, slot, JOB_DEC_DCI, 12 + $urandom_range(60), 0);
+    end
+    finish_forced = '0;
+    enc_forced    = start + 15 * NCTX;
+    records.push_back(next_job_id);
+    run_encode(12 + $urandom_range(100));
+    enc_forced = '0;
+
+    wait_cores_quiet();
+    if (!ring_full()) fail("completion entry written with the ring full");
+    written = writes_of(first) + writes_of(records);
+    if (written != gw_result_pkg::RES_LIVE)
+      fail($sformatf(
+           "%0d records written with the ring full, expected %0d", written, gw_result_pkg::RES_LIVE
+           ));
+
+    foreach (first[index]) records.push_back(first[index]);
+    foreach (records[index]) free_one_entry();
+    host_paused = 0;
+    wait_all(20000);
+
+    foreach (fill[index]) want.push_back(fill[index]);
+    records.sort() with ({jobs[item].ready_at, 32'(source_of(item))});
+    foreach (records[index]) want.push_back(records[index]);
+    check_order(first_cpl, want);
+    check_once(records);
+    if (ctx_free != '1 || !enc_free) fail("context or encoder not released");
+    if (records[records.size()-1] != first[first.size()-1] + NCTX)
+      fail("second job of context 0 not the last record");
+    $display("reuse: sources free %0d to %0d cycles after the pick, %0d records in order",
+             release_min, release_max, records.size());
+  endtask
+
+  task automatic scenario_reuse();
+    reuse_round(1);
+    reuse_round(0);
+    reuse_context_round();
+    $display("reuse: %0d completions at cycle %0d", completed, cycle);
+  endtask
+
+  // Every other source turns ready before the last context, which then
+  // counts the completion entries written ahead of its own. The writer is
+  // held by a full ring (mode 0), by withheld write responses (mode 1) or
+  // by stalled write channels (mode 2) while the reject credits flow.
+  task automatic bound_round(input int unsigned mode);
+    int unsigned        target;
+    int unsigned        ahead;
+    int unsigned        fill   [$];
+    logic        [31:0] start;
+    string              name;
+
+    name = (mode == 0) ? "ring full" : (mode == 1) ? "responses held" : "writes held";
+    if (mode == 0) fill_ring(fill);
+
+    // other contexts and the encoder end first
+    start = cycle + 400;
+    for (int ctx = 0; ctx < NCTX - 1; ctx++) begin
+      finish_forced = start + 10 * ctx;
+      run_decode(ctx / 2, ctx % 2, JOB_DEC_DCI, 12 + $urandom_range(60), 0);
+    end
+    finish_forced = start + 300;
+    target        = next_job_id;
+    run_decode(NCORES - 1, 1, JOB_DEC_DCI, 12 + $urandom_range(60), 0);
+    finish_forced = '0;
+    enc_forced    = start + 50;
+    run_encode(12 + $urandom_range(100));
+    enc_forced = '0;
+
+    // rejects on every credit the writer returns
+    b_hold     = (mode == 1);
+    write_hold = (mode == 2);
+    fork
+      repeat (gw_result_pkg::RES_LIVE + 1 + REJ_DEPTH) run_reject(ST_INVALID);
+    join_none
+
+    while (jobs[target].parts_ready == 0) @(posedge clk);
+    @(posedge clk);
+    ahead = 0;
+    foreach (cpl_list[index]) ahead += (jobs[cpl_list[index]].ready_at < jobs[target].ready_at);
+
+    repeat (20) @(posedge clk);
+    host_paused = 0;
+    b_hold      = 0;
+    write_hold  = 0;
+    wait fork;
+    wait_all(20000);
+
+    $display(
+        "bound, %s: %0d completion entries ahead of the last context, %0d waiting at its ready cycle, bound %0d",
+        name, jobs[target].passed, ahead, ENTRY_BOUND);
+    if (jobs[target].passed != ahead)
+      fail($sformatf(
+           "%0d completion entries ahead of the last context, %0d older records waited",
+           jobs[target].passed,
+           ahead
+           ));
+    if (mode != 2 && ahead != ENTRY_BOUND)
+      fail($sformatf(
+           "worst case not built: %0d older records waiting, expected %0d", ahead, ENTRY_BOUND));
+  endtask
+
+  task automatic scenario_bound();
+    bound_round(0);
+    bound_round(1);
+    bound_round(2);
+    $display("bound: %0d completions at cycle %0d", completed, cycle);
+    $display("bound: most completion entries written ahead of a ready record %0d, bound %0d",
+             max_passed, ENTRY_BOUND);
+    $display("bound: most records taken ahead: decode %0d, encode %0d, reject %0d, bound %0d",
+             max_queued[KIND_DEC], max_queued[KIND_ENC], max_queued[KIND_REJ], WAIT_BOUND);
+  endtask
+
   string scenario;
 
   initial begin
@@ -1609,6 +1968,10 @@ module tb_gw_result;
     void'($value$plusargs("scenario=%s", scenario));
     if (scenario == "hold") begin
       scenario_hold();
+    end else if (scenario == "reuse") begin
+      scenario_reuse();
+    end else if (scenario == "bound") begin
+      scenario_bound();
     end else if (scenario != "") begin
       if (NCORES != 3)
         fail($sformatf("scenario %s needs three cores, the build has %0d", scenario, NCORES));
