@@ -732,18 +732,33 @@ table, with the fix proposed for each and the test that must cover it.
        of R1 and is written before the record of core 0 slot 0. A context
        is reused in the same way while its record is live, because six
        contexts feed eight live records in the three-core build.
-     - A source leaves the matrix, and its ready falls, in the cycle its
-       record is picked into the offer register. An entrant that is picked
-       in its own entry cycle never becomes present. The offer register,
-       the writer, the live records and the completion entries already
-       keep pick order, so no age is needed after the pick. Reject entries
-       and contexts are freed as today, and the end of a record
-       (completion entry written, or record dropped after a memory error)
-       frees only its result slot and live record.
-     - result_writer_res_reuse (the case above, with every record written
-       once in the order of its ready cycle and all four credits back);
-       result_writer_res_reuse_core3 (a context reused while its record
-       is live, with the ring full)
+     - A source leaves the age order in the cycle its record is taken
+       into the offer register. A reject entry returns its credit on
+       rej_free_o in the next cycle, and a reject sent on that credit
+       enters as a new source, younger than every source already ready,
+       while the record taken from the entry is still live. The ready of a
+       context or of the encoder falls when the writer takes its record,
+       before the next pick. Its ctx_free_o or enc_free_o bit rises 4 to 6
+       cycles after the pick, with the record still live behind a full
+       completion ring. The offer register, the writer, the live records
+       and the completion entries keep pick order, so no age is held after
+       the pick. The end of a record (completion entry written, or record
+       dropped after a memory error) frees only its result slot and live
+       record.
+     - result_writer_res_reuse runs the case above in the handset build
+       and frees the ring one entry at a time, once with the writer
+       stalled until R6 is in, so that core 0 slot 0 turns ready while R2
+       to R4 wait, and once with R1 to R4 already live. Every record is
+       written once, core 0 slot 0 comes before R5, and all four credits
+       return, that of R1 in the cycle after its pick. A further round
+       gives every context and the encoder a second job while their first
+       records are live, with context 0 ending last.
+       result_writer_res_reuse_core3 runs the same in the small-cell
+       build, where five contexts and the encoder hold live records with
+       the ring full. result_writer_hold_smallcell and
+       result_writer_hold_handset keep the age order through long write
+       holds, with contexts, the encoder and the reject entries reused
+       throughout.
    * - SR-RES-2
      - medium
      - The bound of 2 NUM_CORES + 4 leaves out the records picked before
@@ -760,15 +775,27 @@ table, with the fix proposed for each and the test that must cover it.
        admitted jobs, and 12 with the ring full. The planned assertion
        counts only the picks after the ready cycle, which stay within 10
        and 7, so it passes in every one of these cases.
-     - The bound is given in two parts. At most 2 NUM_CORES + 4 records
-       are picked after a record becomes ready, which the assertion checks
-       and which is reached with three cores. At most RES_LIVE + 1 records
-       picked earlier also come ahead of its completion entry, so at most
-       2 NUM_CORES + 5 + RES_LIVE completion entries are written ahead of
-       it. This is 19 with three cores, and 12 with two cores, where the
-       four result slots keep it below 13.
-     - result_writer_res_bound (both cases in the small-cell build, with
-       the completion entries ahead of every record counted from the ports
-       and the maximum of 19 reached); result_writer_res_bound_handset (the
-       same with two cores, maximum 12); the pick-count assertion in every
-       result writer test
+     - The bound is given in two parts (interface specification, section
+       9). From the cycle in which a record becomes ready, the writer takes
+       at most 2 NUM_CORES + 5 records ahead of it, counting the record it
+       holds in that cycle (11 with three cores, 9 with two). gw_result
+       checks this in simulation (a_wait_bound). Up to RES_SLOTS live
+       records taken before that cycle also come ahead of its completion
+       entry, so at most 2 NUM_CORES + 5 + RES_SLOTS completion entries of
+       other records are written from the ready cycle up to its own (19
+       and 13).
+     - result_writer_res_bound makes core 2 slot 1 ready after every
+       other source in the small-cell build, with the writer held by a
+       full ring, by withheld write responses and by stalled write
+       channels. The completion entries ahead of every record are counted
+       from the ring writes and the ready cycles of section 5.4 of the
+       interface specification, and the test fails above 19. The count
+       reaches 19 in the first two cases and 13 with stalled writes, where
+       three credits return before the stall ends, and at most 11 records
+       are taken ahead of a record. result_writer_res_bound_handset
+       reaches 13 against 13, and 11 with stalled writes, with at most 9
+       records taken ahead. The unit testbench reserves no result slots,
+       so all four contexts and the encoder hold records together.
+       result_writer_hold_smallcell and result_writer_hold_handset reach
+       12 and 10 completion entries and 10 and 9 records taken ahead, and
+       a_wait_bound is checked in every result writer test.
