@@ -1934,6 +1934,7 @@ module tb_gw_result;
              max_passed, ENTRY_BOUND);
     $display("bound: most records taken ahead: decode %0d, encode %0d, reject %0d, bound %0d",
              max_queued[KIND_DEC], max_queued[KIND_ENC], max_queued[KIND_REJ], WAIT_BOUND);
+    if (max_passed > ENTRY_BOUND) fail("completion entry bound exceeded");
   endtask
 
   string scenario;
