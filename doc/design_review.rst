@@ -747,10 +747,10 @@ table, with the fix proposed for each and the test that must cover it.
        record.
      - result_writer_res_reuse runs the case above in the handset build
        and frees the ring one entry at a time, once with the writer
-       stalled until R6 is in, so that core 0 slot 0 turns ready while R2
-       to R4 wait, and once with R1 to R4 already live. Every record is
-       written once, core 0 slot 0 comes before R5, and all four credits
-       return, that of R1 in the cycle after its pick. A further round
+       stalled until R6 is in, so that core 0 slot 0 turns ready before
+       R1 to R4 are written, and once with R1 to R4 already live. Every
+       record is written once, core 0 slot 0 comes before R5, and all four
+       credits return, that of R1 in the cycle after its pick. A further round
        gives every context and the encoder a second job while their first
        records are live, with context 0 ending last.
        result_writer_res_reuse_core3 runs the same in the small-cell

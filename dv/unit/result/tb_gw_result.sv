@@ -1682,8 +1682,8 @@ module tb_gw_result;
   // Rejects R1 to R4 take the four reject entries with the ring full. The
   // core 0 slot 0 record turns ready after R1 is taken, and R5 and R6 are
   // sent on returned credits only after that. With hold_writes the writer
-  // is stalled until R6 is in, so the decode turns ready while R2 to R4
-  // still wait.
+  // is stalled until R6 is in, so the decode turns ready before R1 to R4
+  // are written.
   task automatic reuse_round(input bit hold_writes);
     int unsigned        first_cpl;
     int unsigned        decode;
@@ -1692,6 +1692,7 @@ module tb_gw_result;
     int unsigned        records   [$];
     int unsigned        want      [$];
     int unsigned        credits;
+    int unsigned        live;
     logic        [31:0] taken;
 
     first_cpl = cpl_order.size();
@@ -1736,8 +1737,10 @@ module tb_gw_result;
     records.push_back(rejects[REJ_DEPTH]);
     records.push_back(rejects[REJ_DEPTH+1]);
     if (!ring_full()) fail("completion entry written with the ring full");
-    if (writes_of(records) != ((gw_result_pkg::RES_LIVE < 7) ? gw_result_pkg::RES_LIVE : 7))
-      fail($sformatf("%0d records written with the ring full", writes_of(records)));
+    live = (records.size() < gw_result_pkg::RES_LIVE) ? records.size() : gw_result_pkg::RES_LIVE;
+    if (writes_of(records) != live)
+      fail($sformatf(
+           "%0d records written with the ring full, expected %0d", writes_of(records), live));
 
     foreach (records[index]) free_one_entry();
     host_paused = 0;
