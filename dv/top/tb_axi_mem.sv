@@ -85,6 +85,12 @@ module tb_axi_mem (
     logic [1:0]  resp;
   } range_t;
 
+  typedef struct {
+    longint first;
+    longint last;
+    bit     hold_b;
+  } hold_t;
+
   byte unsigned        mem               [logic         [31:0]];
   int unsigned         line_written      [logic         [27:0]];
 
@@ -99,6 +105,12 @@ module tb_axi_mem (
 
   inject_t             injects           [          $];
   range_t              ranges            [          $];
+
+  // write channels held off over windows of cycles
+  hold_t               holds             [          $];
+  bit                  write_held = 1'b0;
+  bit                  b_held = 1'b0;
+  longint              held_cycles = 0;
 
   int                  errors = 0;
   longint              now = 0;
@@ -230,6 +242,19 @@ module tb_axi_mem (
     watch_last[slot]  = '0;
   endfunction
 
+  // AW and W ready low, and optionally no new B, from now + delay for length
+  // cycles, count times, windows gap cycles apart
+  function automatic void add_write_holds(longint delay, longint length, int unsigned count,
+                                          longint gap, bit hold_b);
+    hold_t window;
+    for (int unsigned i = 0; i < count; i++) begin
+      window.first  = now + delay + longint'(i) * (length + gap);
+      window.last   = window.first + length - 1;
+      window.hold_b = hold_b;
+      holds.push_back(window);
+    end
+  endfunction
+
   function automatic bit pending_injects();
     return injects.size() != 0;
   endfunction
@@ -331,6 +356,12 @@ module tb_axi_mem (
       automatic bit b_busy;
       now++;
 
+      // write hold windows
+      while (holds.size() != 0 && holds[0].last <= now) void'(holds.pop_front());
+      write_held = holds.size() != 0 && holds[0].first <= now + 1;
+      b_held     = write_held && holds[0].hold_b;
+      if (write_held) held_cycles++;
+
       // write address
       if (awvalid_i && awready_o) begin
         automatic burst_t burst;
@@ -394,7 +425,7 @@ module tb_axi_mem (
           if (b_pending[id].size() != 0 && b_pending[id][0].ready_at <= now)
             candidates.push_back(id);
         end
-        if (candidates.size() != 0 && !chance(pct_b)) begin
+        if (candidates.size() != 0 && !b_held && !chance(pct_b)) begin
           automatic bresp_t resp;
           pick = candidates[$urandom%candidates.size()];
           resp = b_pending[pick].pop_front();
@@ -468,8 +499,9 @@ module tb_axi_mem (
       outstanding = 0;
       for (int id = 0; id < NUM_IDS; id++)
       outstanding += r_pending[id].size() + b_pending[id].size();
-      awready_o <= !chance(pct_aw) && aw_queue.size() < 8 && outstanding < MAX_PENDING;
-      wready_o  <= !chance(pct_w) && w_queue.size() < 64;
+      awready_o <= !write_held && !chance(pct_aw) && aw_queue.size() < 8 &&
+          outstanding < MAX_PENDING;
+      wready_o <= !write_held && !chance(pct_w) && w_queue.size() < 64;
       arready_o <= !chance(pct_ar) && outstanding < MAX_PENDING;
     end
   end
