@@ -295,6 +295,19 @@ module tb_top;
     int unsigned attempt_count;
     bit          recorded;
     logic [31:0] record[8];
+    bit          fetch_seen;
+    logic [31:0] fetched;
+    bit          coded_seen;
+    logic [31:0] coded_done;
+    bit          record_started;
+    int          record_seq;
+    logic [31:0] record_aw;
+    logic [31:0] entry_aw;
+    bit          ready_given;
+    int unsigned ready_source;
+    int unsigned ready_low;
+    int unsigned ready_high;
+    int unsigned ready_group;
   } job_t;
 
   job_t               jobs                 [int];
@@ -405,6 +418,19 @@ module tb_top;
     job.attempt2      = 0;
     job.attempt_count = 0;
     job.recorded      = 1'b0;
+    job.fetch_seen    = 1'b0;
+    job.fetched       = '0;
+    job.coded_seen    = 1'b0;
+    job.coded_done    = '0;
+    job.record_started = 1'b0;
+    job.record_seq    = -1;
+    job.record_aw     = '0;
+    job.entry_aw      = '0;
+    job.ready_given   = 1'b0;
+    job.ready_source  = 0;
+    job.ready_low     = 0;
+    job.ready_high    = 0;
+    job.ready_group   = 0;
     for (int i = 0; i < 8; i++) job.record[i] = '0;
     for (int i = 0; i < 16; i++) job.desc[i] = '0;
     return job;
@@ -674,6 +700,96 @@ module tb_top;
         fail($sformatf("ID %0d: response without a burst", id));
     end
   endtask
+
+  // --------------------------------------------------------------------------
+  // Result writer order monitor
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned SOURCE_CORE = 0;
+  localparam int unsigned SOURCE_ENCODER = 1;
+  localparam int unsigned SOURCE_REJECT = 2;
+  localparam int unsigned PORT_DELAY = 2;
+  localparam int unsigned SLICE_LAG = 4;
+  localparam int unsigned ENCODER_DEPTH = 1;
+  localparam int unsigned REJECT_DEPTH = 3;
+
+  bit                 writer_on = 1'b0;
+  int unsigned        writer_bound = 0;
+  int unsigned        entry_bound = 0;
+  int                 records_started = 0;
+  int                 entries_checked = 0;
+  int                 desc_job             [logic [31:0]];
+  int                 coded_job            [logic [27:0]];
+  int                 record_job           [logic [31:0]];
+  logic        [31:0] entry_aw_at          [int unsigned];
+  logic        [31:0] desc_reads           [$];
+  int unsigned        desc_beat = 0;
+  logic        [31:0] coded_writes         [$];
+
+  // signed distance a - b of two cycle stamps
+  function automatic longint since(logic [31:0] a, logic [31:0] b);
+    return longint'($signed(a - b));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      desc_reads.delete();
+      desc_beat = 0;
+      coded_writes.delete();
+    end else begin
+      // descriptor fetches, done at the last beat of each descriptor
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == MEM_ID_W'(0)) desc_reads.push_back(m_axi_araddr);
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == MEM_ID_W'(0) && desc_reads.size() != 0) begin
+        automatic logic [31:0] addr = {desc_reads[0][31:4], 4'd0} + 32'(16 * desc_beat) - 32'd48;
+        if (desc_job.exists(addr)) begin
+          jobs[desc_job[addr]].fetch_seen = 1'b1;
+          jobs[desc_job[addr]].fetched    = cycle_count;
+        end
+        desc_beat++;
+        if (m_axi_rlast) begin
+          void'(desc_reads.pop_front());
+          desc_beat = 0;
+        end
+      end
+
+      // coded bits of the encoder, done at their last response
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == MEM_ID_W'(3))
+        coded_writes.push_back(m_axi_awaddr);
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == MEM_ID_W'(3) && coded_writes.size() != 0) begin
+        automatic logic [31:0] addr = coded_writes.pop_front();
+        if (coded_job.exists(addr[31:4])) begin
+          jobs[coded_job[addr[31:4]]].coded_seen = 1'b1;
+          jobs[coded_job[addr[31:4]]].coded_done = cycle_count;
+        end
+      end
+
+      // record starts and completion entries in write order
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == MEM_ID_W'(4)) begin
+        if (record_job.exists(m_axi_awaddr) && !jobs[record_job[m_axi_awaddr]].record_started) begin
+          automatic int id = record_job[m_axi_awaddr];
+          jobs[id].record_started = 1'b1;
+          jobs[id].record_seq     = records_started++;
+          jobs[id].record_aw      = cycle_count;
+        end else if (cpl_on && m_axi_awaddr >= cpl_addr && m_axi_awaddr < cpl_addr + 32'(16 * cpl_size)) begin
+          entry_aw_at[int'((m_axi_awaddr - cpl_addr) >> 4)] = cycle_count;
+        end
+      end
+    end
+  end
+
+  // completion entries must follow the records
+  function automatic void check_entry_order(int id, int unsigned slot);
+    if (!writer_on) return;
+    if (!jobs[id].record_started) begin
+      fail($sformatf("job %0d: completion entry without a record start on the port", id));
+    end else if (jobs[id].record_seq != entries_checked) begin
+      fail($sformatf("job %0d: completion entry %0d belongs to record %0d", id, entries_checked,
+                     jobs[id].record_seq));
+    end
+    if (entry_aw_at.exists(slot)) jobs[id].entry_aw = entry_aw_at[slot];
+    else fail($sformatf("job %0d: no write of its completion entry seen", id));
+    entries_checked++;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Stream first-beat monitor
@@ -1223,6 +1339,7 @@ module tb_top;
     end
     jobs[id].seen      = 1'b1;
     jobs[id].cpl_cycle = u_mem.write_cycle(entry_addr);
+    check_entry_order(id, int'((entry_addr - cpl_addr) >> 4));
     u_mem.forget_line(entry_addr);
     checked++;
 
@@ -1398,6 +1515,12 @@ module tb_top;
     jobs[id].index      = ring_prod[ring];
     jobs[id].deadline   = desc[3];
     jobs[id].post_cycle = cycle_count;
+    desc_job[ring_addr[ring]+32'(64*ring_prod[ring])] = id;
+    record_job[{desc[5][31:4], 4'd0}] = id;
+    if (is_encode_type(desc[0][3:0])) begin
+      for (int beat = 0; beat < (int'(desc[1][29:16]) + 127) / 128 + 2; beat++)
+        coded_job[desc[6][31:4]+28'(beat)] = id;
+    end
     u_mem.forget_line(desc[5]);
     u_mem.forget_line(desc[5] + 16);
     ring_prod[ring] = (ring_prod[ring] + 1) % ring_size[ring];
@@ -1536,6 +1659,218 @@ module tb_top;
   endfunction
 
   // busy share of each core from its first start to its last finish, and over the whole span
+  // --------------------------------------------------------------------------
+  // Result writer order
+  // --------------------------------------------------------------------------
+
+  // cycles relative to the enable of the check
+  typedef struct {
+    int          id;
+    int unsigned source;
+    int unsigned core;
+    int unsigned group;
+    longint      anchor;
+    longint      low;
+    longint      high;
+    longint      earliest;
+    longint      latest;
+    longint      written;
+    longint      finished;
+  } ready_t;
+
+  logic [31:0] writer_base = '0;
+  string       source_names[3] = '{"core", "encoder", "reject"};
+
+  // 1 when first goes ahead, 0 when second does, -1 when the ports cannot tell
+  function automatic int rank_before(ready_t first, ready_t second);
+    if (first.source != second.source) return (first.source < second.source) ? 1 : 0;
+    if (first.source == SOURCE_CORE && first.core != second.core)
+      return (first.core < second.core) ? 1 : 0;
+    return -1;
+  endfunction
+
+  function automatic int goes_before(ready_t first, ready_t second);
+    if (first.group != 0 && first.group == second.group) begin
+      if (first.anchor != second.anchor) return (first.anchor < second.anchor) ? 1 : 0;
+      return rank_before(first, second);
+    end
+    if (first.latest < second.earliest) return 1;
+    if (second.latest < first.earliest) return 0;
+    if (first.earliest == first.latest && second.earliest == second.latest &&
+        first.earliest == second.earliest)
+      return rank_before(first, second);
+    return -1;
+  endfunction
+
+  function automatic void report_writer_order();
+    ready_t records        [int];
+    ready_t queued         [$];
+    int     order          [$];
+    longint compared = 0;
+    longint skipped = 0;
+    int     violations = 0;
+    int     longest_sure   [3];
+    int     longest_most   [3];
+    int     longest_id     [3];
+    int     entries_sure   [3];
+    int     entries_most   [3];
+    int     counts         [3];
+
+    for (int k = 0; k < 3; k++) begin
+      longest_sure[k] = -1;
+      longest_most[k] = -1;
+      longest_id[k]   = 0;
+      entries_sure[k] = -1;
+      entries_most[k] = -1;
+      counts[k]       = 0;
+    end
+    if (!writer_on) begin
+      fail("writer order report without cfg writerorder");
+      return;
+    end
+
+    // ready window of every record from what the ports showed
+    foreach (jobs[id]) begin
+      automatic ready_t      entry;
+      automatic logic [31:0] anchor;
+      automatic bit          known = 1'b1;
+      if (!jobs[id].posted || !jobs[id].expected) continue;
+      if (!jobs[id].seen || !jobs[id].record_started) begin
+        fail($sformatf("job %0d: no record or completion for the order check", id));
+        continue;
+      end
+      if (!jobs[id].ready_given) begin
+        fail($sformatf("job %0d: no ready window in the scenario", id));
+        continue;
+      end
+      case (jobs[id].ready_source)
+        SOURCE_CORE: begin
+          known  = jobs[id].recorded && jobs[id].actual != '0;
+          anchor = jobs[id].actual;
+        end
+        SOURCE_ENCODER: begin
+          known  = jobs[id].coded_seen;
+          anchor = jobs[id].coded_done;
+        end
+        default: begin
+          known  = jobs[id].fetch_seen;
+          anchor = jobs[id].fetched;
+        end
+      endcase
+      if (!known) begin
+        fail($sformatf("job %0d: the ports did not show the anchor of its %s record", id,
+                       source_names[jobs[id].ready_source]));
+        continue;
+      end
+      entry.id       = id;
+      entry.source   = jobs[id].ready_source;
+      entry.core     = jobs[id].core;
+      entry.group    = jobs[id].ready_group;
+      entry.anchor   = since(anchor, writer_base);
+      entry.low      = longint'(jobs[id].ready_low);
+      entry.high     = longint'(jobs[id].ready_high);
+      entry.earliest = entry.anchor + entry.low;
+      entry.latest   = entry.anchor + entry.high;
+      entry.written  = since(jobs[id].record_aw, writer_base);
+      entry.finished = since(jobs[id].entry_aw, writer_base);
+      records[jobs[id].record_seq] = entry;
+    end
+    foreach (records[seq]) order.push_back(seq);
+
+    // a queued record enters its queue only when the record depth places ahead has left
+    foreach (order[i]) begin
+      automatic int unsigned depth = (records[order[i]].source == SOURCE_ENCODER) ? ENCODER_DEPTH :
+          REJECT_DEPTH;
+      if (records[order[i]].source == SOURCE_CORE) continue;
+      queued.delete();
+      for (int j = 0; j < i; j++) begin
+        if (records[order[j]].source == records[order[i]].source) queued.push_back(records[order[j]]);
+      end
+      if (queued.size() >= depth) begin
+        automatic longint held = queued[queued.size()-depth].written + records[order[i]].high;
+        if (held > records[order[i]].latest) records[order[i]].latest = held;
+      end
+    end
+    foreach (order[i]) begin
+      if (records[order[i]].latest > records[order[i]].written - PORT_DELAY)
+        records[order[i]].latest = records[order[i]].written - PORT_DELAY;
+    end
+
+    // every pair against the rule
+    foreach (order[i]) begin
+      for (int j = i + 1; j < order.size(); j++) begin
+        automatic int verdict = goes_before(records[order[j]], records[order[i]]);
+        if (verdict < 0) begin
+          skipped++;
+          continue;
+        end
+        compared++;
+        if (verdict == 1) begin
+          violations++;
+          if (violations <= 20) begin
+            fail($sformatf(
+                 "job %0d (%s %0d, ready %0d to %0d) written at %0d before job %0d (%s %0d, ready %0d to %0d)",
+                 records[order[i]].id, source_names[records[order[i]].source], records[order[i]].core,
+                 records[order[i]].earliest, records[order[i]].latest, records[order[i]].written,
+                 records[order[j]].id, source_names[records[order[j]].source], records[order[j]].core,
+                 records[order[j]].earliest, records[order[j]].latest));
+          end
+        end
+      end
+    end
+    if (violations > 20) fail($sformatf("%0d order violations in all", violations));
+
+    // Records taken ahead after the ready cycle, the one in the writer
+    // included. A record whose first AW came after the ready cycle was
+    // either taken later or held by the writer then, so the sure count uses
+    // the latest ready cycle. The upper count adds one for a held record
+    // whose AW came before the earliest.
+    foreach (order[i]) begin
+      automatic ready_t entry = records[order[i]];
+      automatic int     sure = 0;
+      automatic int     most = 1;
+      automatic int     entry_sure = 0;
+      automatic int     entry_most = 0;
+      for (int j = 0; j < i; j++) begin
+        if (records[order[j]].written > entry.latest) sure++;
+        if (records[order[j]].written >= entry.earliest) most++;
+        if (records[order[j]].finished - SLICE_LAG > entry.latest) entry_sure++;
+        if (records[order[j]].finished >= entry.earliest) entry_most++;
+      end
+      if (most > i) most = i;
+      counts[entry.source]++;
+      if (sure > longest_sure[entry.source]) begin
+        longest_sure[entry.source] = sure;
+        longest_id[entry.source]   = entry.id;
+      end
+      if (most > longest_most[entry.source]) longest_most[entry.source] = most;
+      if (entry_sure > entries_sure[entry.source]) entries_sure[entry.source] = entry_sure;
+      if (entry_most > entries_most[entry.source]) entries_most[entry.source] = entry_most;
+      if (sure > int'(writer_bound)) begin
+        fail($sformatf("job %0d (%s): %0d records taken ahead after it was ready, bound %0d", entry.id,
+                       source_names[entry.source], sure, writer_bound));
+      end
+      if (entry_sure > int'(entry_bound)) begin
+        fail($sformatf("job %0d (%s): %0d other completion entries before its own after it was ready, bound %0d",
+                       entry.id, source_names[entry.source], entry_sure, entry_bound));
+      end
+      $display("WRITER %0d %0d %0d %0d %0d %0d %0d %0d %0d", entry.id, entry.source, entry.core,
+               entry.group, entry.anchor, entry.low, entry.high, entry.written, entry.finished);
+    end
+
+    $display("RESULT writer: %0d records, %0d pairs compared, %0d undecided, %0d violations",
+             order.size(), compared, skipped, violations);
+    for (int k = 0; k < 3; k++) begin
+      if (counts[k] == 0) $display("RESULT writer: no %s records", source_names[k]);
+      else
+        $display(
+            "RESULT writer: %0d %s records, longest wait %0d (at most %0d) at job %0d, bound %0d, entries %0d (at most %0d), bound %0d",
+            counts[k], source_names[k], longest_sure[k], longest_most[k], longest_id[k], writer_bound,
+            entries_sure[k], entries_most[k], entry_bound);
+    end
+    if (compared == 0) fail("writer order check compared no pair");
+  endfunction
+
   task automatic report_utilization(int low, int high);
     logic   [31:0] busy     [3];
     logic   [31:0] first    [3];
@@ -1636,6 +1971,14 @@ module tb_top;
             "interleave": u_mem.interleave = value[0];
             "errallow":   err_allow = value;
             "streamrule": stream_rule = value[0];
+            "writerorder": begin
+              writer_on       = value != 0;
+              writer_bound    = value;
+              writer_base     = cycle_count;
+              records_started = 0;
+              entries_checked = 0;
+            end
+            "writerentries": entry_bound = value;
             // $urandom draws from one generator per thread in Verilator, so
             // a new seed also restarts the memory model, the stream source
             // and the register driver. Two passes reseeded in the same cycle
@@ -1934,6 +2277,27 @@ module tb_top;
           automatic int unsigned high = next_value();
           u_mem.set_latency((id == '1) ? -1 : int'(id), low, high);
         end
+
+        "wrhold": begin
+          automatic longint delay = longint'(next_value());
+          automatic longint length = longint'(next_value());
+          automatic int unsigned count = next_value();
+          automatic longint gap = longint'(next_value());
+          automatic bit hold_b = next_value() != 0;
+          u_mem.add_write_holds(delay, length, count, gap, hold_b);
+        end
+
+        "rdywin": begin
+          automatic int id = int'(next_value());
+          if (!jobs.exists(id)) jobs[id] = blank_job();
+          jobs[id].ready_given  = 1'b1;
+          jobs[id].ready_source = next_value();
+          jobs[id].ready_low    = next_value();
+          jobs[id].ready_high   = next_value();
+          jobs[id].ready_group  = next_value();
+        end
+
+        "writerorder": report_writer_order();
 
         "bp": begin
           automatic int unsigned aw = next_value();
@@ -2675,6 +3039,7 @@ module tb_top;
       $display("summary: %0d jobs passed or ended at attempt %0d", attempts_seen[k], k);
     end
     $display("summary: %0d memory error bursts injected, %0d cycles", u_mem.error_bursts, cycles);
+    if (u_mem.held_cycles != 0) $display("summary: write channels held for %0d cycles", u_mem.held_cycles);
     if (total_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", total_errors);
     $finish;
