@@ -3,6 +3,7 @@
 # ============================================================================
 
 from gwmodel import params as gwparams
+from gwmodel import writer
 
 REG_CNT_BUSY2 = 0x060
 CORES = 3
@@ -530,6 +531,74 @@ def scenario_core3_reset(g, sc):
 
 
 # ----------------------------------------------------------------------------
+# Result writer order under write back-pressure
+# ----------------------------------------------------------------------------
+
+# Hold windows of the write channels, as (start, length, B held), in cycles
+# from the start of the check
+WRITE_HOLDS = ((2_000, 3_000, 0), (9_000, 5_000, 1), (18_000, 2_500, 0), (25_000, 6_000, 0),
+               (35_000, 4_000, 1))
+WRITER_ROUNDS = 300
+ROUND_WAIT = 60
+
+
+def writer_codes(sc):
+    if sc.build == "handset":
+        return (0, 12, 64), (6, 12, 200)
+    return (2, 12, 32), (4, 40, 108)
+
+
+def ready_window(sc, job_id, source, decode=None):
+    if decode is None:
+        low, high = writer.ready_lag(source)
+        group = 0
+    else:
+        job_type, a, e = decode
+        low, high = writer.ready_lag(source, 1 << gwparams.code_params(job_type, a, e)["n_log2"])
+        group = writer.code_group(job_type, a, e)
+    sc.emit("rdywin", job_id, source, low, high, group)
+
+
+def scenario_writer_order(g, sc):
+    # Short decodes keep every core finishing while the write channels are
+    # held, so the writer always has a core record ready when it picks.
+    # Under a fixed source order that starves the encoder and the reject
+    # queue until the decodes stop.
+    cores = gwparams.BUILDS[sc.build]["cores"]
+    decode_code, encode_code = writer_codes(sc)
+    sc.start()
+    # Sparse write handshakes make the writer slower than the cores, so
+    # its result slots stay full and a core record is ready at every pick.
+    sc.emit("lat", 0xFFFFFFFF, 4, 12)
+    sc.emit("bp", 95, 95, 0, 0, 10)
+    sc.setup(coalesce=8)
+    sc.emit("cfg", "writerorder", writer.wait_bound(cores))
+    sc.emit("cfg", "writerentries", writer.entry_bound(cores))
+    for start, length, hold_b in WRITE_HOLDS:
+        sc.emit("wrhold", start, length, 1, 0, hold_b)
+
+    for round_index in range(WRITER_ROUNDS):
+        ring = round_index % 3
+        for _ in range(3):
+            job_id, _ = sc.decode(decode_code[0], *decode_code[1:], 8, ring, snr_db=6.0, kick=False)
+            ready_window(sc, job_id, writer.CORE, decode_code)
+        sc.emit("kick", ring)
+        if round_index % 4 == 1:
+            job_type, a, e = encode_code
+            rnti = int(sc.rng.integers(1, 0xFFFF)) if job_type == g.ENC_DCI else 0
+            job_id, _, _ = sc.encode(job_type, a, e, 3, rnti=rnti)
+            ready_window(sc, job_id, writer.ENCODER)
+        if round_index % 16 == 7:
+            job_id, _ = sc.decode(decode_code[0], *decode_code[1:], 8, 3, deadline=5, status=g.ST_DEADLINE)
+            ready_window(sc, job_id, writer.REJECT)
+        sc.wait(ROUND_WAIT)
+    sc.done()
+    sc.emit("writerorder")
+    g.expect_counters(sc)
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
 # Registration
 # ----------------------------------------------------------------------------
 
@@ -542,5 +611,6 @@ def register(g):
         ("core3_llr_error",  scenario_core3_llr_error),
         ("core3_cpl_full",   scenario_core3_cpl_full),
         ("core3_reset",      scenario_core3_reset),
+        ("writer_order",     scenario_writer_order),
     ):
         g.SCENARIOS[name] = lambda sc, scenario=scenario: scenario(g, sc)
