@@ -11,7 +11,7 @@ reset by `rst_ni` in the same cycle as the block.
 | Model | File | Behaviour |
 |---|---|---|
 | Host | `tb_top.sv` | AXI4-Lite driver (AW and W together or in either order, random BREADY and RREADY), descriptor rings, completion ring consumer driven by `irq_o` |
-| Memory | `tb_axi_mem.sv` | Sparse byte memory, random latency per ID, random READY and VALID gaps on all five channels, read data interleaved across IDs and in order per ID, SLVERR or DECERR by address range or by burst number, first and last read beat of one ID into a watched range |
+| Memory | `tb_axi_mem.sv` | Sparse byte memory, random latency per ID, random READY and VALID gaps on all five channels, windows in which AWREADY and WREADY are held low (and no new B is given if asked), read data interleaved across IDs and in order per ID, SLVERR or DECERR by address range or by burst number, first and last read beat of one ID into a watched range |
 | Demodulator | `tb_llr_source.sv` | Queued segments with tag and TLAST, random TVALID gaps, hold time and handshake cycle of each first beat, a gate that keeps the next first beat back |
 | Slot timer | `tb_slot_timer.sv` | Free-running cycle count from a chosen start value, slot strobe every 48,000 cycles by default |
 
@@ -97,6 +97,39 @@ equal the sum of its jobs' start-to-finish cycles to within one cycle per
 job, and CNT_BUSY2 must read 0 in a two-core build. The figure from `mark`
 to the last completion, as in release 1.4, is reported as well.
 
+A scenario that turns on `cfg writerorder` also checks the order in which
+the result writer (ID 4) writes its records. A record is placed in write
+order by its first AW at its result address, and the k-th completion entry
+in the ring must belong to the k-th record. The ready cycle of a record at
+the writer is not visible at the ports, so each record gets a window
+around an anchor that the ports do show. The anchor is the actual finish
+(record word 2) for a decode, the last coded-bit response (ID 3) for an
+encode, and the last beat of the descriptor fetch (ID 0) for a rejected
+job. The scenario gives the lag from the anchor with `rdywin`. A record
+never becomes ready later than two cycles before its own AW. An encoder
+record waits for the one before it, and a reject for the one three places
+ahead, so their latest ready cycle moves behind the AW of that record.
+
+The rule of the interface specification (section 9) is then checked on
+every pair of records. Records are written in the order in which they
+became ready, and records ready in the same cycle go by core, job slot,
+encoder and reject queue. A pair whose windows overlap cannot be judged
+and is counted as undecided. Decodes of one code share a group, because
+their lag from the finish is the same, so their order follows from their
+finishes alone, and from their cores when the finishes are equal. The job
+slot is not visible, so two records of one core that finish in the same
+cycle stay undecided.
+
+The wait of a record is the number of records written ahead of it whose
+completion entry reached the port after the record became ready. It is
+counted twice. The sure count uses the latest ready cycle and takes 4
+cycles off each completion entry for the register slices. The upper count
+uses the earliest ready cycle. The test fails when a sure count exceeds
+the bound of the `cfg writerorder` value, 2 NUM_CORES + 4 from the model
+(`gwmodel.writer`). The longest wait of each source is reported beside the
+bound, and every record is printed on a `WRITER` line, which
+`python3 -m gwmodel.writer LOG CORES` checks again with the model.
+
 A monitor counts the cycles in which two and three cores raise their done
 pulse together, from `u_dut.core_done` inside `gw_top`. It is the only
 internal signal that the testbench reads.
@@ -135,7 +168,7 @@ the following table.
 
 | Command | Arguments | Action |
 |---|---|---|
-| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow`, `streamrule`, `seed` (restart the testbench's random numbers) |
+| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow`, `streamrule`, `seed` (restart the testbench's random numbers), `writerorder` (start the writer order check with the given wait bound) |
 | `mem` | addr count words | Write `count` 32-bit words into memory |
 | `zero` | addr bytes | Clear memory |
 | `wr` | addr data strb resp | Register write, check the response |
@@ -161,6 +194,9 @@ the following table.
 | `range` | write lo hi resp | Error response on every burst that touches [lo, hi), resp 0 clears all ranges |
 | `lat` | id min max | Latency of one ID (all ones for every ID) |
 | `bp` | aw w ar r b | Percent of cycles with READY or VALID withheld on each memory channel |
+| `wrhold` | delay length count gap b | Hold AWREADY and WREADY low for `length` cycles from `delay` cycles after the command, `count` times, `gap` cycles apart, and give no new B while held when `b` is set. Windows are given in time order |
+| `rdywin` | id source low high group | Ready window of a job's record for the writer order check: source 0 (core), 1 (encoder) or 2 (reject queue), lag range from the anchor, and a nonzero group for records that share their lag. Given after the job's `post` |
+| `writerorder` | | Check every record against the order rule and report the longest wait of each source |
 | `reset` | event nth hold | Assert reset after the nth beat of AW, W, AR, R, B or the stream (event 1 to 6, 0 at once), or after the nth beat that is not the last of its read burst, write burst or segment (7 to 9), hold it, then read ID in the first cycle after release |
 | `jump` | delta | Advance the cycle count while the block is idle |
 | `mark` | | Remember the cycle and clear CNT_BUSY0, CNT_BUSY1 and, with three cores, CNT_BUSY2 |
@@ -338,6 +374,7 @@ and "all" for these and the L=16 build.
 | `top_core3_llr_error` | small-cell | Memory errors on LLR fetches while all three cores are busy, one owner per core with sharers and later jobs in read-ahead |
 | `top_core3_cpl_full` | small-cell | Completion ring full while three cores raise done in one cycle (`donemeet 3`): anchor jobs hold core 0, segmented jobs fill cores 1 and 2, and a chain of short jobs is moved one cycle per round |
 | `top_core3_reset` | small-cell | Eight resets while all three cores decode, each with a register access in the first cycle after it |
+| `top_core3_writer_order`, `top_writer_order_handset` | small-cell, handset | 900 short decodes (UCI A = 12, E = 32 in the small-cell build, DCI A = 12, E = 64 in the handset build, L = 8) posted three per round over rings 0 to 2 for 300 rounds, an encode on ring 3 every fourth round and a job rejected with DEADLINE at pool entry every sixteenth. The write channels have 30 % gaps and are held for 3,000, 5,000, 2,500, 6,000 and 4,000 cycles, the second and the last with B held as well. Every record and completion entry is checked against the order rule, and no record may wait longer than the bound |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
@@ -367,6 +404,16 @@ tripled and with a memory latency of 40 cycles, and it refuses a scenario
 whose cores or rejections change over these runs. Only placements that
 follow from the rule, not from the front-end timing, are therefore
 checked. The utilization and slot figures are those of the nominal times.
+
+The lags of the writer order check are upper bounds assumed by the model,
+because the specification gives no latency from the anchor to the ready
+cycle. They are listed in the following table.
+
+| Source | Anchor | Lag (cycles) |
+|---|---|---|
+| Core | Actual finish | 1 to 2 N + 200 |
+| Encoder | Last coded-bit response | 1 to 16 |
+| Reject queue | Last beat of the descriptor fetch | 1 to 64 |
 
 Two rules of the tag generations need more than a comparison with the
 model. A job that waits for generation g+1 is a reader from the cycle in
