@@ -114,20 +114,32 @@ The rule of the interface specification (section 9) is then checked on
 every pair of records. Records are written in the order in which they
 became ready, and records ready in the same cycle go by core, job slot,
 encoder and reject queue. A pair whose windows overlap cannot be judged
-and is counted as undecided. Decodes of one code share a group, because
-their lag from the finish is the same, so their order follows from their
-finishes alone, and from their cores when the finishes are equal. The job
+and is counted as undecided. Decodes of one code are assumed to have the
+same lag from the finish, because the length of the traceback depends on
+the code alone. They share a group, whose order follows from the finishes,
+and from the cores when the finishes are equal. The job
 slot is not visible, so two records of one core that finish in the same
 cycle stay undecided.
 
-The wait of a record is the number of records written ahead of it whose
-completion entry reached the port after the record became ready. It is
-counted twice. The sure count uses the latest ready cycle and takes 4
-cycles off each completion entry for the register slices. The upper count
-uses the earliest ready cycle. The test fails when a sure count exceeds
-the bound of the `cfg writerorder` value, 2 NUM_CORES + 4 from the model
-(`gwmodel.writer`). The longest wait of each source is reported beside the
-bound, and every record is printed on a `WRITER` line, which
+Two waits are counted for every record, each twice. The first is the
+number of records taken ahead of it after it became ready, the one in the
+writer included. A record whose first AW came after the latest ready cycle
+surely counts, and the upper count adds every record whose AW came after
+the earliest ready cycle and one that may have been held with its AW
+already out. The second is the number of completion entries of other
+records written from the ready cycle up to its own, where 4 cycles are
+taken off each entry for the register slices. The test fails when a sure
+count exceeds its bound. The bounds are the values of `cfg writerorder`
+and `cfg writerentries`, which the model (`gwmodel.writer`) gives from the
+interface specification (section 9) as shown in the following table.
+
+| Wait | Bound | Three cores | Two cores |
+|---|---|---|---|
+| Records taken ahead | 2 NUM_CORES + 5 | 11 | 9 |
+| Completion entries of other records | 2 NUM_CORES + 5 + RES_SLOTS | 19 | 13 |
+
+The longest waits of each source are reported beside the bounds, and
+every record is printed on a `WRITER` line, which
 `python3 -m gwmodel.writer LOG CORES` checks again with the model.
 
 A monitor counts the cycles in which two and three cores raise their done
@@ -168,7 +180,7 @@ the following table.
 
 | Command | Arguments | Action |
 |---|---|---|
-| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow`, `streamrule`, `seed` (restart the testbench's random numbers), `writerorder` (start the writer order check with the given wait bound) |
+| `cfg` | name value | Set a knob: `watchdog`, `timer` (start value and slot period), `irq`, `irqwait`, `poll`, `litebp`, `interleave`, `errallow`, `streamrule`, `seed` (restart the testbench's random numbers), `writerorder` (start the writer order check with the bound of records taken ahead), `writerentries` (bound of completion entries of other records) |
 | `mem` | addr count words | Write `count` 32-bit words into memory |
 | `zero` | addr bytes | Clear memory |
 | `wr` | addr data strb resp | Register write, check the response |
@@ -196,7 +208,7 @@ the following table.
 | `bp` | aw w ar r b | Percent of cycles with READY or VALID withheld on each memory channel |
 | `wrhold` | delay length count gap b | Hold AWREADY and WREADY low for `length` cycles from `delay` cycles after the command, `count` times, `gap` cycles apart, and give no new B while held when `b` is set. Windows are given in time order |
 | `rdywin` | id source low high group | Ready window of a job's record for the writer order check: source 0 (core), 1 (encoder) or 2 (reject queue), lag range from the anchor, and a nonzero group for records that share their lag. Given after the job's `post` |
-| `writerorder` | | Check every record against the order rule and report the longest wait of each source |
+| `writerorder` | | Check every record against the order rule and report the longest waits of each source |
 | `reset` | event nth hold | Assert reset after the nth beat of AW, W, AR, R, B or the stream (event 1 to 6, 0 at once), or after the nth beat that is not the last of its read burst, write burst or segment (7 to 9), hold it, then read ID in the first cycle after release |
 | `jump` | delta | Advance the cycle count while the block is idle |
 | `mark` | | Remember the cycle and clear CNT_BUSY0, CNT_BUSY1 and, with three cores, CNT_BUSY2 |
@@ -374,7 +386,7 @@ and "all" for these and the L=16 build.
 | `top_core3_llr_error` | small-cell | Memory errors on LLR fetches while all three cores are busy, one owner per core with sharers and later jobs in read-ahead |
 | `top_core3_cpl_full` | small-cell | Completion ring full while three cores raise done in one cycle (`donemeet 3`): anchor jobs hold core 0, segmented jobs fill cores 1 and 2, and a chain of short jobs is moved one cycle per round |
 | `top_core3_reset` | small-cell | Eight resets while all three cores decode, each with a register access in the first cycle after it |
-| `top_core3_writer_order`, `top_writer_order_handset` | small-cell, handset | 900 short decodes (UCI A = 12, E = 32 in the small-cell build, DCI A = 12, E = 64 in the handset build, L = 8) posted three per round over rings 0 to 2 for 300 rounds, an encode on ring 3 every fourth round and a job rejected with DEADLINE at pool entry every sixteenth. The write channels have 30 % gaps and are held for 3,000, 5,000, 2,500, 6,000 and 4,000 cycles, the second and the last with B held as well. Every record and completion entry is checked against the order rule, and no record may wait longer than the bound |
+| `top_core3_writer_order`, `top_writer_order_handset` | small-cell, handset | 900 short decodes (UCI A = 12, E = 32 in the small-cell build, DCI A = 12, E = 64 in the handset build, L = 8) posted three per round over rings 0 to 2 for 300 rounds, an encode on ring 3 every fourth round and a job rejected with DEADLINE at pool entry every sixteenth. The write channels have 95 % gaps, so the writer is slower than the cores, and they are held for 3,000, 5,000, 2,500, 6,000 and 4,000 cycles, the second and the last with B held as well. Every record and completion entry is checked against the order rule and the two wait bounds (known issue: reject records are taken after records that became ready up to 3,400 cycles later, and wait for up to 21 records in the small-cell build) |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
@@ -405,9 +417,10 @@ whose cores or rejections change over these runs. Only placements that
 follow from the rule, not from the front-end timing, are therefore
 checked. The utilization and slot figures are those of the nominal times.
 
-The lags of the writer order check are upper bounds assumed by the model,
-because the specification gives no latency from the anchor to the ready
-cycle. They are listed in the following table.
+The interface specification (section 5.4) defines the ready cycles on
+signals inside `gw_top`, and it gives no latency from a port event to them.
+The lags of the writer order check are therefore upper bounds assumed by
+the model, listed in the following table.
 
 | Source | Anchor | Lag (cycles) |
 |---|---|---|
