@@ -451,37 +451,43 @@ def scenario_core3_cpl_full(g, sc):
     if first_offset + period + 16 + teeth_after >= anchor:
         raise RuntimeError("the teeth must be posted before the first anchor job frees its slot")
 
-    for offset in range(first_offset, first_offset + period + 16):
-        sc.comment(f"lead posted {offset} cycles after the anchor jobs")
-        anchors = [anchor_job(), anchor_job()]
-        sc.wait(offset)
-        lead = pair_job(0)
-        trail = pair_job(1)
+    # The finish of lead does not follow its post cycle for cycle, because
+    # admission waits for result slots that the writer frees in its own
+    # order, so one walk can step over the aligned phase. A second walk
+    # with one more cycle of memory latency shifts the phases of both.
+    for latency in (6, 7):
+        sc.emit("lat", 0xFFFFFFFF, latency, latency)
+        for offset in range(first_offset, first_offset + period + 16):
+            sc.comment(f"lead posted {offset} cycles after the anchor jobs")
+            anchors = [anchor_job(), anchor_job()]
+            sc.wait(offset)
+            lead = pair_job(0)
+            trail = pair_job(1)
 
-        # The teeth wait in the pool until the first anchor job finishes.
-        sc.wait(teeth_after)
-        comb = [tooth_job(index, kick=False) for index in range(TEETH - 2)]
-        sc.emit("kick", 0)
+            # The teeth wait in the pool until the first anchor job finishes.
+            sc.wait(teeth_after)
+            comb = [tooth_job(index, kick=False) for index in range(TEETH - 2)]
+            sc.emit("kick", 0)
 
-        # The consumer stops about five teeth before the pair finishes, so
-        # the ring is full when it does and at most eight results are held.
-        sc.wait(max(0, pause_after - teeth_after))
-        sc.emit("cpause", 1)
-        sc.wait(3 * pair)
-        sc.emit("rdsave", 0, g.REG_CPL_PROD)
-        sc.wait(1000)
-        sc.emit("rdsame", 0, g.REG_CPL_PROD)
-        sc.rd(g.REG_STATUS, 0, 0x10)
-        sc.emit("cpause", 0)
-        g.settle(sc)
+            # The consumer stops about five teeth before the pair finishes, so
+            # the ring is full when it does and at most eight results are held.
+            sc.wait(max(0, pause_after - teeth_after))
+            sc.emit("cpause", 1)
+            sc.wait(3 * pair)
+            sc.emit("rdsave", 0, g.REG_CPL_PROD)
+            sc.wait(1000)
+            sc.emit("rdsame", 0, g.REG_CPL_PROD)
+            sc.rd(g.REG_STATUS, 0, 0x10)
+            sc.emit("cpause", 0)
+            g.settle(sc)
 
-        # Placement that follows from the rule whatever the front-end timing
-        sc.emit("core", anchors[0], anchors[1], 1)
-        sc.emit("oncore", anchors[0], 0)
-        sc.emit("oncore", lead, 1)
-        sc.emit("oncore", trail, 1)
-        sc.emit("oncore", comb[0], 0)
-        sc.emit("oncore", comb[1], 0)
+            # Placement that follows from the rule whatever the front-end timing
+            sc.emit("core", anchors[0], anchors[1], 1)
+            sc.emit("oncore", anchors[0], 0)
+            sc.emit("oncore", lead, 1)
+            sc.emit("oncore", trail, 1)
+            sc.emit("oncore", comb[0], 0)
+            sc.emit("oncore", comb[1], 0)
     sc.emit("donemeet", 3)
     g.expect_counters(sc)
     sc.finish()

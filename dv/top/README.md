@@ -384,7 +384,7 @@ and "all" for these and the L=16 build.
 | `top_core3_crc_fail` | small-cell | Noise on CRC-11, CRC-6 and segmented codes and adaptive jobs failing every attempt, one per core, counters at the end |
 | `top_core3_deadline` | small-cell | Deadlines just met and just missed on each core, from an idle reference job, then unreachable deadlines while both job slots of all three cores are taken |
 | `top_core3_llr_error` | small-cell | Memory errors on LLR fetches while all three cores are busy, one owner per core with sharers and later jobs in read-ahead |
-| `top_core3_cpl_full` | small-cell | Completion ring full while three cores raise done in one cycle (`donemeet 3`): anchor jobs hold core 0, segmented jobs fill cores 1 and 2, and a chain of short jobs is moved one cycle per round |
+| `top_core3_cpl_full` | small-cell | Completion ring full while three cores raise done in one cycle (`donemeet 3`): anchor jobs hold core 0, segmented jobs fill cores 1 and 2, and a chain of short jobs is moved one cycle per round, in two walks at a memory latency of 6 and 7 cycles |
 | `top_core3_reset` | small-cell | Eight resets while all three cores decode, each with a register access in the first cycle after it |
 | `top_core3_writer_order`, `top_writer_order_handset` | small-cell, handset | 900 short decodes (UCI A = 12, E = 32 in the small-cell build, DCI A = 12, E = 64 in the handset build, L = 8) posted three per round over rings 0 to 2 for 300 rounds, an encode on ring 3 every fourth round and a job rejected with DEADLINE at pool entry every sixteenth. The write channels have 95 % gaps, so the writer is slower than the cores, and they are held for 3,000, 5,000, 2,500, 6,000 and 4,000 cycles, the second and the last with B held as well. Every record and completion entry is checked against the order rule and the two wait bounds (known issue: reject records are taken after records that became ready up to 3,400 cycles later, and wait for up to 21 records in the small-cell build) |
 
