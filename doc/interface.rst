@@ -1224,13 +1224,20 @@ result writer inside gw_top.
        has been acknowledged, or right after its finish when it writes none
    * - Rejected job
      - The second cycle after the scheduler hands the record to the result
-       writer (``res_job_valid``). That is the third cycle after the
-       rejection is decided, plus one cycle for every job record queued
-       ahead of it in the scheduler.
+       writer (``res_job_valid``). That is the third cycle after the job
+       leaves the pool (section 6.2), plus one cycle for every job record
+       queued ahead of it in the scheduler.
 
 The payload beats follow the traceback of the chosen path, whose length
 depends on the code. The ready cycle of a decode record is therefore not a
 fixed number of cycles after its actual finish.
+
+The ready cycle of a rejected job is not a fixed number of cycles after its
+descriptor fetch either. A job rejected with DEADLINE on entry is ready in
+the eighth cycle after its descriptor enters the pool at the earliest. Before
+that, the descriptor can wait for room on its ring behind the jobs ahead
+of it (section 6.2), and the rejected job can wait in the pool for the
+reject queue (section 7).
 
 5.5 Status codes
 ----------------
@@ -1276,14 +1283,32 @@ Ring 0 has the highest priority. The ring is empty when RING_CONS equals
 RING_PROD, and the host keeps one entry unused. While CTRL.enable and the
 ring's enable bit are set, the block fetches entry RING_CONS from
 RING_ADDR + 64 RING_CONS whenever the ring is not empty and the pending pool
-has room for that ring, serving rings with work in priority order. RING_CONS
-advances when the descriptor has entered the pool.
+has room for that ring, serving rings with work in priority order. While
+that descriptor waits to enter the pool, the entry after it can be fetched
+as well (section 6.2). RING_CONS advances when the descriptor has entered
+the pool.
 
 6.2 Pending pool
 ----------------
 
 The pool holds 16 jobs. Each ring is guaranteed two entries and the other
-eight are shared, so waiting jobs on one ring cannot lock out another.
+eight are shared, so waiting jobs on one ring cannot lock out another. A
+ring has room while it holds fewer than two jobs or fewer than eight shared
+entries are taken.
+
+Each ring has two descriptor buffers, so up to two fetched descriptors per
+ring wait outside the pool. A fetch is issued only while its ring has room,
+but a descriptor of a higher-priority ring can take that room before the
+fetched one is handed over. Descriptors of one ring enter in ring order,
+and one descriptor enters every second cycle at most, from the ring of
+highest priority that has both a fetched descriptor and room. A descriptor
+whose ring has room enters in the second cycle after the latest of the
+last beat of its fetch, the entry of the descriptor ahead of it on its ring
+and the cycle in which a job left the pool to make that room, unless a
+descriptor of a higher-priority ring enters first. While a ring holds two
+jobs and the shared entries are all taken, its next descriptor waits until
+a job of the same ring leaves the pool by admission or rejection, or until
+a shared entry frees.
 
 On entry the code parameters are derived (section 3.1). A descriptor with a
 field out of range, a list size above the build's limit or a first list
@@ -1293,7 +1318,12 @@ pool, in every cycle, is compared with the current cycle plus 8 (the
 admission latency) plus the shortest decode time of its N, 2 op(n) + 10
 cycles (or the encoder's compute time for an encode job). A job that can no longer finish by its deadline is
 rejected with DEADLINE at once, whether it has just arrived or has waited
-for its tag.
+for its tag. The check of a new job starts in the fourth cycle after its
+entry, once its parameters are derived, so a job that is already late when
+it enters is rejected in that cycle. A rejected job leaves the pool in the
+next cycle at the earliest, under the conditions of section 7. The
+rejection is decided in the cycle in which the job leaves the pool, and
+the ready cycle of its record counts from there (section 5.4).
 
 6.3 LLR tags and generations
 ----------------------------
@@ -1531,11 +1561,16 @@ A full completion ring stalls the result writer, which holds its result
 slots and so stops admission. Nothing is dropped.
 
 The records of rejected jobs wait for the result writer in a queue of four
-entries. One entry is kept for the DEADLINE record that an admission in
-progress can still produce. While the other three are taken, a rejected job
-keeps its pool entry, and while all four are taken, no job is admitted. The
-record of an admitted job never waits behind a rejected one on its way to
-the result writer, which then writes records in the order of section 9.
+entries. An entry is taken in the cycle in which the job leaves the pool
+and can be taken again from the second cycle after the writer takes its
+record. One entry is kept for the DEADLINE record that an admission in
+progress can still produce. A rejected job therefore leaves the pool in the
+first cycle in which at least two entries are free, no admission commits
+and the scheduler's record queue has three free places, and rejected jobs
+leave one per cycle, lowest pool entry first. While all four entries are
+taken, no job is admitted. The record of an admitted job never waits
+behind a rejected one on its way to the result writer, which then writes
+records in the order of section 9.
 
 Rate recovery reads up to four jobs ahead. It accepts up to four requests
 behind the job that loads and issues the reads of each as soon as the reads
