@@ -95,12 +95,15 @@ module gw_sched_check
 
       expired[i] = !cycle_after(derived_i[i].limit, cycle_i);
 
+      // An encode job sets bound[0] without writing a binding, and the entry
+      // still names the half of an earlier job or an unused value. The half
+      // check skips encode jobs to avoid failing them on that half.
       half_error[i] = 1'b0;
       recovered[i] = 1'b1;
       for (int s = 0; s < NUM_SEGS; s++) begin
         half_state_e state;
         state = half_state_i[HALF_W'({bind_i[i][s].core, bind_i[i][s].half})];
-        if (bound_i[i][s] && (state == HALF_ERROR)) half_error[i] = 1'b1;
+        if (bound_i[i][s] && !is_enc[i] && (state == HALF_ERROR)) half_error[i] = 1'b1;
         if ((s == 0 || is_seg[i]) && !(bound_i[i][s] && (state == HALF_FULL || state == HALF_ERROR))) begin
           recovered[i] = 1'b0;
         end
