@@ -88,6 +88,7 @@ module gw_sched_entries
       for (int i = 0; i < POOL_SIZE; i++) begin
         state_q[i]  <= ENT_FREE;
         bound_q[i]  <= '0;
+        bind_q[i]   <= '0;
         status_q[i] <= ST_OK;
       end
     end else begin
@@ -97,6 +98,7 @@ module gw_sched_entries
         if (accept_i && (accept_idx_i == POOL_IDX_W'(i))) bound_q[i] <= '0;
         if (grant_dec_i[i]) bound_q[i][dec_seg_i] <= 1'b1;
         if (grant_enc_i[i]) bound_q[i][0] <= 1'b1;
+        if (grant_dec_i[i]) bind_q[i][dec_seg_i] <= dec_binding_i;
 
         if (state_q[i] == ENT_NEW && write_i && (write_idx_i == POOL_IDX_W'(i))) begin
           status_q[i] <= ST_INVALID;
@@ -111,7 +113,6 @@ module gw_sched_entries
     for (int i = 0; i < POOL_SIZE; i++) begin
       if (accept_i && (accept_idx_i == POOL_IDX_W'(i))) job_q[i] <= accept_job_i;
       if (write_i && (write_idx_i == POOL_IDX_W'(i))) derived_q[i] <= write_derived_i;
-      if (grant_dec_i[i]) bind_q[i][dec_seg_i] <= dec_binding_i;
     end
   end
 
