@@ -1296,6 +1296,59 @@ module tb_sched;
     wait_quiet(5000);
   endtask
 
+  // An encode job that takes over the entry of a finished decode keeps that
+  // decode's binding, which here names a half whose recovery then fails.
+  task automatic scenario_stale_binding();
+    int          sharers      [2];
+    int          bad_id;
+    int          enc_id;
+    int          count;
+    int          failing_half;
+    logic [31:0] shared_addr;
+    logic [31:0] bad_addr;
+    $display("scenario: encode job over a stale binding");
+
+    // entries 0 and 1 bound to one half
+    shared_addr = 32'h2700_0000;
+    rec_slow_addr[shared_addr] = 60;
+    foreach (sharers[k]) begin
+      sharers[k] = new_id();
+      submit(sharers[k], DEC, 1, cyc + 8000, shared_addr, 0, 0, 0, ADMIT);
+    end
+    foreach (sharers[k]) wait_resolved(sharers[k], 3000);
+    wait_quiet(5000);
+
+    // failing decode in entry 0, encode held bound in entry 1
+    bad_addr = 32'h2800_0000;
+    rec_error_addr[bad_addr] = 1;
+    rec_slow_addr[bad_addr] = 200;
+    ctrl.enable = 1'b0;
+    bad_id = new_id();
+    submit(bad_id, DEC, 1, cyc + 8000, bad_addr, 0, 0, 0, ST_LLR_FETCH);
+    enc_id = new_id();
+    submit(enc_id, ENC, 1, cyc + 8000, addr_of(enc_id), 0, 0, 0, ADMIT);
+
+    count = 0;
+    while ((u_dut.u_entries.state_q[1] != gw_sched_pkg::ENT_BOUND) && (count < 150)) begin
+      @(negedge clk);
+      count++;
+    end
+    failing_half = 2 * int'(u_dut.u_entries.bind_q[0][0].core) +
+                   int'(u_dut.u_entries.bind_q[0][0].half);
+    if ((u_dut.u_entries.state_q[1] != gw_sched_pkg::ENT_BOUND) ||
+        (u_dut.u_halves.state_q[failing_half] != gw_sched_pkg::HALF_LOADING) ||
+        (u_dut.u_entries.bind_q[1][0].core != u_dut.u_entries.bind_q[0][0].core) ||
+        (u_dut.u_entries.bind_q[1][0].half != u_dut.u_entries.bind_q[0][0].half))
+      fail("encode job not bound over the binding of the failing half");
+
+    wait_resolved(bad_id, 3000);
+    ctrl.enable = 1'b1;
+    wait_resolved(enc_id, 3000);
+    rec_error_addr.delete(bad_addr);
+    rec_slow_addr.delete(bad_addr);
+    wait_quiet(5000);
+  endtask
+
   // every list field value, legal up to the build's limit, 0 meaning 16
   task automatic scenario_list();
     int ids[16];
@@ -1973,6 +2026,8 @@ module tb_sched;
       else scenario_core3_wrap();
     end else if ($test$plusargs("reject_credit")) begin
       scenario_reject_credit();
+    end else if ($test$plusargs("stale_binding")) begin
+      scenario_stale_binding();
     end else begin
       scenario_priority();
       scenario_reservation();
