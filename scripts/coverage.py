@@ -389,6 +389,17 @@ def synthesis_regions(path):
     return regions
 
 
+def function_lines(path, name):
+    """Lines of function name, from its header to its endfunction."""
+    start = None
+    for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
+        if start is None and re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", text):
+            start = number
+        elif start is not None and re.match(r"\s*endfunction\b", text):
+            return [(start, number)]
+    return []
+
+
 def load_exclusions():
     rules = []
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
@@ -405,6 +416,13 @@ def load_exclusions():
             ranges = synthesis_regions(path)
             if not ranges:
                 raise ValueError(f"exclusions line {number}: no `ifndef SYNTHESIS block in {path}")
+        elif where.startswith("function:"):
+            ranges = []
+            for name in where.partition(":")[2].split(","):
+                found = function_lines(path, name)
+                if not found:
+                    raise ValueError(f"exclusions line {number}: no function {name} in {path}")
+                ranges += found
         else:
             low, _, high = where.partition("-")
             ranges = [(int(low), int(high or low))]
@@ -672,6 +690,10 @@ def write_summary(totals, rules, points, runs, scripts, known_issue, took, build
         state = "" if rule["line"] + rule["branch"] else "  (matched no record)"
         out.append(f"{rule['file']} {rule['where']} {','.join(sorted(rule['kinds']))}: {rule['line']} lines, "
                    f"{rule['branch']} branches{state}. {rule['reason']}")
+        # the first line of each range, to see that a rule still points at its code
+        source = (ROOT / rule["file"]).read_text().splitlines()
+        for low, _ in rule["ranges"]:
+            out.append(f"    {low:>5}: {source[low - 1].strip()[:90]}")
     out.append("")
 
     out.append("Runs")

@@ -51,12 +51,15 @@ a line that was never hit starts with `%`.
 
 ## 2. Exclusions
 
-`exclusions.txt` holds one rule a line: the file, the lines (`N`, `N-M`, or
-`ifndef-SYNTHESIS` for every `` `ifndef SYNTHESIS `` block of the file), the
-kinds it applies to (`line`, `branch` or `all`) and the reason. The script
-drops the DA and BRDA records that a rule matches and lists every rule with
-its reason and the number of records it removed. The RTL is never edited
-for coverage.
+`exclusions.txt` holds one rule a line: the file, the lines (`N`, `N-M`,
+`function:NAME` for the lines of one or more functions named with commas,
+or `ifndef-SYNTHESIS` for every `` `ifndef SYNTHESIS `` block of the file),
+the kinds it applies to (`line`, `branch` or `all`) and the reason. The
+script drops the DA and BRDA records that a rule matches and lists every
+rule with its reason, the number of records it removed and the source text
+of the first line of each range, so that a rule left behind by moved lines
+shows at once. Functions are named rather than numbered, so they follow
+their code. The RTL is never edited for coverage.
 
 ## 3. Cover points
 
