@@ -52,6 +52,9 @@ SPC_ALL = ["spc_list_1", "spc_list_2", "spc_list_3_4", "spc_list_5_8", "spc_entr
 LIST_16 = [f"list_{size}" for size in range(9, 17)]
 TIE_16 = ["tie_on_metric_l16", "tie_decided_by_parent_l16", "tie_decided_by_bit_l16"]
 INF_16 = ["inf_kept_l16", "inf_dropped_l16", "inf_none_l16", "inf_metric_not_above_l16", "list_9_15_l16"]
+PLACE_ALL = ["place_rank_free_now", "place_rank_finish", "place_rank_waiting", "place_tie_finish",
+             "place_tie_free_now"]
+GATE_ALL = [f"{kind}_gate_{event}" for kind in ("scl", "xbar", "path", "select") for event in ("rise", "low_job")]
 
 # A place is the test name prefixes that count for it, and the build they
 # must run in when the place names one.
@@ -67,6 +70,9 @@ PLACES = {
     "sorter (L=16)": (("path_", "formal_path_sort"), ("l16",)),
     "top level (L=16)": (("top_",), ("l16",)),
     "top level (LMAX 8)": (("top_",), ("handset", "smallcell")),
+    "scheduler (3 cores)": (("sched_",), ("smallcell",)),
+    "result writer (3 cores)": (("result_",), ("smallcell",)),
+    "top level (3 cores)": (("top_",), ("smallcell",)),
 }
 PLAN = [
     ("Every rate-matching mode, E next to the puncture/shorten boundary, E above N", [
@@ -147,6 +153,21 @@ PLAN = [
      "finite one, and list sizes 9 to 15", [
         ("sorter (L=16)", "gw_cover_sort", INF_16),
         ("core (L=16)", "gw_cover_sort", INF_16),
+    ]),
+    ("Placement at three cores decided by each rank, ties on equal finishes and among free cores", [
+        ("scheduler (3 cores)", "gw_cover_place", PLACE_ALL),
+        ("top level (3 cores)", "gw_cover_place", PLACE_ALL),
+    ]),
+    ("Results of three cores at the result writer in one cycle", [
+        ("result writer (3 cores)", "gw_cover_result_meet", ["results_three_cores"]),
+        ("top level (3 cores)", "gw_cover_result_meet", ["results_three_cores"]),
+    ]),
+    ("Gate enables of gw_scl, gw_path and gw_select banks and crossbar lane groups rising and low through a decode", [
+        ("core", "gw_cover_gate", GATE_ALL),
+        ("top level", "gw_cover_gate", GATE_ALL),
+    ]),
+    ("CTRL bit 5 set and cleared while a core decodes", [
+        ("top level", "gw_cover_clk_on", ["clk_on_set_in_job", "clk_on_cleared_in_job"]),
     ]),
 ]
 

@@ -536,6 +536,129 @@ module gw_cover_sched #(
 endmodule
 
 // ----------------------------------------------------------------------------
+// Placement of new jobs at three cores
+// ----------------------------------------------------------------------------
+
+// The ranks are worked out again here from the dispatch inputs. A point
+// names the first rank in which the chosen core differs from another
+// usable core, and a tie point a usable core above it that no rank told
+// apart.
+module gw_cover_place #(
+    parameter  int unsigned NUM_CORES = 2,
+    localparam int unsigned NUM_HALF  = NUM_CORES * gw_pkg::HALVES,
+    localparam int unsigned NUM_SLOT  = NUM_CORES * gw_pkg::JOB_SLOTS + 1,
+    localparam int unsigned NUM_UNITS = NUM_CORES + 1
+) (
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input gw_sched_pkg::half_state_e [ NUM_HALF-1:0]          half_state_i,
+    input gw_sched_pkg::slot_state_e [ NUM_SLOT-1:0]          slot_state_i,
+    input logic                      [NUM_UNITS-1:0]          unit_free_valid_i,
+    input logic [NUM_UNITS-1:0][gw_pkg::CYCLE_W-1:0]          unit_free_time_i,
+    input logic                                              half_alloc_o,
+    input gw_sched_pkg::binding_t                            dec_binding_o
+);
+
+  import gw_pkg::*;
+  import gw_sched_pkg::*;
+
+  if (NUM_CORES == 3) begin : g_core3
+
+    logic [NUM_CORES-1:0] usable;
+    logic [NUM_CORES-1:0] waiting;
+    logic [NUM_CORES-1:0] free_now;
+    logic [NUM_CORES-1:0] chosen;
+    logic [NUM_CORES-1:0] beat_free_now;
+    logic [NUM_CORES-1:0] beat_waiting;
+    logic [NUM_CORES-1:0] beat_finish;
+    logic [NUM_CORES-1:0] tie_finish;
+    logic [NUM_CORES-1:0] tie_free_now;
+
+    // core states
+    always_comb begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        logic half_free;
+        logic slot_free;
+        half_free  = 1'b0;
+        slot_free  = 1'b0;
+        waiting[c] = 1'b0;
+        for (int k = 0; k < HALVES; k++) begin
+          if (half_state_i[c*HALVES+k] == HALF_FREE) half_free = 1'b1;
+        end
+        for (int k = 0; k < JOB_SLOTS; k++) begin
+          if (slot_state_i[c*JOB_SLOTS+k] == SLOT_FREE) slot_free = 1'b1;
+          if (slot_state_i[c*JOB_SLOTS+k] inside {SLOT_ALLOC, SLOT_BUILDING, SLOT_BUILT}) waiting[c] = 1'b1;
+        end
+        usable[c]   = half_free && slot_free;
+        free_now[c] = !unit_free_valid_i[c] && !waiting[c];
+        chosen[c]   = half_alloc_o && (dec_binding_o.core == CORE_W'(c));
+      end
+    end
+
+    // the chosen core against each other usable core
+    always_comb begin
+      beat_free_now = '0;
+      beat_waiting  = '0;
+      beat_finish   = '0;
+      tie_finish    = '0;
+      tie_free_now  = '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        for (int o = 0; o < NUM_CORES; o++) begin
+          if (chosen[c] && usable[o] && (o != c)) begin
+            if (free_now[c] && !free_now[o]) begin
+              beat_free_now[c] = 1'b1;
+            end else if (!free_now[c] && !free_now[o] && !waiting[c] && waiting[o]) begin
+              beat_waiting[c] = 1'b1;
+            end else if (!free_now[c] && !free_now[o] && !waiting[c] && !waiting[o]) begin
+              if (cycle_after(unit_free_time_i[o], unit_free_time_i[c])) beat_finish[c] = 1'b1;
+              if ((o > c) && (unit_free_time_i[o] == unit_free_time_i[c])) tie_finish[c] = 1'b1;
+            end else if ((o > c) && free_now[c] && free_now[o]) begin
+              tie_free_now[c] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // ranks and ties
+    `GW_COVER(place_rank_free_now, beat_free_now != '0, clk_i, rst_ni)
+    `GW_COVER(place_rank_finish, beat_finish != '0, clk_i, rst_ni)
+    `GW_COVER(place_rank_waiting, beat_waiting != '0, clk_i, rst_ni)
+    `GW_COVER(place_tie_finish, tie_finish != '0, clk_i, rst_ni)
+    `GW_COVER(place_tie_free_now, tie_free_now != '0, clk_i, rst_ni)
+
+  end
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Results of three cores at the result writer
+// ----------------------------------------------------------------------------
+
+// A context is ready when its record, payload and finish are all in, as the
+// writer sees it. Contexts are numbered {core, slot}.
+module gw_cover_result_meet #(
+    parameter  int unsigned NUM_CORES = 2,
+    localparam int unsigned NUM_CTX   = NUM_CORES * gw_pkg::JOB_SLOTS
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [NUM_CTX-1:0] ctx_ready_i
+);
+
+  if (NUM_CORES == 3) begin : g_core3
+    logic [NUM_CORES-1:0] core_ready;
+
+    for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+      assign core_ready[core] = |ctx_ready_i[core*gw_pkg::JOB_SLOTS+:gw_pkg::JOB_SLOTS];
+    end
+
+    `GW_COVER(results_three_cores, core_ready == '1, clk_i, rst_ni)
+  end
+
+endmodule
+
+// ----------------------------------------------------------------------------
 // Completion ring
 // ----------------------------------------------------------------------------
 
@@ -592,6 +715,90 @@ module gw_cover_fetch (
   end
 
   `GW_COVER(desc_ring_wrap, wrap != '0, clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Gate enables of the decoder core
+// ----------------------------------------------------------------------------
+
+// A decode runs from the cycle after its start until busy_i falls. The start
+// writes every slot, so the start cycle is left out of both kinds of point.
+`define GW_COVER_GATE(kind, width, enable) \
+  logic [width-1:0] kind``_en_q; \
+  logic [width-1:0] kind``_low_q; \
+  always_ff @(posedge clk_i or negedge rst_ni) begin \
+    if (!rst_ni) begin \
+      kind``_en_q  <= '0; \
+      kind``_low_q <= '0; \
+    end else begin \
+      kind``_en_q <= enable; \
+      if (start_i) kind``_low_q <= '1; \
+      else if (running) kind``_low_q <= kind``_low_q & ~enable; \
+    end \
+  end \
+  `GW_COVER(kind``_gate_rise, running && ((enable & ~kind``_en_q) != '0), clk_i, rst_ni) \
+  `GW_COVER(kind``_gate_low_job, finish && (kind``_low_q != '0), clk_i, rst_ni)
+
+module gw_cover_gate #(
+    parameter int unsigned SCL_W    = 1,
+    parameter int unsigned XBAR_W   = 1,
+    parameter int unsigned PATH_W   = 1,
+    parameter int unsigned SELECT_W = 1
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                start_i,
+    input logic                busy_i,
+    input logic [   SCL_W-1:0] scl_en_i,
+    input logic [  XBAR_W-1:0] xbar_en_i,
+    input logic [  PATH_W-1:0] path_en_i,
+    input logic [SELECT_W-1:0] select_en_i
+);
+
+  logic started_q;
+  logic running;
+  logic finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) started_q <= 1'b0;
+    else if (start_i) started_q <= 1'b1;
+    else if (!busy_i) started_q <= 1'b0;
+  end
+
+  assign running = started_q && busy_i && !start_i;
+  assign finish  = started_q && !busy_i && !start_i;
+
+  // banks of gw_scl, gw_path and gw_select, and crossbar lane groups
+  `GW_COVER_GATE(scl, SCL_W, scl_en_i)
+  `GW_COVER_GATE(xbar, XBAR_W, xbar_en_i)
+  `GW_COVER_GATE(path, PATH_W, path_en_i)
+  `GW_COVER_GATE(select, SELECT_W, select_en_i)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// CTRL bit 5 during a decode
+// ----------------------------------------------------------------------------
+
+module gw_cover_clk_on #(
+    parameter int unsigned NUM_CORES = 2
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 clk_on_i,
+    input logic [NUM_CORES-1:0] core_busy_i
+);
+
+  logic clk_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) clk_on_q <= 1'b0;
+    else clk_on_q <= clk_on_i;
+  end
+
+  `GW_COVER(clk_on_set_in_job, clk_on_i && !clk_on_q && (core_busy_i != '0), clk_i, rst_ni)
+  `GW_COVER(clk_on_cleared_in_job, !clk_on_i && clk_on_q && (core_busy_i != '0), clk_i, rst_ni)
 
 endmodule
 

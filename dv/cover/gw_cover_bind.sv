@@ -109,6 +109,27 @@ bind gw_sched gw_cover_sched #(
     .core_job_o  (core_job_o)
 );
 
+bind gw_sched_dispatch gw_cover_place #(
+    .NUM_CORES(NUM_CORES)
+) u_cover_place (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .half_state_i     (half_state_i),
+    .slot_state_i     (slot_state_i),
+    .unit_free_valid_i(unit_free_valid_i),
+    .unit_free_time_i (unit_free_time_i),
+    .half_alloc_o     (half_alloc_o),
+    .dec_binding_o    (dec_binding_o)
+);
+
+bind gw_result gw_cover_result_meet #(
+    .NUM_CORES(NUM_CORES)
+) u_cover_result_meet (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .ctx_ready_i(ready[NUM_CORES*JOB_SLOTS-1:0])
+);
+
 bind gw_result gw_cover_result u_cover_result (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -121,4 +142,35 @@ bind gw_host_fetch gw_cover_fetch u_cover_fetch (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .ring_cons_o(ring_cons_o)
+);
+
+// The gate enables are internal to the core's units, so they are taken by
+// hierarchical name.
+bind gw_core gw_cover_gate #(
+    .SCL_W   ($bits({u_scl.ptr_gate_en, u_scl.node_gate_en, u_scl.u_node.sum_en, u_scl.u_node.bits_en,
+                     u_scl.u_node.fork_en, u_scl.u_psum.sums_en, u_scl.u_spc.tree_a_en, u_scl.u_spc.tree_bc_en,
+                     u_scl.u_spc.path_en, u_scl.u_spc.stage_en, u_scl.u_regs.gate_en})),
+    .XBAR_W  ($bits(u_scl.opnd_gate_en)),
+    .PATH_W  ($bits({u_path.slot_gate_en, u_path.ustage_gate_en})),
+    .SELECT_W($bits(u_select.syn_gate_en))
+) u_cover_gate (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (attempt_start),
+    .busy_i     (attempt_busy),
+    .scl_en_i   ({u_scl.ptr_gate_en, u_scl.node_gate_en, u_scl.u_node.sum_en, u_scl.u_node.bits_en,
+                  u_scl.u_node.fork_en, u_scl.u_psum.sums_en, u_scl.u_spc.tree_a_en, u_scl.u_spc.tree_bc_en,
+                  u_scl.u_spc.path_en, u_scl.u_spc.stage_en, u_scl.u_regs.gate_en}),
+    .xbar_en_i  (u_scl.opnd_gate_en),
+    .path_en_i  ({u_path.slot_gate_en, u_path.ustage_gate_en}),
+    .select_en_i(u_select.syn_gate_en)
+);
+
+bind gw_top gw_cover_clk_on #(
+    .NUM_CORES(NUM_CORES)
+) u_cover_clk_on (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clk_on_i   (ctrl.clk_on),
+    .core_busy_i(core_busy)
 );

@@ -77,8 +77,12 @@ table gives the modules and what their points observe.
 | `gw_cover_path`      | `gw_path`       | SPC nodes by list size class, x_p flipped at entry, by a fork and before a fork |
 | `gw_cover_sort`      | `gw_path_sort`  | Metric ties, and ties decided by parent slot or by bit, and at LMAX = 16 the same at L = 16, infinite candidates of the 32-to-16 sort and list sizes 9 to 15 |
 | `gw_cover_sched`     | `gw_sched`      | Pool full, list field 0 of a decode descriptor taken, and at LMAX = 16 a core started at L = 16 |
+| `gw_cover_place`     | `gw_sched_dispatch` | Placement of a new job at three cores decided by each rank, and each kind of tie |
 | `gw_cover_result`    | `gw_result`     | Completion ring full and wrap-around                                    |
+| `gw_cover_result_meet` | `gw_result`   | Results of three cores ready at the writer in one cycle                 |
 | `gw_cover_fetch`     | `gw_host_fetch` | Descriptor ring wrap-around                                             |
+| `gw_cover_gate`      | `gw_core`       | Gate enables of each kind rising during a decode, and one staying low through it |
+| `gw_cover_clk_on`    | `gw_top`        | CTRL bit 5 set and cleared while a core is busy                         |
 | `gw_cover_top`       | `gw_top`        | Memory error per requester and channel, reset in mid-transfer           |
 
 The following definitions apply where the plan leaves room.
@@ -120,6 +124,31 @@ The following definitions apply where the plan leaves room.
 - Reset in mid-transfer: the first clock with rst_ni low, while a read burst
   has delivered a beat but not its last, a write burst has sent a beat but
   not its last, or a stream segment has sent a beat but not TLAST.
+
+- Placement rank: a new job is placed (a half allocated, not joined) in
+  the three-core build, and the first rank in which the chosen core
+  differs from another usable core (a free half and a free job slot) is
+  the one named. The ranks are free now (no unfinished job and no bound
+  job waiting), no bound job waiting, and then the predicted finish, which
+  must be later on the other core. The ranks are computed in the cover
+  module from the dispatch inputs, not taken from the scheduler.
+- Placement tie: the chosen core and a usable core above it are both free
+  now, or both busy without a bound job waiting with equal predicted
+  finishes.
+- Three results in one cycle: each of the three cores has a result
+  context ready at the result writer (record, payload and finish all in)
+  in the same cycle. It is taken from the writer's own ready vector, since
+  the ports show only the arrival of each part.
+- Gate enable kinds: the per-slot banks of gw_scl (pointers, node LLRs,
+  node sums, partial sums, SPC trees and the stage registers), the 8-lane
+  groups of the crossbar operands, the slot and stage banks of gw_path and
+  the syndrome banks of gw_select. A decode runs from the cycle after an
+  attempt start to the fall of gw_select's busy. A rise is an enable bit
+  that goes high during it, and a bank stays low when one of its enable
+  bits never goes high from the cycle after the start to the end. The start
+  cycle is left out, because the start writes every slot.
+- CTRL bit 5 during a job: the bit as held in `gw_top` changes while any
+  core is busy.
 
 The summary reports each point of each plan row as hit, with its count and
 the tests that hit it at the place the plan names, as missed, or as absent
