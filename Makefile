@@ -93,9 +93,10 @@ test:
 # ----------------------------------------------------------------------------
 
 COV_JOBS ?= 2
+COV_ARGS ?=
 
 coverage:
-	$(PYTHON) scripts/coverage.py -j $(COV_JOBS) $(TESTS)
+	$(PYTHON) scripts/coverage.py -j $(COV_JOBS) $(COV_ARGS) $(TESTS)
 
 tables:
 	$(PYTHON) scripts/gen_tables.py

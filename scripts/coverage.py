@@ -22,6 +22,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "coverage"
 COVER = ROOT / "dv" / "cover"
 EXCLUSIONS = COVER / "exclusions.txt"
+UNIT_TESTS = COVER / "unit_tests.toml"
+IMAGE_TIMES = BUILD / "images.json"
 
 # Same flags as the test runner, plus line, branch and cover property
 # coverage. The start-up code of a coverage image holds one insert per point,
@@ -39,6 +41,11 @@ COVER_FILES = ["dv/cover/coverage.vlt", "-f", "dv/cover/gw_cover.f"]
 TIMEOUT_SCALE = 3
 
 GOAL = 90.0
+
+# Units changed in releases 1.4 and 1.5. Each must have line and branch
+# figures of its own in every run, full or reduced.
+CHANGED_UNITS = ["sched", "result", "recovery", "host", "top"]
+GATED_UNITS = ["scl", "path", "select"]
 
 # Cover points of the verification plan, section 3: for each row, where it
 # must be hit, the tests that count for that place, and its cover points.
@@ -289,14 +296,16 @@ def run_test(test, binary):
     return True, "", took
 
 
-def build_and_run(tests, jobs):
+def build_and_run(tests, jobs, build_jobs):
     """Compile every image and run each test as soon as its image is ready.
 
     Every compile process and every run holds one job token. A top-level
-    image compiles with two processes, and only one of them at a time.
+    image compiles with the processes that build_jobs gives its build (two
+    by default), and only one of them at a time.
     """
     tokens = threading.Semaphore(jobs)
     top_lock = threading.Lock()
+    record_lock = threading.Lock()
     by_image = collections.defaultdict(list)
     for test in tests:
         by_image[image_key(test)].append(test)
@@ -313,7 +322,7 @@ def build_and_run(tests, jobs):
 
     def one_image(key, runner):
         big = key[1] == "tb_top"
-        width = min(2, jobs) if big else 1
+        width = max(1, min(build_jobs.get(key[0], 2), jobs)) if big else 1
         with top_lock if big else contextlib.nullcontext():
             for _ in range(width):
                 tokens.acquire()
@@ -323,6 +332,11 @@ def build_and_run(tests, jobs):
                 for _ in range(width):
                     tokens.release()
         print(f"{'built' if binary else 'FAILED'} {key[0]} {key[1]} in {seconds:.0f} s", flush=True)
+        if binary and seconds:
+            with record_lock:
+                built = json.loads(IMAGE_TIMES.read_text()) if IMAGE_TIMES.is_file() else {}
+                built[" ".join(key[:2])] = round(seconds)
+                IMAGE_TIMES.write_text(json.dumps(built, indent=1))
         if not binary:
             print(error, flush=True)
             for test in by_image[key]:
@@ -375,6 +389,16 @@ def read_info(path):
         except ValueError:
             raise ValueError(f"{path.relative_to(ROOT)}:{number}: unparsed record {text[:100]!r}") from None
     return lines, branches
+
+
+def gated_files():
+    """Files of the gated units that hold clock gates, by unit."""
+    files = collections.defaultdict(set)
+    for unit in GATED_UNITS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if re.search(r"^\s*gw_clk_gate\b", path.read_text(), re.MULTILINE):
+                files[unit].add(str(path.relative_to(ROOT)))
+    return files
 
 
 def unit_of(path):
@@ -486,7 +510,10 @@ def code_figures(merged, rules, tag="", tally=True):
             for line, count in counts.items():
                 lines[path][line] += count
 
+    # the files with clock gates are also counted apart, as "<unit> gated"
+    gated = {path: f"{unit} gated" for unit, paths in gated_files().items() for path in paths}
     totals = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    banks = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     for path, counts in lines.items():
         unit = unit_of(path)
         if unit is None:
@@ -494,8 +521,10 @@ def code_figures(merged, rules, tag="", tally=True):
         for line, count in counts.items():
             if excluded_by(rules, path, "line", line, tally):
                 continue
-            totals[unit]["line"][0] += count > 0
-            totals[unit]["line"][1] += 1
+            for table, key in ((totals, unit), (banks, gated.get(path))):
+                if key is not None:
+                    table[key]["line"][0] += count > 0
+                    table[key]["line"][1] += 1
     for path, counts in arms.items():
         unit = unit_of(path)
         if unit is None:
@@ -503,9 +532,11 @@ def code_figures(merged, rules, tag="", tally=True):
         for (line, _, _), count in counts.items():
             if excluded_by(rules, path, "branch", line, tally):
                 continue
-            totals[unit]["branch"][0] += count > 0
-            totals[unit]["branch"][1] += 1
-    return totals
+            for table, key in ((totals, unit), (banks, gated.get(path))):
+                if key is not None:
+                    table[key]["branch"][0] += count > 0
+                    table[key]["branch"][1] += 1
+    return totals, banks
 
 
 # ----------------------------------------------------------------------------
@@ -633,7 +664,7 @@ def build_rows(by_build):
     return out
 
 
-def write_summary(totals, rules, points, runs, scripts, known_issue, took, builds, by_build):
+def write_summary(totals, banks, rules, points, runs, scripts, known_issue, took, builds, by_build):
     units = module_units()
     point_totals = collections.defaultdict(lambda: [0, 0])
     for (module, _), entry in points.items():
@@ -668,6 +699,25 @@ def write_summary(totals, rules, points, runs, scripts, known_issue, took, build
     cells.append(f"{f'{points_hit} / {points_total}':>12}")
     out.append(f"{'all':<10} " + "   ".join(cells))
     out.append("")
+
+    out.append("Files with clock gates of the gated units, counted again apart:")
+    out.append("")
+    for name in sorted(banks):
+        cells = []
+        for kind in ("line", "branch"):
+            hit, total = banks[name][kind]
+            cells.append(f"{f'{hit} / {total}':>13} {percent(hit, total):>7}")
+        out.append(f"{name:<14} " + "   ".join(cells))
+    out.append("")
+
+    # a changed unit without figures of its own fails the run
+    missing = [unit for unit in CHANGED_UNITS + GATED_UNITS
+               if unit not in totals or not all(totals[unit][kind][1] for kind in ("line", "branch"))]
+    missing += [f"{unit} gated" for unit in GATED_UNITS
+                if f"{unit} gated" not in banks or not all(banks[f"{unit} gated"][kind][1]
+                                                           for kind in ("line", "branch"))]
+    out.append("Changed units without line or branch records: " + (", ".join(missing) if missing else "none"))
+    out.append("")
     below = []
     goal_met = True
     for kind, label in (("line", "lines"), ("branch", "branches")):
@@ -675,8 +725,8 @@ def write_summary(totals, rules, points, runs, scripts, known_issue, took, build
         state = "met" if total and 100.0 * hit / total >= GOAL else "NOT met"
         goal_met &= state == "met"
         out.append(f"Goal {GOAL:.0f} % of {label} of rtl/: {percent(hit, total).strip()}, {state}")
-        for unit in sorted(totals):
-            unit_hit, unit_total = totals[unit][kind]
+        for unit, figures in sorted(totals.items()) + sorted(banks.items()):
+            unit_hit, unit_total = figures[kind]
             if unit_total and 100.0 * unit_hit / unit_total < GOAL:
                 below.append(f"{unit} {label} {percent(unit_hit, unit_total).strip()}")
     # the goal holds for every unit as well as for rtl/ as a whole
@@ -731,7 +781,7 @@ def write_summary(totals, rules, points, runs, scripts, known_issue, took, build
     else:
         out.append(f"Wall-clock time of the whole run: {took / 60:.1f} minutes")
     stale = [rule for rule in rules if not rule["line"] + rule["branch"]]
-    return "\n".join(out) + "\n", goal_met, plan_hit == plan_total, stale
+    return "\n".join(out) + "\n", goal_met, plan_hit == plan_total, stale, missing
 
 
 # ----------------------------------------------------------------------------
@@ -739,16 +789,150 @@ def write_summary(totals, rules, points, runs, scripts, known_issue, took, build
 # ----------------------------------------------------------------------------
 
 
+# ----------------------------------------------------------------------------
+# Tests of the reduced run
+# ----------------------------------------------------------------------------
+
+# compile seconds of an image that no run has timed yet
+IMAGE_WEIGHTS = {"tb_top": 900, "tb_core": 300, "tb_scl": 240}
+UNIT_MARGIN = 2.0
+
+
+def test_records(data, rules):
+    """Hit line and branch records of one data file, by unit and gated file group."""
+    hits = collections.defaultdict(set)
+    gated = {path: f"{unit} gated" for unit, paths in gated_files().items() for path in paths}
+    infos = {}
+    for kind in ("line", "branch"):
+        infos[kind] = BUILD / "choose" / f"{kind}.info"
+        tool("--filter-type", kind, "--write-info", infos[kind], data)
+    block_lines, _ = read_info(infos["line"])
+    arm_lines, arms = read_info(infos["branch"])
+    for source in (block_lines, arm_lines):
+        for path, counts in source.items():
+            for line, count in counts.items():
+                if count and unit_of(path) and not excluded_by(rules, path, "line", line, False):
+                    for key in filter(None, (unit_of(path), gated.get(path))):
+                        hits[key].add(("line", path, line))
+    for path, counts in arms.items():
+        for (line, block, name), count in counts.items():
+            if count and unit_of(path) and not excluded_by(rules, path, "branch", line, False):
+                for key in filter(None, (unit_of(path), gated.get(path))):
+                    hits[key].add(("branch", path, line, block, name))
+    return hits
+
+
+def choose_unit_tests(tests, totals, banks, rules, runs):
+    """Cheapest tests that bring every unit near its full-run figures.
+
+    Each unit aims at its full-run figure or the goal plus UNIT_MARGIN,
+    whichever is lower. A test costs its run time, and the first test of an
+    image also the compile time of that image."""
+    (BUILD / "choose").mkdir(parents=True, exist_ok=True)
+    figures = {**totals, **banks}
+    aims = {}
+    for unit, kinds in figures.items():
+        for kind, (hit, total) in kinds.items():
+            if total:
+                aims[(unit, kind)] = min(hit, -(-(GOAL + UNIT_MARGIN) * total // 100))
+    built = json.loads(IMAGE_TIMES.read_text()) if IMAGE_TIMES.is_file() else {}
+    records, cost, image = {}, {}, {}
+    for test in tests:
+        data = BUILD / "data" / f"{test['name']}.dat"
+        if not data.is_file() or not runs.get(test["name"], (False,))[0]:
+            continue
+        records[test["name"]] = test_records(data, rules)
+        cost[test["name"]] = max(1.0, runs[test["name"]][2])
+        image[test["name"]] = image_key(test)
+    image_cost = {key: built.get(" ".join(key[:2]), IMAGE_WEIGHTS.get(key[1], 60)) for key in image.values()}
+
+    chosen, have, images = [], collections.defaultdict(set), set()
+    while True:
+        short = {goal: aim - len({r for r in have[goal[0]] if r[0] == goal[1]}) for goal, aim in aims.items()}
+        if all(value <= 0 for value in short.values()):
+            break
+        best, best_rate = None, 0.0
+        for name, hits in records.items():
+            if name in chosen:
+                continue
+            gain = 0
+            for (unit, kind), missing in short.items():
+                if missing > 0:
+                    new = sum(1 for r in hits[unit] - have[unit] if r[0] == kind)
+                    gain += min(new, missing) / aims[(unit, kind)]
+            spend = cost[name] + (0 if image[name] in images else image_cost[image[name]])
+            if gain / spend > best_rate:
+                best, best_rate = name, gain / spend
+        if best is None:
+            raise ValueError("no test brings the units closer to their aims")
+        chosen.append(best)
+        images.add(image[best])
+        for unit, hits in records[best].items():
+            have[unit] |= hits
+
+    # list each chosen test under every unit it adds records to
+    by_unit = collections.defaultdict(list)
+    for name in chosen:
+        for unit in sorted(records[name]):
+            if "gated" not in unit:
+                by_unit[unit].append(name)
+    out = ["# " + "=" * 76,
+           "# unit_tests.toml : tests of the reduced coverage run, per unit",
+           "# " + "=" * 76,
+           "# Generated by scripts/coverage.py --choose from the data files of a full run.",
+           "", "[units]"]
+    for unit in sorted(by_unit):
+        out.append(f"{unit} = [")
+        out += [f'    "{name}",' for name in by_unit[unit]]
+        out.append("]")
+    UNIT_TESTS.write_text("\n".join(out) + "\n")
+    return chosen
+
+
+def parse_build_jobs(text):
+    """Compile processes of a top-level image: N for every build, or build=N,..."""
+    jobs = {}
+    for item in filter(None, text.split(",")):
+        build, _, count = item.rpartition("=")
+        for name in [build] if build else ["handset", "smallcell", "l16", "layout"]:
+            jobs[name] = int(count)
+    return jobs
+
+
+def unit_test_names():
+    """Tests of the reduced run: the union of the lists of every unit."""
+    if not UNIT_TESTS.is_file():
+        raise ValueError(f"no {UNIT_TESTS.relative_to(ROOT)}, write it with --report --choose after a full run")
+    units = tomllib.loads(UNIT_TESTS.read_text())["units"]
+    absent = [unit for unit in CHANGED_UNITS + GATED_UNITS if not units.get(unit)]
+    if absent:
+        raise ValueError(f"{UNIT_TESTS.relative_to(ROOT)}: no tests for {', '.join(absent)}")
+    return sorted({name for names in units.values() for name in names})
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="substrings of test names")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="parallel compiles and runs")
+    parser.add_argument("--build-jobs", default="", help="compile processes of a top-level image, N or build=N,...")
+    parser.add_argument("--reduced", action="store_true", help="only the tests listed per unit in unit_tests.toml")
     parser.add_argument("--exact", action="store_true", help="match whole test names")
     parser.add_argument("--report", action="store_true", help="summary of the data files already present")
+    parser.add_argument("--choose", action="store_true",
+                        help="with --report after a full run, write unit_tests.toml for --reduced")
     opts = parser.parse_args()
     began = time.time()
 
+    if opts.reduced:
+        if opts.select:
+            print("--reduced takes no test names")
+            return 1
+        opts.select, opts.exact = unit_test_names(), True
     tests, scripts = load_tests(opts.select, opts.exact)
+    if opts.reduced and len(tests) != len(opts.select):
+        known_names = {test["name"] for test in tests}
+        print("unit_tests.toml names unknown tests: " + ", ".join(n for n in opts.select if n not in known_names))
+        return 1
     if not tests:
         print("no simulation test matched")
         return 1
@@ -763,7 +947,7 @@ def main():
         for test in tests:
             runs[test["name"]] = tuple(known.get(test["name"], (False, "no record of a coverage run", 0.0)))
     else:
-        runs = build_and_run(tests, opts.jobs)
+        runs = build_and_run(tests, opts.jobs, parse_build_jobs(opts.build_jobs))
         known.update(runs)
         record.write_text(json.dumps(known, indent=1))
 
@@ -782,31 +966,47 @@ def main():
     merged = BUILD / "merged.dat"
     tool("--write", merged, *present)
     tool("--annotate", BUILD / "annotated", "--annotate-min", "1", merged)
-    totals = code_figures(merged, rules)
+    totals, banks = code_figures(merged, rules)
     builds = {test["name"]: test["build"] for test in tests}
     by_build = {}
     for build in sorted({builds[path.stem] for path in present}):
         merged_build = BUILD / f"merged_{build}.dat"
         tool("--write", merged_build, *[path for path in present if builds[path.stem] == build])
-        by_build[build] = code_figures(merged_build, rules, f"_{build}", tally=False)
+        by_build[build], _ = code_figures(merged_build, rules, f"_{build}", tally=False)
     points = collect_points(present)
-    summary, goal_met, plan_met, stale = write_summary(totals, rules, points, runs, scripts, known_issue,
-                                                       None if opts.report else time.time() - began, builds,
-                                                       by_build)
+    summary, goal_met, plan_met, stale, missing = write_summary(totals, banks, rules, points, runs, scripts,
+                                                                known_issue,
+                                                                None if opts.report else time.time() - began,
+                                                                builds, by_build)
     (BUILD / "summary.txt").write_text(summary)
     print(summary)
+    if opts.choose:
+        if opts.select or not opts.report:
+            print("--choose needs --report on the data of a full run")
+            return 1
+        chosen = choose_unit_tests(tests, totals, banks, rules, runs)
+        print(f"{UNIT_TESTS.relative_to(ROOT)}: {len(chosen)} tests in "
+              f"{len({image_key(t) for t in tests if t['name'] in chosen})} images")
 
     problems = []
     if failed:
         problems.append(f"{len(failed)} failed runs")
-    # a subset cannot be held to the goal, the plan or the exclusions
-    if not opts.select:
+    # A subset of tests cannot be held to the goal, the plan or the
+    # exclusions. A reduced run is held to the goal and to the figures of the
+    # changed units, and only a full run to the plan and the exclusions.
+    full = not opts.select
+    if full or opts.reduced:
         if not goal_met:
             problems.append("the 90 % goal not met")
+        if missing:
+            problems.append("no figures for " + ", ".join(missing))
+    if full:
         if not plan_met:
             problems.append("plan cover points missed")
         if stale:
             problems.append(f"{len(stale)} exclusions that match no record")
+    if opts.reduced:
+        print("coverage: reduced run, plan cover points and exclusions are judged on a full run only")
     if problems:
         print("coverage: " + ", ".join(problems))
         return 1

@@ -18,15 +18,31 @@ Verilator binary) is newer than the image. `make coverage TESTS=name` runs
 a subset, and `scripts/coverage.py --report` makes the summary again from
 the stored data files.
 
+Every compile process and every test run holds one of the `-j` job tokens
+(`COV_JOBS` in make). Top-level images compile one at a time, each with two
+processes unless `--build-jobs` gives another count, for every build (`1`)
+or per build (`handset=1,l16=2`). Where the machine is short of time or
+memory, the `--reduced` run takes only the tests that `unit_tests.toml`
+lists for each unit. `scripts/coverage.py --report --choose` writes that
+file from the data files of a full run. It picks the tests by their run
+and compile times until every unit and every group of gated files reaches
+its full-run figure or 92 %, whichever is lower. Extra options reach the script
+through `COV_ARGS`, for example `make coverage COV_JOBS=2
+COV_ARGS="--reduced --build-jobs 1"`.
+
 Only files under `rtl/` count. The testbench folders are switched off in
 `coverage.vlt`. Records of every instance, build and testbench are merged by
 source line. The tests of every build run, the L=16 build (`l16`)
 included, each in the image of its own build. The target fails on a failing
 test, a missing data file or a record of the lcov data that does not parse. A failing test that its list
 marks as a known issue is listed with its reason and does not fail the
-target. A full run also fails when the
-goal is not met, a plan cover point is missed at its place, or an
-exclusion matches no record. Toggle and expression coverage are not
+target. A full run and a reduced run also fail when the goal is not met for
+rtl/ or for any unit, or when one of the units changed in releases 1.4 and
+1.5 (sched, result, recovery, host, top, scl, path and select) or the files
+with clock gates of scl, path and select have no line or no branch records.
+A full run also fails when a plan cover point is missed at its place or an
+exclusion matches no record. A run of a few named tests is held to none of
+these. Toggle and expression coverage are not
 collected, since the goal names lines and branches only.
 
 The following table gives the figures of the summary and the records they
@@ -43,6 +59,8 @@ holds more than one point, and repeats an arm on the lines of its body
 where other points fall, so an arm with a long body weighs more than one
 with a single statement. The goal is 90 % of lines and of branches, both
 over `rtl/` and for each unit, taken over the tests of all builds together.
+It also holds for the files with clock gates of scl, path and select,
+which the summary counts again in rows of their own (`scl gated`).
 The summary also gives the lines and branches of each build from the tests
 of that build alone, for information, since a build leaves the logic of the
 others unused (list sizes above 8 run only in the L=16 build). The annotated
