@@ -62,6 +62,8 @@ INF_16 = ["inf_kept_l16", "inf_dropped_l16", "inf_none_l16", "inf_metric_not_abo
 PLACE_ALL = ["place_rank_free_now", "place_rank_finish", "place_rank_waiting", "place_tie_finish",
              "place_tie_free_now"]
 GATE_ALL = [f"{kind}_gate_{event}" for kind in ("scl", "xbar", "path", "select") for event in ("rise", "low_job")]
+AGE_ALL = ["record_older_than_lower_first", "enc_record_before_later_core", "reject_record_before_later_core",
+           "wait_count_half_bound"]
 
 # A place is the test name prefixes that count for it, and the build they
 # must run in when the place names one.
@@ -77,6 +79,7 @@ PLACES = {
     "sorter (L=16)": (("path_", "formal_path_sort"), ("l16",)),
     "top level (L=16)": (("top_",), ("l16",)),
     "top level (LMAX 8)": (("top_",), ("handset", "smallcell")),
+    "result writer": (("result_",), None),
     "scheduler (3 cores)": (("sched_",), ("smallcell",)),
     "result writer (3 cores)": (("result_",), ("smallcell",)),
     "top level (3 cores)": (("top_",), ("smallcell",)),
@@ -168,6 +171,9 @@ PLAN = [
     ("Results of three cores at the result writer in one cycle", [
         ("result writer (3 cores)", "gw_cover_result_meet", ["results_three_cores"]),
         ("top level (3 cores)", "gw_cover_result_meet", ["results_three_cores"]),
+    ]),
+    ("Result writer age order under back-pressure, and a wait count at half its bound", [
+        ("result writer", "gw_cover_result_age", AGE_ALL),
     ]),
     ("Gate enables of gw_scl, gw_path and gw_select banks and crossbar lane groups rising and low through a decode", [
         ("core", "gw_cover_gate", GATE_ALL),

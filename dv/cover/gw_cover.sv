@@ -659,6 +659,81 @@ module gw_cover_result_meet #(
 endmodule
 
 // ----------------------------------------------------------------------------
+// Age order of the result writer
+// ----------------------------------------------------------------------------
+
+// Sources are numbered as in the writer: core contexts by {core, slot}, then
+// the encoder, then the reject entries. The age of a source is kept here on
+// its own rather than read from the writer's age matrix.
+module gw_cover_result_age #(
+    parameter  int unsigned NUM_CORES  = 2,
+    parameter  int unsigned NUM_REJ    = 1,
+    parameter  int unsigned WAIT_BOUND = 8,
+    localparam int unsigned NUM_CTX    = NUM_CORES * gw_pkg::JOB_SLOTS,
+    localparam int unsigned NUM_SRC    = NUM_CTX + 1 + NUM_REJ,
+    localparam int unsigned SRC_W      = $clog2(NUM_SRC)
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic [NUM_SRC-1:0]            ready_i,
+    input logic                          pick_load_i,
+    input logic [  SRC_W-1:0]            pick_i,
+    input logic [NUM_SRC-1:0][     31:0] wait_count_i
+);
+
+  localparam int unsigned SRC_ENC = NUM_CTX;
+
+  logic [NUM_SRC-1:0]              ready_q;
+  logic [NUM_SRC-1:0][NUM_SRC-1:0] older;
+  logic [NUM_SRC-1:0][NUM_SRC-1:0] older_q;
+  logic                            older_than_lower;
+  logic                            enc_before_core;
+  logic                            rej_before_core;
+  logic                            wait_half;
+
+  // older[i][j]: source i turned ready in an earlier cycle than source j
+  always_comb begin
+    for (int i = 0; i < NUM_SRC; i++) begin
+      for (int j = 0; j < NUM_SRC; j++) begin
+        older[i][j] = ready_i[i] && ready_i[j] && (older_q[i][j] || (ready_q[i] && !ready_q[j]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+      older_q <= '0;
+    end else begin
+      ready_q <= ready_i;
+      older_q <= older;
+    end
+  end
+
+  always_comb begin
+    older_than_lower = 1'b0;
+    enc_before_core  = 1'b0;
+    rej_before_core  = 1'b0;
+    wait_half        = 1'b0;
+    for (int j = 0; j < NUM_SRC; j++) begin
+      if (pick_load_i && (32'(j) < 32'(pick_i)) && older[pick_i][j]) older_than_lower = 1'b1;
+      if (pick_load_i && (j < NUM_CTX) && older[pick_i][j]) begin
+        if (32'(pick_i) == SRC_ENC) enc_before_core = 1'b1;
+        if (32'(pick_i) > SRC_ENC) rej_before_core = 1'b1;
+      end
+      if (ready_i[j] && (2 * wait_count_i[j] >= WAIT_BOUND)) wait_half = 1'b1;
+    end
+  end
+
+  // age order under back-pressure
+  `GW_COVER(record_older_than_lower_first, older_than_lower, clk_i, rst_ni)
+  `GW_COVER(enc_record_before_later_core, enc_before_core, clk_i, rst_ni)
+  `GW_COVER(reject_record_before_later_core, rej_before_core, clk_i, rst_ni)
+  `GW_COVER(wait_count_half_bound, wait_half, clk_i, rst_ni)
+
+endmodule
+
+// ----------------------------------------------------------------------------
 // Completion ring
 // ----------------------------------------------------------------------------
 

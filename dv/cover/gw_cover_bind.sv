@@ -130,6 +130,21 @@ bind gw_result gw_cover_result_meet #(
     .ctx_ready_i(ready[NUM_CORES*JOB_SLOTS-1:0])
 );
 
+// The wait count is the writer's own simulation reference of records taken
+// ahead of each ready source.
+bind gw_result gw_cover_result_age #(
+    .NUM_CORES (NUM_CORES),
+    .NUM_REJ   (REJ_DEPTH),
+    .WAIT_BOUND(WAIT_BOUND)
+) u_cover_result_age (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .ready_i     (ready),
+    .pick_load_i (pick_load),
+    .pick_i      (pick),
+    .wait_count_i(queued)
+);
+
 bind gw_result gw_cover_result u_cover_result (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),

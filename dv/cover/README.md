@@ -98,6 +98,7 @@ table gives the modules and what their points observe.
 | `gw_cover_place`     | `gw_sched_dispatch` | Placement of a new job at three cores decided by each rank, and each kind of tie |
 | `gw_cover_result`    | `gw_result`     | Completion ring full and wrap-around                                    |
 | `gw_cover_result_meet` | `gw_result`   | Results of three cores ready at the writer in one cycle                 |
+| `gw_cover_result_age` | `gw_result`    | Age order of the writer: a record taken before a younger, lower-numbered one, encoder and reject records before later core records, a wait count at half its bound |
 | `gw_cover_fetch`     | `gw_host_fetch` | Descriptor ring wrap-around                                             |
 | `gw_cover_gate`      | `gw_core`       | Gate enables of each kind rising during a decode, and one staying low through it |
 | `gw_cover_clk_on`    | `gw_top`        | CTRL bit 5 set and cleared while a core is busy                         |
@@ -157,6 +158,14 @@ The following definitions apply where the plan leaves room.
   context ready at the result writer (record, payload and finish all in)
   in the same cycle. It is taken from the writer's own ready vector, since
   the ports show only the arrival of each part.
+- Age order: the cover module keeps for every pair of ready sources which
+  one turned ready first, from the writer's ready vector alone. A record is
+  taken before a lower-numbered one when the writer loads a source while a
+  lower-numbered source that turned ready later is still waiting. The
+  encoder and reject points are the same with the encoder or a reject
+  entry loaded and a later core context waiting. The wait point is a ready
+  source for which the writer's own reference count of records taken ahead
+  of it (`queued`) has reached half of WAIT_BOUND (2 NUM_CORES + 5).
 - Gate enable kinds: the per-slot banks of gw_scl (pointers, node LLRs,
   node sums, partial sums, SPC trees and the stage registers), the 8-lane
   groups of the crossbar operands, the slot and stage banks of gw_path and
