@@ -549,14 +549,14 @@ module gw_cover_place #(
     localparam int unsigned NUM_SLOT  = NUM_CORES * gw_pkg::JOB_SLOTS + 1,
     localparam int unsigned NUM_UNITS = NUM_CORES + 1
 ) (
-    input logic                                              clk_i,
-    input logic                                              rst_ni,
-    input gw_sched_pkg::half_state_e [ NUM_HALF-1:0]          half_state_i,
-    input gw_sched_pkg::slot_state_e [ NUM_SLOT-1:0]          slot_state_i,
-    input logic                      [NUM_UNITS-1:0]          unit_free_valid_i,
-    input logic [NUM_UNITS-1:0][gw_pkg::CYCLE_W-1:0]          unit_free_time_i,
-    input logic                                              half_alloc_o,
-    input gw_sched_pkg::binding_t                            dec_binding_o
+    input logic                                                           clk_i,
+    input logic                                                           rst_ni,
+    input gw_sched_pkg::half_state_e [ NUM_HALF-1:0]                      half_state_i,
+    input gw_sched_pkg::slot_state_e [ NUM_SLOT-1:0]                      slot_state_i,
+    input logic                      [NUM_UNITS-1:0]                      unit_free_valid_i,
+    input logic                      [NUM_UNITS-1:0][gw_pkg::CYCLE_W-1:0] unit_free_time_i,
+    input logic                                                           half_alloc_o,
+    input gw_sched_pkg::binding_t                                         dec_binding_o
 );
 
   import gw_pkg::*;
@@ -673,12 +673,12 @@ module gw_cover_result_age #(
     localparam int unsigned NUM_SRC    = NUM_CTX + 1 + NUM_REJ,
     localparam int unsigned SRC_W      = $clog2(NUM_SRC)
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic [NUM_SRC-1:0]            ready_i,
-    input logic                          pick_load_i,
-    input logic [  SRC_W-1:0]            pick_i,
-    input logic [NUM_SRC-1:0][     31:0] wait_count_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic [NUM_SRC-1:0]       ready_i,
+    input logic                     pick_load_i,
+    input logic [  SRC_W-1:0]       pick_i,
+    input logic [NUM_SRC-1:0][31:0] wait_count_i
 );
 
   localparam int unsigned SRC_ENC = NUM_CTX;
