@@ -805,7 +805,10 @@ UNIT_MARGIN = 2.0
 
 
 def test_records(data, rules):
-    """Hit line and branch records of one data file, by unit and gated file group."""
+    """Line and branch records of one data file, by unit and gated file group.
+
+    Returns the records seen and the records hit."""
+    seen = collections.defaultdict(set)
     hits = collections.defaultdict(set)
     gated = {path: f"{unit} gated" for unit, paths in gated_files().items() for path in paths}
     infos = {}
@@ -814,58 +817,78 @@ def test_records(data, rules):
         tool("--filter-type", kind, "--write-info", infos[kind], data)
     block_lines, _ = read_info(infos["line"])
     arm_lines, arms = read_info(infos["branch"])
+    found = []
     for source in (block_lines, arm_lines):
         for path, counts in source.items():
-            for line, count in counts.items():
-                if count and unit_of(path) and not excluded_by(rules, path, "line", line, False):
-                    for key in filter(None, (unit_of(path), gated.get(path))):
-                        hits[key].add(("line", path, line))
+            found += [(path, "line", line, ("line", path, line), count) for line, count in counts.items()]
     for path, counts in arms.items():
-        for (line, block, name), count in counts.items():
-            if count and unit_of(path) and not excluded_by(rules, path, "branch", line, False):
-                for key in filter(None, (unit_of(path), gated.get(path))):
-                    hits[key].add(("branch", path, line, block, name))
-    return hits
+        found += [(path, "branch", key[0], ("branch", path, *key), count) for key, count in counts.items()]
+    for path, kind, line, record, count in found:
+        if unit_of(path) is None or excluded_by(rules, path, kind, line, False):
+            continue
+        for key in filter(None, (unit_of(path), gated.get(path))):
+            seen[key].add(record)
+            if count:
+                hits[key].add(record)
+    return seen, hits
 
 
-def choose_unit_tests(tests, totals, banks, rules, runs):
+def choose_unit_tests(tests, rules, runs):
     """Cheapest tests that bring every unit near its full-run figures.
 
-    Each unit aims at its full-run figure or the goal plus UNIT_MARGIN,
-    whichever is lower. A test costs its run time, and the first test of an
-    image also the compile time of that image."""
+    A test costs its run time, and the first test of an image also the
+    compile time of that image. Tests are added until every unit and gated
+    file group holds the goal plus UNIT_MARGIN, or all that the full run
+    reached, in the merged data of the chosen tests. A data file lists an
+    arm on a body line only where that line holds more than one point, so
+    the records of single tests only steer the choice, and the merged data
+    of the chosen tests decides."""
     (BUILD / "choose").mkdir(parents=True, exist_ok=True)
-    figures = {**totals, **banks}
-    aims = {}
-    for unit, kinds in figures.items():
-        for kind, (hit, total) in kinds.items():
-            if total:
-                aims[(unit, kind)] = min(hit, -(-(GOAL + UNIT_MARGIN) * total // 100))
     built = json.loads(IMAGE_TIMES.read_text()) if IMAGE_TIMES.is_file() else {}
     records, cost, image = {}, {}, {}
+    seen, reach = collections.defaultdict(set), collections.defaultdict(set)
     for test in tests:
         data = BUILD / "data" / f"{test['name']}.dat"
         if not data.is_file() or not runs.get(test["name"], (False,))[0]:
             continue
-        records[test["name"]] = test_records(data, rules)
+        test_seen, records[test["name"]] = test_records(data, rules)
+        for unit in test_seen:
+            seen[unit] |= test_seen[unit]
+            reach[unit] |= records[test["name"]][unit]
         cost[test["name"]] = max(1.0, runs[test["name"]][2])
         image[test["name"]] = image_key(test)
     image_cost = {key: built.get(" ".join(key[:2]), IMAGE_WEIGHTS.get(key[1], 60)) for key in image.values()}
 
-    chosen, have, images = [], collections.defaultdict(set), set()
+    def count(records, unit, kind):
+        return sum(1 for record in records[unit] if record[0] == kind)
+
+    target = {(unit, kind): GOAL + UNIT_MARGIN for unit in seen for kind in ("line", "branch")}
+    chosen, have, images, reasons = [], collections.defaultdict(set), set(), collections.defaultdict(set)
     while True:
-        short = {goal: aim - len({r for r in have[goal[0]] if r[0] == goal[1]}) for goal, aim in aims.items()}
-        if all(value <= 0 for value in short.values()):
-            break
+        aims = {goal: min(count(reach, *goal), -(-percent_of * count(seen, *goal) // 100))
+                for goal, percent_of in target.items()}
+        short = {goal: aim - count(have, *goal) for goal, aim in aims.items() if aim > count(have, *goal)}
+        if not short:
+            # the merged data of the chosen tests decides
+            merged = BUILD / "choose" / "merged.dat"
+            tool("--write", merged, *[BUILD / "data" / f"{name}.dat" for name in chosen])
+            totals, banks = code_figures(merged, rules, "_choose", tally=False)
+            figures = {**totals, **banks}
+            raised = False
+            for (unit, kind), percent_of in target.items():
+                hit, total = figures.get(unit, {}).get(kind, (0, 0))
+                if total and 100.0 * hit / total < GOAL + UNIT_MARGIN and percent_of < 100.0:
+                    target[(unit, kind)] = min(100.0, percent_of + 1.0)
+                    raised = True
+            if not raised:
+                break
+            continue
         best, best_rate = None, 0.0
         for name, hits in records.items():
             if name in chosen:
                 continue
-            gain = 0
-            for (unit, kind), missing in short.items():
-                if missing > 0:
-                    new = sum(1 for r in hits[unit] - have[unit] if r[0] == kind)
-                    gain += min(new, missing) / aims[(unit, kind)]
+            gain = sum(min(count({unit: hits[unit] - have[unit]}, unit, kind), missing) / aims[(unit, kind)]
+                       for (unit, kind), missing in short.items())
             spend = cost[name] + (0 if image[name] in images else image_cost[image[name]])
             if gain / spend > best_rate:
                 best, best_rate = name, gain / spend
@@ -873,23 +896,20 @@ def choose_unit_tests(tests, totals, banks, rules, runs):
             raise ValueError("no test brings the units closer to their aims")
         chosen.append(best)
         images.add(image[best])
+        for unit, kind in short:
+            if records[best][unit] - have[unit]:
+                reasons[unit.split()[0]].add(best)
         for unit, hits in records[best].items():
             have[unit] |= hits
 
-    # list each chosen test under every unit it adds records to
-    by_unit = collections.defaultdict(list)
-    for name in chosen:
-        for unit in sorted(records[name]):
-            if "gated" not in unit:
-                by_unit[unit].append(name)
     out = ["# " + "=" * 76,
            "# unit_tests.toml : tests of the reduced coverage run, per unit",
            "# " + "=" * 76,
            "# Generated by scripts/coverage.py --choose from the data files of a full run.",
            "", "[units]"]
-    for unit in sorted(by_unit):
+    for unit in sorted(reasons):
         out.append(f"{unit} = [")
-        out += [f'    "{name}",' for name in by_unit[unit]]
+        out += [f'    "{name}",' for name in chosen if name in reasons[unit]]
         out.append("]")
     UNIT_TESTS.write_text("\n".join(out) + "\n")
     return chosen
@@ -990,7 +1010,7 @@ def main():
         if opts.select or not opts.report:
             print("--choose needs --report on the data of a full run")
             return 1
-        chosen = choose_unit_tests(tests, totals, banks, rules, runs)
+        chosen = choose_unit_tests(tests, rules, runs)
         print(f"{UNIT_TESTS.relative_to(ROOT)}: {len(chosen)} tests in "
               f"{len({image_key(t) for t in tests if t['name'] in chosen})} images")
 
