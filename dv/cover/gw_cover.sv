@@ -542,25 +542,32 @@ endmodule
 // The ranks are worked out again here from the dispatch inputs. A point
 // names the first rank in which the chosen core differs from another
 // usable core, and a tie point a usable core above it that no rank told
-// apart.
+// apart. The state codes come in as parameters from the bind, because the
+// layout build has no scheduler package and still compiles this file.
 module gw_cover_place #(
-    parameter  int unsigned NUM_CORES = 2,
-    localparam int unsigned NUM_HALF  = NUM_CORES * gw_pkg::HALVES,
-    localparam int unsigned NUM_SLOT  = NUM_CORES * gw_pkg::JOB_SLOTS + 1,
-    localparam int unsigned NUM_UNITS = NUM_CORES + 1
+    parameter  int unsigned             NUM_CORES     = 2,
+    parameter  int unsigned             HALF_STATE_W  = 2,
+    parameter  int unsigned             SLOT_STATE_W  = 3,
+    parameter  logic [HALF_STATE_W-1:0] HALF_FREE     = '0,
+    parameter  logic [SLOT_STATE_W-1:0] SLOT_FREE     = '0,
+    parameter  logic [SLOT_STATE_W-1:0] SLOT_ALLOC    = '0,
+    parameter  logic [SLOT_STATE_W-1:0] SLOT_BUILDING = '0,
+    parameter  logic [SLOT_STATE_W-1:0] SLOT_BUILT    = '0,
+    localparam int unsigned             NUM_HALF      = NUM_CORES * gw_pkg::HALVES,
+    localparam int unsigned             NUM_SLOT      = NUM_CORES * gw_pkg::JOB_SLOTS + 1,
+    localparam int unsigned             NUM_UNITS     = NUM_CORES + 1
 ) (
-    input logic                                                           clk_i,
-    input logic                                                           rst_ni,
-    input gw_sched_pkg::half_state_e [ NUM_HALF-1:0]                      half_state_i,
-    input gw_sched_pkg::slot_state_e [ NUM_SLOT-1:0]                      slot_state_i,
-    input logic                      [NUM_UNITS-1:0]                      unit_free_valid_i,
-    input logic                      [NUM_UNITS-1:0][gw_pkg::CYCLE_W-1:0] unit_free_time_i,
-    input logic                                                           half_alloc_o,
-    input gw_sched_pkg::binding_t                                         dec_binding_o
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic [ NUM_HALF-1:0][   HALF_STATE_W-1:0] half_state_i,
+    input logic [ NUM_SLOT-1:0][   SLOT_STATE_W-1:0] slot_state_i,
+    input logic [NUM_UNITS-1:0]                      unit_free_valid_i,
+    input logic [NUM_UNITS-1:0][gw_pkg::CYCLE_W-1:0] unit_free_time_i,
+    input logic                                      half_alloc_o,
+    input logic [gw_pkg::CORE_W-1:0]                 alloc_core_i
 );
 
   import gw_pkg::*;
-  import gw_sched_pkg::*;
 
   if (NUM_CORES == 3) begin : g_core3
 
@@ -587,11 +594,13 @@ module gw_cover_place #(
         end
         for (int k = 0; k < JOB_SLOTS; k++) begin
           if (slot_state_i[c*JOB_SLOTS+k] == SLOT_FREE) slot_free = 1'b1;
-          if (slot_state_i[c*JOB_SLOTS+k] inside {SLOT_ALLOC, SLOT_BUILDING, SLOT_BUILT}) waiting[c] = 1'b1;
+          if (slot_state_i[c*JOB_SLOTS+k] inside {SLOT_ALLOC, SLOT_BUILDING, SLOT_BUILT}) begin
+            waiting[c] = 1'b1;
+          end
         end
         usable[c]   = half_free && slot_free;
         free_now[c] = !unit_free_valid_i[c] && !waiting[c];
-        chosen[c]   = half_alloc_o && (dec_binding_o.core == CORE_W'(c));
+        chosen[c]   = half_alloc_o && (alloc_core_i == CORE_W'(c));
       end
     end
 

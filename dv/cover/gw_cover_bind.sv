@@ -110,7 +110,14 @@ bind gw_sched gw_cover_sched #(
 );
 
 bind gw_sched_dispatch gw_cover_place #(
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES    (NUM_CORES),
+    .HALF_STATE_W ($bits(half_state_i[0])),
+    .SLOT_STATE_W ($bits(slot_state_i[0])),
+    .HALF_FREE    (HALF_FREE),
+    .SLOT_FREE    (SLOT_FREE),
+    .SLOT_ALLOC   (SLOT_ALLOC),
+    .SLOT_BUILDING(SLOT_BUILDING),
+    .SLOT_BUILT   (SLOT_BUILT)
 ) u_cover_place (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -119,7 +126,7 @@ bind gw_sched_dispatch gw_cover_place #(
     .unit_free_valid_i(unit_free_valid_i),
     .unit_free_time_i (unit_free_time_i),
     .half_alloc_o     (half_alloc_o),
-    .dec_binding_o    (dec_binding_o)
+    .alloc_core_i     (dec_binding_o.core)
 );
 
 bind gw_result gw_cover_result_meet #(

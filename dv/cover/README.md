@@ -104,6 +104,12 @@ table gives the modules and what their points observe.
 | `gw_cover_clk_on`    | `gw_top`        | CTRL bit 5 set and cleared while a core is busy                         |
 | `gw_cover_top`       | `gw_top`        | Memory error per requester and channel, reset in mid-transfer           |
 
+Every image compiles `gw_cover.sv`, the layout build included, whose file
+list has no scheduler or result package. A cover module therefore uses
+only the packages of every build (gw_pkg, gw_scl_pkg and gw_path_pkg) and
+takes the state codes of other units as parameters from its bind, as
+`gw_cover_place` does.
+
 The following definitions apply where the plan leaves room.
 
 - E next to the boundary: a shortened code whose E plus one would puncture
