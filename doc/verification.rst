@@ -429,6 +429,26 @@ the L=16 build counts only tests of that build.
        infinite candidate whose metric is not above a live one, and list
        sizes 9 to 15 (L=16 build)
      - sorter, core
+   * - Placement of a new job at three cores decided by each rank (a core
+       free now, a core without a bound job waiting ahead of one with it,
+       the earlier predicted finish), and ties on equal finishes and among
+       free cores, each resolved to the lower core (small-cell build)
+     - scheduler, top level
+   * - Results of three cores at the result writer in the same cycle
+       (small-cell build)
+     - result writer, top level
+   * - Records of the result writer taken by age under back-pressure: a
+       record ahead of a younger one from a lower-numbered source, an
+       encoder record and a reject record ahead of a later core record,
+       and the count of records taken ahead of a waiting one reaching half
+       of its bound
+     - result writer
+   * - Gate enables of the gw_scl, gw_path and gw_select banks and of the
+       crossbar lane groups, each kind rising during a decode and staying
+       low through one
+     - core, top level
+   * - CTRL bit 5 set and cleared while a core decodes
+     - top level
 
 4. Mutants and proofs
 =====================
@@ -678,41 +698,59 @@ run as concurrent assertions bound into the scheduler unit testbench
 5. Coverage
 ===========
 
+5.1 Method
+----------
+
 ``make coverage`` builds every simulation test with Verilator line and user
 coverage of rtl/, runs it and merges the data files with
 ``verilator_coverage``. The per-unit figures are read from the lcov data
 that ``verilator_coverage --write-info`` writes from the merged file, and
 the cover points from its ``--annotate-points`` listing of each test. The
-cover points of section 3 are cover properties in dv/cover, bound to module
-ports, and the summary in build/coverage/summary.txt reports each one as
-hit or missed at the place that section names. The SPC points extend
-that list: SPC nodes taken as a shortcut and walked, SPC nodes with each
-list size class (1, 2, 3 to 4 and 5 to 8), and x_p flipped at entry, by a
-fork and before a fork (core and top level). The tests of the L=16 build
-are included, and its points count only in its own tests. The 90 % goal is
-checked for each unit and for rtl/ as a whole, over all builds together,
-and the summary also gives lines and branches per build for information.
-Excluded regions and their reasons are listed in dv/cover/exclusions.txt. The method and the meaning
-of each figure are given in dv/cover/README.md. Toggle and expression
-coverage are not collected.
+cover points of section 3 are cover properties in dv/cover, bound into the
+units they observe, and the summary in build/coverage/summary.txt reports
+each one as hit or missed at the place that section names. The SPC points
+extend that list: SPC nodes taken as a shortcut and walked, SPC nodes with
+each list size class (1, 2, 3 to 4 and 5 to 8), and x_p flipped at entry,
+by a fork and before a fork (core and top level). The tests of the L=16
+build are included, and its points count only in its own tests. The
+three-core points count only in tests of the small-cell build.
+
+The goal is 90 % of lines and of branches for rtl/ as a whole, for each
+unit and for the files with clock gates of gw_scl, gw_path and gw_select,
+over all builds together. A run also fails when one of the units changed
+in releases 1.4 and 1.5 (sched, result, recovery, host, top, scl, path and
+select) has no line or no branch records. The summary gives lines and
+branches per build for information. Excluded regions and their reasons are
+listed in dv/cover/exclusions.txt, and the method and the meaning of each
+figure in dv/cover/README.md. Toggle and expression coverage are not
+collected.
+
+Where the machine is short of time or memory, ``make coverage
+COV_ARGS=--reduced`` runs only the tests that dv/cover/unit_tests.toml
+lists per unit. The list is written by ``scripts/coverage.py --report
+--choose`` from the data files of a full run, and it is held to the same
+goal and the same unit figures. Only a full run checks the plan cover
+points and that every exclusion matches a record.
+
+5.2 Figures of release 1.5
+--------------------------
 
 The figures below were measured with ``make coverage COV_JOBS=3`` on
-release 1.3 (commit a99fe97, before the release number and documents were
-changed). It ran 292 simulation tests, 122 of the handset build, 100 of
-the small-cell build, 60 of the L=16 build and 10 of the layout build, in
-31.4 minutes beside a CI run and a synthesis run. The goal is 90 % of lines and of
-branches. The exclusions cover lines that no build can reach: the unused
-subtract arms of the modulo-5 fold in gw_path, the saturation arms of the
-metric offset and the absolute metric (a path metric is at most 1024 times
-128), the single-core arm of gw_host_regs, a fork without a CRC take in
-gw_select, the elaboration functions and unused state arm of gw_recovery,
-and the return line of gw_pkg's list_size_of, which Verilator never counts
-(the cover point of the list field 0 read as 16 shows it is reached).
+commit 1db4694 of release 1.5, which holds neither the cover points of
+section 3 for releases 1.4 and 1.5 nor the age order of the result writer.
+It ran 350 simulation tests, 135 of the handset build, 134 of the
+small-cell build, 67 of the L=16 build and 14 of the layout build, in 76.5
+minutes with a peak of 8.1 GB over all its processes (the largest one, a
+Verilator run of the L=16 top-level image, 4.0 GB). Other builds, test
+runs and a synthesis run shared the 8 cores, at a load of 10 to 18. The
+only test that failed in its coverage image is
+``recovery_rate_uplink_sweep_smallcell``, a listed known issue. The run
+failed on five exclusions that matched no record, because the lines of
+gw_path, gw_select, gw_scl_sram and gw_host_regs had moved. The figures
+below are the summary made again by ``--report`` from the same data files
+with the exclusions as corrected (section 5.4).
 
-The following table gives the figures per unit. gw_top holds only
-instances and continuous assignments, so it has no line or branch records
-of its own. gw_core has them since it holds the start register and the
-attempt unit.
+The following table gives the figures per unit.
 
 .. list-table::
    :header-rows: 1
@@ -722,74 +760,232 @@ attempt unit.
      - Branches
      - Cover points
    * - common
-     - 183 of 186
-     - 71 of 75
+     - 190 of 193
+     - 79 of 83
      - 1 of 1
    * - construct
      - 623 of 623
      - 320 of 320
      - 16 of 16
    * - core
-     - 52 of 52
-     - 50 of 50
+     - 57 of 57
+     - 55 of 55
      - 22 of 22
    * - enc
      - 393 of 395
      - 252 of 254
      - 9 of 9
    * - host
-     - 442 of 442
-     - 276 of 276
+     - 445 of 445
+     - 276 of 277
      - 1 of 1
    * - intake
      - 278 of 278
      - 267 of 267
      - 3 of 3
    * - path
-     - 246 of 246
-     - 158 of 158
+     - 284 of 285
+     - 189 of 195
      - 19 of 19
    * - recovery
      - 591 of 597
      - 414 of 419
      - 12 of 12
    * - result
-     - 452 of 452
-     - 294 of 294
+     - 451 of 451
+     - 292 of 292
      - 2 of 2
    * - sched
-     - 782 of 783
-     - 533 of 533
+     - 797 of 798
+     - 532 of 533
      - 3 of 3
    * - scl
-     - 575 of 575
-     - 347 of 347
+     - 644 of 653
+     - 433 of 454
      - 14 of 14
    * - select
-     - 332 of 332
-     - 247 of 247
+     - 360 of 362
+     - 270 of 275
      - 2 of 2
    * - top
-     - none
-     - none
+     - 26 of 26
+     - 14 of 14
      - 10 of 10
    * - All of rtl/
-     - 4,949 of 4,961 (99.8 %)
-     - 3,229 of 3,240 (99.7 %)
+     - 5,139 of 5,163 (99.5 %)
+     - 3,393 of 3,438 (98.7 %)
      - 114 of 114
 
-Every unit meets the goal, all 165 plan cover points were hit at their
-place, and ``make coverage`` passed. The verification plan has no cover
-point of its own for the adaptive list size. The attempt unit's cover
-properties (a restart, and a pass at an attempt after the first) were hit
-by 40 and 32 tests. The only test that failed in its coverage image is
-``recovery_rate_uplink_sweep_smallcell``, a listed known issue. Counted
+gw_top now has records of its own, because it registers the construction
+and recovery writes at each core boundary. The files with clock gates are
+counted again in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Lines
+     - Branches
+   * - gw_scl, gw_scl_node, gw_scl_psum, gw_scl_regs and gw_scl_spc
+     - 476 of 485 (98.1 %)
+     - 311 of 332 (93.7 %)
+   * - gw_path
+     - 203 of 204 (99.5 %)
+     - 142 of 148 (95.9 %)
+   * - gw_select
+     - 220 of 222 (99.1 %)
+     - 158 of 163 (96.9 %)
+
+Every unit and every group of gated files meets the goal, and all 165
+cover points of the plan of release 1.3 were hit at their place. Counted
 over the tests of one build alone, the lowest figures are the handset
 recovery unit (94.8 % of lines), the handset result unit (92.5 % of
-branches), and in the L=16 build the encoder (97.0 % of lines, 87.5 % of
-branches) and the intake (93.9 %, 90.2 %), because the L=16 build has few
-encode and intake tests of its own. Those per-build figures
-are given for information, and the goal applies to all builds together.
+branches), and in the L=16 build the encoder (87.5 % of branches) and the
+intake (93.9 % of lines, 90.2 % of branches). Those per-build figures are
+given for information.
+
+The reduced list in dv/cover/unit_tests.toml was chosen from these data
+files and holds 16 tests in 13 images. With ``make coverage COV_JOBS=3
+COV_ARGS=--reduced`` it ran on the tree that holds the cover points of
+section 3 and the age-ordered result writer in 10.2 minutes, with a peak
+of 5.8 GB, and every unit and group of gated files met the goal (lowest
+figures scl 94.9 % and its gated files 93.1 % of branches, and recovery
+94.5 % of lines).
+
+5.3 Cover points of releases 1.4 and 1.5
+----------------------------------------
+
+The cover points that section 3 adds for releases 1.4 and 1.5 were run in
+coverage images of their own, on the tests below. The age-order points
+ran on the result writer with the age matrix, the others on commit
+1db4694. The following table gives each point and the tests that hit it
+at its place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Place
+     - Hit by
+   * - Placement decided by a core free now, by a core without a bound job
+       waiting and by the earlier predicted finish, and the tie among free
+       cores
+     - scheduler
+     - ``sched_unit_core3_ties`` (all four), ``sched_unit_core3_wrap``,
+       ``sched_unit_smallcell``
+   * - The same
+     - top level
+     - ``top_core3_place_base`` and ``top_core3_burst`` (free now,
+       finish), ``top_core3_stale`` (waiting), ``top_core3_cpl_full`` and
+       most small-cell top-level tests (tie among free cores)
+   * - Tie on equal predicted finishes
+     - scheduler, top level
+     - ``sched_unit_core3_ties``, ``top_core3_cpl_full``
+   * - Results of three cores ready at the writer in one cycle
+     - result writer, top level
+     - ``result_writer_core3_meet``, ``result_writer_hold_smallcell``,
+       ``top_core3_cpl_full``
+   * - A record taken ahead of a younger one from a lower-numbered
+       source, and a wait count at half its bound
+     - result writer
+     - ``result_writer_hold_smallcell``, ``result_writer_hold_handset``,
+       ``result_writer_core3_meet``
+   * - An encoder record ahead of a later core record
+     - result writer
+     - ``result_writer_hold_handset``, ``result_writer_stall``,
+       ``result_writer_core3_meet``
+   * - A reject record ahead of a later core record
+     - result writer
+     - ``result_writer_hold_handset``, ``result_writer_hold_smallcell``,
+       ``result_writer_core3_meet``
+   * - Each kind of gate enable rising during a decode and staying low
+       through one
+     - core, top level
+     - ``core_handset_gate_pairs``, ``core_handset_mixed``,
+       ``top_gate_ctrl_smallcell`` (all eight), ``top_core3_place_base``
+   * - CTRL bit 5 set and cleared while a core decodes
+     - top level
+     - ``top_gate_ctrl_smallcell``
+
+5.4 Exclusions and missed lines
+-------------------------------
+
+The exclusions were checked against the lines of release 1.5. Functions
+that run at elaboration only are now named rather than numbered, so they
+follow their code. The following table gives the rules that changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Change
+   * - gw_scl, every ``ifndef SYNTHESIS`` block
+     - Reason extended to the attempt tags of the gated slot banks and the
+       early memory request checks, which release 1.4 placed in seven more
+       blocks
+   * - gw_scl_sram, group_depth
+     - Lines 45 to 51 held localparams, the function is at lines 56 to 63
+   * - gw_path, return-only case items of pc_rotate
+     - Lines 90 to 94 moved to 91 to 95
+   * - gw_path, subtract arms of mod5
+     - Lines 76 to 81 moved to 77 to 82
+   * - gw_path, saturation of the metric offset
+     - Line 277 moved to 326
+   * - gw_select, saturation of the absolute metric
+     - Line 453 moved to 488
+   * - gw_select, fork without a take
+     - Line 239 moved to 241
+   * - gw_pkg, return inside list_size_of
+     - Line 670 moved to 682
+   * - gw_host_regs, single-core arm of the CNT_BUSY1 increment
+     - Removed. The increment is now an AND with a constant, which has no
+       branch record, and no build has a single core
+   * - gw_scl_regs, gate_bits
+     - Added. The function sets the BITS parameter of the stage register
+       gates and runs at elaboration only
+   * - gw_enc, gw_enc_ufill, gw_recovery, gw_recovery_fold and
+       gw_ram_1r1w elaboration functions
+     - Named instead of numbered, same lines
+
+The 24 lines never hit are the following.
+
+- gw_enc, the drop of a loaded encode job before its start (two lines),
+  and gw_sched_enc, the release of an encode job that cannot be dropped in
+  the same cycle (line 71).
+- gw_pkg, three case items of the CRC length function that only return,
+  which Verilator never counts.
+- gw_recovery_fold, the lane clash flag of a chunk (lines 705 and 706),
+  and gw_recovery_merge, the case items of the lane merge that only
+  return (lines 129 to 132), which Verilator never counts.
+- In the simulation-only attempt-tag checks of the gated banks, the arms
+  that flag a stale tag: gw_path line 651, gw_select lines 594 and 595,
+  gw_scl_node line 403, gw_scl_psum lines 220, 221, 226 and 227, and
+  gw_scl_spc lines 456, 457, 461 and 462. They fire only on a fault that
+  their assertions report. Unlike those of gw_scl, these blocks are not
+  excluded.
+
+Of the 45 branches never taken, 32 are the same stale-tag arms. The other
+13 are the following.
+
+- gw_pkg, the clamp to the minimum code length (line 662) and the taken
+  arm of list_size_of (line 681), whose point Verilator places after the
+  return as for its line.
+- gw_ram_1r1w, the tile-select arms for arrays deeper than one macro
+  (lines 102 and 103).
+- gw_enc, the result port held not ready in the report state (line 563),
+  and gw_enc_mem, a burst cut to the longest burst (line 64).
+- gw_host_fetch, a descriptor read request held while the memory port is
+  not ready (line 115), and gw_sched_slots, a job that finishes and is
+  released in the same cycle while its slot is still being built (line
+  129).
+- gw_recovery_fold, the lane clash check (three arms), and
+  gw_recovery_merge, the two clamp arms of the merged LLR, which only
+  return, as for its case items.
+
+gw_result and gw_top miss no line or branch.
+
+5.5 Tests added for coverage
+----------------------------
 
 The tests added for coverage in release 1.1 are the following. Their
 expected values come from the model (decodes and encodes) and from the
@@ -814,21 +1010,8 @@ register rules of the interface specification (section 4.4).
    * - ``core_handset_spc_lists``
      - SPC decodes drawn at L = 3, 5, 6 and 7
 
-The six lines never hit are the following.
-
-- gw_enc, the drop of a loaded encode job before its start (two lines),
-  and gw_sched_enc, the release of an encode job that cannot be dropped in
-  the same cycle.
-- gw_pkg, three case items of the CRC length function that only return,
-  which Verilator never counts (as for the excluded items of gw_enc and
-  gw_path).
-
-Seven branches are never taken. They were not broken down for this run.
-The branches missed on commit af534a2 were the tile-select arms of
-gw_ram_1r1w for arrays deeper than one macro, the result port of gw_enc
-held not ready in the report state, and in gw_sched_slots a job that
-finishes and is released in the same cycle while its slot is still being
-built.
+Releases 1.4 and 1.5 add no test for coverage, since every changed unit
+meets the goal with the existing tests.
 
 6. Known issues
 ===============
@@ -990,19 +1173,18 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   the SCL unit testbench only. No test checks that the gates of idle slots
   in gw_path and gw_select stay closed after the start cycle, or that the
   stage memories give no enable to a column of idle slots.
-- ``make coverage`` was not run to the end on releases 1.4 and 1.5. Each
-  time it was started and stopped to leave the machine to other runs and
-  CI (on release 1.5 after 45 minutes of building instrumented images), so
-  the figures of section 5 are those of release 1.3. They cover neither
-  the gating logic nor the three-core logic, and the 90 % goal per unit
-  is not shown for the changed units (gw_sched, gw_result, gw_recovery,
-  gw_host, gw_top).
-- Coverage (section 5) met its target on release 1.3, with six lines
-  and seven branches never hit. The seven branches were not broken down. Toggle
+- ``make coverage`` of release 1.5 took 76.5 minutes and 8.1 GB at three
+  jobs on a shared machine (section 5.2). It ran on commit 1db4694, so the
+  cover points added for releases 1.4 and 1.5 and the age order of the
+  result writer were measured in runs of their own tests only (section
+  5.3), and a full run of the final tree is still to be made. Coverage met
+  its target with 24 lines and 45 branches never hit (section 5.4). Toggle
   and expression coverage are not collected. Verilator never counts case
-  items that only return, so the arms of ``crc_poly`` (gw_enc) and
-  ``pc_rotate`` (gw_path) are excluded and those of gw_pkg's CRC length
-  function are counted as missed.
+  items or if arms that only return, so the arms of ``crc_poly`` (gw_enc)
+  and ``pc_rotate`` (gw_path) are excluded and those of gw_pkg and
+  gw_recovery_merge are counted as missed. The simulation-only attempt-tag
+  checks of gw_path, gw_select and the gated gw_scl submodules are counted,
+  unlike those of gw_scl, and their stale-tag arms are never taken.
 - The error-rate bound was measured on two codes (DCI at N = 512 and UCI at
   N = 1,024, both with E = N) over BPSK and AWGN, with and without the SPC
   shortcut. Codes with puncturing, shortening or repetition were not
