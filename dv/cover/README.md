@@ -21,14 +21,17 @@ the stored data files.
 Every compile process and every test run holds one of the `-j` job tokens
 (`COV_JOBS` in make). Top-level images compile one at a time, each with two
 processes unless `--build-jobs` gives another count, for every build (`1`)
-or per build (`handset=1,l16=2`). Where the machine is short of time or
-memory, the `--reduced` run takes only the tests that `unit_tests.toml`
-lists for each unit. `scripts/coverage.py --report --choose` writes that
-file from the data files of a full run. It picks the tests by their run
-and compile times until every unit and every group of gated files reaches
-its full-run figure or 92 %, whichever is lower. Extra options reach the script
-through `COV_ARGS`, for example `make coverage COV_JOBS=2
-COV_ARGS="--reduced --build-jobs 1"`.
+or per build (`handset=1,l16=2`). At three jobs a full run of release 1.5
+took 76.5 minutes and 8.1 GB on a shared machine (verification plan,
+section 5.2). Where the machine is short of time or memory, the
+`--reduced` run takes only the tests that `unit_tests.toml` lists for each
+unit, 16 tests in 13 images that ran in 10.2 minutes and 5.8 GB.
+`scripts/coverage.py --report --choose` writes that file from the data
+files of a full run. It picks tests by their run and compile times until
+the merged data of the chosen tests gives every unit and every group of
+gated files 92 %, or all that the full run reached where that is less.
+Extra options reach the script through `COV_ARGS`, for example `make
+coverage COV_JOBS=2 COV_ARGS="--reduced --build-jobs 1"`.
 
 Only files under `rtl/` count. The testbench folders are switched off in
 `coverage.vlt`. Records of every instance, build and testbench are merged by
