@@ -14,13 +14,17 @@ SOURCE_NAMES = ("core", "encoder", "reject")
 # ----------------------------------------------------------------------------
 
 # The specification gives no latency from an actual finish, a coded-bit
-# response or a descriptor fetch to the ready cycle at the writer. These
-# lags are assumed upper bounds, so a window is wide rather than wrong.
-# Records of one code share the lag of their core (traceback and record
-# build depend on the code alone), which orders them by their finishes.
+# response or a pool leave to the ready cycle at the writer. These lags are
+# assumed upper bounds, so a window is wide rather than wrong. Records of
+# one code share the lag of their core (traceback and record build depend
+# on the code alone), which orders them by their finishes.
 DECODE_LAG_BASE = 200
 ENCODER_LAG = 16
 REJECT_LAG = 64
+
+# Pool entry and the earliest reject after it
+ENTRY_DELAY = 2
+REJECT_SETTLE = 8
 
 # Records that wait in a queue in front of the writer enter it only when
 # an entry is free, so their latest ready cycle moves behind the record
@@ -53,7 +57,7 @@ def ready_lag(source, n=None):
         return 1, 2 * n + DECODE_LAG_BASE
     if source == ENCODER:
         return 1, ENCODER_LAG
-    return 1, REJECT_LAG
+    return ENTRY_DELAY + REJECT_SETTLE, REJECT_LAG
 
 
 def code_group(job_type, a, e):
@@ -77,6 +81,11 @@ class Record:
     anchor: int = None
     written: int = None
     end: int = None
+    high: int = 0
+    ring: int = 0
+    place: int = 0
+    fetched: int = None
+    room: int = None
 
     def rank(self):
         if self.source == CORE:
@@ -131,17 +140,45 @@ def legal_orders(records, limit=10000):
 # Observed order
 # ----------------------------------------------------------------------------
 
-def widen_queues(records):
-    """Move the latest ready cycle of queued records behind the record that held their entry."""
+def queue_holds(records):
+    """Latest ready cycle of each queued record while the record depth places ahead holds its entry."""
+    holds = {}
     for source, depth in QUEUE_DEPTH.items():
         queued = sorted((record for record in records if record.source == source), key=lambda r: r.written)
         for index in range(depth, len(queued)):
-            holder = queued[index - depth]
-            lag = queued[index].latest - queued[index].anchor if queued[index].anchor is not None else 0
-            queued[index].latest = max(queued[index].latest, holder.written + lag)
-    for record in records:
-        if record.written is not None:
-            record.latest = min(record.latest, record.written - PORT_DELAY)
+            holds[id(queued[index])] = queued[index - depth].written + queued[index].high
+    return holds
+
+
+def settle_latest(records):
+    """Final latest ready cycles, each ring walked in ring order, and the rejects that cannot be bounded."""
+    # A ring has room once every job two or more places ahead has left the
+    # pool, which is by its latest ready cycle. Entries of higher-priority
+    # rings in between are not visible and not counted.
+    holds = queue_holds(records)
+    unbounded = []
+    for ring in sorted({record.ring for record in records}):
+        on_ring = sorted((record for record in records if record.ring == ring), key=lambda r: r.place)
+        places = [record.place for record in on_ring]
+        if len(set(places)) != len(places):
+            raise ValueError(f"ring {ring}: a place is taken twice")
+        entry_ahead = latest_ahead = left_by = None
+        for index, record in enumerate(on_ring):
+            room = max(value for value in (record.fetched, entry_ahead, left_by) if value is not None)
+            record.room = room
+            if record.source == REJECT:
+                if record.place != index:
+                    unbounded.append(record.name)
+                record.latest = room + record.high
+            if id(record) in holds:
+                record.latest = max(record.latest, holds[id(record)])
+            if record.written is not None:
+                record.latest = min(record.latest, record.written - PORT_DELAY)
+            if latest_ahead is not None:
+                left_by = latest_ahead if left_by is None else max(left_by, latest_ahead)
+            latest_ahead = record.latest
+            entry_ahead = room + ENTRY_DELAY
+    return unbounded
 
 
 @dataclasses.dataclass
@@ -191,11 +228,14 @@ def read_log(lines):
     records = []
     for line in lines:
         fields = line.split()
-        if len(fields) != 10 or fields[0] != "WRITER":
+        if not fields or fields[0] != "WRITER":
             continue
-        name, source, core, group, anchor, low, high, written, end = (int(value) for value in fields[1:10])
+        if len(fields) != 13:
+            raise ValueError(f"WRITER line with {len(fields) - 1} values, expected 12: {line.strip()}")
+        name, source, core, group, anchor, low, high, written, end, ring, place, fetched = (
+            int(value) for value in fields[1:13])
         records.append(Record(name, source, anchor + low, anchor + high, core=core, group=group, anchor=anchor,
-                              written=written, end=end))
+                              written=written, end=end, high=high, ring=ring, place=place, fetched=fetched))
     return records
 
 
@@ -208,7 +248,9 @@ def main(argv):
     if not records:
         print("no WRITER lines in the log", file=sys.stderr)
         return 1
-    widen_queues(records)
+    unbounded = settle_latest(records)
+    for name in unbounded:
+        print(f"record {name}: a job ahead on its ring is not in the log", file=sys.stderr)
     report = check(records)
     cores = int(argv[2])
     bound = wait_bound(cores)
@@ -223,9 +265,14 @@ def main(argv):
             entry = max(report.entries[record.name] for record in records if record.source == source)
             print(f"{SOURCE_NAMES[source]}: longest wait {sure} (at most {most}) at record {name}, bound {bound}, "
                   f"entries {entry[0]} (at most {entry[1]}), bound {entry_bound(cores)}")
+    rejects = [(record.room - record.fetched, record.name) for record in records if record.source == REJECT]
+    if rejects:
+        shift, name = max(rejects, key=lambda item: item[0])
+        print(f"reject room cycle up to {shift} cycles after the last descriptor beat at record {name}")
     worst = max(sure for sure, _ in report.waits.values())
     worst_entries = max(sure for sure, _ in report.entries.values())
-    return 1 if report.violations or worst > bound or worst_entries > entry_bound(cores) else 0
+    failed = report.violations or unbounded or worst > bound or worst_entries > entry_bound(cores)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
