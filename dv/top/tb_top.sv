@@ -276,6 +276,7 @@ module tb_top;
     logic [31:0] desc[16];
     int unsigned ring;
     int unsigned index;
+    int unsigned place;
     logic [31:0] deadline;
     logic [31:0] post_cycle;
     logic [31:0] cpl_cycle;
@@ -342,6 +343,7 @@ module tb_top;
   int unsigned        ring_size            [NUM_RINGS];
   int unsigned        ring_prod            [NUM_RINGS];
   int unsigned        ring_cons            [NUM_RINGS];
+  int unsigned        ring_posts           [NUM_RINGS];
 
   logic        [31:0] cpl_addr = '0;
   int unsigned        cpl_size = 0;
@@ -400,6 +402,7 @@ module tb_top;
     job.words.delete();
     job.ring          = 0;
     job.index         = 0;
+    job.place         = 0;
     job.deadline      = '0;
     job.post_cycle    = '0;
     job.cpl_cycle     = '0;
@@ -712,6 +715,8 @@ module tb_top;
   localparam int unsigned SLICE_LAG = 4;
   localparam int unsigned ENCODER_DEPTH = 1;
   localparam int unsigned REJECT_DEPTH = 3;
+  localparam int unsigned ENTRY_DELAY = 2;
+  localparam longint NEVER = -(64'sd1 <<< 62);
 
   bit                 writer_on = 1'b0;
   int unsigned        writer_bound = 0;
@@ -1513,6 +1518,7 @@ module tb_top;
     jobs[id].desc       = desc;
     jobs[id].ring       = ring;
     jobs[id].index      = ring_prod[ring];
+    jobs[id].place      = ring_posts[ring]++;
     jobs[id].deadline   = desc[3];
     jobs[id].post_cycle = cycle_count;
     desc_job[ring_addr[ring]+32'(64*ring_prod[ring])] = id;
@@ -1596,8 +1602,9 @@ module tb_top;
     @(posedge clk);
     drop_outstanding();
     for (int r = 0; r < NUM_RINGS; r++) begin
-      ring_prod[r] = 0;
-      ring_cons[r] = 0;
+      ring_prod[r]  = 0;
+      ring_cons[r]  = 0;
+      ring_posts[r] = 0;
     end
     cpl_cons = 0;
     repeat (hold) @(posedge clk);
@@ -1676,6 +1683,11 @@ module tb_top;
     longint      latest;
     longint      written;
     longint      finished;
+    int unsigned ring;
+    int unsigned place;
+    longint      fetched;
+    longint      held;
+    longint      room;
   } ready_t;
 
   logic [31:0] writer_base = '0;
@@ -1715,6 +1727,8 @@ module tb_top;
     int     entries_sure   [3];
     int     entries_most   [3];
     int     counts         [3];
+    longint longest_room = -1;
+    int     longest_room_id = 0;
 
     for (int k = 0; k < 3; k++) begin
       longest_sure[k] = -1;
@@ -1762,6 +1776,10 @@ module tb_top;
                        source_names[jobs[id].ready_source]));
         continue;
       end
+      if (!jobs[id].fetch_seen) begin
+        fail($sformatf("job %0d: the ports did not show its descriptor fetch", id));
+        continue;
+      end
       entry.id       = id;
       entry.source   = jobs[id].ready_source;
       entry.core     = jobs[id].core;
@@ -1773,6 +1791,11 @@ module tb_top;
       entry.latest   = entry.anchor + entry.high;
       entry.written  = since(jobs[id].record_aw, writer_base);
       entry.finished = since(jobs[id].entry_aw, writer_base);
+      entry.ring     = jobs[id].ring;
+      entry.place    = jobs[id].place;
+      entry.fetched  = since(jobs[id].fetched, writer_base);
+      entry.held     = NEVER;
+      entry.room     = entry.fetched;
       records[jobs[id].record_seq] = entry;
     end
     foreach (records[seq]) order.push_back(seq);
@@ -1786,14 +1809,50 @@ module tb_top;
       for (int j = 0; j < i; j++) begin
         if (records[order[j]].source == records[order[i]].source) queued.push_back(records[order[j]]);
       end
-      if (queued.size() >= depth) begin
-        automatic longint held = queued[queued.size()-depth].written + records[order[i]].high;
-        if (held > records[order[i]].latest) records[order[i]].latest = held;
-      end
+      if (queued.size() >= depth)
+        records[order[i]].held = queued[queued.size()-depth].written + records[order[i]].high;
     end
-    foreach (order[i]) begin
-      if (records[order[i]].latest > records[order[i]].written - PORT_DELAY)
-        records[order[i]].latest = records[order[i]].written - PORT_DELAY;
+
+    // Latest ready cycles in ring order. A ring has room once every job two
+    // or more places ahead has left the pool, by its latest ready cycle.
+    // Entries of higher-priority rings in between are not visible and not
+    // counted.
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      automatic int     on_ring[int];
+      automatic longint entry_ahead = NEVER;
+      automatic longint latest_ahead = NEVER;
+      automatic longint left_by = NEVER;
+      automatic int     next_place = 0;
+      automatic bit     gap = 1'b0;
+
+      foreach (records[seq]) begin
+        if (records[seq].ring != ring) continue;
+        if (on_ring.exists(records[seq].place))
+          fail($sformatf("job %0d: ring %0d place %0d taken twice in the order check", records[seq].id, ring,
+                         records[seq].place));
+        on_ring[records[seq].place] = seq;
+      end
+
+      foreach (on_ring[place]) begin
+        automatic int     seq = on_ring[place];
+        automatic longint room = records[seq].fetched;
+        if (place != next_place) gap = 1'b1;
+        next_place = place + 1;
+        if (entry_ahead > room) room = entry_ahead;
+        if (left_by > room) room = left_by;
+        records[seq].room = room;
+        if (records[seq].source == SOURCE_REJECT) begin
+          if (gap)
+            fail($sformatf("job %0d: a job ahead on ring %0d is not in the order check", records[seq].id, ring));
+          records[seq].latest = room + records[seq].high;
+        end
+        if (records[seq].held > records[seq].latest) records[seq].latest = records[seq].held;
+        if (records[seq].latest > records[seq].written - PORT_DELAY)
+          records[seq].latest = records[seq].written - PORT_DELAY;
+        if (latest_ahead > left_by) left_by = latest_ahead;
+        latest_ahead = records[seq].latest;
+        entry_ahead  = room + ENTRY_DELAY;
+      end
     end
 
     // every pair against the rule
@@ -1854,8 +1913,13 @@ module tb_top;
         fail($sformatf("job %0d (%s): %0d other completion entries before its own after it was ready, bound %0d",
                        entry.id, source_names[entry.source], entry_sure, entry_bound));
       end
-      $display("WRITER %0d %0d %0d %0d %0d %0d %0d %0d %0d", entry.id, entry.source, entry.core,
-               entry.group, entry.anchor, entry.low, entry.high, entry.written, entry.finished);
+      if (entry.source == SOURCE_REJECT && entry.room - entry.fetched > longest_room) begin
+        longest_room    = entry.room - entry.fetched;
+        longest_room_id = entry.id;
+      end
+      $display("WRITER %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", entry.id, entry.source,
+               entry.core, entry.group, entry.anchor, entry.low, entry.high, entry.written, entry.finished,
+               entry.ring, entry.place, entry.fetched);
     end
 
     $display("RESULT writer: %0d records, %0d pairs compared, %0d undecided, %0d violations",
@@ -1868,6 +1932,9 @@ module tb_top;
             counts[k], source_names[k], longest_sure[k], longest_most[k], longest_id[k], writer_bound,
             entries_sure[k], entries_most[k], entry_bound);
     end
+    if (longest_room >= 0)
+      $display("RESULT writer: reject room cycle up to %0d cycles after the last descriptor beat at job %0d",
+               longest_room, longest_room_id);
     if (compared == 0) fail("writer order check compared no pair");
   endfunction
 
@@ -2069,6 +2136,7 @@ module tb_top;
           ring_size[ring] = next_value();
           ring_prod[ring] = 0;
           ring_cons[ring] = 0;
+          ring_posts[ring] = 0;
           reg_write(ring_reg(ring, RING_ADDR), ring_addr[ring]);
           reg_write(ring_reg(ring, RING_SIZE), 32'(ring_size[ring]));
         end
