@@ -565,7 +565,7 @@ def ready_window(sc, job_id, source, decode=None):
     sc.emit("rdywin", job_id, source, low, high, group)
 
 
-def scenario_writer_order(g, sc):
+def scenario_writer_order(g, sc, reject_ring=3, decode_rings=(0, 1, 2)):
     # Short decodes keep every core finishing while the write channels are
     # held, so the writer always has a core record ready when it picks.
     # Under a fixed source order that starves the encoder and the reject
@@ -584,7 +584,7 @@ def scenario_writer_order(g, sc):
         sc.emit("wrhold", start, length, 1, 0, hold_b)
 
     for round_index in range(WRITER_ROUNDS):
-        ring = round_index % 3
+        ring = decode_rings[round_index % len(decode_rings)]
         for _ in range(3):
             job_id, _ = sc.decode(decode_code[0], *decode_code[1:], 8, ring, snr_db=6.0, kick=False)
             ready_window(sc, job_id, writer.CORE, decode_code)
@@ -595,7 +595,8 @@ def scenario_writer_order(g, sc):
             job_id, _, _ = sc.encode(job_type, a, e, 3, rnti=rnti)
             ready_window(sc, job_id, writer.ENCODER)
         if round_index % 16 == 7:
-            job_id, _ = sc.decode(decode_code[0], *decode_code[1:], 8, 3, deadline=5, status=g.ST_DEADLINE)
+            job_id, _ = sc.decode(decode_code[0], *decode_code[1:], 8, reject_ring, deadline=5,
+                                  status=g.ST_DEADLINE)
             ready_window(sc, job_id, writer.REJECT)
         sc.wait(ROUND_WAIT)
     sc.done()
@@ -604,19 +605,26 @@ def scenario_writer_order(g, sc):
     sc.finish()
 
 
+def scenario_writer_order_reject_ring(g, sc):
+    # Ring 3 keeps the encodes and ring 1 holds nothing but the rejects, so
+    # a reject never waits for room in the pool.
+    scenario_writer_order(g, sc, reject_ring=1, decode_rings=(0, 2))
+
+
 # ----------------------------------------------------------------------------
 # Registration
 # ----------------------------------------------------------------------------
 
 def register(g):
     for name, scenario in (
-        ("core3_adapt",      scenario_core3_adapt),
-        ("core3_segmented",  scenario_core3_segmented),
-        ("core3_crc_fail",   scenario_core3_crc_fail),
-        ("core3_deadline",   scenario_core3_deadline),
-        ("core3_llr_error",  scenario_core3_llr_error),
-        ("core3_cpl_full",   scenario_core3_cpl_full),
-        ("core3_reset",      scenario_core3_reset),
-        ("writer_order",     scenario_writer_order),
+        ("core3_adapt",                scenario_core3_adapt),
+        ("core3_segmented",            scenario_core3_segmented),
+        ("core3_crc_fail",             scenario_core3_crc_fail),
+        ("core3_deadline",             scenario_core3_deadline),
+        ("core3_llr_error",            scenario_core3_llr_error),
+        ("core3_cpl_full",             scenario_core3_cpl_full),
+        ("core3_reset",                scenario_core3_reset),
+        ("writer_order",               scenario_writer_order),
+        ("writer_order_reject_ring",   scenario_writer_order_reject_ring),
     ):
         g.SCENARIOS[name] = lambda sc, scenario=scenario: scenario(g, sc)
