@@ -102,13 +102,45 @@ the result writer (ID 4) writes its records. A record is placed in write
 order by its first AW at its result address, and the k-th completion entry
 in the ring must belong to the k-th record. The ready cycle of a record at
 the writer is not visible at the ports, so each record gets a window
-around an anchor that the ports do show. The anchor is the actual finish
-(record word 2) for a decode, the last coded-bit response (ID 3) for an
-encode, and the last beat of the descriptor fetch (ID 0) for a rejected
-job. The scenario gives the lag from the anchor with `rdywin`. A record
-never becomes ready later than two cycles before its own AW. An encoder
-record waits for the one before it, and a reject for the one three places
-ahead, so their latest ready cycle moves behind the AW of that record.
+around an anchor that the ports do show. The scenario gives the lags from
+the anchor with `rdywin`, and the model (`gwmodel.writer`) supplies them as
+shown in the following table, where N is the code length.
+
+| Record | Anchor | Earliest ready | Latest ready |
+|---|---|---|---|
+| Decode | Actual finish (record word 2) | Anchor + 1 | Anchor + 2 N + 200 |
+| Encode | Last coded-bit response (ID 3) | Anchor + 1 | Anchor + 16 |
+| Rejected job | Last beat of the descriptor fetch (ID 0) | Anchor + 10 | Room cycle + 64 |
+
+The earliest ready cycles follow from the interface specification
+(sections 5.4 and 6.2). A rejected job's descriptor enters the pool in the
+second cycle after its last beat at the earliest, and the record is ready
+in the eighth cycle after the entry at the earliest. The lags of the
+latest ready cycles are assumed upper bounds.
+
+The latest ready cycle of a rejected job counts from its pool leave, and
+the descriptor can wait outside the pool for room on its ring. The
+testbench therefore walks the jobs of every ring in ring order and bounds
+the pool entry of each descriptor. A ring has room once every job two or
+more places ahead on it has left the pool, which is by the latest ready
+cycle of that job's record. The room cycle of a descriptor is the latest
+of its last descriptor beat, the entry bound of the descriptor ahead and
+the latest ready cycles of the jobs two or more places ahead. The entry
+bound is 2 cycles after the room cycle, so a reject is ready at most 62
+cycles after its entry bound. On a ring that never waits, the room cycle
+is the last descriptor beat. Every job ahead of a reject on its ring must
+be in the check, or the run fails.
+
+Descriptors of higher-priority rings that enter first delay the entry by
+2 cycles each. The ports do not show pool entries, so the bound cannot
+count them. The lag of 64 cycles is assumed to cover them, which the
+writer order tests bear out but the ports cannot prove. The latest ready
+cycle is also bounded by the queues in front of the writer and by the
+record's own AW. An encoder record waits for the one before it and a
+reject for the one three places ahead, so their latest ready cycle moves
+behind the AW of that record plus the lag. A record never becomes ready
+later than two cycles before its own AW. The walk of a ring uses these
+final values for the jobs ahead.
 
 The rule of the interface specification (section 9) is then checked on
 every pair of records. Records are written in the order in which they
@@ -138,9 +170,12 @@ interface specification (section 9) as shown in the following table.
 | Records taken ahead | 2 NUM_CORES + 5 | 11 | 9 |
 | Completion entries of other records | 2 NUM_CORES + 5 + RES_SLOTS | 19 | 13 |
 
-The longest waits of each source are reported beside the bounds, and
-every record is printed on a `WRITER` line, which
-`python3 -m gwmodel.writer LOG CORES` checks again with the model.
+The longest waits of each source are reported beside the bounds, together
+with the largest distance from the last descriptor beat to the room cycle
+of a reject. Every record is printed on a `WRITER` line with its anchor,
+lags, AW cycles, ring, place on the ring and last descriptor beat, and
+`python3 -m gwmodel.writer LOG CORES` walks the rings and checks the
+order again with the model.
 
 A monitor counts the cycles in which two and three cores raise their done
 pulse together, from `u_dut.core_done` inside `gw_top`. It is the only
@@ -207,7 +242,7 @@ the following table.
 | `lat` | id min max | Latency of one ID (all ones for every ID) |
 | `bp` | aw w ar r b | Percent of cycles with READY or VALID withheld on each memory channel |
 | `wrhold` | delay length count gap b | Hold AWREADY and WREADY low for `length` cycles from `delay` cycles after the command, `count` times, `gap` cycles apart, and give no new B while held when `b` is set. Windows are given in time order |
-| `rdywin` | id source low high group | Ready window of a job's record for the writer order check: source 0 (core), 1 (encoder) or 2 (reject queue), lag range from the anchor, and a nonzero group for records that share their lag. Given after the job's `post` |
+| `rdywin` | id source low high group | Ready window of a job's record for the writer order check: source 0 (core), 1 (encoder) or 2 (reject queue), lag range from the anchor (the high lag of a reject counts from its room cycle), and a nonzero group for records that share their lag. Given after the job's `post` |
 | `writerorder` | | Check every record against the order rule and report the longest waits of each source |
 | `reset` | event nth hold | Assert reset after the nth beat of AW, W, AR, R, B or the stream (event 1 to 6, 0 at once), or after the nth beat that is not the last of its read burst, write burst or segment (7 to 9), hold it, then read ID in the first cycle after release |
 | `jump` | delta | Advance the cycle count while the block is idle |
@@ -386,7 +421,8 @@ and "all" for these and the L=16 build.
 | `top_core3_llr_error` | small-cell | Memory errors on LLR fetches while all three cores are busy, one owner per core with sharers and later jobs in read-ahead |
 | `top_core3_cpl_full` | small-cell | Completion ring full while three cores raise done in one cycle (`donemeet 3`): anchor jobs hold core 0, segmented jobs fill cores 1 and 2, and a chain of short jobs is moved one cycle per round, in two walks at a memory latency of 6 and 7 cycles |
 | `top_core3_reset` | small-cell | Eight resets while all three cores decode, each with a register access in the first cycle after it |
-| `top_core3_writer_order`, `top_writer_order_handset` | small-cell, handset | 900 short decodes (UCI A = 12, E = 32 in the small-cell build, DCI A = 12, E = 64 in the handset build, L = 8) posted three per round over rings 0 to 2 for 300 rounds, an encode on ring 3 every fourth round and a job rejected with DEADLINE at pool entry every sixteenth. The write channels have 95 % gaps, so the writer is slower than the cores, and they are held for 3,000, 5,000, 2,500, 6,000 and 4,000 cycles, the second and the last with B held as well. Every record and completion entry is checked against the order rule and the two wait bounds (known issue: reject records are taken after records that became ready up to 3,400 cycles later, and wait for up to 21 records in the small-cell build) |
+| `top_core3_writer_order`, `top_writer_order_handset` | small-cell, handset | 900 short decodes (UCI A = 12, E = 32 in the small-cell build, DCI A = 12, E = 64 in the handset build, L = 8) posted three per round over rings 0 to 2 for 300 rounds, an encode on ring 3 every fourth round and a job rejected with DEADLINE at pool entry every sixteenth. The write channels have 95 % gaps, so the writer is slower than the cores, and they are held for 3,000, 5,000, 2,500, 6,000 and 4,000 cycles, the second and the last with B held as well. Every record and completion entry is checked against the order rule and the two wait bounds. Rings 0 and 2 fill the shared pool entries and the encodes hold the two entries of ring 3, so the room cycle of a reject lies up to 3,865 cycles (small-cell) and 758 cycles (handset) after its last descriptor beat (seed 1) |
+| `top_core3_writer_order_reject_ring` | small-cell | The same with the decodes on rings 0 and 2 only and the rejects alone on ring 1, so no reject waits for room and each reject window is at most 54 cycles wide |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
