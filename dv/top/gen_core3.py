@@ -607,7 +607,7 @@ def scenario_writer_order(g, sc, reject_ring=3, decode_rings=(0, 1, 2)):
 
 def scenario_writer_order_reject_ring(g, sc):
     # Ring 3 keeps the encodes and ring 1 holds nothing but the rejects, so
-    # a reject never waits for room in the pool.
+    # a reject does not wait for room in the pool.
     scenario_writer_order(g, sc, reject_ring=1, decode_rings=(0, 2))
 
 

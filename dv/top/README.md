@@ -422,7 +422,7 @@ and "all" for these and the L=16 build.
 | `top_core3_cpl_full` | small-cell | Completion ring full while three cores raise done in one cycle (`donemeet 3`): anchor jobs hold core 0, segmented jobs fill cores 1 and 2, and a chain of short jobs is moved one cycle per round, in two walks at a memory latency of 6 and 7 cycles |
 | `top_core3_reset` | small-cell | Eight resets while all three cores decode, each with a register access in the first cycle after it |
 | `top_core3_writer_order`, `top_writer_order_handset` | small-cell, handset | 900 short decodes (UCI A = 12, E = 32 in the small-cell build, DCI A = 12, E = 64 in the handset build, L = 8) posted three per round over rings 0 to 2 for 300 rounds, an encode on ring 3 every fourth round and a job rejected with DEADLINE at pool entry every sixteenth. The write channels have 95 % gaps, so the writer is slower than the cores, and they are held for 3,000, 5,000, 2,500, 6,000 and 4,000 cycles, the second and the last with B held as well. Every record and completion entry is checked against the order rule and the two wait bounds. Rings 0 and 2 fill the shared pool entries and the encodes hold the two entries of ring 3, so the room cycle of a reject lies up to 3,865 cycles (small-cell) and 758 cycles (handset) after its last descriptor beat (seed 1) |
-| `top_core3_writer_order_reject_ring` | small-cell | The same with the decodes on rings 0 and 2 only and the rejects alone on ring 1, so no reject waits for room and each reject window is at most 54 cycles wide |
+| `top_core3_writer_order_reject_ring` | small-cell | The same with the decodes on rings 0 and 2 only and the rejects alone on ring 1, so no reject waits for room and every reject window is 54 cycles wide (seed 1) |
 
 The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
