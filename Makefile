@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all setup lint lint-layout elab test coverage mutants mutant-proofs mutant-runs formal tables synth-check synth synth-top pnr gatesim power bler clean
+.PHONY: all setup lint lint-layout elab test seeds coverage mutants mutant-proofs mutant-runs formal tables synth-check synth synth-top pnr gatesim power bler clean
 
 all: lint elab test
 
@@ -87,6 +87,16 @@ PRUNE         = $(if $(filter 1,$(KEEP_OBJECTS)),,--prune)
 
 test:
 	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(PRUNE) $(TESTS)
+
+# ----------------------------------------------------------------------------
+# Seed sweep of the random tests, outside CI
+# ----------------------------------------------------------------------------
+
+# The suite draws its own seeds below 100, so the sweep starts at 101
+SEEDS ?= 101-120
+
+seeds:
+	$(PYTHON) scripts/seed_sweep.py -j $(JOBS) --seeds $(SEEDS) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Coverage of rtl/ over the simulation tests, outside CI

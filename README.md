@@ -75,6 +75,7 @@ run outside CI:
 | `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` (detailed routing holds about 20 GB) |
 | `make gatesim` | Reset check from X in Icarus, a core test on the layout netlist against the RTL run, and the activity of four core runs (L = 1 and L = 2, gated and with the clocks held on) for `make power` |
 | `make power` | Total and clock-network power of the routed layout netlist with its parasitics, at the slow corner, for each activity run of `make gatesim` (`scripts/power.py`) |
+| `make seeds` | Every test marked `random` in its tests.toml at seeds 101 to 120 (`SEEDS=first-last`), one image build each, one pass or fail line per test and seed |
 | `make coverage` | Line, branch and cover-point coverage over every simulation test of every build, merged by `verilator_coverage` |
 | `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_L=16` at list size 16, `BLER_SPC=1` with the SPC shortcut, `BLER_FIRST=1` for the adaptive decoder from list size 1 with its mean attempt count and the false-pass rate on noise) |
 
