@@ -312,9 +312,11 @@ def generate_core(opts, rng, handle):
         return generate_sequence(opts, rng, handle)
     adaptive = bool(opts.first_lists)
     count = 0
+    drawn = set()
     if opts.count >= 16 and 6 in opts.n_log2:
         for job in tie_jobs(opts.build, opts.list_sizes):
             write_core(handle, count, job, rng, adaptive)
+            drawn.add(job["list"])
             count += 1
     if opts.shortcuts in ("spc", "spc_random") and opts.count >= 16:
         jobs = spc_jobs(opts.build, opts.list_sizes) if 6 in opts.n_log2 else []
@@ -322,14 +324,19 @@ def generate_core(opts, rng, handle):
             jobs += dci_spc_jobs(rng, opts.list_sizes)
         for job in jobs:
             write_core(handle, count, job, rng, adaptive)
+            drawn.add(job["list"])
             count += 1
     directed = ["zero", "saturated", "ties", "ties"]
     attempts = 0
     while count < opts.count and attempts < 20 * opts.count + 20:
         attempts += 1
         kind = directed[attempts - 1] if opts.count >= 8 and attempts <= len(directed) else None
-        job = core_job(rng, opts.build, opts.n_log2, opts.list_sizes, opts.shortcuts, kind,
-                       opts.first_lists)
+
+        # The last jobs take the list sizes not drawn yet, so that a set of
+        # at least as many jobs as sizes holds every size at any seed.
+        missing = [size for size in opts.list_sizes if size not in drawn]
+        list_sizes = missing if opts.count - count <= len(missing) else opts.list_sizes
+        job = core_job(rng, opts.build, opts.n_log2, list_sizes, opts.shortcuts, kind, opts.first_lists)
         if job is None:
             continue
 
@@ -342,6 +349,7 @@ def generate_core(opts, rng, handle):
             if not passed and rng.random() < 0.5:
                 continue
         write_core(handle, count, job, rng, adaptive)
+        drawn.add(job["list"])
         count += 1
     return count
 
