@@ -364,7 +364,7 @@ SEQUENCE_KINDS = ("channel", "noise", "late")
 
 # SNR above the rate of the code, in dB, and draws per sequence entry
 SEQUENCE_SNR = {"channel": (0.0, 5.0), "late": (-0.5, 1.5)}
-SEQUENCE_TRIES = 400
+SEQUENCE_TRIES = 4000
 
 
 def sequence_entry(text):
