@@ -16,6 +16,59 @@ unique and a random initial state (+verilator+rand+reset+2). Every testbench
 has a cycle watchdog, so a hang fails the test. Tests are declared in
 tests.toml files under dv/ and run by ``make test``.
 
+1.1 Seed sweep
+--------------
+
+A test whose case generator or testbench draws its stimulus from a seed is
+marked ``random = true`` in its tests.toml. Every test of dv/unit/core is
+random, because tb_core draws its write stalls, LLR group order and result
+back-pressure from ``+seed``. Every test of dv/top is random except the
+three ``top_registers`` tests, whose generator draws only the start count
+of the slot timer. The other unit tests, the gate statistics and the
+layout build are not marked. ``make seeds`` reruns the random tests at seeds 101 to
+120, which no test of the suite uses. The seed replaces ``--seed`` of the
+case generator, ``+seed`` of tb_core and ``+verilator+seed``, and each
+image is built once for all seeds. The target prints one pass or fail line
+per test and seed and a final count, and it is not run by CI. A full sweep
+is 4,520 test runs (4,340 simulations, because tests that differ only in
+their own seed share one run) and takes about five hours at ``JOBS=3``.
+The core case generator gives the last cases of a set the list sizes not
+drawn yet, so every seed holds every size that a list check asks for, and
+it allows 4,000 draws for each entry of a job sequence.
+
+The result of each sweep is entered in the following table with the commit
+it ran on. A failing seed is added to the tests.toml of its test as
+``<test>_seed<seed>``, with the seed in its ``seed`` field, and is listed
+in section 6 while it fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Seeds
+     - Runs
+     - Passed
+     - Failed
+     - Wall time at JOBS=3
+   * - 4c2714a
+     - 101
+     - 226
+     - 223
+     - 3
+     - 18 min, image builds included
+   * - 4c2714a to 0609685
+     - 102 to 108
+     - 1,582
+     - 1,566
+     - 16
+     - 90 min, image builds included
+
+Both runs ran beside other work on the shared machine, and seeds 109 to 120
+were not run. The list size rule of the core case generator (commit
+28e75cf) was in the tree from the core tests of seed 102 on, and the draw
+limit (commit 0609685) from seed 104 on. Before them, two core runs failed
+their list check and one its sequence draws.
+
 2. Test plan
 ============
 
@@ -1391,6 +1444,34 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   a gate that is not held on with CTRL bit 5). They overlap.
 - That a write to CTRL bit 5 takes effect from the second cycle after it
   is not visible at the ports and is not checked.
+- A DCI or PBCH encode job of the small-cell build can be rejected with
+  LLR_FETCH although no memory error occurred. ERR_STATUS stays 0 and
+  CNT_REJECT counts the reject. At seed 102 this fails five small-cell
+  top-level tests and at seed 108 six others (``top_*_smallcell*_seed102``
+  and ``top_*_smallcell*_seed108``), each on an encode job, and in
+  ``top_mem_errors_smallcell_seed108`` the job gets LLR_FETCH instead of
+  MEM_ERR. Three of the seed 102 runs pass with a zero
+  initial state (``+verilator+rand+reset+0``) and fail with all ones, so
+  the outcome depends on state that reset does not set. The cause in the
+  RTL is not found.
+- At seed 101, ``core_l16_gate_pairs`` starts job 17 (L = 1 after L = 8)
+  one cycle after its early spacing target
+  (``core_l16_gate_pairs_seed101``). Job 15, in the same job slot, has a
+  923-bit payload, and its slot is freed 1,149 cycles after its finish,
+  once its traceback and result are done, so the tables of job 17 are
+  written too late. The ``--min-cycles`` bound of the case generator covers
+  the table writes only, and the specification does not time the
+  traceback.
+- At seed 103 of ``top_tim_stream_arm_next_cycle_smallcell`` and seed 106
+  of ``top_tim_stream_arm_next_cycle``, no arm race round offers the first
+  beat in the arm's handshake cycle (tests ``*_seed103`` and ``*_seed106``).
+  The register port draws its AW and W order from the seed, and the
+  offsets step from -1 to 1. Every round meets the arm rule.
+- At seed 105, ``top_core3_cpl_full`` has no cycle with three core done
+  pulses (``top_core3_cpl_full_seed105``), although all 2,048 jobs finish as
+  predicted on their checked cores. The same case file passes at testbench
+  seeds 1 and 2, so the phase walk of the lead job depends on the handshake
+  timing that the testbench draws from the seed.
 - In the random core runs with early spacing (``core_*_gate_random``),
   7 of 48 small-cell and 8 of 64 L=16 jobs do not start back to back,
   because the tables of the next job are not yet built after a short
