@@ -718,7 +718,8 @@ module gw_result
   `GW_ASSERT(a_pick_ready, pick_load |-> ready[pick], clk_i, rst_ni)
   `GW_ASSERT(a_record_core1, (pick_load && pick_is_ctx) |-> (32'(build.src1_core) < NUM_CORES),
              clk_i, rst_ni)
-  `GW_ASSERT(a_record_core2, (pick_load && pick_is_ctx && build.segmented) |-> (32'(build.src2_core) < NUM_CORES),
+  `GW_ASSERT(a_record_core2,
+             (pick_load && pick_is_ctx && build.segmented) |-> (32'(build.src2_core) < NUM_CORES),
              clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_input_early,
                    !active_q && ((|core_res_valid_i) || (|core_pay_valid_i) || enc_res_valid_i),
