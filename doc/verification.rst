@@ -50,24 +50,35 @@ in section 6 while it fails.
      - Passed
      - Failed
      - Wall time at JOBS=3
-   * - 4c2714a
+   * - 1db4694 with the sweep target
      - 101
      - 226
      - 223
      - 3
      - 18 min, image builds included
-   * - 4c2714a to 0609685
+   * - 1db4694 with the sweep target and generator fixes
      - 102 to 108
      - 1,582
      - 1,566
      - 16
      - 90 min, image builds included
+   * - 3735435
+     - 109
+     - 229
+     - 229
+     - 0
+     - 49 min at JOBS=2, image builds included
 
-Both runs ran beside other work on the shared machine, and seeds 109 to 120
-were not run. The list size rule of the core case generator (commit
-28e75cf) was in the tree from the core tests of seed 102 on, and the draw
-limit (commit 0609685) from seed 104 on. Before them, two core runs failed
-their list check and one its sequence draws.
+The first two runs ran beside other work on the shared machine, on the
+release 1.5 tree before the age-ordered result writer and the scheduler binding fix.
+The list size rule of the core case generator (commit fd843a3) was in the
+tree from the core tests of seed 102 on, and the draw limit (commit
+13f5c15) from seed 104 on. Before them, two core runs failed their list
+check and one its sequence draws. The 11 small-cell runs of seeds 102 and
+108 that failed on an encode job rejected with LLR_FETCH pass with the
+binding fix, and so does ``top_core3_cpl_full_seed105`` with the two-latency
+walk of that scenario. Seed 109 ran on the release tree beside the
+synthesis, coverage and CI runs. Seeds 110 to 120 were not run.
 
 2. Test plan
 ============
@@ -362,9 +373,32 @@ core number is below NUM_CORES.
        at three cores run in ``sched_unit_smallcell``.
    * - ``result_writer_core3_*``
      - The result writer with six contexts and eight live records:
-       completions of two and three cores in one cycle, taken lowest core
-       number first and then lower job slot, core_num and bit 8 in every
+       completions of two and three cores in one cycle, taken in source
+       order when they become ready together, core_num and bit 8 in every
        record, segmented records with their segments on any two cores
+   * - ``result_writer_hold_smallcell``, ``result_writer_hold_handset``
+     - Write channels held off five times for 2,000 to 5,000 cycles while
+       every core runs short jobs back to back, with encode and reject
+       records mixed in. Every completion is checked against the age order
+       of the interface specification (section 9), and the longest waits
+       are reported beside both bounds.
+   * - ``result_writer_res_reuse``, ``_res_reuse_core3``,
+       ``_res_bound``, ``_res_bound_handset``
+     - The cases of design review SR-RES-1 and SR-RES-2: a reject entry or
+       a context reused while its last record is live behind a full
+       completion ring, and the worst cases of the completion-entry bound
+       (19 with three cores and 13 with two, both reached)
+   * - ``top_core3_writer_order``, ``top_core3_writer_order_reject_ring``,
+       ``top_writer_order_handset``
+     - 900 short decodes, 75 encodes and 19 DEADLINE rejects with 95 %
+       write gaps and five write holds of 3,000 to 6,000 cycles. Every
+       record and completion entry is checked against the order rule from
+       ready-cycle windows taken at the ports, and the longest waits are
+       reported beside the bounds (dv/top/README.md).
+   * - ``sched_unit_stale_binding``, ``sched_unit_stale_binding_handset``
+     - An encode job in a pool entry whose half binding still names the
+       half of an earlier decode, while that half's recovery fails. The
+       encode job must be admitted and never get LLR_FETCH.
    * - ``top_core3_burst``
      - Jobs posted together on an idle block start on different cores,
        three of them on three cores
@@ -1071,24 +1105,36 @@ meets the goal with the existing tests.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
-- Hierarchical timing of the small-cell build (``make synth-top
-  SYN_BUILD=smallcell``, setup before placement): release 1.4 with two
-  cores (commit 4d5e5f9) has +302.1 ps, TNS 0, worst path inside
-  gw_recovery, and its gated gw_core +415.7 ps in its own run (765,736
-  cells, 208 clock gates, 64 stage macros per core as in release 1.3).
-  With three cores (this release, commit fcaa943, whose RTL equals this
-  tree) the build has +354.9 ps, TNS 0, worst path again inside
-  gw_recovery, 2,883,430 cells, gw_sched alone +424.4 ps against +598.8
-  ps with two cores, and +1,951.3 ps from the new boundary registers to
-  the core ports. The gw_core runs of both releases give the same cell
-  count and slack. The handset and L=16 builds were not timed on
-  releases 1.4 and 1.5, so the clock gates at LMAX = 16 are not yet timed
-  in synthesis.
-- Results ready together at the result writer are taken in a fixed order
-  (lowest core, then lower job slot, then the encoder, then the reject
-  queue). Under long memory back-pressure a steady flow of core results
-  can delay the encoder's record and the reject records, which the round
-  robin of release 1.4 bounded. No test measures that delay.
+- Hierarchical timing (``make synth-top``) checks setup at the slow
+  corner before placement. On this release every build passes 2.604 ns:
+  the handset build has +329.5 ps, TNS 0, and the L=16 build +420.7 ps,
+  TNS 0, both with the worst path inside gw_recovery (col_top_q to the
+  fetch window or reserved_q), and the small-cell build with three cores
+  +380.5 ps, TNS 0, worst path again inside gw_recovery. The gated gw_core has
+  +790.1 ps (handset), +415.7 ps (small-cell) and +548.9 ps (L=16) in its
+  own run, the last from the 16-slot pipeline register of gw_scl to a
+  node LLR register, so the clock gates at LMAX = 16 are timed. gw_result
+  with its age order has +1,164.2 ps (handset), +1,000.1 ps (small-cell)
+  and +1,138.1 ps (L=16) inside the unit. The gw_top and gw_sched netlists come from commit
+  028406d, whose RTL differs from this tree only in the line breaks of
+  one assertion, and the gw_core and gw_enc netlists from commit 1db4694,
+  whose sources of those units equal this tree's. The 32-to-16 sorter is
+  timed before placement only, because the routed layout is of the
+  reduced layout build.
+- The record order of the result writer is checked at the top level from
+  windows, because the ports show neither the ready cycle of a record nor
+  its source. A DEADLINE reject becomes ready only after its descriptor
+  has entered the pool (interface specification, section 6.2), and the
+  entry bound of the testbench counts the jobs ahead on the reject's own
+  ring only. Descriptors of higher-priority rings that enter first add two
+  cycles each, which the 64-cycle margin of the window covered in every
+  run but which the ports cannot bound. In ``top_core3_writer_order`` four
+  reject windows are 1,688 to 3,919 cycles wide, so the order of those
+  rejects is checked loosely there, and ``top_core3_writer_order_reject_ring``
+  (rejects alone on a ring, windows of 54 cycles) checks it tightly. Ties
+  between cores finishing in the same cycle are rare in these scenarios,
+  segmented records are not in them, and the order check runs only in
+  scenarios that enable it (``cfg writerorder``).
 - An adaptive segmented job whose segments ran on two cores is checked at
   the top level only by a bound (its predicted finish may exceed its
   actual finish by at most the larger early finish of its segments),
@@ -1115,34 +1161,19 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - Mutant row 59 (the adaptive mark of a core in the predictor) was
   killed by ``sched_unit_smallcell`` up to release 1.4. With three cores
   that traffic always finds a core that no adaptive job holds, so the row
-  now names ``sched_unit_l16``, which kills it. Whether a three-core
-  top-level test kills it was not run.
-- The recovery and construction unit tests send directed cases to core 2,
-  but their model-generated cases still use cores 0 and 1.
-- Hierarchical timing of release 1.3 (``make synth-top``, setup before
-  placement): the handset build on commit a0406f9 has +336.6 ps, TNS 0,
-  worst path inside gw_recovery (col_top_q to u_fetch reserved_q), and its
-  gw_core +780.8 ps in its own run (710,756 cells). The L=16 build on
-  commit f8bb674, whose synthesized logic differs from this tree only in
-  the release number read in BUILD, has +302.1 ps, TNS 0, worst path in
-  gw_recovery, and its gw_core +429.8 ps in its own run (2,180,573 cells),
-  from the attempt unit's restart flop to the channel registers of gw_scl
-  through a gate of high fanout. Before the core start was registered at
-  the gw_core boundary, the restart merge on the start port took the L=16
-  gw_core's own run to -271.1 ps on that port under the SDC's 30 % input
-  delay (commit 9d6bd54, where gw_top itself still had +302.1 ps and +401.0
-  ps across the scheduler boundary). Its worst input path now has
-  +1,459.6 ps. The small-cell build was not timed hierarchically on this
-  release. Its last run, on commit a09606d of release 1.2, had +353.1 ps,
-  and gw_recovery and gw_sched have changed since (gw_recovery alone
-  +366.9 ps, gw_sched alone +390.4 ps before the placement change, each
-  with ``make synth SYN_BUILD=smallcell``). The 32-to-16 sorter is timed
-  before placement only, because the routed layout is of the reduced
-  layout build.
-- Synthesis memory (design review SR-L16-5): the L=16 gw_core took 49 to
-  53 minutes at a peak of 5.9 GB in one run (70 minutes on a loaded
-  machine), against 17.5 minutes at 2.77 GB for the small-cell gw_core, so
-  no split for synthesis was needed.
+  names ``sched_unit_l16``, which kills it. Of the three-core top-level
+  tests, ``top_core3_segmented`` and ``top_adapt_segmented_smallcell``
+  kill it as well (an adaptive job whose segments run on cores 0 and 1
+  starts late), and the other core3, placement and adaptive small-cell
+  tests run against it pass, because a job on one core is released before
+  it could start.
+- Synthesis memory (design review SR-L16-5): on this release the L=16
+  gw_core took 84 minutes at a peak of 6.1 GB, beside other synthesis runs
+  (49 to 53 minutes at 5.9 GB alone on release 1.3), against 20 minutes
+  at 2.8 GB for the handset gw_core and 32 minutes at 2.9 GB for the
+  small-cell gw_core on the loaded machine, so no split for synthesis was
+  needed. Two synthesis runs were made at a time on this release, never
+  beside a layout.
 - ``make synth-top`` checks setup at the slow corner only. Hold across unit
   boundaries is checked only where a layout runs (design review, SR-TIM-2),
   because the models of write_timing_model keep one corner.
@@ -1155,9 +1186,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The default ``make synth`` does not finish on gw_sched, because yosys' own
   abc pass runs for more than 25 minutes on the pool. Every synthesis
   figure is taken with SYNTH_ARGS=-noabc.
-- Area: a handset core is 710,756 cells and an L=16 core 2,180,573 on
-  this release, and a small-cell core was 793,365 on release 1.2 (the L=16
-  core is about 2.8 times the small-cell core, most of it in gw_scl), all with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
+- Area: with the clock gates a handset core is 703,091 cells, a small-cell
+  core 765,736 and an L=16 core 2,226,258 on this release (the L=16
+  core is about 2.9 times the small-cell core, most of it in gw_scl), all with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
   SYN_TOP=gw_scl_spc``). The page crossbar and the F/G lanes were not
   narrowed. The four-job read-ahead and takes across columns took
   gw_recovery (small-cell, ``make synth SYN_TOP=gw_recovery
@@ -1226,18 +1257,28 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   the SCL unit testbench only. No test checks that the gates of idle slots
   in gw_path and gw_select stay closed after the start cycle, or that the
   stage memories give no enable to a column of idle slots.
-- ``make coverage`` of release 1.5 took 76.5 minutes and 8.1 GB at three
-  jobs on a shared machine (section 5.2). It ran on commit 1db4694, so the
-  cover points added for releases 1.4 and 1.5 and the age order of the
-  result writer were measured in runs of their own tests only (section
-  5.3), and a full run of the final tree is still to be made. Coverage met
-  its target with 24 lines and 45 branches never hit (section 5.4). Toggle
-  and expression coverage are not collected. Verilator never counts case
-  items or if arms that only return, so the arms of ``crc_poly`` (gw_enc)
-  and ``pc_rotate`` (gw_path) are excluded and those of gw_pkg and
-  gw_recovery_merge are counted as missed. The simulation-only attempt-tag
-  checks of gw_path, gw_select and the gated gw_scl submodules are counted,
-  unlike those of gw_scl, and their stale-tag arms are never taken.
+- ``make coverage`` of release 1.5 was run twice on a shared machine. The
+  first run (commit 1db4694, 76.5 minutes and 8.1 GB at three jobs,
+  section 5.2) predates the cover points of releases 1.4 and 1.5 and the
+  age order of the result writer. The second run, on commit 8f054b7 whose
+  RTL is that of the release, took 70.5 minutes with a largest process of
+  4.1 GB and gave 99.5 % of lines and 98.7 % of branches, every unit at
+  90 % or more, and 171 of 199 plan points, and it fails. Its 43 runs of
+  the L=16 build stop at cycle 87 (tb_core) or 638 (tb_top) on the gate
+  assertions ``sum_gate_a`` of gw_scl_node and ``stage_gate_a`` of
+  gw_scl_regs, so the L=16 build gives no coverage data and the 28 plan
+  points of list sizes 9 to 16 are missed. The same tests pass in ``make
+  test``, and ``core_l16_full_tree`` passes in its coverage image when the
+  gate-enable cover module (``gw_cover_gate``, which reads the enables by
+  hierarchical name) is not bound. Whether the bind exposes a race in the
+  gated banks of the 16-slot core or only changes Verilator's evaluation
+  order was not found. Toggle and expression coverage are not collected.
+  Verilator never counts case items or if arms that only return, so the
+  arms of ``crc_poly`` (gw_enc) and ``pc_rotate`` (gw_path) are excluded
+  and those of gw_pkg and gw_recovery_merge are counted as missed. The
+  simulation-only attempt-tag checks of gw_path, gw_select and the gated
+  gw_scl submodules are counted, unlike those of gw_scl, and their
+  stale-tag arms are never taken.
 - The error-rate bound was measured on two codes (DCI at N = 512 and UCI at
   N = 1,024, both with E = N) over BPSK and AWGN, with and without the SPC
   shortcut. Codes with puncturing, shortening or repetition were not
@@ -1272,8 +1313,13 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   flop takes the value its source flop gets on the same edge). Flop X
   behaviour is checked only by the Icarus reset check. The case has four
   jobs at L = 2 and no SPC node.
-- ``make gatesim`` runs on the routed netlist of commit 1143e2c against
-  the RTL of this tree. The activity files for ``make power`` cover the
+- ``make pnr``, ``make gatesim`` and ``make power`` were not run on the
+  sign-off tree of release 1.5. A layout takes about two and a half hours
+  and its detailed routing cannot share the machine with a gw_core
+  synthesis, so the three builds were synthesized and timed first, and
+  the layout of the release tree is still to be made. ``make gatesim``
+  last ran on the routed netlist of commit 1143e2c against the RTL of
+  release 1.5 before its sign-off. The activity files for ``make power`` cover the
   whole run of four jobs at N = 32 to 128, reset and loading included.
 - Build values are checked over their ranges (interface specification,
   section 10) by elaboration only (``make elab``). Simulation covers the
@@ -1296,9 +1342,15 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory ID are found only through the data they carry. The stream tests
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
-- The 10-minute aim for CI is not met. On release 1.5 a clean
-  ``.ci/run`` with an empty HOME took about 21 minutes on 8 cores while a
-  synthesis run shared the machine: lint and elaboration 5.5 minutes,
+- The 10-minute aim for CI is not met. At the sign-off of release 1.5 a
+  clean ``.ci/run`` with an empty HOME passed in 56.7 minutes on 8 cores
+  while a coverage run, two synthesis runs and the seed sweep shared the
+  machine: lint and elaboration 11.8 minutes, 387 tests and 4 listed
+  known-issue tests 51.1 minutes, 69 proofs and the two equivalence
+  proofs of the waived mutants beside them, and the mutant runs 5.6
+  minutes after the tests (70 killed, 1 listed survivor). Before the
+  sign-off, a clean ``.ci/run`` of release 1.5 with an empty HOME took
+  about 21 minutes on 8 cores while a synthesis run shared the machine: lint and elaboration 5.5 minutes,
   362 tests 17.8 minutes, 69 proofs 21.2 minutes beside the two
   equivalence proofs of the waived mutants, and the mutant runs 3.4
   minutes after the tests. That run failed on mutant row 59, whose
@@ -1444,16 +1496,6 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   a gate that is not held on with CTRL bit 5). They overlap.
 - That a write to CTRL bit 5 takes effect from the second cycle after it
   is not visible at the ports and is not checked.
-- A DCI or PBCH encode job of the small-cell build can be rejected with
-  LLR_FETCH although no memory error occurred. ERR_STATUS stays 0 and
-  CNT_REJECT counts the reject. At seed 102 this fails five small-cell
-  top-level tests and at seed 108 six others (``top_*_smallcell*_seed102``
-  and ``top_*_smallcell*_seed108``), each on an encode job, and in
-  ``top_mem_errors_smallcell_seed108`` the job gets LLR_FETCH instead of
-  MEM_ERR. Three of the seed 102 runs pass with a zero
-  initial state (``+verilator+rand+reset+0``) and fail with all ones, so
-  the outcome depends on state that reset does not set. The cause in the
-  RTL is not found.
 - At seed 101, ``core_l16_gate_pairs`` starts job 17 (L = 1 after L = 8)
   one cycle after its early spacing target
   (``core_l16_gate_pairs_seed101``). Job 15, in the same job slot, has a
@@ -1467,11 +1509,6 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   beat in the arm's handshake cycle (tests ``*_seed103`` and ``*_seed106``).
   The register port draws its AW and W order from the seed, and the
   offsets step from -1 to 1. Every round meets the arm rule.
-- At seed 105, ``top_core3_cpl_full`` has no cycle with three core done
-  pulses (``top_core3_cpl_full_seed105``), although all 2,048 jobs finish as
-  predicted on their checked cores. The same case file passes at testbench
-  seeds 1 and 2, so the phase walk of the lead job depends on the handshake
-  timing that the testbench draws from the seed.
 - In the random core runs with early spacing (``core_*_gate_random``),
   7 of 48 small-cell and 8 of 64 L=16 jobs do not start back to back,
   because the tables of the next job are not yet built after a short
