@@ -121,6 +121,9 @@ reference model and py3gpp:
 - memory-port requests and result records registered at the unit
   boundaries, with the reject records sent against credits for the result
   writer's reject queue;
+- result records written in the order in which they became ready, ties in
+  source order, so that no record waits behind more than 2 NUM_CORES + 5
+  others under memory back-pressure;
 - memory errors, invalid descriptors, and reset in mid-traffic.
 
 py3gpp 0.6.0 rate-matches by repetition only and has no puncturing,
@@ -151,12 +154,15 @@ names the command that measured it.
 | The same gap at L = 16 | +0.008 dB (N = 512), +0.006 dB (N = 1,024); with SPC +0.007 dB and +0.007 dB; no path metric clipped (largest live metric 391 of 4,095) | 0.25 dB | `make bler BLER_L=16` and `make bler BLER_L=16 BLER_SPC=1` (137,800 frames each) |
 | Shortcuts against the full-tree walk (wide, non-saturating model), L = 1 to 16 | 0 mismatches on 301 tie-free random codes (Rate-0, Rate-1, repetition); SPC: 0 on 283 tie-free codes and 2,875 tie-free single nodes | 0 | `make test TESTS=model_equivalence` and `make test TESTS=model_spc` |
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
-| Deliberate test bugs | 66 of 69 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 6 rows drawn over the three-core lines of the scheduler, result writer, recovery and host are all killed, and the 12 rows whose lines moved were run again at their new lines; row 59 is now caught by `sched_unit_l16`, because the three-core `sched_unit_smallcell` no longer reaches it | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Records taken ahead of a ready record under long write holds, against the bound of 2 NUM_CORES + 5 (11 with three cores, 9 with two) | small-cell unit test: decode 7, encode 7, reject 10; handset unit test: 5, 6 and 9; top level, three cores: decode 5, encode 7, reject 4 (rejects alone on a ring: 7, 7 and 7); top level, handset: 5, 3 and 1 | the bound | `make test TESTS=result_writer_hold`, `TESTS=writer_order` |
+| Completion entries of other records written ahead of a ready record, against 2 NUM_CORES + 5 + RES_SLOTS (19 and 13) | 19 and 13 reached by the worst-case unit tests; 10 and 11 at the top level with three cores, 7 with two | the bound | `make test TESTS=result_writer_res_bound`, `TESTS=writer_order` |
+| Seed sweep of the random tests (226 top-level and core tests, seeds 101 and up) | seeds 101 to 108 before the sign-off changes: 1,808 runs, 1,789 passed; of the 19 failing lines, 12 were the scheduler fault fixed in this release (11 runs, one reported under two test names), 3 came from the core case generator (fixed), 1 (`top_core3_cpl_full` at seed 105) passes with the reworked scenario, and 3 remain listed known issues; seed 109 on the release tree: 229 of 229 passed | 20 seeds per test | `make seeds` |
+| Deliberate test bugs | 70 of 73 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 5 rows drawn over the age order of the result writer are killed by `result_writer_smallcell`, 5 rows whose lines moved were run again at their new lines, and row 78 left the table because its line is gone; row 59 is caught by `sched_unit_l16` and also by the three-core top-level tests `top_core3_segmented` and `top_adapt_segmented_smallcell` | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 69 SymbiYosys tasks pass, among them the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
-| Line, branch and cover-point coverage of rtl/ | not run on releases 1.4 and 1.5; release 1.3: 99.8 % (4,949 of 4,961), 99.7 % (3,229 of 3,240) and 165 of 165 plan points, over 292 tests of the four builds, every unit at 90 % or more | 90 % | `make coverage` |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | small-cell with three cores: +354.9 ps, TNS 0, worst path inside gw_recovery (2,883,430 cells; gw_sched alone +424.4 ps, the core boundary registers +1,951.3 ps to the core ports); release 1.4 small-cell with two cores +302.1 ps (commit 4d5e5f9, worst path also in gw_recovery, gw_sched alone +598.8 ps); handset +336.6 ps and L=16 +302.1 ps on release 1.3 (commits a0406f9 and f8bb674), not run since | 0 ps or more | `make synth-top SYN_BUILD=smallcell`, `handset`, `l16` |
-| Worst setup slack of gw_core in its own run | small-cell with the clock gates (release 1.4 and this release, same RTL): +415.7 ps (765,736 cells, 208 clock gates, 64 stage macros per core as before gating); release 1.3: handset +780.8 ps (710,756 cells), small-cell +442.1 ps (781,463 cells), L=16 +429.8 ps (2,180,573 cells) | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
-| Peak memory of synthesizing one gw_core | L = 8 (small-cell) 2.77 GB in 17.5 minutes, L = 16 5.9 GB in 49 minutes, so no split was needed | one run on a 24 GB machine | `make synth-top` (the flow's yosys log) |
+| Line, branch and cover-point coverage of rtl/ | release tree (commit 8f054b7, whose RTL is that of this tree): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,435 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 171 of 199 plan points. The 43 runs of the L=16 build stopped on a gate assertion in their coverage images (section 6), so its 28 plan points are missed and the run fails | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=3` (70.5 minutes, largest process 4.1 GB) |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | on this tree: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells; release 1.5 before the sign-off +354.9 ps); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
+| Worst setup slack of gw_core in its own run | on this tree, with the clock gates: handset +790.1 ps (703,091 cells, 208 clock gates), small-cell +415.7 ps (765,736 cells, 208 clock gates, as on release 1.4), L=16 +548.9 ps (2,226,258 cells, 416 clock gates); release 1.3 without gates: handset +780.8 ps, L=16 +429.8 ps | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
+| Peak memory of synthesizing one gw_core | handset 2.80 GB in 20 minutes, small-cell 2.86 GB in 32 minutes, L=16 6.11 GB in 84 minutes, with two synthesis runs at a time on a loaded machine, so no split was needed | one run on a 24 GB machine | `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` (the flow's yosys log) |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (43,487 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 as in release 1.1, 36 % utilization): setup +801.8 ps and hold +11.8 ps at WC, setup +932.6 ps and hold +9.9 ps at BC, clock-gate enable checks +1,295.2 ps setup and +323.1 ps hold at WC, +1,999.6 ps and +153.0 ps at BC, on commit 1143e2c of this release, whose core logic differs from this tree only in the reset term of the gate force (syn/pnr/README.md, section 4) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
 | Gate-level core test | On the routed netlist of commit 1143e2c: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run of this tree; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
 | Power of the routed layout build, slow corner, 4 jobs at N = 128 | L = 1: 30.613 mW gated against 32.203 mW with CTRL bit 5 set (clock network 1.831 against 2.864 mW); L = 2: 30.859 against 32.328 mW (1.898 against 2.864 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
@@ -181,9 +187,10 @@ error-rate figure changes. Its main points are these.
   release 1.4 only when core 0 has a bound job waiting and core 1 is busy
   without one, where core 1 is now taken.
 - Result slots and live records are 8 with three cores and stay 4 with
-  two (SR-CORE3-4). Results ready together are written lowest core first,
-  then lower job slot, then the encoder's, then rejects, in every build
-  (release 1.4 used a round robin).
+  two (SR-CORE3-4). The result writer takes records in the order in which
+  they became ready, and records ready in the same cycle lowest core
+  first, then lower job slot, then the encoder's, then rejects, in every
+  build (release 1.4 used a round robin).
 - Each core's construction and recovery writes are registered at its
   boundary in `gw_top`. The last write still lands before the admission
   that it enables, so no cost-table entry changed (SR-CORE3-2). gw_core
@@ -195,6 +202,32 @@ error-rate figure changes. Its main points are these.
   pushes are proven at two and three cores (formal/sched). These proofs
   found four faults in the first three-core scheduler RTL, which were
   repaired.
+
+The sign-off of release 1.5 changed the following, with no change to a
+cost-table entry, decode time or error-rate figure.
+
+- The result writer takes records in the order in which they became ready
+  (interface specification, sections 5.4 and 9; architecture, section
+  11.6). An age matrix (`gw_result_age`) orders the result contexts, the
+  encoder context and the four reject entries, which replace the reject
+  FIFO. From its ready cycle a record has at most 2 NUM_CORES + 5 records
+  taken ahead of it (11 with three cores, 9 with two), which an assertion
+  checks, and at most 2 NUM_CORES + 5 + RES_SLOTS completion entries of
+  other records written ahead of its own (19 and 13). The pick is formed
+  in the same cycle as before, so no record is written later. Design
+  review rows SR-RES-1 and SR-RES-2 hold the cases found in the plan.
+- The seed sweep (`make seeds`) found an encode job of the small-cell
+  build rejected with LLR_FETCH without a memory error, depending on the
+  initial state. The half-error check of the scheduler read the half
+  binding of a pool entry that an encode job never writes. The check now
+  skips encode jobs and the binding is reset, and
+  `sched_unit_stale_binding` shows the fault on the old RTL.
+- The specification gives when a fetched descriptor enters the pending
+  pool and when a DEADLINE reject becomes ready at the result writer
+  (sections 5.4, 6.2 and 7), which a top-level test of the record order
+  needs.
+- The model-generated cases of the recovery and construction unit tests
+  reach every core of the build.
 
 Release 1.4 added the gating of idle path lanes (interface specification,
 section 3.9): a clock gate (`gw_clk_gate`) on every per-slot register bank
@@ -221,30 +254,46 @@ and the result writer.
 
 ## 6. Limits of this release
 
-The reduced layout build was routed and timed with its clock gates, with
-positive setup, hold and clock-gate enable slack at both corners, on a
-commit of this release whose core logic differs from this tree in one OR
-gate (section 4). The full configurations have no layout, because one
-core is about 710,000 to 790,000 cells after synthesis (2.2 million at
-L = 16), so the full builds are timed hierarchically before placement and
-setup only (hold across unit boundaries is checked only where a layout
-runs, design review SR-TIM-2). The open items are these.
+Only `gw_core` is placed and routed, and only in the reduced layout build
+(8 lanes, L up to 2, N up to 128). One full core is about 700,000 to
+770,000 cells after synthesis (2.2 million at L = 16), and detailed
+routing of the 43,000-cell reduced core already holds about 19 GB of the
+24 GB build machine, so neither a full core nor the front-end units
+(gw_host, gw_intake, gw_recovery, gw_construct, gw_sched, gw_enc and
+gw_result) have a layout. They are timed after synthesis, hierarchically,
+before placement and for setup only (hold across unit boundaries is
+checked only where a layout runs, design review SR-TIM-2). The open items
+are these.
 
-- `make synth-top` was run for the small-cell build only, on release 1.4
-  and on this release (section 4). The handset and L=16 builds keep their
-  release 1.3 figures, so the clock gates at LMAX = 16 are not yet timed
-  in synthesis. The third core adds no layout, because gw_core did not
-  change, and the three-core block has none.
-- `make coverage` was not run to the end on releases 1.4 and 1.5. On this
-  release it was started on a clean clone and stopped after 45 minutes,
-  still building the instrumented images, to leave the machine to CI. The gating
-  logic and the three-core logic are exercised by the core and top-level
-  tests, but their line and branch coverage is not measured, and the
-  coverage exclusions were not checked against the moved lines.
-- Results ready together at the result writer are taken in a fixed order,
-  so under long memory back-pressure core results can delay the encoder's
-  and the reject queue's records, which the round robin of release 1.4
-  bounded.
+- `make pnr`, `make gatesim` and `make power` were not run on the final
+  tree of this release. Their figures in section 4 come from commit
+  1143e2c, whose core logic differs from this tree in the OR that opens
+  the clock gates in reset. A layout takes about two and a half hours,
+  and its detailed routing cannot share the machine with a synthesis of
+  gw_core, so in the time of this sign-off the three builds were
+  synthesized and timed first. The layout of the release tree is still
+  to be made.
+- The hierarchical runs of section 4 took their gw_top and gw_sched
+  netlists from commit 028406d, whose RTL differs from this tree only in
+  the line breaks of one assertion, and their gw_core and gw_enc netlists
+  from commit 1db4694, whose sources of those units equal this tree's.
+  They check setup at the slow corner only.
+- `make coverage` ran to the end on the release tree, but it fails: the
+  coverage images of the L=16 build stop at cycle 87 (tb_core) or 638
+  (tb_top) on the gate assertions `sum_gate_a` of gw_scl_node and
+  `stage_gate_a` of gw_scl_regs, so the 43 L=16 runs give no data and the
+  28 plan points of list sizes 9 to 16 are missed. The same tests pass in
+  `make test`. Without the gate-enable cover module, which reads the
+  enables by hierarchical name, `core_l16_full_tree` passes in its
+  coverage image, so the bind is the trigger, but whether it exposes a
+  race in the gated banks or only changes Verilator's evaluation order was
+  not found.
+- The seed sweep ran 9 of its 20 seeds: seeds 101 to 108 on the tree
+  before the sign-off changes and seed 109 on the release tree (section
+  4). At about 13 to 15 minutes a seed at three jobs the full sweep takes
+  about five hours, which did not fit beside the synthesis and coverage
+  runs. Three seed tests stay listed known issues, one generator limit
+  and two testbench limits (doc/verification.rst, section 6).
 - An adaptive segmented job whose two segments ran on different cores is
   checked at the top level by a bound on its finish gap, not exactly,
   because the ports do not show each segment's start.
