@@ -2204,7 +2204,16 @@ def scenario_stream_arm_next_cycle(sc):
         arm_next_round(sc, tag, accumulate_mode, delay, segment_id)
         segment_id += 1
     sc.comment("first beat offered around the arm's handshake, one cycle apart")
-    for delay in list(range(0, 14)) + list(range(2, 9)):
+    for delay in range(0, 14):
+        arm_race_round(sc, tag, delay, segment_id)
+        segment_id += 1
+
+    # The register driver draws the AW and W order of every write, so the same
+    # gate delay lands a cycle apart from round to round, and one pass of the
+    # window misses the handshake cycle with a chance of about two in nine.
+    # The window is repeated eight times to make a miss negligible at any seed.
+    sc.comment("gate delays 0 to 6 around the arm's handshake, eight passes")
+    for delay in list(range(0, 7)) * 8:
         arm_race_round(sc, tag, delay, segment_id)
         segment_id += 1
     sc.emit("armsummary")
