@@ -806,38 +806,44 @@ endmodule
 // Gate enables of the decoder core
 // ----------------------------------------------------------------------------
 
-// A decode runs from the cycle after its start until busy_i falls. The start
-// writes every slot, so the start cycle is left out of both kinds of point.
+// An attempt runs from the cycle after its start until busy_i falls or the
+// next start comes. The start writes every slot, so the start cycle is left
+// out of both kinds of point.
 `define GW_COVER_GATE(kind, width, enable) \
-  logic [width-1:0] kind``_en_q; \
-  logic [width-1:0] kind``_low_q; \
-  always_ff @(posedge clk_i or negedge rst_ni) begin \
-    if (!rst_ni) begin \
-      kind``_en_q  <= '0; \
-      kind``_low_q <= '0; \
-    end else begin \
-      kind``_en_q <= enable; \
-      if (start_i) kind``_low_q <= '1; \
-      else if (running) kind``_low_q <= kind``_low_q & ~enable; \
+  if (width > 0) begin : g_``kind \
+    logic [width-1:0] en_q; \
+    logic [width-1:0] low_q; \
+    always_ff @(posedge clk_i or negedge rst_ni) begin \
+      if (!rst_ni) begin \
+        en_q  <= '0; \
+        low_q <= '0; \
+      end else begin \
+        en_q <= enable[width-1:0]; \
+        if (start_i) low_q <= '1; \
+        else if (running) low_q <= low_q & ~enable[width-1:0]; \
+      end \
     end \
-  end \
-  `GW_COVER(kind``_gate_rise, running && ((enable & ~kind``_en_q) != '0), clk_i, rst_ni) \
-  `GW_COVER(kind``_gate_low_job, finish && (kind``_low_q != '0), clk_i, rst_ni)
+    `GW_COVER(kind``_gate_rise, running && ((enable[width-1:0] & ~en_q) != '0), clk_i, rst_ni) \
+    `GW_COVER(kind``_gate_low_job, finish && (low_q != '0), clk_i, rst_ni) \
+  end
 
+// One instance is bound into each unit that owns enables, and a kind whose
+// width is 0 has no points there. A unit without a busy output ties busy_i
+// high, so its attempt ends at the next start.
 module gw_cover_gate #(
-    parameter int unsigned SCL_W    = 1,
-    parameter int unsigned XBAR_W   = 1,
-    parameter int unsigned PATH_W   = 1,
-    parameter int unsigned SELECT_W = 1
+    parameter int unsigned SCL_W    = 0,
+    parameter int unsigned XBAR_W   = 0,
+    parameter int unsigned PATH_W   = 0,
+    parameter int unsigned SELECT_W = 0
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                start_i,
-    input logic                busy_i,
-    input logic [   SCL_W-1:0] scl_en_i,
-    input logic [  XBAR_W-1:0] xbar_en_i,
-    input logic [  PATH_W-1:0] path_en_i,
-    input logic [SELECT_W-1:0] select_en_i
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      start_i,
+    input logic                                      busy_i,
+    input logic [  ((SCL_W > 0) ? SCL_W : 1) - 1:0] scl_en_i,
+    input logic [ ((XBAR_W > 0) ? XBAR_W : 1) - 1:0] xbar_en_i,
+    input logic [ ((PATH_W > 0) ? PATH_W : 1) - 1:0] path_en_i,
+    input logic [((SELECT_W > 0) ? SELECT_W : 1) - 1:0] select_en_i
 );
 
   logic started_q;
@@ -851,13 +857,66 @@ module gw_cover_gate #(
   end
 
   assign running = started_q && busy_i && !start_i;
-  assign finish  = started_q && !busy_i && !start_i;
+  assign finish  = started_q && (!busy_i || start_i);
 
   // banks of gw_scl, gw_path and gw_select, and crossbar lane groups
   `GW_COVER_GATE(scl, SCL_W, scl_en_i)
   `GW_COVER_GATE(xbar, XBAR_W, xbar_en_i)
   `GW_COVER_GATE(path, PATH_W, path_en_i)
   `GW_COVER_GATE(select, SELECT_W, select_en_i)
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Gate enables of gw_scl and its stage registers
+// ----------------------------------------------------------------------------
+
+// The stage register enables are made again here from the write port of
+// gw_scl_regs, which has no start input. Stages 0 to 2 share gate 0 and
+// stage k above them has gate k - 2, as in gw_scl_regs.
+module gw_cover_gate_scl #(
+    parameter int unsigned LMAX    = 8,
+    parameter int unsigned NUM_REG = 7,
+    parameter int unsigned OWN_W   = 1,
+    parameter int unsigned XBAR_W  = 1
+) (
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 start_i,
+    input logic                                 busy_i,
+    input logic [                  OWN_W-1:0]   own_en_i,
+    input logic [                 XBAR_W-1:0]   xbar_en_i,
+    input logic                                 regs_wr_valid_i,
+    input logic [       gw_pkg::NLOG_W-1:0]     regs_wr_stage_i,
+    input logic [                   LMAX-1:0]   slot_en_i
+);
+
+  localparam int unsigned GATES = NUM_REG - 2;
+
+  logic [GATES-1:0][LMAX-1:0] regs_en;
+
+  always_comb begin
+    regs_en = '0;
+    for (int unsigned stage = 0; stage < NUM_REG; stage++) begin
+      if (regs_wr_valid_i && (regs_wr_stage_i == gw_pkg::NLOG_W'(stage))) begin
+        regs_en[(stage < 3) ? 0 : stage - 2] |= slot_en_i;
+      end
+    end
+  end
+
+  gw_cover_gate #(
+      .SCL_W (OWN_W + GATES * LMAX),
+      .XBAR_W(XBAR_W)
+  ) u_gate (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start_i),
+      .busy_i     (busy_i),
+      .scl_en_i   ({own_en_i, regs_en}),
+      .xbar_en_i  (xbar_en_i),
+      .path_en_i  (1'b0),
+      .select_en_i(1'b0)
+  );
 
 endmodule
 
