@@ -166,26 +166,89 @@ bind gw_host_fetch gw_cover_fetch u_cover_fetch (
     .ring_cons_o(ring_cons_o)
 );
 
-// The gate enables are internal to the core's units, so they are taken by
-// hierarchical name.
-bind gw_core gw_cover_gate #(
-    .SCL_W   ($bits({u_scl.ptr_gate_en, u_scl.node_gate_en, u_scl.u_node.sum_en, u_scl.u_node.bits_en,
-                     u_scl.u_node.fork_en, u_scl.u_psum.sums_en, u_scl.u_spc.tree_a_en, u_scl.u_spc.tree_bc_en,
-                     u_scl.u_spc.path_en, u_scl.u_spc.stage_en, u_scl.u_regs.gate_en})),
-    .XBAR_W  ($bits(u_scl.opnd_gate_en)),
-    .PATH_W  ($bits({u_path.slot_gate_en, u_path.ustage_gate_en})),
-    .SELECT_W($bits(u_select.syn_gate_en))
+// The enables are connected where they are declared. When gw_core named
+// them inside $bits of the bind parameters, Verilator 5.052 declared those
+// of the gw_scl submodules at their default LMAX of 8 in the L=16 build.
+bind gw_scl gw_cover_gate_scl #(
+    .LMAX   (LMAX),
+    .NUM_REG(NUM_REG),
+    .OWN_W  ($bits({ptr_gate_en, node_gate_en})),
+    .XBAR_W ($bits(opnd_gate_en))
+) u_cover_gate (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (start_i),
+    .busy_i         (busy_o),
+    .own_en_i       ({ptr_gate_en, node_gate_en}),
+    .xbar_en_i      (opnd_gate_en),
+    .regs_wr_valid_i(wr_valid && !wr_sram),
+    .regs_wr_stage_i(wr_stage),
+    .slot_en_i      (slot_en_q)
+);
+
+bind gw_scl_node gw_cover_gate #(
+    .SCL_W($bits({sum_en, bits_en, fork_en}))
 ) u_cover_gate (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .start_i    (attempt_start),
-    .busy_i     (attempt_busy),
-    .scl_en_i   ({u_scl.ptr_gate_en, u_scl.node_gate_en, u_scl.u_node.sum_en, u_scl.u_node.bits_en,
-                  u_scl.u_node.fork_en, u_scl.u_psum.sums_en, u_scl.u_spc.tree_a_en, u_scl.u_spc.tree_bc_en,
-                  u_scl.u_spc.path_en, u_scl.u_spc.stage_en, u_scl.u_regs.gate_en}),
-    .xbar_en_i  (u_scl.opnd_gate_en),
-    .path_en_i  ({u_path.slot_gate_en, u_path.ustage_gate_en}),
-    .select_en_i(u_select.syn_gate_en)
+    .start_i    (start_i),
+    .busy_i     (1'b1),
+    .scl_en_i   ({sum_en, bits_en, fork_en}),
+    .xbar_en_i  (1'b0),
+    .path_en_i  (1'b0),
+    .select_en_i(1'b0)
+);
+
+bind gw_scl_psum gw_cover_gate #(
+    .SCL_W($bits(sums_en))
+) u_cover_gate (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (start_i),
+    .busy_i     (1'b1),
+    .scl_en_i   (sums_en),
+    .xbar_en_i  (1'b0),
+    .path_en_i  (1'b0),
+    .select_en_i(1'b0)
+);
+
+bind gw_scl_spc gw_cover_gate #(
+    .SCL_W($bits({tree_a_en, tree_bc_en, path_en, stage_en}))
+) u_cover_gate (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (start_i),
+    .busy_i     (1'b1),
+    .scl_en_i   ({tree_a_en, tree_bc_en, path_en, stage_en}),
+    .xbar_en_i  (1'b0),
+    .path_en_i  (1'b0),
+    .select_en_i(1'b0)
+);
+
+bind gw_path gw_cover_gate #(
+    .PATH_W($bits({slot_gate_en, ustage_gate_en}))
+) u_cover_gate (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (start_i),
+    .busy_i     (1'b1),
+    .scl_en_i   (1'b0),
+    .xbar_en_i  (1'b0),
+    .path_en_i  ({slot_gate_en, ustage_gate_en}),
+    .select_en_i(1'b0)
+);
+
+bind gw_select gw_cover_gate #(
+    .SELECT_W($bits(syn_gate_en))
+) u_cover_gate (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (start_i),
+    .busy_i     (busy_o),
+    .scl_en_i   (1'b0),
+    .xbar_en_i  (1'b0),
+    .path_en_i  (1'b0),
+    .select_en_i(syn_gate_en)
 );
 
 bind gw_top gw_cover_clk_on #(
