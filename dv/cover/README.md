@@ -103,7 +103,7 @@ table gives the modules and what their points observe.
 | `gw_cover_result_meet` | `gw_result`   | Results of three cores ready at the writer in one cycle                 |
 | `gw_cover_result_age` | `gw_result`    | Age order of the writer: a record taken before a younger, lower-numbered one, encoder and reject records before later core records, a wait count at half its bound |
 | `gw_cover_fetch`     | `gw_host_fetch` | Descriptor ring wrap-around                                             |
-| `gw_cover_gate`      | `gw_core`       | Gate enables of each kind rising during a decode, and one staying low through it |
+| `gw_cover_gate`      | `gw_scl` (in `gw_cover_gate_scl`), `gw_scl_node`, `gw_scl_psum`, `gw_scl_spc`, `gw_path`, `gw_select` | Gate enables of each kind rising during a decode, and one staying low through it |
 | `gw_cover_clk_on`    | `gw_top`        | CTRL bit 5 set and cleared while a core is busy                         |
 | `gw_cover_top`       | `gw_top`        | Memory error per requester and channel, reset in mid-transfer           |
 
@@ -178,11 +178,23 @@ The following definitions apply where the plan leaves room.
 - Gate enable kinds: the per-slot banks of gw_scl (pointers, node LLRs,
   node sums, partial sums, SPC trees and the stage registers), the 8-lane
   groups of the crossbar operands, the slot and stage banks of gw_path and
-  the syndrome banks of gw_select. A decode runs from the cycle after an
-  attempt start to the fall of gw_select's busy. A rise is an enable bit
-  that goes high during it, and a bank stays low when one of its enable
-  bits never goes high from the cycle after the start to the end. The start
-  cycle is left out, because the start writes every slot.
+  the syndrome banks of gw_select. Every unit that owns enables holds an
+  instance of `gw_cover_gate` connected to its own signals, and a point is
+  hit when any instance hits it. The enables are not named hierarchically
+  from `gw_core`. With such names inside `$bits` in the bind parameters,
+  Verilator 5.052 declared the enables of gw_scl_node, gw_scl_psum,
+  gw_scl_spc and gw_scl_regs at their default LMAX of 8 in the L=16 build,
+  and every L=16 run stopped on a gate assertion. gw_scl_regs has no start
+  input, so its enables are formed again in the instance of gw_scl from
+  the write port of gw_scl_regs. A decode runs from the cycle after an
+  attempt start to the fall of the busy output of gw_scl or gw_select.
+  gw_scl_node, gw_scl_psum, gw_scl_spc and gw_path have no busy output,
+  so there a decode runs to the next attempt start, and the last decode of
+  a test gives no low point. Their enables are write enables of the walk
+  and stay low between attempts. A rise is an enable bit that goes high
+  during a decode, and a bank stays low when one of its enable bits never
+  goes high from the cycle after the start to the end. The start cycle is
+  left out, because the start writes every slot.
 - CTRL bit 5 during a job: the bit as held in `gw_top` changes while any
   core is busy.
 
