@@ -940,6 +940,7 @@ the writer took it and has been filled again. This gives the bound of
 checks every pick against ready stamps of its own (a_pick_oldest) and
 counts the records taken ahead of each ready source (a_wait_bound). The
 pick adds an AND-OR level over the ready vector ahead of the record
-multiplexer. gw_result keeps +1,164.2 ps of setup slack inside the unit
+multiplexer, and the reject record now comes through that multiplexer as
+well. gw_result keeps +1,164.2 ps of setup slack inside the unit
 in the handset build, +1,000.1 ps with three cores and +1,138.1 ps in
 the L=16 build (``make synth-top``).

@@ -737,8 +737,8 @@ table, with the fix proposed for each and the test that must cover it.
        rej_free_o in the next cycle, and a reject sent on that credit
        enters as a new source, younger than every source already ready,
        while the record taken from the entry is still live. The ready of a
-       context or of the encoder falls when the writer takes its record,
-       before the next pick. Its ctx_free_o or enc_free_o bit rises 4 to 6
+       context or of the encoder falls at its release, which comes before
+       the next pick can be made. Its ctx_free_o or enc_free_o bit rises 4 to 6
        cycles after the pick, with the record still live behind a full
        completion ring. The offer register, the writer, the live records
        and the completion entries keep pick order, so no age is held after
