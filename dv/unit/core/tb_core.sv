@@ -226,6 +226,7 @@ module tb_core;
   int       on_target;
   bit       all_on_target;
   bit       reset_done;
+  int       attempt_cycles;
 
   task automatic write_slot(input core_case item);
     foreach (item.writes[i]) begin
@@ -339,6 +340,7 @@ module tb_core;
     half_user[half]         = n;
     running                 = n;
     last_worst              = cycles + worst_cycles(item);
+    attempt_cycles          = item.attempt_cycles;
     started.push_back(item);
     due.push_back(cycles + item.cycles);
 
