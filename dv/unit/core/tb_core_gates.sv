@@ -15,6 +15,7 @@ package tb_core_gates_pkg;
 
   // idle slots of the running attempt, written by tb_core_slot_check
   logic   [gw_cfg_pkg::LMAX-1:0] idle_slots;
+  int unsigned                   check_cycle;
   logic                          columns_checked;
   logic                          columns_held;
   int                            column_memories;
@@ -59,7 +60,7 @@ module tb_core_gate_probe #(
 endmodule
 
 // ----------------------------------------------------------------------------
-// Idle slots of gw_path and gw_select
+// Idle slot check
 // ----------------------------------------------------------------------------
 
 module tb_core_slot_check
@@ -82,8 +83,9 @@ module tb_core_slot_check
   import tb_core_gates_pkg::*;
 
   // The attempts of a job are planned from the job word driven by tb_core and
-  // the attempt length of the model. The core's attempt starts are only
-  // compared with the plan, so a plan that drifts fails instead of passing.
+  // the attempt length D of the model, one start every D + 4 cycles until
+  // done. The core's attempt starts are only compared with the plan, so a
+  // plan that drifts fails instead of passing.
   int unsigned job_list;
   int unsigned attempt_list;
   bit          adaptive;
@@ -114,8 +116,9 @@ module tb_core_slot_check
         attempt_list  <= (job.first_list != '0) ? 32'(job.first_list) : 32'(job.list_size);
         until_restart <= 0;
       end else if (starting) begin
-        until_restart <= (adaptive && (attempt_list < job_list)) ?
-            attempt_cycles + int'(COST_TURNAROUND) - 1 : 0;
+        if (adaptive && (attempt_list < job_list)) begin
+          until_restart <= attempt_cycles + int'(COST_TURNAROUND) - 1;
+        end
       end else if (done) begin
         until_restart <= 0;
       end else if (until_restart == 1) begin
@@ -137,6 +140,7 @@ module tb_core_slot_check
     end
     columns_checked = rst_n && !starting;
     columns_held    = hold_q[1];
+    check_cycle     = cycle;
   end
 
   always @(posedge clk) begin
@@ -145,7 +149,8 @@ module tb_core_slot_check
     logic [LMAX-1:0] select_idle;
     cycle <= cycle + 1;
     if (rst_n) begin
-      live_enables += $countones((path_slot_en | path_ustage_en | select_syn_en) & ~idle_slots);
+      live_enables += $countones((path_slot_en | path_ustage_en | select_syn_en) &
+                                 ~idle_slots);
     end
     if (rst_n && (attempt_start !== starting)) begin
       if (plan_errors < 10) begin
@@ -161,7 +166,7 @@ module tb_core_slot_check
       select_idle = select_syn_en & idle_slots;
       if ((path_idle | ustage_idle | select_idle) != '0) begin
         if (slot_errors < 10) begin
-          $display("%%Error: cycle %0d list %0d: idle slot gate enable, gw_path slot %b, ustage %b, gw_select %b",
+          $display("%%Error: cycle %0d list %0d: idle slot enables, gw_path %b %b, gw_select %b",
                    cycle, attempt_list, path_idle, ustage_idle, select_idle);
         end
         slot_errors++;
@@ -170,13 +175,18 @@ module tb_core_slot_check
   end
 
   final begin
-    $display("idle slots: %0d slot cycles checked in gw_path and gw_select, %0d stage memories with %0d column enables",
-             idle_slot_cycles, column_memories, column_enables);
-    if (live_enables == 0) begin
-      $display("%%Error: no gate enable of gw_path or gw_select seen, so the idle slot check did not run");
+    $display("idle slots: %0d slot cycles checked in gw_path and gw_select", idle_slot_cycles);
+    if (LMAX * LANES * LLR_W > RAM_COL_W) begin
+      $display("idle slots: %0d stage memories with %0d column enables checked", column_memories,
+               column_enables);
+      if (column_memories == 0) begin
+        $display("%%Error: no stage memory with column groups, so the column check did not run");
+      end
+    end else begin
+      $display("idle slots: one stage memory column holds every slot, so no column is checked");
     end
-    if ((LMAX * LANES * LLR_W > RAM_COL_W) && (column_memories == 0)) begin
-      $display("%%Error: no stage memory with column groups found, so the column check did not run");
+    if (live_enables == 0) begin
+      $display("%%Error: no enable of gw_path or gw_select seen, so the slot check did not run");
     end
     if (plan_errors != 0) begin
       $display("%%Error: %0d cycles with the core's attempt start off the plan", plan_errors);
@@ -220,7 +230,8 @@ module tb_core_column_probe #(
             column_enables++;
             if ((&idle_slots[column*ColumnSlots+:ColumnSlots]) && !columns_held) begin
               if (column_errors < 10) begin
-                $display("%%Error: %m column %0d of idle slots enabled at %0t", column, $time);
+                $display("%%Error: cycle %0d: %m enables column %0d of idle slots", check_cycle,
+                         column);
               end
               column_errors++;
             end
