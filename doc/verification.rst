@@ -1253,10 +1253,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   mutates the design. It stays in the table, because rows leave only when
   their line is gone. Row 64 is killed only by the assertion
   ``sum_read_a`` of gw_scl, because its line feeds a simulation check and
-  no synthesized logic. The idle-slot gate check runs in
-  the SCL unit testbench only. No test checks that the gates of idle slots
-  in gw_path and gw_select stay closed after the start cycle, or that the
-  stage memories give no enable to a column of idle slots.
+  no synthesized logic. No mutant row covers the idle-slot terms of the
+  gate enables of gw_path, gw_select and the stage-memory columns. Faults
+  planted there by hand in a copy (four at once) were caught by the
+  idle-slot checks of tb_core, and by no other check of tb_core.
 - ``make coverage`` of release 1.5 was run twice on a shared machine. The
   first run (commit 1db4694, 76.5 minutes and 8.1 GB at three jobs,
   section 5.2) predates the cover points of releases 1.4 and 1.5 and the
@@ -1436,8 +1436,6 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   known jobs. The resets of ``top_adapt_reset`` aim at a restart gap from
   a reference job's timing, and whether one fell exactly in the gap is not
   visible at the ports. The random adaptive mixes run two seeds per build.
-- Adaptive list size saves decode time at high SNR but no power yet: the
-  slots above the running attempt's list size are idle but not gated.
 - In the L=16 build every information bit costs one cycle more than in
   the small-cell build, whatever the job's L (interface specification,
   section 3.8). The rate-1/2 UCI decode of N = 1,024 takes 2,617 cycles
@@ -1479,9 +1477,14 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   the SPC code bits of the slots below the list size only, because the
   outputs of gated slots hold their last values, which the sorter masks.
   Before this release it compared every slot. It also fails when a gate
-  enable of a slot at or above the list size rises. No such check runs on
-  gw_path and gw_select after the start cycle, or on the column enables of
-  the stage memories.
+  enable of a slot at or above the list size rises. The core testbench
+  fails when a gate enable of gw_path or gw_select for a slot at or above
+  the running attempt's list size rises outside the attempt's start cycle,
+  or when a stage-memory request reaches a column of idle slots without
+  CTRL bit 5. It plans the attempts from the job word and the model's
+  attempt length, and fails when the core's attempt starts leave that
+  plan. In the layout build both slots share one column, so no column is
+  checked there.
 - Slots at or above the list size write undefined values into the shared
   path-memory rows and u-words (their decision-node registers are never
   written after reset). Traceback reads only slots below the list size.
@@ -1502,13 +1505,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   923-bit payload, and its slot is freed 1,149 cycles after its finish,
   once its traceback and result are done, so the tables of job 17 are
   written too late. The ``--min-cycles`` bound of the case generator covers
-  the table writes only, and the specification does not time the
-  traceback.
-- At seed 103 of ``top_tim_stream_arm_next_cycle_smallcell`` and seed 106
-  of ``top_tim_stream_arm_next_cycle``, no arm race round offers the first
-  beat in the arm's handshake cycle (tests ``*_seed103`` and ``*_seed106``).
-  The register port draws its AW and W order from the seed, and the
-  offsets step from -1 to 1. Every round meets the arm rule.
+  the table writes only. The interface specification leaves the traceback
+  and the result hand-over untimed (sections 5.4 and 6.5) and gives no
+  cycle at which a job slot is free again, so neither the spacing nor the
+  expected start can be derived without taking the figure from the RTL.
+  Seeds 102 to 120 of the same test start every job on target.
 - In the random core runs with early spacing (``core_*_gate_random``),
   7 of 48 small-cell and 8 of 64 L=16 jobs do not start back to back,
   because the tables of the next job are not yet built after a short
