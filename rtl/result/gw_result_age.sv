@@ -15,13 +15,18 @@ module gw_result_age #(
 
   localparam int unsigned NUM_PAIRS = NUM_SRC * (NUM_SRC - 1) / 2;
 
+  // The pair vector has no bit below two sources.
+  if (NUM_SRC < 2) begin : g_param_check
+    $error("gw_result_age: NUM_SRC must be at least 2");
+  end
+
   function automatic int unsigned pair_of(input int unsigned lower, input int unsigned upper);
     return lower * NUM_SRC - lower * (lower + 1) / 2 + upper - lower - 1;
   endfunction
 
   logic [  NUM_SRC-1:0] present_q;
   logic [NUM_PAIRS-1:0] lower_first_q;
-  logic [NUM_PAIRS-1:0] lower_first;
+  logic [NUM_PAIRS-1:0] lower_first_d;
 
   // --------------------------------------------------------------------------
   // Pair order
@@ -34,7 +39,7 @@ module gw_result_age #(
   for (genvar lower = 0; lower < NUM_SRC; lower++) begin : g_lower
     for (genvar upper = lower + 1; upper < NUM_SRC; upper++) begin : g_upper
       localparam int unsigned PAIR = pair_of(lower, upper);
-      assign lower_first[PAIR] = !present_q[upper] || (present_q[lower] && lower_first_q[PAIR]);
+      assign lower_first_d[PAIR] = !present_q[upper] || (present_q[lower] && lower_first_q[PAIR]);
     end
   end
 
@@ -44,7 +49,7 @@ module gw_result_age #(
       lower_first_q <= '0;
     end else begin
       present_q     <= ready_i;
-      lower_first_q <= lower_first;
+      lower_first_q <= lower_first_d;
     end
   end
 
@@ -56,9 +61,9 @@ module gw_result_age #(
     logic [NUM_SRC-1:0] older;
     for (genvar other = 0; other < NUM_SRC; other++) begin : g_other
       if (other < source) begin : g_below
-        assign older[other] = ready_i[other] && lower_first[pair_of(other, source)];
+        assign older[other] = ready_i[other] && lower_first_d[pair_of(other, source)];
       end else if (other > source) begin : g_above
-        assign older[other] = ready_i[other] && !lower_first[pair_of(source, other)];
+        assign older[other] = ready_i[other] && !lower_first_d[pair_of(source, other)];
       end else begin : g_self
         assign older[other] = 1'b0;
       end
