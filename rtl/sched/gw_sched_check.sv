@@ -95,9 +95,10 @@ module gw_sched_check
 
       expired[i] = !cycle_after(derived_i[i].limit, cycle_i);
 
-      // An encode job sets bound[0] without writing a binding, and the entry
-      // still names the half of an earlier job or an unused value. The half
-      // check skips encode jobs to avoid failing them on that half.
+      // An encode job sets bound[0] without writing a binding, so the entry
+      // still names the half of an earlier job, or half 0 of core 0 after
+      // reset. The half check skips encode jobs because their bound bit
+      // carries no binding.
       half_error[i] = 1'b0;
       recovered[i] = 1'b1;
       for (int s = 0; s < NUM_SEGS; s++) begin
