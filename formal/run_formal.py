@@ -25,6 +25,7 @@ EXPECTED_SECONDS = {
     "path/gw_path_sort:best16_high":   84,
     "path/gw_path_sort:best16_low":    81,
     "path/gw_path_sort:count16":       48,
+    "result/gw_result_age:prove11":    38,
     "path/gw_path:metric16":           32,
     "path/gw_path_sort:compare16":     32,
     "scl/gw_scl:reads_l16":            30,
