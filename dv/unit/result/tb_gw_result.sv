@@ -1383,6 +1383,47 @@ module tb_gw_result;
       fail("encode or reject records never waited behind a full set of cores");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+
+  // Every model queue is dropped, and a job without a completion entry must
+  // never get one.
+  task automatic reset_unit();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_era++;
+    rej_credits = REJ_DEPTH;
+    aw_queue.delete();
+    b_queue.delete();
+    w_beat = 0;
+    b_valid        <= 1'b0;
+    core_done      <= '0;
+    core_res_valid <= '0;
+    core_pay_valid <= '0;
+    enc_done       <= 1'b0;
+    enc_res_valid  <= 1'b0;
+    foreach (core_queue[core]) begin
+      core_queue[core].delete();
+      core_seg[core].delete();
+    end
+    enc_queue.delete();
+    ready_list.delete();
+    cpl_list.delete();
+    foreach (jobs[id]) begin
+      if (jobs[id].completions == 0) jobs[id].expect_error = 1;
+    end
+    repeat (3) @(posedge clk);
+    if (ctx_free !== '0 && !idle) fail("not idle in reset");
+    host_cons = 0;
+    cpl_cons <= '0;
+    rst_n    <= 1'b1;
+    expect_done = seen_done;
+    expect_crc_fail = seen_crc_fail;
+    expect_reject = seen_reject;
+    expect_deadline = seen_deadline;
+  endtask
+
   // decode, encode and rejects mixed, then segments, a full ring, errors,
   // interrupts and a reset
   task automatic mixed_sequence();
@@ -1539,38 +1580,7 @@ module tb_gw_result;
       run_decode(0, 0, JOB_DEC_DCI, 90, 0);
     join
     repeat (50) @(posedge clk);
-    rst_n <= 1'b0;
-    @(posedge clk);
-    reset_era++;
-    rej_credits = REJ_DEPTH;
-    aw_queue.delete();
-    b_queue.delete();
-    w_beat = 0;
-    b_valid        <= 1'b0;
-    core_done      <= '0;
-    core_res_valid <= '0;
-    core_pay_valid <= '0;
-    enc_done       <= 1'b0;
-    enc_res_valid  <= 1'b0;
-    foreach (core_queue[core]) begin
-      core_queue[core].delete();
-      core_seg[core].delete();
-    end
-    enc_queue.delete();
-    ready_list.delete();
-    cpl_list.delete();
-    foreach (jobs[id]) begin
-      if (jobs[id].completions == 0) jobs[id].expect_error = 1;
-    end
-    repeat (3) @(posedge clk);
-    if (ctx_free !== '0 && !idle) fail("not idle in reset");
-    host_cons = 0;
-    cpl_cons <= '0;
-    rst_n    <= 1'b1;
-    expect_done = seen_done;
-    expect_crc_fail = seen_crc_fail;
-    expect_reject = seen_reject;
-    expect_deadline = seen_deadline;
+    reset_unit();
     run_reject(ST_MEM_ERR);
     run_decode(1 % NCORES, 1, JOB_DEC_DCI, 33, 0);
     wait_all(20000);
@@ -1940,6 +1950,144 @@ module tb_gw_result;
     if (max_passed > ENTRY_BOUND) fail("completion entry bound exceeded");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Reset with records in every stage
+  // --------------------------------------------------------------------------
+
+  // Full ring and writer, a reject in the offer register, every reject entry
+  // taken, and slot 1 of each core and the encoder ready behind them. Slot 0
+  // of each core is still decoding when the reset comes.
+  task automatic reset_round(input int unsigned round);
+    int unsigned        held;
+    int unsigned        first_cpl;
+    int unsigned        waited;
+    int unsigned        lost;
+    int unsigned        waiting   [$];
+    int unsigned        after     [$];
+    int unsigned        old_writes[int unsigned];
+    logic        [31:0] finish;
+
+    fill_writer();
+
+    held = next_job_id;
+    run_reject(ST_DEADLINE);
+    repeat (50) @(posedge clk);
+    if (jobs[held].bursts_issued != 0) fail("record written past the live limit");
+    repeat (REJ_DEPTH) run_reject(ST_INVALID);
+
+    finish = cycle + 100;
+    for (int core = 0; core < NCORES; core++) begin
+      finish_forced = finish;
+      waiting.push_back(next_job_id);
+      run_decode(core, 1, JOB_DEC_UCI, 12 + $urandom_range(max_a() - 12), 0);
+      finish_forced = finish + 3000;
+      run_decode(core, 0, JOB_DEC_DCI, 12 + $urandom_range(max_a() - 12), 0);
+    end
+    finish_forced = '0;
+    enc_forced    = finish;
+    waiting.push_back(next_job_id);
+    run_encode(12 + $urandom_range(100));
+    enc_forced = '0;
+
+    waited = 0;
+    foreach (waiting[index]) begin
+      while (jobs[waiting[index]].parts_ready == 0 && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    repeat (10 + $urandom_range(40)) @(posedge clk);
+
+    // state ahead of the reset
+    if (u_dut.rej_valid_q != '1)
+      fail($sformatf("reject entries %b, expected all taken", u_dut.rej_valid_q));
+    if (!u_dut.offer_valid_q) fail("offer register empty ahead of the reset");
+    if (u_dut.u_writer.live_q != gw_result_pkg::RES_LIVE)
+      fail($sformatf("%0d live records ahead of the reset", u_dut.u_writer.live_q));
+    if ($countones(u_dut.u_age.present_q) != NCORES + 1 + REJ_DEPTH)
+      fail($sformatf("sources %b ready ahead of the reset", u_dut.u_age.present_q));
+    for (int core = 0; core < NCORES; core++) begin
+      if (!u_dut.busy_q[core*JOB_SLOTS] || u_dut.done_q[core*JOB_SLOTS])
+        fail($sformatf("slot 0 of core %0d not decoding ahead of the reset", core));
+    end
+
+    lost = 0;
+    foreach (jobs[id]) begin
+      old_writes[id] = jobs[id].bursts_issued;
+      if (jobs[id].completions == 0 && !jobs[id].expect_error) lost++;
+    end
+    reset_unit();
+    @(posedge clk);
+
+    // empty after the reset
+    if (u_dut.busy_q != '0 || u_dut.done_q != '0 || u_dut.head_q != '0 || u_dut.pay_q != '0)
+      fail("context state held over the reset");
+    if (u_dut.enc_busy_q || u_dut.enc_done_q || u_dut.enc_head_q)
+      fail("encoder state held over the reset");
+    if (u_dut.rej_valid_q != '0) fail("reject entry held over the reset");
+    if (u_dut.u_age.present_q != '0) fail("age order holds a source over the reset");
+    if (u_dut.offer_valid_q || u_dut.in_writer_q) fail("offer register held over the reset");
+    if (u_dut.u_writer.live_q != '0 || u_dut.u_writer.u_pending.count_q != '0 ||
+        u_dut.u_writer.u_track.count_q != '0 || u_dut.u_writer.s1_busy_q)
+      fail("writer state held over the reset");
+    if (cpl_prod != '0) fail("completion producer index not cleared");
+    foreach (core_last_finish[core]) core_last_finish[core] = cycle;
+    repeat (20) @(posedge clk);
+    if (ctx_free != '1 || !enc_free || !idle)
+      fail($sformatf("contexts %b, encoder %b, idle %b after the reset", ctx_free, enc_free, idle));
+    if (rej_credits != REJ_DEPTH)
+      fail($sformatf("%0d reject credits after the reset, expected %0d", rej_credits, REJ_DEPTH));
+
+    // Writes are held while the sources fill, so the records leave in age
+    // order once they are released. Slot 1 of every core and the encoder end
+    // in one cycle.
+    first_cpl   = cpl_order.size();
+    host_paused = 0;
+    write_hold  = 1;
+    finish      = cycle + 150;
+    for (int core = NCORES - 1; core >= 0; core--) begin
+      finish_forced = finish;
+      after.push_back(next_job_id);
+      run_decode(core, 1, JOB_DEC_UCI, 12 + $urandom_range(max_a() - 12), 0);
+    end
+    for (int core = 0; core < NCORES; core++) begin
+      finish_forced = finish + 20 * core;
+      after.push_back(next_job_id);
+      run_decode(core, 0, JOB_DEC_DCI, 12 + $urandom_range(max_a() - 12), 0);
+    end
+    finish_forced = '0;
+    enc_forced    = finish;
+    after.push_back(next_job_id);
+    run_encode(12 + $urandom_range(100));
+    enc_forced = '0;
+    repeat (60) @(posedge clk);
+    after.push_back(next_job_id);
+    run_reject(ST_LLR_TAG);
+    after.push_back(next_job_id);
+    run_reject(ST_INVALID);
+    wait_cores_quiet();
+    write_hold = 0;
+    wait_all(20000);
+
+    after.sort() with ({jobs[item].ready_at, 32'(source_of(item))});
+    check_order(first_cpl, after);
+    check_once(after);
+    foreach (old_writes[id]) begin
+      if (jobs[id].bursts_issued != old_writes[id])
+        fail($sformatf("record of job %0d written after the reset", id));
+    end
+    if (rej_credits != REJ_DEPTH)
+      fail($sformatf("%0d reject credits at the end, expected %0d", rej_credits, REJ_DEPTH));
+    $display("reset %0d: %0d jobs dropped by the reset, %0d records written after it in order",
+             round, lost, after.size());
+  endtask
+
+  task automatic scenario_reset();
+    reset_round(0);
+    reset_round(1);
+    $display("reset: %0d completions at cycle %0d", completed, cycle);
+  endtask
+
   string scenario;
 
   initial begin
@@ -1976,6 +2124,8 @@ module tb_gw_result;
       scenario_reuse();
     end else if (scenario == "bound") begin
       scenario_bound();
+    end else if (scenario == "reset") begin
+      scenario_reset();
     end else if (scenario != "") begin
       if (NCORES != 3)
         fail($sformatf("scenario %s needs three cores, the build has %0d", scenario, NCORES));
