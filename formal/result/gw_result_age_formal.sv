@@ -41,12 +41,12 @@ module gw_result_age_formal #(
   // RUN_MAX, which order_q holds.
   logic [  NUM_SRC-1:0][RUN_W-1:0] run_q;
   logic [NUM_PAIRS-1:0]            order_q;
-  logic [NUM_PAIRS-1:0]            order;
+  logic [NUM_PAIRS-1:0]            order_d;
 
   for (genvar lower = 0; lower < NUM_SRC; lower++) begin : g_lower
     for (genvar upper = lower + 1; upper < NUM_SRC; upper++) begin : g_upper
       localparam int unsigned PAIR = pair_of(lower, upper);
-      assign order[PAIR] = ((run_q[lower] == RUN_MAX) && (run_q[upper] == RUN_MAX)) ?
+      assign order_d[PAIR] = ((run_q[lower] == RUN_MAX) && (run_q[upper] == RUN_MAX)) ?
           order_q[PAIR] : (run_q[lower] >= run_q[upper]);
     end
   end
@@ -60,13 +60,13 @@ module gw_result_age_formal #(
         if (!ready[s]) run_q[s] <= '0;
         else if (run_q[s] != RUN_MAX) run_q[s] <= run_q[s] + 1'b1;
       end
-      order_q <= order;
+      order_q <= order_d;
     end
   end
 
   function automatic logic precedes(input int unsigned first, input int unsigned second);
-    if (first < second) return order[pair_of(first, second)];
-    return !order[pair_of(second, first)];
+    if (first < second) return order_d[pair_of(first, second)];
+    return !order_d[pair_of(second, first)];
   endfunction
 
   function automatic logic stored_precedes(input int unsigned first, input int unsigned second);
