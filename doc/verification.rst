@@ -68,6 +68,12 @@ in section 6 while it fails.
      - 229
      - 0
      - 49 min at JOBS=2, image builds included
+   * - 0f89fa6
+     - 110 to 120
+     - 2,519
+     - 2,514
+     - 5
+     - 148 min at JOBS=4, image builds included
 
 The first two runs ran beside other work on the shared machine, on the
 release 1.5 tree before the age-ordered result writer and the scheduler binding fix.
@@ -78,7 +84,15 @@ check and one its sequence draws. The 11 small-cell runs of seeds 102 and
 108 that failed on an encode job rejected with LLR_FETCH pass with the
 binding fix, and so does ``top_core3_cpl_full_seed105`` with the two-latency
 walk of that scenario. Seed 109 ran on the release tree beside the
-synthesis, coverage and CI runs. Seeds 110 to 120 were not run.
+synthesis, coverage and CI runs. Seeds 110 to 120 ran on the release
+tree beside the layout, a coverage run and a CI run. Their five failures
+come from stimulus, not from the design. ``top_tim_stream_arm_next_cycle``
+at seed 112 missed the arm's handshake cycle in every arm race round, as
+seeds 103 and 106 had done, and passes since the race window is repeated
+eight times (commit 6ffe78f). ``top_core3_util60`` and
+``top_core3_util40`` at seeds 116 and 120 stop in case generation, because
+the placement generator refuses a draw in which a job changes core over
+the front-end range (section 6).
 
 2. Test plan
 ============
@@ -1510,6 +1524,13 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   cycle at which a job slot is free again, so neither the spacing nor the
   expected start can be derived without taking the figure from the RTL.
   Seeds 102 to 120 of the same test start every job on target.
+- The placement generator of ``top_core3_util60`` and
+  ``top_core3_util40`` refuses a draw when any job lands on another core
+  at three times the front-end estimates, although these scenarios check
+  only the jobs per core and the busy shares, which stay the same. Seeds
+  116 and 120 are refused (tests ``top_core3_util60_seed116`` and the
+  like, listed as known issues). With the placement check left out, the
+  four cases passed on the small-cell image.
 - In the random core runs with early spacing (``core_*_gate_random``),
   7 of 48 small-cell and 8 of 64 L=16 jobs do not start back to back,
   because the tables of the next job are not yet built after a short
