@@ -1313,12 +1313,19 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The SPC shortcut is off after reset (CTRL bit 4 is 0), so a host must set
   it to get the shorter decode times.
 - The layout (``make pnr``) is of the reduced core (8 lanes, L up to 2, N up
-  to 128) with its 32 clock gates, on commit 1143e2c, and it meets every
-  sign-off criterion (syn/pnr/README.md, section 4). The core logic of
-  this tree differs from it in the OR that opens the gates while the core
-  is in reset. Detailed routing held 18.9 GB with four threads and took
-  111 minutes on a shared machine, so it needs a machine with more than
-  24 GB or swap. The 16-lane core (N up to 256) was not routed. In the
+  to 128) with its 32 clock gates. On the release tree it meets every
+  sign-off criterion but one: hold at BC is -4.0 ps on one flop-to-flop
+  path inside gw_scl_spc (syn/pnr/README.md, section 4). The flow's hold
+  repair runs at both corners with no margin on the parasitics of global
+  routing, which left that path at +1.4 ps, and extraction after routing
+  took 5.4 ps from it. A hold margin of about 10 ps in the flow settings
+  is the expected fix and was not run. A hold change on the routed design
+  (nine buffers, 20 nets to reroute) was stopped because detailed routing
+  of those nets alone went past 8 GB while a coverage run shared the
+  machine. The layout of commit 1143e2c met every criterion, with +9.9 ps
+  of hold at BC. Detailed routing held 21.4 GB with four threads and took
+  70.5 minutes, so it needs a machine with more than 24 GB or swap. The
+  16-lane core (N up to 256) was not routed. In the
   routed core ``busy_o`` follows ``start_i`` through four gates in the same
   cycle, so that output is not a flop output.
 - The gate-level core test runs on the routed netlist without delays (no
@@ -1327,14 +1334,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   flop takes the value its source flop gets on the same edge). Flop X
   behaviour is checked only by the Icarus reset check. The case has four
   jobs at L = 2 and no SPC node.
-- ``make pnr``, ``make gatesim`` and ``make power`` were not run on the
-  sign-off tree of release 1.5. A layout takes about two and a half hours
-  and its detailed routing cannot share the machine with a gw_core
-  synthesis, so the three builds were synthesized and timed first, and
-  the layout of the release tree is still to be made. ``make gatesim``
-  last ran on the routed netlist of commit 1143e2c against the RTL of
-  release 1.5 before its sign-off. The activity files for ``make power`` cover the
-  whole run of four jobs at N = 32 to 128, reset and loading included.
+- ``make gatesim`` and ``make power`` ran on the routed netlist of the
+  release tree, with its hold miss. The activity files for ``make power``
+  cover the whole run of four jobs at N = 32 to 128, reset and loading
+  included.
 - Build values are checked over their ranges (interface specification,
   section 10) by elaboration only (``make elab``). Simulation covers the
   handset, small-cell, L=16 and layout builds. The 16-lane layout values

@@ -156,16 +156,16 @@ names the command that measured it.
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
 | Records taken ahead of a ready record under long write holds, against the bound of 2 NUM_CORES + 5 (11 with three cores, 9 with two) | small-cell unit test: decode 7, encode 7, reject 10; handset unit test: 5, 6 and 9; top level, three cores: decode 5, encode 7, reject 4 (rejects alone on a ring: 7, 7 and 7); top level, handset: 5, 3 and 1 | the bound | `make test TESTS=result_writer_hold`, `TESTS=writer_order` |
 | Completion entries of other records written ahead of a ready record, against 2 NUM_CORES + 5 + RES_SLOTS (19 and 13) | 19 and 13 reached by the worst-case unit tests; 10 and 11 at the top level with three cores, 7 with two | the bound | `make test TESTS=result_writer_res_bound`, `TESTS=writer_order` |
-| Seed sweep of the random tests (226 top-level and core tests, seeds 101 and up) | seeds 101 to 108 before the sign-off changes: 1,808 runs, 1,789 passed; of the 19 failing lines, 12 were the scheduler fault fixed in this release (11 runs, one reported under two test names), 3 came from the core case generator (fixed), 1 (`top_core3_cpl_full` at seed 105) passes with the reworked scenario, and 3 remain listed known issues; seed 109 on the release tree: 229 of 229 passed | 20 seeds per test | `make seeds` |
+| Seed sweep of the random tests (229 top-level and core tests, seeds 101 to 120) | seeds 101 to 108 before the sign-off changes: 1,808 runs, 1,789 passed; of the 19 failing lines, 12 were the scheduler fault fixed in this release (11 runs, one reported under two test names), 3 came from the core case generator (fixed), 1 (`top_core3_cpl_full` at seed 105) passes with the reworked scenario, and 3 were stimulus limits; seeds 109 to 120 on the release tree: 2,748 runs, 2,743 passed, 5 failed on stimulus (one arm race test, which passes with the repeated race window, and four placement draws refused by the generator, listed known issues); 148 minutes for seeds 110 to 120 at four jobs | 20 seeds per test | `make seeds` |
 | Deliberate test bugs | 70 of 73 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 5 rows drawn over the age order of the result writer are killed by `result_writer_smallcell`, 5 rows whose lines moved were run again at their new lines, and row 78 left the table because its line is gone; row 59 is caught by `sched_unit_l16` and also by the three-core top-level tests `top_core3_segmented` and `top_adapt_segmented_smallcell` | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 69 SymbiYosys tasks pass, among them the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | release tree (commit 8f054b7, whose RTL is that of this tree): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,435 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 171 of 199 plan points. The 43 runs of the L=16 build stopped on a gate assertion in their coverage images (section 6), so its 28 plan points are missed and the run fails | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=3` (70.5 minutes, largest process 4.1 GB) |
 | Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | on this tree: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells; release 1.5 before the sign-off +354.9 ps); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
 | Worst setup slack of gw_core in its own run | on this tree, with the clock gates: handset +790.1 ps (703,091 cells, 208 clock gates), small-cell +415.7 ps (765,736 cells, 208 clock gates, as on release 1.4), L=16 +548.9 ps (2,226,258 cells, 416 clock gates); release 1.3 without gates: handset +780.8 ps, L=16 +429.8 ps | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | handset 2.80 GB in 20 minutes, small-cell 2.86 GB in 32 minutes, L=16 6.11 GB in 84 minutes, with two synthesis runs at a time on a loaded machine, so no split was needed | one run on a 24 GB machine | `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` (the flow's yosys log) |
-| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Routed with 0 router DRC violations and 0 unrouted nets (43,487 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 as in release 1.1, 36 % utilization): setup +801.8 ps and hold +11.8 ps at WC, setup +932.6 ps and hold +9.9 ps at BC, clock-gate enable checks +1,295.2 ps setup and +323.1 ps hold at WC, +1,999.6 ps and +153.0 ps at BC, on commit 1143e2c of this release, whose core logic differs from this tree only in the reset term of the gate force (syn/pnr/README.md, section 4) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` |
-| Gate-level core test | On the routed netlist of commit 1143e2c: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run of this tree; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
-| Power of the routed layout build, slow corner, 4 jobs at N = 128 | L = 1: 30.613 mW gated against 32.203 mW with CTRL bit 5 set (clock network 1.831 against 2.864 mW); L = 2: 30.859 against 32.328 mW (1.898 against 2.864 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
+| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | On this tree (commit 0f89fa6, whose gw_core sources are those of the release): routed with 0 router DRC violations and 0 unrouted nets (43,598 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization); setup +749.3 ps and hold +7.1 ps at WC, setup +917.4 ps at BC, clock-gate enable checks +1,327.6 ps setup and +310.1 ps hold at WC, +1,994.7 ps and +144.4 ps at BC; hold at BC is -4.0 ps on one flop-to-flop path inside gw_scl_spc, so the run fails (section 6). The layout of commit 1143e2c met every criterion (BC hold +9.9 ps) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` (99.6 minutes, detailed routing 70.5 minutes at a peak of 21.4 GB with four threads) |
+| Gate-level core test | On the routed netlist of this tree: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
+| Power of the routed layout build, slow corner, 4 jobs at N = 128 | On the routed netlist of this tree: L = 1: 30.785 mW gated against 32.402 mW with CTRL bit 5 set (clock network 1.996 against 3.057 mW); L = 2: 31.035 against 32.528 mW (2.067 against 3.057 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
 
 ## 5. Release 1.5
 
@@ -265,14 +265,19 @@ before placement and for setup only (hold across unit boundaries is
 checked only where a layout runs, design review SR-TIM-2). The open items
 are these.
 
-- `make pnr`, `make gatesim` and `make power` were not run on the final
-  tree of this release. Their figures in section 4 come from commit
-  1143e2c, whose core logic differs from this tree in the OR that opens
-  the clock gates in reset. A layout takes about two and a half hours,
-  and its detailed routing cannot share the machine with a synthesis of
-  gw_core, so in the time of this sign-off the three builds were
-  synthesized and timed first. The layout of the release tree is still
-  to be made.
+- The layout of the release tree misses one sign-off criterion: hold at
+  the BC corner is -4.0 ps on one flop-to-flop path inside gw_scl_spc
+  (every other criterion is met, section 4). The flow repairs hold at
+  both corners, but with no margin and on the parasitics of global
+  routing. The repair left that path at +1.4 ps, and the extracted
+  parasitics of the routed nets took 5.4 ps from it. A hold margin of
+  about 10 ps in the flow settings is the expected fix, and it was not
+  run. A second attempt, a hold change on the routed design (nine hold
+  buffers, 20 nets to reroute), was stopped because detailed routing of
+  those nets alone went past 8 GB beside the coverage run. A full layout
+  takes about 100 minutes and 21 GB, so it did not fit beside the
+  coverage run in this sign-off. The gate-level test runs without delays,
+  so it does not see the hold miss.
 - The hierarchical runs of section 4 took their gw_top and gw_sched
   netlists from commit 028406d, whose RTL differs from this tree only in
   the line breaks of one assertion, and their gw_core and gw_enc netlists
@@ -288,12 +293,14 @@ are these.
   coverage image, so the bind is the trigger, but whether it exposes a
   race in the gated banks or only changes Verilator's evaluation order was
   not found.
-- The seed sweep ran 9 of its 20 seeds: seeds 101 to 108 on the tree
-  before the sign-off changes and seed 109 on the release tree (section
-  4). At about 13 to 15 minutes a seed at three jobs the full sweep takes
-  about five hours, which did not fit beside the synthesis and coverage
-  runs. Three seed tests stay listed known issues, one generator limit
-  and two testbench limits (doc/verification.rst, section 6).
+- The seed sweep ran seeds 101 to 108 on the tree before the sign-off
+  changes and seeds 109 to 120 on the release tree (section 4). Five seed
+  tests stay listed known issues, `core_l16_gate_pairs_seed101` (the
+  specification does not time the traceback that frees a job slot) and
+  `top_core3_util60` and `top_core3_util40` at seeds 116 and 120, which
+  stop in case generation because the placement generator refuses a
+  draw in which a job changes core over the range of front-end times
+  (doc/verification.rst, section 6).
 - An adaptive segmented job whose two segments ran on different cores is
   checked at the top level by a bound on its finish gap, not exactly,
   because the ports do not show each segment's start.
@@ -301,10 +308,10 @@ are these.
   the slow corner with four-job activity files. The fakeram Liberty files
   charge every clock edge whatever the enables, so the stage-memory column
   enables save nothing in those figures.
-- Gating checks: the gate-enable proofs hold by construction, the attempt
-  tags cannot see a stale value written earlier in the same attempt, and
-  the check that idle-slot gates stay closed runs in the SCL unit
-  testbench only. The SCL testbench now compares the outputs of slots
+- Gating checks: the gate-enable proofs hold by construction, and the
+  attempt tags cannot see a stale value written earlier in the same
+  attempt. The checks that idle-slot gates stay closed run in the SCL
+  and core unit testbenches, not in the top-level testbench. The SCL testbench now compares the outputs of slots
   below the list size only, because gated slots hold their last values.
 - Adaptive list size: an adaptive job's predicted finish is its worst
   case, so predicted and actual finish agree exactly only through the

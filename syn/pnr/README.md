@@ -109,30 +109,45 @@ delay here.
 
 ## 4. Results
 
-The reduced core (8 lanes, L up to 2, N up to 128) with its clock gates is
-placed and routed with every sign-off criterion met. The run was made on
-commit 1143e2c. The synthesized logic of `gw_core` in this tree differs
-from it in one gate only, the OR that also opens the clock gates while the
-core is in reset (`gates_on` of `gw_core`). The other RTL changes since
-then are simulation checks, and a per-group tile select of `gw_ram_1p`
-that is the old select for the single column group of this build. The
-figures, as `scripts/pnr_report.py` and the flow logs give them, are listed
-below.
+The reduced core (8 lanes, L up to 2, N up to 128) with its clock gates was
+placed and routed on commit 0f89fa6, whose `gw_core` sources are those of
+release 1.5. Every sign-off criterion is met except hold at the BC corner,
+which is -4.0 ps on one flop-to-flop path inside `gw_scl_spc` (from
+`g_tree[1]` level 16 to level 5 of the same tree), so `scripts/pnr_report.py`
+fails the run. The figures, as the report and the flow logs give them, are
+listed below.
 
 | Figure | Value | Stage |
 |---|---|---|
-| Standard cells | 43,487, of which 32 `ICGx1_ASAP7_75t_R` | final |
-| Macros | 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, as in release 1.1 | final |
-| Core area, utilization | 52,077.1 um2, 36 % | final |
-| Router DRC violations per iteration | 11,189, 1,311, 712, 17, 5, 5, 0 | detailed routing |
+| Standard cells | 43,598, of which 32 `ICGx1_ASAP7_75t_R` | final |
+| Macros | 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 | final |
+| Core area, utilization | 52,188.0 um2, 36 % | final |
+| Router DRC violations per iteration | 11,284, 1,265, 787, 18, 2, 2, 0 | detailed routing |
 | Unrouted nets | 0 | final |
-| Worst setup and hold slack, WC | +801.8 ps and +11.8 ps | final, extracted parasitics |
-| Worst setup and hold slack, BC | +932.6 ps and +9.9 ps | final, extracted parasitics |
-| Clock gate enable checks, WC | setup +1,295.2 ps, hold +323.1 ps | final, extracted parasitics |
-| Clock gate enable checks, BC | setup +1,999.6 ps, hold +153.0 ps | final, extracted parasitics |
-| Worst IR drop | 1.28 % (VDD, WC) | final |
-| Peak memory | 1.7 GB to global routing, 18.9 GB in detailed routing | flow logs |
-| Run time | 7 min macro placement, 8 min placement, 2 min clock tree, 13 min global routing, 111 min detailed routing with four threads, on a shared machine | flow logs |
+| Worst setup and hold slack, WC | +749.3 ps and +7.1 ps | final, extracted parasitics |
+| Worst setup and hold slack, BC | +917.4 ps and -4.0 ps | final, extracted parasitics |
+| Clock gate enable checks, WC | setup +1,327.6 ps, hold +310.1 ps | final, extracted parasitics |
+| Clock gate enable checks, BC | setup +1,994.7 ps, hold +144.4 ps | final, extracted parasitics |
+| Worst IR drop | 1.28 % (VSS, WC), 1.27 % (VDD, WC) | final |
+| Peak memory | 1.7 GB to global routing, 21.4 GB in detailed routing | flow logs |
+| Run time | 2 min macro placement, 8 min placement, 2 min clock tree, 10 min global routing, 71 min detailed routing with four threads, 5 min final report, 100 min in all | flow logs |
+
+The flow repairs hold after clock-tree synthesis (454 buffers) and after
+global routing (35 buffers), at both corners together, with no margin and
+on the parasitics that global routing estimates. After that repair the
+failing path had +1.4 ps at BC, and the extracted parasitics of the routed
+nets took 5.4 ps from it. A hold margin of about 10 ps
+(`HOLD_SLACK_MARGIN`) is the expected fix and has not been run. A hold
+change on the routed design was also tried: `repair_timing -hold` on the
+extracted parasitics added nine hold buffers and left 20 nets to reroute,
+but detailed routing of those nets alone went past 8 GB within a minute
+while a coverage run shared the machine, and it was stopped.
+
+The layout of commit 1143e2c, whose core logic differs from release 1.5
+only in the OR that opens the clock gates in reset, met every criterion:
+43,487 cells, +801.8 ps and +11.8 ps at WC, +932.6 ps and +9.9 ps at BC,
+clock-gate checks +1,295.2 and +323.1 ps at WC and +1,999.6 and +153.0 ps
+at BC, 18.9 GB and 111 minutes in detailed routing.
 
 The release 1.1 layout of the ungated core (commit af534a2) had 44,186
 cells, +657.7 ps and +40.6 ps at WC and +820.1 ps and +14.6 ps at BC.
@@ -234,8 +249,13 @@ core and activity run gave records equal to the RTL run, with `clk_on_i`
 low and high.
 
 The same checks, with the unchanged testbench, passed on the synthesized
-netlist of the tree before the clock gates in 7 minutes 14 seconds. No
-routed netlist has been simulated.
+netlist of the tree before the clock gates in 7 minutes 14 seconds.
+
+On the routed netlist of section 4 (43,613 cells and macros), every check
+passed in 6 minutes 37 seconds: the reset check, the core test with
+records and finish cycles equal to the RTL run, and the four activity
+runs with records equal to the RTL. The netlist is simulated without
+delays, so the hold miss of section 4 does not show in it.
 
 ## 6. Power
 
@@ -273,19 +293,21 @@ the macro column is the same in every run.
 
 The check was run on the routed netlist of section 4 with its extracted
 parasitics and propagated clocks, with the activity of section 5.2 from the
-same netlist. Every pin was annotated in every run (150,766 pins). Its
+same netlist. Every pin was annotated in every run (151,444 pins). Its
 figures are listed below in mW.
 
 | Run | Total | Clock | Sequential | Combinational | Macro |
 |---|---|---|---|---|---|
-| `l1_gated` | 30.613 | 1.831 | 1.537 | 0.508 | 26.738 |
-| `l1_forced` | 32.203 | 2.864 | 2.094 | 0.507 | 26.738 |
-| `l2_gated` | 30.859 | 1.898 | 1.580 | 0.644 | 26.738 |
-| `l2_forced` | 32.328 | 2.864 | 2.084 | 0.642 | 26.738 |
+| `l1_gated` | 30.785 | 1.996 | 1.541 | 0.510 | 26.738 |
+| `l1_forced` | 32.402 | 3.057 | 2.097 | 0.509 | 26.738 |
+| `l2_gated` | 31.035 | 2.067 | 1.583 | 0.648 | 26.738 |
+| `l2_forced` | 32.528 | 3.057 | 2.087 | 0.646 | 26.738 |
 
-Gating takes 1.590 mW (4.9 %) off the total at L = 1 and 1.469 mW (4.5 %)
-at L = 2, and 36 % and 34 % off the clock network. Without the macros,
-whose Liberty charges every edge, the saving is 29 % and 27 %. The L = 2
+Gating takes 1.617 mW (5.0 %) off the total at L = 1 and 1.493 mW (4.6 %)
+at L = 2, and 35 % and 32 % off the clock network. Without the macros,
+whose Liberty charges every edge, the saving is 29 % and 26 %. The layout
+of commit 1143e2c gave 30.613 against 32.203 mW at L = 1 and 30.859
+against 32.328 mW at L = 2. The L = 2
 job of this build has no idle slot, so its saving comes from lanes, idle
 cycles and the time between jobs. Before parasitics, on the synthesized
 netlist with an ideal clock, the same runs gave 28.732 and 29.417 mW at
