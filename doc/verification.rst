@@ -335,7 +335,11 @@ fails there.
      - Back-to-back jobs of mixed L and first list sizes with gating on,
        the same jobs with the clocks held on, and the clocks switched at
        random cycles inside decodes. A gate that is not forced on while
-       the hold is set fails the test.
+       the hold is set fails the test. In every core test, a gate enable
+       of gw_path or gw_select for a slot at or above the running
+       attempt's list size that rises outside the attempt's start cycle
+       fails the run, and so does a stage-memory request to a column of
+       idle slots without CTRL bit 5 (dv/unit/core/tb_core_gates.sv).
    * - ``ram_groups_flops``, ``ram_groups_flops_seed2``,
        ``ram_groups_macros_layout``, ``ram_groups_macros_deep``
      - gw_ram_1p with partial column-group enables against a reference in
@@ -396,6 +400,13 @@ core number is below NUM_CORES.
        records mixed in. Every completion is checked against the age order
        of the interface specification (section 9), and the longest waits
        are reported beside both bounds.
+   * - ``result_writer_reset_smallcell``, ``result_writer_reset_handset``
+     - Reset while every reject entry, the offer register and the writer
+       hold records and every source is ready. Every source, the offer
+       register and the writer must be empty afterwards, the reject
+       credits back at four, no record or completion entry of a job from
+       before the reset may appear, and the traffic after it must be
+       written in the age order.
    * - ``result_writer_res_reuse``, ``_res_reuse_core3``,
        ``_res_bound``, ``_res_bound_handset``
      - The cases of design review SR-RES-1 and SR-RES-2: a reject entry or
@@ -790,6 +801,12 @@ formal/. The following table summarizes them.
      - k-induction at depth 8 (slots, halves), 4 (records) and 1 (the
        one-cycle dispatch and core properties), each under 25 s, with
        cover tasks on core 2
+   * - Age order of the result writer (formal/result, ``gw_result_age``)
+     - With any ready vector, at most one pick, a pick whenever a source
+       is ready, the pick is the oldest ready source with ties to the lower
+       index, and the stored pair order is transitive
+     - k-induction at depth 2 at 11 and 9 sources (about 38 s and 10 s),
+       against a reference of ready ages in the harness
 
 The pool and start queue properties, the watched descriptor included, also
 run as concurrent assertions bound into the scheduler unit testbench
