@@ -853,20 +853,15 @@ points and that every exclusion matches a record.
 5.2 Figures of release 1.5
 --------------------------
 
-The figures below were measured with ``make coverage COV_JOBS=3`` on
-commit 1db4694 of release 1.5, which holds neither the cover points of
-section 3 for releases 1.4 and 1.5 nor the age order of the result writer.
-It ran 350 simulation tests, 135 of the handset build, 134 of the
-small-cell build, 67 of the L=16 build and 14 of the layout build, in 76.5
-minutes with a peak of 8.1 GB over all its processes (the largest one, a
-Verilator run of the L=16 top-level image, 4.0 GB). Other builds, test
-runs and a synthesis run shared the 8 cores, at a load of 10 to 18. The
-only test that failed in its coverage image is
-``recovery_rate_uplink_sweep_smallcell``, a listed known issue. The run
-failed on five exclusions that matched no record, because the lines of
-gw_path, gw_select, gw_scl_sram and gw_host_regs had moved. The figures
-below are the summary made again by ``--report`` from the same data files
-with the exclusions as corrected (section 5.4).
+The figures below were measured with ``make coverage COV_JOBS=4`` on
+commit 584e8b9, the release tree with the gate cover points bound in the
+units that own the enables (section 5.3). It ran 381 simulation tests,
+143 of the handset build, 154 of the small-cell build, 70 of the L=16
+build and 14 of the layout build, in 84.3 minutes, while the seed sweep,
+a CI run and the gate-level and power runs shared the 8 cores. The two
+tests that failed in their coverage images are the listed known issues
+``core_l16_gate_pairs_seed101`` and
+``recovery_rate_uplink_sweep_smallcell``. The run passed.
 
 The following table gives the figures per unit.
 
@@ -891,7 +886,7 @@ The following table gives the figures per unit.
      - 22 of 22
    * - enc
      - 393 of 395
-     - 252 of 254
+     - 253 of 254
      - 9 of 9
    * - host
      - 445 of 445
@@ -910,13 +905,13 @@ The following table gives the figures per unit.
      - 414 of 419
      - 12 of 12
    * - result
-     - 451 of 451
-     - 292 of 292
-     - 2 of 2
+     - 502 of 502
+     - 334 of 334
+     - 7 of 7
    * - sched
-     - 797 of 798
+     - 798 of 799
      - 532 of 533
-     - 3 of 3
+     - 8 of 8
    * - scl
      - 644 of 653
      - 433 of 454
@@ -924,15 +919,15 @@ The following table gives the figures per unit.
    * - select
      - 360 of 362
      - 270 of 275
-     - 2 of 2
+     - 10 of 10
    * - top
      - 26 of 26
      - 14 of 14
-     - 10 of 10
+     - 12 of 12
    * - All of rtl/
-     - 5,139 of 5,163 (99.5 %)
-     - 3,393 of 3,438 (98.7 %)
-     - 114 of 114
+     - 5,191 of 5,215 (99.5 %)
+     - 3,436 of 3,480 (98.7 %)
+     - 134 of 134
 
 gw_top now has records of its own, because it registers the construction
 and recovery writes at each core boundary. The files with clock gates are
@@ -954,13 +949,17 @@ counted again in the following table.
      - 220 of 222 (99.1 %)
      - 158 of 163 (96.9 %)
 
-Every unit and every group of gated files meets the goal, and all 165
-cover points of the plan of release 1.3 were hit at their place. Counted
-over the tests of one build alone, the lowest figures are the handset
-recovery unit (94.8 % of lines), the handset result unit (92.5 % of
-branches), and in the L=16 build the encoder (87.5 % of branches) and the
-intake (93.9 % of lines, 90.2 % of branches). Those per-build figures are
-given for information.
+Every unit and every group of gated files meets the goal, and all 199
+cover points of the plan were hit at their place, the 28 of list sizes 9
+to 16 among them. Counted over the tests of one build alone, the lowest
+figures are the L=16 encoder (87.5 % of branches) and intake (93.9 % of
+lines, 90.2 % of branches), and the handset recovery unit (95.5 % of
+lines). Those per-build figures are given for information.
+
+An earlier run on commit 1db4694 (76.5 minutes and 8.1 GB at three jobs,
+before the cover points of releases 1.4 and 1.5 and the age order) gave
+99.5 % and 98.7 % as well. A run on commit 8f054b7 failed, because every
+L=16 coverage image stopped on a gate assertion (section 5.3).
 
 The reduced list in dv/cover/unit_tests.toml was chosen from these data
 files and holds 16 tests in 13 images. With ``make coverage COV_JOBS=3
@@ -1024,6 +1023,20 @@ at its place.
    * - CTRL bit 5 set and cleared while a core decodes
      - top level
      - ``top_gate_ctrl_smallcell``
+
+The gate points are bound into each unit that owns the enables (gw_scl,
+gw_scl_node, gw_scl_psum, gw_scl_spc, gw_path and gw_select), with port
+connections to the unit's own signals. They were first bound into gw_core
+and named the enables by hierarchical name inside ``$bits`` of the bind
+parameters. Verilator 5.052 then declared the enables of the gw_scl
+submodules, whose LMAX parameter defaults to 8, at 8 bits in the L=16
+build, with SELRANGE warnings, so ``sum_gate_a`` and ``stage_gate_a``
+fired as soon as a slot above 7 wrote and every L=16 coverage image
+stopped. The same bind with literal widths gave 16 bits and passed. The
+stage-register enables are rebuilt in the cover module of gw_scl from the
+write port that gw_scl drives, because gw_scl_regs has no start input. In
+the units without a busy output an attempt ends at the next start, so the
+last attempt of a test gives no hit of a point that a gate stays low.
 
 5.4 Exclusions and missed lines
 -------------------------------
@@ -1288,23 +1301,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   gate enables of gw_path, gw_select and the stage-memory columns. Faults
   planted there by hand in a copy (four at once) were caught by the
   idle-slot checks of tb_core, and by no other check of tb_core.
-- ``make coverage`` of release 1.5 was run twice on a shared machine. The
-  first run (commit 1db4694, 76.5 minutes and 8.1 GB at three jobs,
-  section 5.2) predates the cover points of releases 1.4 and 1.5 and the
-  age order of the result writer. The second run, on commit 8f054b7 whose
-  RTL is that of the release, took 70.5 minutes with a largest process of
-  4.1 GB and gave 99.5 % of lines and 98.7 % of branches, every unit at
-  90 % or more, and 171 of 199 plan points, and it fails. Its 43 runs of
-  the L=16 build stop at cycle 87 (tb_core) or 638 (tb_top) on the gate
-  assertions ``sum_gate_a`` of gw_scl_node and ``stage_gate_a`` of
-  gw_scl_regs, so the L=16 build gives no coverage data and the 28 plan
-  points of list sizes 9 to 16 are missed. The same tests pass in ``make
-  test``, and ``core_l16_full_tree`` passes in its coverage image when the
-  gate-enable cover module (``gw_cover_gate``, which reads the enables by
-  hierarchical name) is not bound. Whether the bind exposes a race in the
-  gated banks of the 16-slot core or only changes Verilator's evaluation
-  order was not found. Toggle and expression coverage are not collected.
-  Verilator never counts case items or if arms that only return, so the
+- ``make coverage`` of the release tree passed (section 5.2). The gate
+  cover points of the L=16 build are measured since they are bound into
+  the units that own the enables (section 5.3). Toggle and expression
+  coverage are not collected. Verilator never counts case items or if arms that only return, so the
   arms of ``crc_poly`` (gw_enc) and ``pc_rotate`` (gw_path) are excluded
   and those of gw_pkg and gw_recovery_merge are counted as missed. The
   simulation-only attempt-tag checks of gw_path, gw_select and the gated
