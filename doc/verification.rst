@@ -1376,13 +1376,15 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory ID are found only through the data they carry. The stream tests
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
-- The 10-minute aim for CI is not met. At the sign-off of release 1.5 a
-  clean ``.ci/run`` with an empty HOME passed in 56.7 minutes on 8 cores
-  while a coverage run, two synthesis runs and the seed sweep shared the
-  machine: lint and elaboration 11.8 minutes, 387 tests and 4 listed
-  known-issue tests 51.1 minutes, 69 proofs and the two equivalence
-  proofs of the waived mutants beside them, and the mutant runs 5.6
-  minutes after the tests (70 killed, 1 listed survivor). Before the
+- The 10-minute aim for CI is not met. On the release tree (commit
+  584e8b9) a clean ``.ci/run`` with an empty HOME passed in 56.1 minutes
+  on 8 cores while the coverage run and the seed sweep shared the
+  machine: lint and elaboration 21.2 minutes, 391 tests and 2 listed
+  known-issue tests 50.4 minutes, 71 proofs in 12.9 minutes beside them
+  with the two equivalence proofs of the waived mutants, and the mutant
+  runs 5.6 minutes after the tests (70 killed, 1 listed survivor). An
+  earlier clean run of the sign-off tree passed in 56.7 minutes, with
+  69 proofs. Before the
   sign-off, a clean ``.ci/run`` of release 1.5 with an empty HOME took
   about 21 minutes on 8 cores while a synthesis run shared the machine: lint and elaboration 5.5 minutes,
   362 tests 17.8 minutes, 69 proofs 21.2 minutes beside the two
