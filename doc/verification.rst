@@ -1161,7 +1161,9 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   with its age order has +1,164.2 ps (handset), +1,000.1 ps (small-cell)
   and +1,138.1 ps (L=16) inside the unit. The gw_top and gw_sched netlists come from commit
   028406d, whose RTL differs from this tree only in the line breaks of
-  one assertion, and the gw_core and gw_enc netlists from commit 1db4694,
+  one assertion, one comment of gw_sched_check, the name of one signal of
+  gw_result_age and its check of the source count at elaboration, none of
+  which changes the logic, and the gw_core and gw_enc netlists from commit 1db4694,
   whose sources of those units equal this tree's. The 32-to-16 sorter is
   timed before placement only, because the routed layout is of the
   reduced layout build.
