@@ -57,5 +57,11 @@ export GLOBAL_ROUTE_ARGS     = -congestion_iterations 50 -congestion_report_iter
 # count. The 8-lane core is routed with four threads on a machine with swap.
 export NUM_CORES             = 4
 
+# Hold repair aims 10 ps above zero at both corners (the platform's time
+# unit is the picosecond). Without a margin the repair left a BC hold path in
+# gw_scl_spc at +1.4 ps on global-route parasitics, and extraction of the
+# routed wires took 5.4 ps from it.
+export HOLD_SLACK_MARGIN     = 10
+
 # Sign-off figures after routing, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(GW_ROOT)/syn/pnr/signoff.tcl
