@@ -46,6 +46,9 @@ package gw_pkg;
   localparam int unsigned RING_IDX_W    = 16;
   localparam int unsigned TAG_GEN_W     = 8;
   localparam int unsigned CYCLES_W      = 16;
+  localparam int unsigned KNOWN_W       = 32;
+  localparam int unsigned KNOWN_POS_W   = KNOWN_W + 1;
+  localparam int unsigned KNOWN_CNT_W   = $clog2(KNOWN_W + 1);
 
   // list size 1 to 16, slot index of at least 3 bits
   localparam int unsigned LIST_W        = 5;
@@ -139,12 +142,16 @@ package gw_pkg;
   // smallest single-parity-check node decoded as a shortcut
   localparam int unsigned SPC_MIN_LEAVES = 4;
 
-  // leaf types at stage 0
+  // Leaf types at stage 0. A leaf entry of the node map holds leaf_e in
+  // bits [1:0] and the value of a known leaf in bit 2.
   typedef enum logic [1:0] {
     LEAF_FROZEN = 2'd0,
     LEAF_INFO   = 2'd1,
-    LEAF_PC     = 2'd2
+    LEAF_PC     = 2'd2,
+    LEAF_KNOWN  = 2'd3
   } leaf_e;
+
+  localparam int unsigned LEAF_VALUE_BIT = 2;
 
   // memory-port requesters, index equals AXI ID
   typedef enum logic [2:0] {
@@ -177,7 +184,9 @@ package gw_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [191:0]              rsvd_w10;
+    logic [127:0]              rsvd_w12;
+    logic [KNOWN_W-1:0]        known_value;
+    logic [KNOWN_W-1:0]        known_mask;
     logic [RNTI_W-1:0]         rnti3;
     logic [RNTI_W-1:0]         rnti2;
     logic [RNTI_W-1:0]         rnti1;
@@ -208,7 +217,8 @@ package gw_pkg;
   typedef struct packed {
     logic [15:0]               cycles2;
     logic [GAP_W-1:0]          gap2;
-    logic [6:0]                rsvd_w6;
+    logic                      rsvd_w6;
+    logic [KNOWN_CNT_W-1:0]    mismatches2;
     logic [LIST_W-1:0]         list_used2;
     logic [PM_ABS_W-1:0]       metric2;
     logic [15:0]               cycles;
@@ -216,7 +226,8 @@ package gw_pkg;
     logic [A_W-1:0]            a_len;
     logic [15:0]               rsvd_w4;
     logic [GAP_W-1:0]          gap;
-    logic [6:0]                rsvd_w3;
+    logic                      rsvd_w3;
+    logic [KNOWN_CNT_W-1:0]    mismatches;
     logic [LIST_W-1:0]         list_used;
     logic [PM_ABS_W-1:0]       metric;
     logic [CYCLE_W-1:0]        actual_finish;
@@ -406,8 +417,12 @@ package gw_pkg;
     logic                      error;
   } rec_done_t;
 
-  // code construction request
+  // Code construction request. The known bits are indexed by the CRC input
+  // bit of the segment, so segment 1 of a job with a filler bit has them one
+  // place up.
   typedef struct packed {
+    logic [KNOWN_POS_W-1:0]    known_mask;
+    logic [KNOWN_POS_W-1:0]    known_value;
     con_target_e               target;
     logic                      slot;
     job_type_e                 job_type;
@@ -440,7 +455,8 @@ package gw_pkg;
 
   // one information-table entry, one per decided bit in decode order
   typedef struct packed {
-    logic [1:0]                rsvd;
+    logic                      known;
+    logic                      known_value;
     logic                      payload;
     logic [A_W:0]              payload_idx;
     logic [CRC_MAX_W-1:0]      column;
@@ -475,6 +491,7 @@ package gw_pkg;
     logic [GAP_W-1:0]          gap;
     logic [A_W-1:0]            a_seg;
     logic [LIST_W-1:0]         list_used;
+    logic [KNOWN_CNT_W-1:0]    mismatches;
   } core_res_t;
 
   // recovered LLR group write into a core buffer
@@ -769,8 +786,29 @@ package gw_pkg;
           ((desc.rnti_count == 3'd0) || (desc.rnti_count > 3'(NUM_RNTI)))) begin
         ok = 1'b0;
       end
+      if ((desc.known_mask >> desc.a_len) != '0) ok = 1'b0;
     end
     return ok;
+  endfunction
+
+  // Known bits of one segment by CRC input bit. Segment 2 of a segmented
+  // job has none, because A is at least 360 there.
+  function automatic logic [2*KNOWN_POS_W-1:0] known_of_segment(input desc_t        desc,
+                                                                input code_params_t params,
+                                                                input logic         seg2);
+    logic [KNOWN_POS_W-1:0] mask;
+    logic [KNOWN_POS_W-1:0] value;
+    mask  = {1'b0, desc.known_mask};
+    value = {1'b0, desc.known_value & desc.known_mask};
+    if (params.filler) begin
+      mask  = {desc.known_mask, 1'b0};
+      value = {desc.known_value & desc.known_mask, 1'b0};
+    end
+    if (seg2 || is_encode(desc.job_type)) begin
+      mask  = '0;
+      value = '0;
+    end
+    return {mask, value};
   endfunction
 
   // cycles of one F or G operation whose source is stage src_stage
