@@ -944,3 +944,83 @@ multiplexer, and the reject record now comes through that multiplexer as
 well. gw_result keeps +1,164.2 ps of setup slack inside the unit
 in the handset build, +1,000.1 ps with three cores and +1,138.1 ps in
 the L=16 build (``make synth-top``).
+
+12. Known payload bits
+======================
+
+A host often knows part of a payload before the decode. The UE tracks the
+system frame number, so the SFN and half-frame bits of the next PBCH are
+known and most MIB fields repeat. Fields of a DCI format that are fixed by
+configuration, and some UCI fields, are known as well. The host gives these
+bits in descriptor words 10 and 11 (mask and values over a_0 to a_31), and
+every path of the decoder is forced to them. The code is then stronger at
+the same list size. Every build and every decode job type carries the
+feature. Encode jobs ignore both words, and a zero mask gives the
+construction time, decode, cycle count and record of release 1.5 bit for
+bit.
+
+12.1 Known leaves
+-----------------
+
+Only payload bits can be known. A CRC bit, a PC bit and the filler bit of a
+segmented UCI job never are, whatever the mask, so the rule is applied to
+the payload flag of an information bit and not to its payload index, which
+is 0 for every CRC bit. Known positions are carried by CRC input index of
+the segment. Payload bit a_i is at index i, or at i + 1 in segment 1 of a
+segmented job with a filler bit, and segment 2 has no known bits because A
+is at least 360 there. The scheduler forms the per-segment mask and values
+with ``known_of_segment`` of gw_pkg and hands them to construction with the
+request, and the pool entry keeps both words until then.
+
+A known leaf is a fourth leaf kind (LEAF_KNOWN). Its node-map entry holds
+the value in bit 2, and its information-table entry keeps its place in
+decode order with the known flag and value in the two spare bits.
+
+12.2 Construction
+-----------------
+
+Node types and D depend on which leaves are known, so the known flags must
+exist before the classification pass. Today the input interleaver is
+applied as table entries are written, which is after classification.
+Construction therefore gains a step that marks the known leaves from the
+information set, the input interleaver and the mask before classification.
+The step runs only for a nonzero mask, so zero-mask construction and the
+utilization figures of the short-UCI workloads are unchanged.
+
+An inner node with a known leaf is ordinary. Rate-0, Rate-1, repetition and
+SPC shortcuts therefore never hold a known leaf, and their rules and
+equivalence proofs stand as they are.
+
+12.3 Decoder core
+-----------------
+
+A known leaf with value v runs on the datapath of the PC leaf. Every live
+path takes u = v and is charged abs(alpha) when v differs from HD(alpha),
+and every slot is its own parent, so no fork and no sort take place. From
+then on the leaf is a decided information bit. The syndrome takes the
+entry's column when v is 1, the PC register takes y_0 XOR v, the leaf
+consumes its table entry, and it writes its path-memory row with bit v.
+The traceback then pairs rows with entries exactly as for a fork, and the
+payload returns v.
+
+Forcing the bits removes the check that a host could otherwise make on the
+decoded fields. Each path therefore counts the known leaves at which v
+differed from its hard decision. The count is the only new per-path state.
+It is copied with the survivor map, cleared with the other slot state at
+every start and restart, and gated per slot like the other per-slot banks.
+The record gives the count of the chosen path, per segment.
+
+12.4 Cost and budgets
+---------------------
+
+A known leaf costs one cycle, as a frozen or PC leaf does, and a node that
+loses its shortcut costs what the ordinary row of the cost table gives.
+Known bits mostly sit inside Rate-1 and repetition nodes, so D grows with
+the mask. A job with known bits buys error rate, not speed. D remains a
+function of the code, the mask, the shortcut enables and the build, and
+construction computes it in its classification pass as before, so the
+predictor and admission are unchanged. The early expiry bound of the pool
+stays a lower bound, because every child of the root still costs at least
+two cycles. The handset blind-search budget and the small-cell 3,500-cycle
+decode are checked at the largest D that any mask can give for their codes
+(interface specification, section 3.8).
