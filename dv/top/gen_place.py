@@ -30,6 +30,9 @@ UTIL_TOLERANCE = 30
 # cycles between the two finishes a deadline must tell apart
 DEADLINE_MARGIN = 400
 
+# ring draws of a utilization scenario before the seed is given up
+RING_DRAWS = 16
+
 g = None
 
 
@@ -51,15 +54,22 @@ def model_job(sc, job_id, code, post, ring=0, deadline=None):
     return job
 
 
+class UnstablePlacement(RuntimeError):
+    pass
+
+
 def predict(jobs, num_cores, placed=True):
     """Run the schedule model over every front end of the sweep, and keep the cores only if they agree."""
     runs = [schedule.run(schedule.copy_jobs(jobs), num_cores, front) for front in schedule.sweep()]
     nominal = runs[0]
     for run in runs[1:]:
         for mine, other in zip(nominal, run):
-            if (placed and mine.core != other.core) or mine.rejected or other.rejected:
+            if mine.rejected or other.rejected:
                 raise RuntimeError(f"job {mine.ident}: core {mine.core} or {other.core}, rejected {mine.rejected} or "
                                    f"{other.rejected}, depending on the front-end timing")
+            if placed and mine.core != other.core:
+                raise UnstablePlacement(f"job {mine.ident} on core {mine.core} or {other.core} depending on the "
+                                        f"front-end timing")
     return nominal, runs
 
 
@@ -284,13 +294,27 @@ def scenario_core3_users(sc):
     sc.finish()
 
 
+def stable_rings(sc, count):
+    """Ring draw whose placement does not depend on the front-end timing."""
+    # A refused draw is followed by the next one from the same generator, so
+    # a seed whose first draw is stable keeps the stimulus it always had.
+    for draw in range(1, RING_DRAWS + 1):
+        rings = [int(ring) for ring in sc.rng.integers(0, 4, count)]
+        trial = [model_job(sc, index, UTIL_CODE, 0, ring) for index, ring in enumerate(rings)]
+        try:
+            nominal, _ = predict(trial, cores_of(sc))
+        except UnstablePlacement as refusal:
+            sc.comment(f"ring draw {draw} refused, {refusal}")
+            continue
+        return rings, nominal
+    raise RuntimeError(f"none of {RING_DRAWS} ring draws has a placement independent of the front-end timing")
+
+
 def scenario_core3_util(sc, count):
     sc.start()
     sc.emit("lat", 0xFFFFFFFF, 6, 6)
     sc.setup()
-    rings = [int(ring) for ring in sc.rng.integers(0, 4, count)]
-    trial = [model_job(sc, index, UTIL_CODE, 0, ring) for index, ring in enumerate(rings)]
-    nominal, _ = predict(trial, cores_of(sc))
+    rings, nominal = stable_rings(sc, count)
     per_core, whole = schedule.utilization(nominal, cores_of(sc))
     expected = min(int(core["share"] * 1000) for core in per_core)
     minimum = UTIL_BUDGET if count >= 60 else expected - UTIL_TOLERANCE
