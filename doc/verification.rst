@@ -74,6 +74,12 @@ in section 6 while it fails.
      - 2,514
      - 5
      - 148 min at JOBS=4, image builds included
+   * - 2607368, ``top_core3_util60`` and ``top_core3_util40`` only
+     - 101 to 120
+     - 40
+     - 40
+     - 0
+     - 32 s at JOBS=2, image built before
 
 The first two runs ran beside other work on the shared machine, on the
 release 1.5 tree before the age-ordered result writer and the scheduler binding fix.
@@ -90,9 +96,14 @@ come from stimulus, not from the design. ``top_tim_stream_arm_next_cycle``
 at seed 112 missed the arm's handshake cycle in every arm race round, as
 seeds 103 and 106 had done, and passes since the race window is repeated
 eight times (commit 6ffe78f). ``top_core3_util60`` and
-``top_core3_util40`` at seeds 116 and 120 stop in case generation, because
-the placement generator refuses a draw in which a job changes core over
-the front-end range (section 6).
+``top_core3_util40`` at seeds 116 and 120 stopped in case generation,
+because the placement generator refused their first ring draw, in which a
+job changes core over the front-end range. The generator now draws again
+from the same seed (section 2). The last row of the table is the sweep of
+the two tests with the redraw, run with
+``python3 scripts/seed_sweep.py -j 2 --seeds 101-120 top_core3_util60 top_core3_util40``.
+The case files of seeds 1, 101 to 115 and 117 to 119 are the same as
+before the redraw.
 
 2. Test plan
 ============
@@ -438,15 +449,21 @@ core number is below NUM_CORES.
      - Many short UCI jobs of many users on their own tags, rings and
        deadlines, every record against the model
    * - ``top_core3_util60``
-     - 60 short UCI jobs posted together (20 per core). Every core is at
-       least 90 % busy from its first start to its last finish, counted
-       from the records and checked against CNT_BUSY0 to CNT_BUSY2.
+     - 60 short UCI jobs posted together (20 per core), each on a ring
+       drawn from the seed. Every core is at least 90 % busy from its
+       first start to its last finish, counted from the records and
+       checked against CNT_BUSY0 to CNT_BUSY2. A ring draw is refused
+       when the schedule model places any job on another core somewhere
+       in its range of front-end times, and the generator draws again
+       from the same seed, up to 16 draws. The placement check is kept
+       because it makes the expected job count of each core hold for any
+       front-end timing.
    * - ``top_core3_util40``
-     - The same traffic with 40 jobs (design review SR-CORE3-3), each
-       core measured from its first start to its last finish and checked
-       against the model's figure less 3 points. Fill and drain fall
-       outside that window, so only the figure over the whole span is
-       lower.
+     - The same traffic and ring draws with 40 jobs (design review
+       SR-CORE3-3), each core measured from its first start to its last
+       finish and checked against the model's figure less 3 points. Fill
+       and drain fall outside that window, so only the figure over the
+       whole span is lower.
    * - ``top_core3_slot1024``
      - Rate-1/2 decodes of N = 1,024 at L = 8 posted at once. The jobs
        whose actual finish lies within 48,000 cycles (one 125 µs slot) are
@@ -1548,13 +1565,6 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   cycle at which a job slot is free again, so neither the spacing nor the
   expected start can be derived without taking the figure from the RTL.
   Seeds 102 to 120 of the same test start every job on target.
-- The placement generator of ``top_core3_util60`` and
-  ``top_core3_util40`` refuses a draw when any job lands on another core
-  at three times the front-end estimates, although these scenarios check
-  only the jobs per core and the busy shares, which stay the same. Seeds
-  116 and 120 are refused (tests ``top_core3_util60_seed116`` and the
-  like, listed as known issues). With the placement check left out, the
-  four cases passed on the small-cell image.
 - In the random core runs with early spacing (``core_*_gate_random``),
   7 of 48 small-cell and 8 of 64 L=16 jobs do not start back to back,
   because the tables of the next job are not yet built after a short

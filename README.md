@@ -296,13 +296,9 @@ are these.
   from commit 1db4694, whose sources of those units equal this tree's.
   They check setup at the slow corner only.
 - The seed sweep ran seeds 101 to 108 on the tree before the sign-off
-  changes and seeds 109 to 120 on the release tree (section 4). Five seed
-  tests stay listed known issues, `core_l16_gate_pairs_seed101` (the
-  specification does not time the traceback that frees a job slot) and
-  `top_core3_util60` and `top_core3_util40` at seeds 116 and 120, which
-  stop in case generation because the placement generator refuses a
-  draw in which a job changes core over the range of front-end times
-  (doc/verification.rst, section 6).
+  changes and seeds 109 to 120 on the release tree (section 4). One seed
+  test stays a listed known issue, `core_l16_gate_pairs_seed101`, because
+  the specification does not time the traceback that frees a job slot.
 - An adaptive segmented job whose two segments ran on different cores is
   checked at the top level by a bound on its finish gap, not exactly,
   because the ports do not show each segment's start.
