@@ -156,7 +156,7 @@ names the command that measured it.
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
 | Records taken ahead of a ready record under long write holds, against the bound of 2 NUM_CORES + 5 (11 with three cores, 9 with two) | small-cell unit test: decode 7, encode 7, reject 10; handset unit test: 5, 6 and 9; top level, three cores: decode 5, encode 7, reject 4 (rejects alone on a ring: 7, 7 and 7); top level, handset: 5, 3 and 1 | the bound | `make test TESTS=result_writer_hold`, `TESTS=writer_order` |
 | Completion entries of other records written ahead of a ready record, against 2 NUM_CORES + 5 + RES_SLOTS (19 and 13) | 19 and 13 reached by the worst-case unit tests; 10 and 11 at the top level with three cores, 7 with two | the bound | `make test TESTS=result_writer_res_bound`, `TESTS=writer_order` |
-| Seed sweep of the random tests (229 top-level and core tests, seeds 101 to 120) | seeds 101 to 108 before the sign-off changes: 1,808 runs, 1,789 passed; of the 19 failing lines, 12 were the scheduler fault fixed in this release (11 runs, one reported under two test names), 3 came from the core case generator (fixed), 1 (`top_core3_cpl_full` at seed 105) passes with the reworked scenario, and 3 were stimulus limits; seeds 109 to 120 on the release tree: 2,748 runs, 2,743 passed, 5 failed on stimulus (one arm race test, which passes with the repeated race window, and four placement draws refused by the generator, listed known issues); 148 minutes for seeds 110 to 120 at four jobs | 20 seeds per test | `make seeds` |
+| Seed sweep of the random tests (229 top-level and core tests, seeds 101 to 120) | seeds 101 to 108 before the sign-off changes: 1,808 runs, 1,789 passed; of the 19 failing lines, 12 were the scheduler fault fixed in this release (11 runs, one reported under two test names), 3 came from the core case generator (fixed), 1 (`top_core3_cpl_full` at seed 105) passes with the reworked scenario, and 3 were stimulus limits; seeds 109 to 120 on the release tree: 2,748 runs, 2,743 passed, 5 failed on stimulus (one arm race test, which passes with the repeated race window, and four placement draws refused by the generator, which now draws again and passes all 40 runs of `top_core3_util60` and `top_core3_util40` at seeds 101 to 120); 148 minutes for seeds 110 to 120 at four jobs | 20 seeds per test | `make seeds` |
 | Deliberate test bugs | 70 of 73 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 5 rows drawn over the age order of the result writer are killed by `result_writer_smallcell` (rows 81, 82, 84 and 85 again after the next pair order was renamed `lower_first_d`), 5 rows whose lines moved were run again at their new lines, and row 78 left the table because its line is gone; row 59 is caught by `sched_unit_l16` and also by the three-core top-level tests `top_core3_segmented` and `top_adapt_segmented_smallcell` | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 71 SymbiYosys tasks pass, among them the age order of the result writer at 11 and 9 sources (k-induction), the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | release tree (commit 584e8b9): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,436 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 199 of 199 plan points, the 28 of list sizes 9 to 16 among them; 381 tests, the two failing ones listed known issues | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=4` (84.3 minutes on a shared machine) |
