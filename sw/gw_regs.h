@@ -230,6 +230,12 @@
 #define GW_DESC_RNTI3_WORD            9u
 #define GW_DESC_RNTI3_SHIFT           16u
 #define GW_DESC_RNTI3_WIDTH           16u
+#define GW_DESC_KNOWN_MASK_WORD       10u
+#define GW_DESC_KNOWN_MASK_SHIFT      0u
+#define GW_DESC_KNOWN_MASK_WIDTH      32u
+#define GW_DESC_KNOWN_VALUE_WORD      11u
+#define GW_DESC_KNOWN_VALUE_SHIFT     0u
+#define GW_DESC_KNOWN_VALUE_WIDTH     32u
 
 /* result record, payload follows at GW_PAYLOAD_OFFSET */
 #define GW_REC_STATUS_WORD            0u
@@ -268,6 +274,9 @@
 #define GW_REC_LIST_USED_WORD         3u
 #define GW_REC_LIST_USED_SHIFT        20u
 #define GW_REC_LIST_USED_WIDTH        5u
+#define GW_REC_MISMATCHES_WORD        3u
+#define GW_REC_MISMATCHES_SHIFT       25u
+#define GW_REC_MISMATCHES_WIDTH       6u
 #define GW_REC_GAP_WORD               4u
 #define GW_REC_GAP_SHIFT              0u
 #define GW_REC_GAP_WIDTH              16u
@@ -283,6 +292,9 @@
 #define GW_REC_LIST_USED2_WORD        6u
 #define GW_REC_LIST_USED2_SHIFT       20u
 #define GW_REC_LIST_USED2_WIDTH       5u
+#define GW_REC_MISMATCHES2_WORD       6u
+#define GW_REC_MISMATCHES2_SHIFT      25u
+#define GW_REC_MISMATCHES2_WIDTH      6u
 #define GW_REC_GAP2_WORD              7u
 #define GW_REC_GAP2_SHIFT             0u
 #define GW_REC_GAP2_WIDTH             16u

@@ -565,9 +565,13 @@ package gw_pkg;
 
   localparam int unsigned LEAF_W = $clog2(NMAX);
 
-  // one leaf or node operation from the walker to the path manager
+  // One leaf or node operation from the walker to the path manager. A known
+  // leaf is a DEC_PC event with known set, crc set and its value in
+  // known_value.
   typedef struct packed {
     dec_kind_e                 kind;
+    logic                      known;
+    logic                      known_value;
     logic                      crc;
     logic                      spc;
     logic                      node_first;

@@ -68,6 +68,8 @@ package gw_sched_pkg;
     logic [ADDR_W-1:0]               in_addr;
     logic [ADDR_W-1:0]               result_addr;
     logic [ADDR_W-1:0]               out_addr;
+    logic [KNOWN_W-1:0]              known_mask;
+    logic [KNOWN_W-1:0]              known_value;
   } job_t;
 
   // values derived by the entry pipeline
@@ -126,6 +128,8 @@ package gw_sched_pkg;
     job.in_addr     = entry.desc.in_addr;
     job.result_addr = entry.desc.result_addr;
     job.out_addr    = entry.desc.out_addr;
+    job.known_mask  = entry.desc.known_mask;
+    job.known_value = entry.desc.known_value;
     return job;
   endfunction
 
@@ -153,6 +157,8 @@ package gw_sched_pkg;
     desc.in_addr     = job.in_addr;
     desc.result_addr = job.result_addr;
     desc.out_addr    = job.out_addr;
+    desc.known_mask  = job.known_mask;
+    desc.known_value = job.known_value;
     return desc;
   endfunction
 
