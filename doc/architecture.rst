@@ -1018,7 +1018,7 @@ loses its shortcut costs what the ordinary row of the cost table gives.
 Known bits mostly sit inside Rate-1 and repetition nodes, so D usually
 grows with the mask. A known leaf that already sat in an ordinary node
 saves the two cycles of its fork, so D can also shrink slightly (UCI with
-A = 12 and E = 100 goes from 155 to 153 cycles with its payload known). A
+A = 12 and E = 100 goes from 155 to 146 cycles with its whole payload known). A
 job with known bits buys error rate, not speed. D remains a
 function of the code, the mask, the shortcut enables and the build, and
 construction computes it in its classification pass as before, so the
