@@ -22,6 +22,9 @@ NODE_SPC   = 4
 LEAF_FROZEN = 0
 LEAF_INFO   = 1
 LEAF_PC     = 2
+LEAF_KNOWN  = 3
+
+LEAF_VALUE_BIT = 2
 
 LANES        = 64
 SHORTCUT_MAX = 6
@@ -117,7 +120,8 @@ def leaf_types(params):
 class Code:
     """Everything construction writes for one job slot."""
 
-    def __init__(self, job_type, a, e, shortcuts=SHORTCUTS_ALL, leaf=None, lanes=LANES, fork=COST_FORK):
+    def __init__(self, job_type, a, e, shortcuts=SHORTCUTS_ALL, leaf=None, lanes=LANES, fork=COST_FORK,
+                 known_mask=0, known_value=0):
         self.lanes = lanes
         self.fork = fork
         self.job_type = job_type
@@ -130,10 +134,12 @@ class Code:
         self.a_seg = p["a_seg"]
         self.crc_type = p["crc_type"]
         self.downlink = not p["uplink"]
-        self._finish(leaf_types(p) if leaf is None else np.asarray(leaf, dtype=np.int64), shortcuts)
+        self.filler = p["filler"]
+        leaf = leaf_types(p) if leaf is None else np.asarray(leaf, dtype=np.int64)
+        self._finish(leaf, shortcuts, known_mask, known_value)
 
     @classmethod
-    def custom(cls, leaf, shortcuts=SHORTCUTS_ALL, lanes=LANES, fork=COST_FORK):
+    def custom(cls, leaf, shortcuts=SHORTCUTS_ALL, lanes=LANES, fork=COST_FORK, known_mask=0, known_value=0):
         """Uplink-style code on a given leaf pattern, for directed decoder cases."""
         code = cls.__new__(cls)
         code.lanes = lanes
@@ -146,14 +152,18 @@ class Code:
         code.n_log2 = len(leaf).bit_length() - 1
         code.crc_type = tables.CRC_6
         code.downlink = False
+        code.filler = 0
         code.params = None
-        code._finish(leaf, shortcuts)
+        code._finish(leaf, shortcuts, known_mask, known_value)
         return code
 
-    def _finish(self, leaf, shortcuts):
+    def _finish(self, leaf, shortcuts, known_mask=0, known_value=0):
         self.shortcuts = shortcut_enables(shortcuts)
         self.n_size = 1 << self.n_log2
-        self.leaf = leaf
+        self.leaf = leaf.copy()
+        self.leaf_value = np.zeros(self.n_size, dtype=np.int64)
+        self.known_mask = known_mask
+        self.known_value = known_value & known_mask
         self.info_positions = np.flatnonzero(self.leaf == LEAF_INFO)
         self.pc_positions = np.flatnonzero(self.leaf == LEAF_PC)
         self.has_pc = len(self.pc_positions) > 0
@@ -169,8 +179,29 @@ class Code:
         self.columns = tables.crc_columns(self.k, self.crc_type)
         self.crc_expected = tables.dci_expected(self.k) if base_type_dci(self.job_type) else 0
 
+        if self.known_mask:
+            self._mark_known()
+        self.known_positions = np.flatnonzero(self.leaf == LEAF_KNOWN)
         self._classify()
         self._schedule()
+
+    # ------------------------------------------------------------------------
+    # Known leaves
+    # ------------------------------------------------------------------------
+
+    def _mark_known(self):
+        """Known information leaves by CRC input index, payload bits only.
+
+        The filler bit and the CRC bits are left alone even when the mask
+        holds them, because the entry check only admits payload bits.
+        """
+        for leaf in self.info_positions:
+            crc_bit = int(self.leaf_crc[leaf])
+            if not self.filler <= crc_bit < self.a_seg:
+                continue
+            if (self.known_mask >> crc_bit) & 1:
+                self.leaf[leaf] = LEAF_KNOWN
+                self.leaf_value[leaf] = (self.known_value >> crc_bit) & 1
 
     # ------------------------------------------------------------------------
     # Node classification
@@ -198,6 +229,8 @@ class Code:
                 info[v] = info[2 * v] + info[2 * v + 1]
                 first_leaf = (v - first_node) * size
                 last_leaf = first_leaf + size - 1
+
+                # a known leaf counts as neither frozen nor information, so its nodes stay ORD
                 if frozen[v] == size:
                     kind[v] = NODE_RATE0
                 elif info[v] == size:
@@ -239,10 +272,10 @@ class Code:
         def visit(v, stage):
             first_leaf = v * (1 << stage) - self.n_size
             if v >= self.n_size:
-                if self.leaf[first_leaf] == LEAF_INFO:
+                kind = self.leaf[first_leaf]
+                if kind in (LEAF_INFO, LEAF_KNOWN):
                     entries.append(self._entry(first_leaf, self.columns[self.leaf_crc[first_leaf]]))
-                    return self.fork
-                return COST_LEAF
+                return self.fork if kind == LEAF_INFO else COST_LEAF
             size = 1 << stage
             kind = self.node[v]
             if kind == NODE_RATE0:
@@ -268,6 +301,8 @@ class Code:
         self.info_table = entries
         self.entry_leaf = np.array([entry["leaf"] for entry in entries], dtype=np.int64)
         self.entry_column = np.array([entry["column"] for entry in entries], dtype=np.int64)
+        self.entry_known = np.array([entry["known"] for entry in entries], dtype=np.int64)
+        self.entry_value = np.array([entry["known_value"] for entry in entries], dtype=np.int64)
 
     def _code_bit_column(self, first_leaf, size, j):
         """Column of code bit x_j, the XOR over the information leaves of row j of G_m."""
@@ -280,11 +315,14 @@ class Code:
     def _entry(self, leaf, column):
         crc_bit = int(self.leaf_crc[leaf])
         payload = crc_bit < self.a_seg
+        known = self.leaf[leaf] == LEAF_KNOWN
         return {
             "leaf":        leaf,
             "column":      int(column),
             "payload":     int(payload),
             "payload_idx": crc_bit if payload else 0,
+            "known":       int(known),
+            "known_value": int(self.leaf_value[leaf]) if known else 0,
         }
 
     # ------------------------------------------------------------------------
@@ -292,11 +330,13 @@ class Code:
     # ------------------------------------------------------------------------
 
     def nodemap_words(self):
+        entry = self.node.copy()
+        entry[self.n_size:] |= self.leaf_value << LEAF_VALUE_BIT
         words = []
         for address in range(2 * self.n_size // NODES_PER_WR):
             word = 0
             for j in range(NODES_PER_WR):
-                word |= int(self.node[address * NODES_PER_WR + j]) << (NODE_W * j)
+                word |= int(entry[address * NODES_PER_WR + j]) << (NODE_W * j)
             words.append(word)
         return words
 
@@ -339,7 +379,8 @@ def base_type_dci(job_type):
 
 def pack_info_entry(entry):
     """gw_pkg::info_entry_t in the low 39 bits of its 40-bit field."""
-    word = 0
+    word = entry.get("known", 0)
+    word = (word << 1) | entry.get("known_value", 0)
     word = (word << 1) | entry["payload"]
     word = (word << (A_W + 1)) | entry["payload_idx"]
     word = (word << 24) | entry["column"]
@@ -347,5 +388,7 @@ def pack_info_entry(entry):
 
 
 @functools.lru_cache(maxsize=256)
-def build(job_type, a, e, shortcuts=SHORTCUTS_ALL, lanes=LANES, fork=COST_FORK):
-    return Code(job_type, a, e, shortcut_enables(shortcuts), lanes=lanes, fork=fork)
+def build(job_type, a, e, shortcuts=SHORTCUTS_ALL, lanes=LANES, fork=COST_FORK, known_mask=0, known_value=0):
+    """Code of one segment, known_mask and known_value by CRC input index (33 bits)."""
+    return Code(job_type, a, e, shortcut_enables(shortcuts), lanes=lanes, fork=fork,
+                known_mask=known_mask, known_value=known_value)

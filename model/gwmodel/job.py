@@ -28,6 +28,8 @@ DESCRIPTOR = {
     "rnti1":       (8, 16, 16),
     "rnti2":       (9, 0, 16),
     "rnti3":       (9, 16, 16),
+    "known_mask":  (10, 0, 32),
+    "known_value": (11, 0, 32),
 }
 
 RECORD = {
@@ -43,11 +45,13 @@ RECORD = {
     "actual_finish":    (2, 0, 32),
     "metric":           (3, 0, 20),
     "list_used":        (3, 20, 5),
+    "mismatches":       (3, 25, 6),
     "gap":              (4, 0, 16),
     "a_len":            (5, 0, 11),
     "cycles":           (5, 16, 16),
     "metric2":          (6, 0, 20),
     "list_used2":       (6, 20, 5),
+    "mismatches2":      (6, 25, 6),
     "gap2":             (7, 0, 16),
     "cycles2":          (7, 16, 16),
 }

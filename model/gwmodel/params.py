@@ -54,6 +54,7 @@ N_MIN_LOG2  = 5
 LIST_MAX    = 8
 LIST_FIELD  = 16
 RNTI_MAX    = 4
+KNOWN_W     = 32
 
 
 def is_uplink(job_type):
@@ -199,7 +200,7 @@ def first_list_ok(first_list, list_size, list_max=LIST_MAX):
 
 
 def fields_ok(job_type, a, e, list_size=1, rnti_count=1, build=None,
-              in_addr=0, result_addr=0, out_addr=0, first_list=0):
+              in_addr=0, result_addr=0, out_addr=0, first_list=0, known_mask=0):
     if job_type not in JOB_TYPES:
         return False
     if build is not None:
@@ -239,7 +240,25 @@ def fields_ok(job_type, a, e, list_size=1, rnti_count=1, build=None,
             return False
         if job_type == DEC_DCI and not 1 <= rnti_count <= RNTI_MAX:
             return False
+        if not 0 <= known_mask < 1 << KNOWN_W or known_mask >> a:
+            return False
     return True
+
+
+# ----------------------------------------------------------------------------
+# Known bits of one segment by CRC input index, as gw_pkg::known_of_segment
+# ----------------------------------------------------------------------------
+
+def known_of_segment(params, known_mask, known_value, seg2=False, job_type=None):
+    """33-bit (mask, value) of a segment from descriptor words 10 and 11."""
+    if not 0 <= known_mask < 1 << KNOWN_W or not 0 <= known_value < 1 << KNOWN_W:
+        raise ValueError("known bits are descriptor words of {} bits".format(KNOWN_W))
+    if seg2 or (job_type is not None and is_encode(job_type)):
+        return 0, 0
+    value = known_value & known_mask
+    if params["filler"]:
+        return known_mask << 1, value << 1
+    return known_mask, value
 
 
 # ----------------------------------------------------------------------------
