@@ -50,12 +50,16 @@ def decode_attempts(code, y, list_size, rntis=(), widths=scl.FIXED, first_list=0
 
 def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
            shortcuts=construct.SHORTCUTS_ALL, widths=scl.FIXED, lanes=construct.LANES,
-           fork=construct.COST_FORK, first_list=0):
+           fork=construct.COST_FORK, first_list=0, known_mask=0, known_value=0):
+    if known_mask >> a:
+        raise ValueError("known mask {:#x} beyond A = {}, the block gives INVALID".format(known_mask, a))
     params, pieces = segment_llrs(job_type, llr_mem, a, e)
-    code = construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes, fork)
+    flags = tuple(bool(flag) for flag in shortcuts)
 
     results = []
-    for piece in pieces:
+    for seg2, piece in enumerate(pieces):
+        known = prm.known_of_segment(params, known_mask, known_value, bool(seg2), job_type)
+        code = construct.build(job_type, a, e, flags, lanes, fork, *known)
         y = recover_segment(params, piece, llr_shift)
         results.append(decode_attempts(code, y, list_size, rntis, widths, first_list))
 
@@ -72,6 +76,7 @@ def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
         "attempt_count": first["attempt_count"],
         "finish":        first["finish"],
         "worst":         first["worst"],
+        "mismatches":    first["mismatches"],
         "segments":      results,
     }
     if params["segmented"]:
@@ -85,6 +90,7 @@ def decode(job_type, llr_mem, a, e, list_size, rntis=(), llr_shift=0,
         out["attempt2"] = second["attempt"]
         out["finish2"] = second["finish"]
         out["worst2"] = second["worst"]
+        out["mismatches2"] = second["mismatches"]
     return out
 
 
@@ -93,5 +99,6 @@ def decode_adaptive(job_type, llr_mem, a, e, list_size, first_list, **options):
 
 
 def decode_cycles(job_type, a, e, shortcuts=construct.SHORTCUTS_ALL, lanes=construct.LANES,
-                  fork=construct.COST_FORK):
-    return construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes, fork).cycles
+                  fork=construct.COST_FORK, known_mask=0, known_value=0, seg2=False):
+    known = prm.known_of_segment(prm.code_params(job_type, a, e), known_mask, known_value, seg2, job_type)
+    return construct.build(job_type, a, e, tuple(bool(flag) for flag in shortcuts), lanes, fork, *known).cycles

@@ -61,6 +61,7 @@ class ListDecoder:
         self.pc = np.zeros(list_size, dtype=np.int64)
         self.syndrome = np.zeros(list_size, dtype=np.int64)
         self.u = np.zeros((list_size, code.n_size), dtype=np.int8)
+        self.mismatches = np.zeros(list_size, dtype=np.int64)
         self.entry = 0
         self.forks = 0
         self.ties = 0
@@ -149,6 +150,7 @@ class ListDecoder:
         self.pc = self.pc[parent]
         self.syndrome = self.syndrome[parent]
         self.u = self.u[parent]
+        self.mismatches = self.mismatches[parent]
 
         # normalization to slot 0
         best = self.pm[0]
@@ -162,6 +164,17 @@ class ListDecoder:
         column = self.code.entry_column[self.entry]
         self.syndrome = self.syndrome ^ np.where(bit.astype(bool), column, 0)
         self.entry += 1
+
+    def known(self, index, alpha, pen0, pen1):
+        """Known leaf, every path takes the value and counts a differing hard decision."""
+        value = int(self.code.leaf_value[index])
+        bit = np.full(self.pm.shape, value, dtype=np.int64)
+        self.charge(pen1 if value else pen0)
+        self.mismatches = self.mismatches + ((alpha < 0) != bool(value))
+        self.pc ^= bit
+        self.decided(bit)
+        self.u[..., index] = value
+        return bit
 
     def rotate(self, count=1):
         for _ in range(count % 5):
@@ -228,6 +241,10 @@ class ListDecoder:
             bit = self.pc & 1
             self.charge(np.where(bit.astype(bool), pen1, pen0))
             self.u[:, index] = bit
+            return bit[:, None].astype(np.int8), identity
+
+        if kind == con.LEAF_KNOWN:
+            bit = self.known(index, alpha, pen0, pen1)
             return bit[:, None].astype(np.int8), identity
 
         parent, bit = self.fork(pen0, pen1)
@@ -355,6 +372,7 @@ class ListDecoder:
             "cycles":   code.cycles,
             "saturations": int(self.saturations),
             "peak_metric": self.peak,
+            "mismatches": int(self.mismatches[chosen]),
         }
 
     def payload(self, slot):
@@ -401,6 +419,7 @@ class BatchDecoder(ListDecoder):
         self.pc = np.zeros((frames, list_size), dtype=np.int64)
         self.syndrome = np.zeros((frames, list_size), dtype=np.int64)
         self.u = np.zeros((frames, list_size, code.n_size), dtype=np.int8)
+        self.mismatches = np.zeros((frames, list_size), dtype=np.int64)
         self.saturations = np.zeros(frames, dtype=np.int64)
         self.peak = np.zeros(frames, dtype=self.dtype)
 
@@ -429,6 +448,7 @@ class BatchDecoder(ListDecoder):
         self.pc = self.pick(self.pc, parent)
         self.syndrome = self.pick(self.syndrome, parent)
         self.u = self.pick(self.u, parent)
+        self.mismatches = self.pick(self.mismatches, parent)
 
         best = self.pm[:, :1]
         self.pm = np.where(self.inf, self.pm, self.pm - best)
@@ -490,6 +510,10 @@ class BatchDecoder(ListDecoder):
             bit = self.pc & 1
             self.charge(np.where(bit.astype(bool), pen1, pen0))
             self.u[:, :, index] = bit
+            return bit[:, :, None].astype(np.int8), self.identity
+
+        if kind == con.LEAF_KNOWN:
+            bit = self.known(index, alpha, pen0, pen1)
             return bit[:, :, None].astype(np.int8), self.identity
 
         parent, bit = self.fork(pen0, pen1)
@@ -573,6 +597,7 @@ class BatchDecoder(ListDecoder):
         single.pc = self.pc[index]
         single.syndrome = self.syndrome[index]
         single.u = self.u[index]
+        single.mismatches = self.mismatches[index]
         single.forks = self.forks
         single.ties = 0
         single.min_ties = 0
