@@ -15,8 +15,8 @@ The modules are listed in the following table.
 | Module         | Contents                                                                  |
 |----------------|---------------------------------------------------------------------------|
 | `tables`       | Tables read from py3gpp, CRC remainder, CRC columns col(k), DCI residue S_1 |
-| `params`       | `code_params` (N, rate matching, CRC, PC, segmentation), `fields_ok`, attempt list sizes and times |
-| `construct`    | Frozen, information and PC sets, node map, information table, params word, decode cycle count |
+| `params`       | `code_params` (N, rate matching, CRC, PC, segmentation), `fields_ok`, attempt list sizes and times, known bits of a segment |
+| `construct`    | Frozen, information, PC and known leaves, node map, information table, params word, decode cycle count |
 | `encoder`      | CRC attach with RNTI mask, input interleaver, PC bits, polar transform, bit selection, channel interleaver, segmentation, encoder compute time |
 | `ratematch`    | Fixed-point rate recovery, and a floating-point recovery for the error-rate reference |
 | `scl`          | List decoder (fixed point, wide integer or floating point), with or without node shortcuts, selection, and the same decoder over a batch of frames |
@@ -90,6 +90,22 @@ rejects such a job with INVALID (`params.fields_ok(..., first_list=L_1)`).
 | `attempt_count` |                 | Attempt count a of the job                                      |
 | `finish`        | `finish2`       | F_k - S = k D + 4 (k - 1)                                       |
 | `worst`         | `worst2`        | D_w = a D + 4 (a - 1)                                           |
+
+Known payload bits are given as the descriptor words, `decode(...,
+known_mask=M, known_value=V)` with bit i of M and V for payload bit a_i.
+Value bits outside the mask are ignored. A mask bit at or above A raises
+`ValueError`, because the block rejects the job with INVALID
+(`params.fields_ok(..., known_mask=M)`), and encode jobs ignore both words.
+`params.known_of_segment(params, M, V, seg2)` gives the 33-bit mask and
+value of a segment by CRC input index, shifted up by one in segment 1 of a
+segmented job with a filler bit and zero in segment 2. `construct.build`
+takes these 33-bit forms as `known_mask` and `known_value`, while
+`decode_cycles(..., known_mask=M, known_value=V, seg2=False)` takes the
+descriptor words. `decode` adds `mismatches`, the number of known bits at
+which the chosen path's hard decision differed from the given value, and
+`mismatches2` for segment 2 of a segmented job. Each attempt of an adaptive
+job starts from zero counts, and the counts of the last attempt are
+returned. Section 10 gives the rules.
 
 `params` holds the attempt rules as `next_list(size, L)`,
 `attempt_count(L_1, L)` (1 when L_1 is 0), `attempt_cycles(D, a)` for D_w
@@ -238,11 +254,13 @@ aligned.
 
 The node map holds every node of the tree, 3 bits each, entry 0 unused and
 zero. Word a of the node map holds nodes 64 a to 64 a + 63, node 64 a + j
-in bits 3 j + 2 to 3 j. Each inner node carries its own class after the shortcut rules, so
+in bits 3 j + 2 to 3 j. A leaf entry holds the leaf kind in bits 1:0 and,
+for a known leaf, its value in bit 2. Each inner node carries its own class after the shortcut rules, so
 nodes below a shortcut node are marked as well, although the walker never
 visits them. An information-table entry is `gw_pkg::info_entry_t` (39 bits)
 in bits 38:0 of its 40-bit field, and bit 39 is zero. The entry of a CRC
-bit has `payload` 0 and `payload_idx` 0. The params word is
+bit has `payload` 0 and `payload_idx` 0. Bits 38 and 37 hold `known` and
+`known_value`, which are 0 except in the entry of a known leaf. The params word is
 `gw_pkg::slot_params_t` in bits 101:0, with `last_pc` 0 when the code has
 no PC bits and `crc_expected` equal to S_1 for DCI and 0 otherwise.
 
@@ -261,11 +279,13 @@ specification gives none. Each is also reported to the integrator.
 | Metric offset                          | Saturates at 2^20 - 1, like the absolute metric                              |
 | PC register in Rate-1, repetition and SPC shortcuts | Rotated only, it is never read after the last PC position       |
 | SPC shortcut with the exact path metric | Refused (`ValueError`), the rule is defined for the hardware-friendly metric |
+| Known mask on a CRC or filler bit in `construct.build` | Ignored, only payload bits of the segment become known leaves   |
 
 ## 6. Tests
 
-The script tests below are listed in `dv/model/tests.toml` and each runs in
-well under a minute.
+The script tests below are listed in `dv/model/tests.toml`. Each runs in
+well under a minute, except `model_known_equivalence`, which takes about
+two minutes.
 
 | Test                | Checks                                                                                   |
 |---------------------|------------------------------------------------------------------------------------------|
@@ -277,6 +297,9 @@ well under a minute.
 | `model_spc`         | SPC shortcut against the full-tree walk on random codes and on single nodes at every L from 1 to 16, the SR-SPC-2 vectors and rejected rules, the SR-SPC-1 entry count, the node rules and the cost against the walk (section 7) |
 | `model_builds`      | `params.BUILDS` against the values of every build package (fork and selection cost included), the build limits in `fields_ok`, and op(s) for each P |
 | `model_adaptive`    | Attempt counts of the common settings (first list size 1, 2, 3, 4 and 8 at L of 2 to 16) and every attempt sequence up to 16, D_w and F_k against a cycle timeline, descriptor and record fields against the register header, the first-list INVALID rule in every build, 192 noisy DCI, PBCH and UCI decodes (segmented included) against fixed-list decodes at every attempt, CRC_FAIL at L when no attempt passes, the adaptive counts of the error-rate sweep against frame-by-frame decodes, and the l16 D and D_w |
+| `model_known_construct` | Construction, node map, table and D with a zero mask against a table written by the release 1.5 model (600 codes, 80 decodes), SR-KB-1 and SR-KB-2, a_0 and a_31 with a filler bit, known entries, packing and cost on 128 codes, per-segment forms, the mask INVALID rule and the descriptor and record words |
+| `model_known_equivalence` | Shortcut walk against full-tree walk with random masks and values on 1,200 codes (DCI, PBCH, UCI, UCI with PC bits, segmented UCI) at every L from 1 to 16, SPC on and off, mismatch counts included |
+| `model_known_decode` | Directed known leaves, clean-channel decodes with correct and wrong values in every number format, adaptive and segmented, every live slot's metric and count replayed along its own decisions, batch against single frames |
 | `model_l16`         | List field encoding in `fields_ok` for every build (SR-L16-1), the cost table at fork 4, the decode time of section 8 against 3,500 cycles (SR-L16-3), selection and gap over 16 slots, batch against single frames at every L from 1 to 16, frames passing on slots 8 to 15, and the saturation count |
 
 py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
@@ -616,3 +639,45 @@ lists at L = 8 hold most of the paths of the smaller attempts, so the
 syndromes checked by successive attempts are far from independent. The
 adaptive decoder passes every frame that `fixed` passes, because it runs
 the attempt at L whenever the smaller attempts fail.
+
+## 10. Known payload bits
+
+A known leaf is an information leaf whose CRC input index c is a payload
+bit of the segment with its mask bit set. For DCI and PBCH, c is the input
+interleaver index of the leaf. CRC bits, PC bits and the filler bit never
+become known. Construction marks the known leaves before classification,
+and every inner node above a known leaf stays ordinary, so no shortcut
+holds one. A known leaf costs one cycle and keeps its information-table
+entry at its place in decode order.
+
+In every decoder of `scl` (fixed point, wide integer, the three
+floating-point decoders, the shortcut and full-tree walks and
+`decode_batch`), every path takes u = v at a known leaf of value v and is
+charged abs(alpha) when v differs from the hard decision, which is 1 only
+for alpha below zero. No fork takes place. The leaf then acts as a decided
+information bit: the syndrome takes its column when v is 1, the PC
+register takes y_0 XOR v and the payload returns v. Each path counts the
+known leaves at which v differed from its hard decision, and the count is
+copied with the survivor map. The result reports the count of the chosen
+slot.
+
+The decode cycle count D of the PBCH code (A = 32, E = 864) is given in the
+following table for each shortcut setting, without known bits and with all
+32 payload bits known (fork cost 3).
+
+| Shortcut enables (Rate-0, Rate-1, REP, SPC) | D, no known bits | D, 32 known bits |
+|---------------------------------------------|------------------|------------------|
+| 1110                                        | 354              | 406              |
+| 1111                                        | 335              | 399              |
+| 0000                                        | 1,690            | 1,626            |
+
+With only a_0 known and the enables 1110, repetition node 94 becomes
+ordinary and D grows from 354 to 361, as design review SR-KB-2 gives.
+
+The test `model_known_equivalence` (command in `dv/model/tests.toml`)
+marked 17,171 known leaves, which made 30,165 nodes ordinary, and gave 1,092
+tie-free decodes without a difference between the walks and 108
+tie-affected decodes, none of which differed. In `model_known_decode`,
+every one of 300 clean-channel decodes with correct values returned the
+payload with a count of 0. With every known value inverted, 116 of 120
+jobs ended with CRC_FAIL and the other 4 passed with a nonzero count.
