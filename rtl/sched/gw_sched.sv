@@ -75,6 +75,8 @@ module gw_sched
   localparam int unsigned NUM_HALF = NUM_CORES * HALVES;
   localparam int unsigned HALF_W = $clog2(NUM_HALF);
   localparam int unsigned NUM_SLOT = NUM_CORES * JOB_SLOTS + 1;
+  localparam int unsigned ENC_SLOT = NUM_CORES * JOB_SLOTS;
+  localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
   localparam int unsigned NUM_UNITS = NUM_CORES + 1;
   localparam int unsigned RES_PTR_W = $clog2(RES_DEPTH) + 1;
   localparam int unsigned QUEUE_W = $bits(core_job_t) + 1;
@@ -134,6 +136,8 @@ module gw_sched
   logic         [  NUM_SLOT-1:0]                              slot_release;
   logic         [  NUM_SLOT-1:0]                              slot_admit;
   logic         [POOL_IDX_W-1:0]                              con_owner;
+  logic         [    SLOT_W-1:0]                              con_slot;
+  logic         [  NUM_SLOT-1:0]                              slot_seg2_q;
   con_req_t                                                   con_payload;
 
   // dispatch
@@ -392,14 +396,30 @@ module gw_sched
       .rec_done_i      (rec_done_i)
   );
 
+  // segment held by each slot
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      if (slot_alloc[s]) slot_seg2_q[s] <= (s != ENC_SLOT) && dec_seg;
+    end
+  end
+
+  logic [KNOWN_POS_W-1:0] con_known_mask;
+  logic [KNOWN_POS_W-1:0] con_known_value;
+
+  assign {con_known_mask, con_known_value} = known_of_segment(
+      desc_from_job(job_q[con_owner]), derived_q[con_owner].params, slot_seg2_q[con_slot]
+  );
+
   always_comb begin
-    con_payload          = '0;
-    con_payload.job_type = job_q[con_owner].job_type;
-    con_payload.params   = derived_q[con_owner].params;
-    con_payload.sc_rate0 = ctrl_i.sc_rate0;
-    con_payload.sc_rate1 = ctrl_i.sc_rate1;
-    con_payload.sc_rep   = ctrl_i.sc_rep;
-    con_payload.sc_spc   = ctrl_i.sc_spc;
+    con_payload             = '0;
+    con_payload.known_mask  = con_known_mask;
+    con_payload.known_value = con_known_value;
+    con_payload.job_type    = job_q[con_owner].job_type;
+    con_payload.params      = derived_q[con_owner].params;
+    con_payload.sc_rate0    = ctrl_i.sc_rate0;
+    con_payload.sc_rate1    = ctrl_i.sc_rate1;
+    con_payload.sc_rep      = ctrl_i.sc_rep;
+    con_payload.sc_spc      = ctrl_i.sc_spc;
   end
 
   gw_sched_slots #(
@@ -418,7 +438,7 @@ module gw_sched
       .cycles_o            (slot_cycles),
       .worst_o             (slot_worst),
       .req_owner_o         (con_owner),
-      .req_slot_o          (),
+      .req_slot_o          (con_slot),
       .req_payload_i       (con_payload),
       .con_req_valid_o     (con_req_valid_o),
       .con_req_ready_i     (con_req_ready_i),
@@ -653,6 +673,12 @@ module gw_sched
              clk_i, rst_ni)
   `GW_ASSERT(sched_queue_core2_range,
              (commit_admit && commit_two) |-> (bind_q[adm_idx_q][1].core < CORE_W'(NUM_CORES)),
+             clk_i, rst_ni)
+  `GW_ASSERT(sched_con_known_value,
+             con_req_valid_o |-> ((con_req_o.known_value & ~con_req_o.known_mask) == '0), clk_i,
+             rst_ni)
+  `GW_ASSERT(sched_con_known_enc,
+             (con_req_valid_o && (con_req_o.target == TGT_ENC)) |-> (con_req_o.known_mask == '0),
              clk_i, rst_ni)
 
   // Core count check

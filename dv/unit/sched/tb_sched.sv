@@ -92,9 +92,31 @@ module tb_sched;
   localparam shape_t UCI2 = '{JOB_DEC_UCI, 400, 1200, 211, 10, 200, 600, 1};
   localparam shape_t ENCUCI = '{JOB_ENC_UCI, 20, 100, 31, 7, 20, 100, 0};
   localparam shape_t ENCDCI = '{JOB_ENC_DCI, 40, 432, 64, 9, 40, 432, 0};
+  localparam shape_t DCI24 = '{JOB_DEC_DCI, 24, 432, 48, 9, 24, 432, 0};
+  localparam shape_t UCI20 = '{JOB_DEC_UCI, 20, 100, 31, 7, 20, 100, 0};
+  localparam shape_t UCI2ODD = '{JOB_DEC_UCI, 401, 1200, 212, 10, 201, 600, 1};
 
   localparam shape_t DEC = UPLINK ? UCI : DCI;
   localparam shape_t ENC = UPLINK ? ENCDCI : ENCUCI;
+  localparam shape_t SHORT = UPLINK ? UCI20 : DCI24;
+
+  // Known bits of one segment by CRC input bit: a_i at bit i, or at i + 1
+  // in segment 1 of a segmented job with a filler bit. Segment 2 and encode
+  // jobs have none, and value bits outside the mask read as zero.
+  function automatic logic [2*KNOWN_POS_W-1:0] ref_known(
+      input shape_t shape, input logic [31:0] mask, input logic [31:0] value, input int seg);
+    logic [KNOWN_POS_W-1:0] mask_seg;
+    logic [KNOWN_POS_W-1:0] value_seg;
+    bit                     filler;
+    filler    = shape.seg && (shape.a % 2 == 1);
+    mask_seg  = KNOWN_POS_W'(mask) << filler;
+    value_seg = KNOWN_POS_W'(value & mask) << filler;
+    if (is_encode(shape.jt) || (seg != 0)) begin
+      mask_seg  = '0;
+      value_seg = '0;
+    end
+    return {mask_seg, value_seg};
+  endfunction
 
   // The encoder cost is the shared package rule, which the encoder owns.
   function automatic int ref_enc_cycles(input shape_t shape);
@@ -228,6 +250,8 @@ module tb_sched;
     int          core;
     int          core2;
     bit          fixed;
+    logic [31:0] known_mask;
+    logic [31:0] known_value;
   } book_t;
 
   book_t        book           [int];
@@ -272,6 +296,8 @@ module tb_sched;
   // whole from word0 in place of the fields given to submit.
   logic   [ 3:0] list_field = 4'd8;
   logic   [ 3:0] first_field = 4'd0;
+  logic   [31:0] known_mask_field = '0;
+  logic   [31:0] known_value_field = '0;
   bit            word0_raw = 0;
   logic   [31:0] word0 = '0;
 
@@ -297,6 +323,8 @@ module tb_sched;
     entry.desc.in_addr = in_addr;
     entry.desc.result_addr = 32'h8000_0000 + 32'(id) * 64;
     entry.desc.out_addr = 32'h9000_0000 + 32'(id) * 256;
+    entry.desc.known_mask = known_mask_field;
+    entry.desc.known_value = known_value_field;
     if (word0_raw) entry.desc[31:0] = word0;
 
     book[id] = '{
@@ -317,6 +345,8 @@ module tb_sched;
         core: -1,
         core2: -1,
         fixed: 0,
+        known_mask: known_mask_field,
+        known_value: known_value_field,
         first: int'(entry.desc[31:28]),
         attempts:
         is_encode
@@ -416,6 +446,11 @@ module tb_sched;
   con_job_t con_list[$];
   int con_given[TARGETS][2];
 
+  // known bits of the last request of each slot, checked at the start
+  logic [2*KNOWN_POS_W-1:0] con_known[TARGETS][2];
+  int known_checked = 0;
+  int known_nonzero = 0;
+
   // decode cycle count by E, for scenarios that shape their own timing
   int con_cycles_by_e[int];
 
@@ -433,6 +468,11 @@ module tb_sched;
           job.cycles = con_cycles_by_e[int'(con_req.params.e_seg)];
         if ((con_req.target != TGT_ENC) && (int'(con_req.target) >= NUM_CORES))
           fail($sformatf("construction asked for core %0d", con_req.target));
+        if ((con_req.target == TGT_ENC) && ((con_req.known_mask | con_req.known_value) != '0))
+          fail($sformatf(
+               "encoder construction with known bits %h/%h", con_req.known_mask, con_req.known_value
+               ));
+        con_known[int'(con_req.target)][con_req.slot] = {con_req.known_mask, con_req.known_value};
         con_list.push_back(job);
       end
       foreach (con_list[k]) begin
@@ -527,6 +567,22 @@ module tb_sched;
                    core_job[c].first_list,
                    head.fixed ? 0 : book[head.id].first
                    ));
+            begin
+              logic [2*KNOWN_POS_W-1:0] want;
+              want = ref_known(book[head.id].shape, book[head.id].known_mask,
+                               book[head.id].known_value, head.seg);
+              if (con_known[c][head.slot] != want)
+                fail($sformatf(
+                     "core %0d job %0d segment %0d built with known bits %h, expected %h",
+                     c,
+                     head.id,
+                     head.seg + 1,
+                     con_known[c][head.slot],
+                     want
+                     ));
+              known_checked++;
+              if (want != '0) known_nonzero++;
+            end
             if (core_run[c]) fail($sformatf("core %0d started while busy", c));
             begin
               int seg;
@@ -837,12 +893,13 @@ module tb_sched;
   // recovery and construction requests against the job shapes
   always @(negedge clk) begin
     if (rst_n && con_req_valid && con_req_ready) begin
-      if (!(int'(con_req.params.k) inside {DCI.k, UCI.k, UCI2.k, ENCUCI.k, ENCDCI.k})) begin
+      if (!(int'(con_req.params.k) inside {DCI.k, UCI.k, UCI2.k, ENCUCI.k, ENCDCI.k, SHORT.k,
+                                            UCI2ODD.k})) begin
         fail($sformatf("construction asked for K = %0d", con_req.params.k));
       end
     end
     if (rst_n && rec_req_valid && rec_req_ready) begin
-      if (!(int'(rec_req.n_log2) inside {DEC.n, UCI2.n}))
+      if (!(int'(rec_req.n_log2) inside {DEC.n, UCI2.n, SHORT.n}))
         fail($sformatf("recovery asked for n = %0d", rec_req.n_log2));
     end
   end
@@ -1711,6 +1768,67 @@ module tb_sched;
   endtask
 
   // ==========================================================================
+  // Known payload bits
+  // ==========================================================================
+
+  typedef struct {
+    shape_t      shape;
+    logic [31:0] mask;
+    logic [31:0] value;
+    int          wanted;
+  } known_case_t;
+
+  // A mask bit at or above A makes a decode job INVALID, value bits outside
+  // the mask are ignored, and encode jobs take any words.
+  task automatic scenario_known();
+    known_case_t cases[$];
+    int          ids  [$];
+    int          short_all;
+    $display("scenario: known payload bits");
+    short_all = (1 << SHORT.a) - 1;
+    cases.push_back('{SHORT, 32'(short_all), $urandom, ADMIT});
+    cases.push_back('{SHORT, 32'h1, 32'h1, ADMIT});
+    cases.push_back('{SHORT, 32'(1 << (SHORT.a - 1)), '1, ADMIT});
+    cases.push_back('{SHORT, '0, '1, ADMIT});
+    cases.push_back('{SHORT, 32'(1 << SHORT.a), '0, ST_INVALID});
+    cases.push_back('{SHORT, 32'(short_all) | 32'h8000_0000, '0, ST_INVALID});
+    cases.push_back('{SHORT, '1, '1, ST_INVALID});
+    cases.push_back('{DEC, '1, $urandom, ADMIT});
+    cases.push_back('{DEC, $urandom, $urandom, ADMIT});
+    cases.push_back('{ENC, '1, '1, ADMIT});
+    cases.push_back('{ENC, 32'h8000_0000, $urandom, ADMIT});
+    if (UPLINK) begin
+      cases.push_back('{UCI2, '1, $urandom, ADMIT});
+      cases.push_back('{UCI2ODD, '1, $urandom, ADMIT});
+      cases.push_back('{UCI2ODD, 32'h8000_0001, 32'h8000_0001, ADMIT});
+      cases.push_back('{UCI2ODD, $urandom, $urandom, ADMIT});
+    end
+
+    // one at a time, then all together so that slots and segments mix
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (cases[k]) begin
+        int id;
+        id                = new_id();
+        known_mask_field  = cases[k].mask;
+        known_value_field = cases[k].value;
+        submit(id, cases[k].shape, k % NUM_RINGS, cyc + 20000, addr_of(id), 0, 0, 0,
+               cases[k].wanted);
+        ids.push_back(id);
+        if (pass == 0) begin
+          wait_resolved(id, 8000);
+          wait_quiet(8000);
+        end
+      end
+      known_mask_field  = '0;
+      known_value_field = '0;
+      foreach (ids[k]) wait_resolved(ids[k], 20000);
+      wait_quiet(20000);
+      ids.delete();
+    end
+    if (known_nonzero == 0) fail("no segment was built with known bits");
+  endtask
+
+  // ==========================================================================
   // Three-core placement
   // ==========================================================================
 
@@ -2026,6 +2144,8 @@ module tb_sched;
       else scenario_core3_wrap();
     end else if ($test$plusargs("reject_credit")) begin
       scenario_reject_credit();
+    end else if ($test$plusargs("known")) begin
+      scenario_known();
     end else if ($test$plusargs("stale_binding")) begin
       scenario_stale_binding();
     end else begin
@@ -2061,6 +2181,8 @@ module tb_sched;
       foreach (tally[outcome]) $display("outcome %0d: %0d jobs", outcome, tally[outcome]);
     end
     $display("%0d placements checked against the rule", place_checked);
+    $display("%0d segment builds checked for known bits, %0d of them nonzero", known_checked,
+             known_nonzero);
     $display("%0d jobs, %0d errors", next_id - 1, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;
