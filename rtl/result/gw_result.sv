@@ -535,14 +535,16 @@ module gw_result
       build.record.actual_finish = segmented ? later(actual1, actual2) : actual1;
       build.record.metric = res1.metric;
       build.record.list_used = res1.list_used;
+      build.record.mismatches = res1.mismatches;
       build.record.gap = res1.gap;
       build.record.a_len = job1.a_len;
       build.record.cycles = job1.cycles;
       if (segmented) begin
-        build.record.metric2    = res2.metric;
-        build.record.list_used2 = res2.list_used;
-        build.record.gap2       = res2.gap;
-        build.record.cycles2    = job2.cycles;
+        build.record.metric2     = res2.metric;
+        build.record.list_used2  = res2.list_used;
+        build.record.mismatches2 = res2.mismatches;
+        build.record.gap2        = res2.gap;
+        build.record.cycles2     = job2.cycles;
       end
       build.has_payload     = 1'b1;
       build.segmented       = segmented;

@@ -180,6 +180,8 @@ module tb_gw_result;
     logic [1:0]        rnti_idx;
     int unsigned       list_used;
     int unsigned       list_used2;
+    int unsigned       mismatches;
+    int unsigned       mismatches2;
     int unsigned       first_list;
     int unsigned       attempts;
     int unsigned       last;
@@ -563,12 +565,13 @@ module tb_gw_result;
           else jobs[id].actual = cycle;
           repeat ($urandom_range(3)) @(posedge clk);
           if (era != reset_era) continue;
-          header.slot      = second ? jobs[id].slot2[0] : jobs[id].slot[0];
-          header.status    = second ? jobs[id].status2 : jobs[id].status;
-          header.rnti_idx  = jobs[id].rnti_idx;
-          header.metric    = second ? jobs[id].metric2 : jobs[id].metric;
-          header.gap       = second ? jobs[id].gap2 : jobs[id].gap;
-          header.list_used = LIST_W'(second ? jobs[id].list_used2 : jobs[id].list_used);
+          header.slot       = second ? jobs[id].slot2[0] : jobs[id].slot[0];
+          header.status     = second ? jobs[id].status2 : jobs[id].status;
+          header.rnti_idx   = jobs[id].rnti_idx;
+          header.metric     = second ? jobs[id].metric2 : jobs[id].metric;
+          header.gap        = second ? jobs[id].gap2 : jobs[id].gap;
+          header.list_used  = LIST_W'(second ? jobs[id].list_used2 : jobs[id].list_used);
+          header.mismatches = KNOWN_CNT_W'(second ? jobs[id].mismatches2 : jobs[id].mismatches);
           if (misreport.exists(id) && !second) begin
             header.list_used   = LIST_W'(misreport[id]);
             jobs[id].list_used = misreport[id];
@@ -701,6 +704,8 @@ module tb_gw_result;
     item.gap         = 16'($urandom);
     item.gap2        = 16'($urandom);
     item.rnti_idx    = (job_type == JOB_DEC_DCI) ? 2'($urandom_range(3)) : 2'd0;
+    item.mismatches  = (id * 7) % (KNOWN_W + 1);
+    item.mismatches2 = (id * 11 + 5) % (KNOWN_W + 1);
     plan_attempts(item, (kind == KIND_DEC || kind == KIND_SEG) && $urandom_range(1) == 1);
     jobs[id]                   = item;
     owner_of[item.result_addr] = id;
@@ -900,6 +905,7 @@ module tb_gw_result;
         want.actual_finish    = jobs[id].actual;
         want.metric           = jobs[id].metric;
         want.list_used        = LIST_W'(jobs[id].list_used);
+        want.mismatches       = KNOWN_CNT_W'(jobs[id].mismatches);
         want.gap              = jobs[id].gap;
         want.cycles           = jobs[id].cycles;
         merged                = jobs[id].payload;
@@ -927,6 +933,8 @@ module tb_gw_result;
         want.cycles = jobs[id].cycles;
         want.metric2 = jobs[id].metric2;
         want.list_used2 = LIST_W'(jobs[id].list_used2);
+        want.mismatches = KNOWN_CNT_W'(jobs[id].mismatches);
+        want.mismatches2 = KNOWN_CNT_W'(jobs[id].mismatches2);
         want.gap2 = jobs[id].gap2;
         want.cycles2 = jobs[id].cycles2;
         skip = jobs[id].a_len % 2;
@@ -955,6 +963,9 @@ module tb_gw_result;
     got = {mem[(jobs[id].result_addr+16)>>4], mem[jobs[id].result_addr>>4]};
     if (got !== want) begin
       fail($sformatf("record of job %0d wrong:\n  got  %p\n  want %p", id, got, want));
+    end else begin
+      if (want.mismatches != 0) mismatch_seen[0]++;
+      if (want.mismatches2 != 0) mismatch_seen[1]++;
     end
     beats = (merged.size() + MEM_DATA_W - 1) / MEM_DATA_W;
     for (int unsigned beat = 0; beat < beats; beat++) begin
@@ -1014,6 +1025,7 @@ module tb_gw_result;
   int unsigned cpl_irq_sets;
   int unsigned seg_seen[2] = '{0, 0};
   int unsigned seg_crossed = 0;
+  int unsigned mismatch_seen[2] = '{0, 0};
   always @(posedge clk) begin
     if (rst_n && irq_status[IRQ_CPL] && !$past(irq_status[IRQ_CPL])) cpl_irq_sets++;
   end
@@ -1474,6 +1486,7 @@ module tb_gw_result;
              seg_seen[1],
              seg_crossed
              ));
+      if (mismatch_seen[1] == 0) fail("no segmented record with a segment 2 mismatch count");
       $display("phase 2: %0d completions at cycle %0d", completed, cycle);
     end
 
@@ -2154,6 +2167,9 @@ module tb_gw_result;
     if (seen_miss != expect_miss)
       fail($sformatf("miss events %0d, expected %0d", seen_miss, expect_miss));
     $display("%0d jobs, %0d completions checked", next_job_id - 1, completed);
+    $display("records with mismatch counts: %0d in segment 1, %0d in segment 2", mismatch_seen[0],
+             mismatch_seen[1]);
+    if (mismatch_seen[0] == 0) fail("no record with a segment 1 mismatch count");
 
     if (errors == 0) begin
       $display("TEST PASSED");
