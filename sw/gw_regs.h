@@ -230,6 +230,8 @@
 #define GW_DESC_RNTI3_WORD            9u
 #define GW_DESC_RNTI3_SHIFT           16u
 #define GW_DESC_RNTI3_WIDTH           16u
+/* Known payload bits, bit i for a_i. A decode job with a mask bit at or
+ * above A completes INVALID, and encode jobs ignore both words. */
 #define GW_DESC_KNOWN_MASK_WORD       10u
 #define GW_DESC_KNOWN_MASK_SHIFT      0u
 #define GW_DESC_KNOWN_MASK_WIDTH      32u
@@ -274,6 +276,7 @@
 #define GW_REC_LIST_USED_WORD         3u
 #define GW_REC_LIST_USED_SHIFT        20u
 #define GW_REC_LIST_USED_WIDTH        5u
+/* known bits at which the chosen path's decision differed, per segment */
 #define GW_REC_MISMATCHES_WORD        3u
 #define GW_REC_MISMATCHES_SHIFT       25u
 #define GW_REC_MISMATCHES_WIDTH       6u
