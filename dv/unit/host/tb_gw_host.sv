@@ -686,6 +686,7 @@ module tb_gw_host;
   // first list sizes step through every value, each checked at the pool
   int unsigned              first_next = 0;
   bit                       first_seen [16];
+  int unsigned              known_seen = 0;
 
   function automatic desc_t make_desc(input int ring, input int index, input int serial);
     logic [511:0] bits;
@@ -696,6 +697,9 @@ module tb_gw_host;
     bits[28+:4]  = 4'(first_next);
     bits[48+:16] = 16'(ring * 4096 + index);
     first_next   = (first_next + 1) % 16;
+
+    // known mask and values, all ones in every fourth descriptor
+    if (serial % 4 == 3) bits[320+:64] = '1;
     return desc_t'(bits);
   endfunction
 
@@ -760,6 +764,19 @@ module tb_gw_host;
                got.index
                ));
         else first_seen[got.desc.first_list] = 1;
+        if ((got.desc.known_mask !== want.desc.known_mask) ||
+            (got.desc.known_value !== want.desc.known_value))
+          fail($sformatf(
+               "%s: ring %0d index %0d known words %h %h, expected %h %h",
+               what,
+               ring,
+               want.index,
+               got.desc.known_mask,
+               got.desc.known_value,
+               want.desc.known_mask,
+               want.desc.known_value
+               ));
+        else if (want.desc.known_mask == '1) known_seen++;
       end
       expected[ring].delete();
       received[ring].delete();
@@ -1198,6 +1215,7 @@ module tb_gw_host;
     foreach (first_seen[value]) begin
       if (!first_seen[value]) fail($sformatf("first list size %0d never reached the pool", value));
     end
+    if (known_seen == 0) fail("no descriptor with a full known mask reached the pool");
 
     if (errors == 0) begin
       $display("TEST PASSED");
