@@ -40,6 +40,7 @@ rtl/construct/gw_construct_pkg.sv
 rtl/construct/gw_construct_stream.sv
 rtl/construct/gw_construct_chunk.sv
 rtl/construct/gw_construct_info.sv
+rtl/construct/gw_construct_known.sv
 rtl/construct/gw_construct.sv
 rtl/path/gw_path_pkg.sv
 rtl/path/gw_path_sort.sv

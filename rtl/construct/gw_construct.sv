@@ -38,6 +38,7 @@ module gw_construct
 
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_KNOWN,
     ST_NODES,
     ST_ROOT,
     ST_INFO,
@@ -53,10 +54,12 @@ module gw_construct
 
   con_req_t                                               front_job_q;
   logic      [              LIMIT_W-1:0]                  front_limit_q;
+  logic                                                   front_known;
   logic                                                   handoff;
 
   con_req_t                                               job_q;
   logic      [              LIMIT_W-1:0]                  limit_q;
+  logic                                                   job_known_q;
 
   logic      [               NLOG_W-1:0]                  n_log2;
   logic                                                   core_target;
@@ -77,24 +80,33 @@ module gw_construct
   logic      [                POS_W-1:0]                  wm_pos_q;
   logic      [                POS_W-1:0]                  last_pc_q;
 
+  logic                                                   known_busy;
+  logic                                                   known_done;
+  logic      [                CHUNK-1:0]                  known_flags;
+  logic      [                CHUNK-1:0]                  known_values;
+  logic      [                CHUNK-1:0]                  feed_known;
+  logic      [                CHUNK-1:0]                  feed_value;
+
   logic      [            CHUNK_IDX_W:0]                  feed_q;
+  logic      [            CHUNK_IDX_W:0]                  feed_d;
   logic                                                   feed_valid;
   logic                                                   feed_ready;
   logic                                                   chunk_valid;
   logic                                                   chunk_ready;
   logic      [          CHUNK_IDX_W-1:0]                  chunk_index;
   leaf_e     [                CHUNK-1:0]                  chunk_leaf;
+  logic      [                CHUNK-1:0]                  chunk_value;
   node_e     [                CHUNK-1:0]                  chunk_node;
   logic      [          NODE_COST_W-1:0]                  chunk_cost;
 
-  node_e     [                CHUNK-1:0]                  chunk_leaf_node;
+  logic      [                CHUNK-1:0][NODE_TYPE_W-1:0] chunk_leaf_entry;
   logic                                                   absorb;
   logic      [            CHUNK_IDX_W:0]                  absorbed_q;
   logic      [             CYCLES_W-1:0]                  cost_q;
   node_e     [            LINE_STAGES:1][      CHUNK-1:0] line_q;
   logic      [            LINE_STAGES:1]                  pending_q;
   logic      [            LINE_STAGES:1][SLOT_ADDR_W-1:0] pending_addr_q;
-  node_e     [                CHUNK-1:0]                  root_word_q;
+  logic      [                CHUNK-1:0][NODE_TYPE_W-1:0] root_word_q;
   logic                                                   line_write;
   logic      [$clog2(LINE_STAGES+1)-1:0]                  line_stage;
 
@@ -158,7 +170,13 @@ module gw_construct
       front_limit_q <= '0;
     end else begin
       front_q <= front_d;
-      if (req_valid_i && req_ready_o) front_job_q <= req_i;
+      if (req_valid_i && req_ready_o) begin
+        front_job_q <= req_i;
+        front_job_q.known_mask <= req_i.known_mask & payload_bits(req_i.params);
+        front_job_q.known_value <= req_i.known_value & req_i.known_mask & payload_bits(
+            req_i.params
+        );
+      end
       if (front_q == FRONT_PREP)
         front_limit_q <= punct_limit(front_job_q.params.n_log2, front_job_q.params.e_seg);
     end
@@ -166,6 +184,7 @@ module gw_construct
 
   // front_limit_q is loaded in the start cycle, and the stream reads it two cycles later
   assign stream_start = front_q == FRONT_PREP;
+  assign front_known  = front_job_q.target != TGT_ENC && front_job_q.known_mask != '0;
 
   gw_construct_stream u_stream (
       .clk_i      (clk_i),
@@ -194,6 +213,7 @@ module gw_construct
     if (!rst_ni) begin
       job_q       <= '0;
       limit_q     <= '0;
+      job_known_q <= 1'b0;
       info_rank_q <= '0;
       pc_rank_q   <= '0;
       wm_valid_q  <= 1'b0;
@@ -202,6 +222,7 @@ module gw_construct
     end else if (handoff) begin
       job_q       <= front_job_q;
       limit_q     <= front_limit_q;
+      job_known_q <= front_known;
       info_rank_q <= stream_info_rank;
       pc_rank_q   <= stream_pc_rank;
       wm_valid_q  <= stream_wm_valid;
@@ -213,7 +234,8 @@ module gw_construct
   always_comb begin
     state_d = state_q;
     case (state_q)
-      ST_IDLE:   if (handoff) state_d = ST_NODES;
+      ST_IDLE:   if (handoff) state_d = front_known ? ST_KNOWN : ST_NODES;
+      ST_KNOWN:  if (known_done) state_d = ST_NODES;
       ST_NODES:  if (absorbed_q == chunks && pending_q == '0) state_d = ST_ROOT;
       ST_ROOT:   state_d = core_target ? ST_INFO : ST_PARAMS;
       ST_INFO:   if (info_done) state_d = ST_PARAMS;
@@ -233,18 +255,57 @@ module gw_construct
   assign info_start = state_q == ST_ROOT && core_target;
 
   // --------------------------------------------------------------------------
+  // Known leaves
+  // --------------------------------------------------------------------------
+
+  // A job with known bits takes one more pass over its chunks before the
+  // node map, which marks the known leaves from the leaf types alone.
+  gw_construct_known u_known (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (stream_start && front_known),
+      .k_i          (front_job_q.params.k),
+      .downlink_i   (!front_job_q.params.uplink),
+      .mask_i       (front_job_q.known_mask),
+      .value_i      (front_job_q.known_value),
+      .busy_o       (known_busy),
+      .load_i       (handoff && front_known),
+      .chunks_i     (chunks),
+      .chunk_valid_i(chunk_valid && state_q == ST_KNOWN),
+      .chunk_index_i(chunk_index),
+      .chunk_leaf_i (chunk_leaf),
+      .done_o       (known_done),
+      .rd_valid_i   (job_known_q),
+      .rd_chunk_i   (feed_d[CHUNK_IDX_W-1:0]),
+      .rd_known_o   (known_flags),
+      .rd_value_o   (known_values)
+  );
+
+  // the flags of feed_q were read in the cycle before, from feed_d
+  assign feed_known = (job_known_q && state_q != ST_KNOWN) ? known_flags : '0;
+  assign feed_value = (job_known_q && state_q != ST_KNOWN) ? known_values : '0;
+
+  // --------------------------------------------------------------------------
   // Chunk classification, once for the node map and once for the table
   // --------------------------------------------------------------------------
 
-  assign feed_valid = (state_q == ST_NODES || state_q == ST_INFO) && feed_q != chunks;
+  assign feed_valid = (state_q == ST_KNOWN || state_q == ST_NODES || state_q == ST_INFO) &&
+      feed_q != chunks;
+
+  always_comb begin
+    feed_d = feed_q;
+    if (state_q == ST_IDLE || state_q == ST_ROOT || (state_q == ST_KNOWN && known_done)) begin
+      feed_d = '0;
+    end else if (feed_valid && feed_ready) begin
+      feed_d = feed_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       feed_q <= '0;
-    end else if (state_q == ST_IDLE || state_q == ST_ROOT) begin
-      feed_q <= '0;
-    end else if (feed_valid && feed_ready) begin
-      feed_q <= feed_q + 1'b1;
+    end else begin
+      feed_q <= feed_d;
     end
   end
 
@@ -254,6 +315,8 @@ module gw_construct
       .in_valid_i (feed_valid),
       .in_ready_o (feed_ready),
       .in_chunk_i (feed_q[CHUNK_IDX_W-1:0]),
+      .in_known_i (feed_known),
+      .in_value_i (feed_value),
       .n_log2_i   (n_log2),
       .e_len_i    (job_q.params.e_seg),
       .rm_mode_i  (job_q.params.rm_mode),
@@ -272,20 +335,29 @@ module gw_construct
       .out_ready_i(chunk_ready),
       .out_chunk_o(chunk_index),
       .out_leaf_o (chunk_leaf),
+      .out_value_o(chunk_value),
       .out_node_o (chunk_node),
       .out_cost_o (chunk_cost)
   );
 
-  assign chunk_ready = (state_q == ST_NODES) ? absorb : (state_q == ST_INFO) && info_chunk_ready;
+  always_comb begin
+    case (state_q)
+      ST_KNOWN: chunk_ready = 1'b1;
+      ST_NODES: chunk_ready = absorb;
+      ST_INFO:  chunk_ready = info_chunk_ready;
+      default:  chunk_ready = 1'b0;
+    endcase
+  end
 
   // --------------------------------------------------------------------------
   // Node map words
   // --------------------------------------------------------------------------
 
   // The encoder keeps two bits per leaf, so its words drop the top bit of
-  // every entry. Leaf types fit in the low two bits.
-  function automatic logic [SLOT_WR_W-1:0] map_word(input node_e [CHUNK-1:0] entries,
-                                                    input logic narrow);
+  // every entry. Leaf types fit in the low two bits, and only a known leaf
+  // sets the top bit, which encode jobs never have.
+  function automatic logic [SLOT_WR_W-1:0] map_word(
+      input logic [CHUNK-1:0][NODE_TYPE_W-1:0] entries, input logic narrow);
     logic [SLOT_WR_W-1:0] word;
     word = '0;
     for (int unsigned entry = 0; entry < CHUNK; entry++) begin
@@ -298,8 +370,8 @@ module gw_construct
     return word;
   endfunction
 
-  for (genvar lane = 0; lane < CHUNK; lane++) begin : g_leaf_node
-    assign chunk_leaf_node[lane] = node_e'(NODE_TYPE_W'(chunk_leaf[lane]));
+  for (genvar lane = 0; lane < CHUNK; lane++) begin : g_leaf_entry
+    assign chunk_leaf_entry[lane] = {chunk_value[lane], chunk_leaf[lane]};
   end
 
   // A stage with 64 or more nodes fills whole words from line_q, one chunk's
@@ -358,7 +430,7 @@ module gw_construct
       for (int unsigned entry = 0; entry < CHUNK; entry++) begin
         source = root_source(n_log2, entry);
         if (source.valid && source.chunk == chunk_index && (core_target || source.leaf)) begin
-          root_word_q[entry] <= source.leaf ? chunk_leaf_node[source.node] : chunk_node[source.node];
+          root_word_q[entry] <= source.leaf ? chunk_leaf_entry[source.node] : chunk_node[source.node];
         end
       end
     end
@@ -377,9 +449,12 @@ module gw_construct
       .a_seg_i      (job_q.params.a_seg),
       .downlink_i   (!job_q.params.uplink),
       .crc_type_i   (job_q.params.crc_type),
+      .known_mask_i (job_q.known_mask),
+      .known_value_i(job_q.known_value),
       .chunk_valid_i(chunk_valid && state_q == ST_INFO),
       .chunk_ready_o(info_chunk_ready),
       .chunk_leaf_i (chunk_leaf),
+      .chunk_value_i(chunk_value),
       .chunk_node_i (chunk_node),
       .wr_valid_o   (info_wr_valid),
       .wr_addr_o    (info_wr_addr),
@@ -421,7 +496,7 @@ module gw_construct
           wr_valid_d = 1'b1;
           wr_d.mem   = SLOT_MEM_NODEMAP;
           wr_d.addr  = SLOT_ADDR_W'((32'(1) << (32'(n_log2) - CHUNK_LOG2)) + 32'(chunk_index));
-          wr_d.data  = map_word(chunk_leaf_node, !core_target);
+          wr_d.data  = map_word(chunk_leaf_entry, !core_target);
         end else if (!absorb && line_write) begin
           wr_valid_d = 1'b1;
           wr_d.mem   = SLOT_MEM_NODEMAP;
@@ -503,12 +578,23 @@ module gw_construct
       a_core_type,
       handoff && front_job_q.target != TGT_ENC && !gw_cfg_pkg::DEC_TYPES[front_job_q.job_type[2:0]],
       clk_i, rst_ni)
-  `GW_ASSERT_NEVER(a_req_target, req_valid_i && req_ready_o && (req_i.target != TGT_ENC) &&
-                   (32'(req_i.target) >= NUM_CORES), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(
+      a_req_target,
+      req_valid_i && req_ready_o && (req_i.target != TGT_ENC) && (32'(req_i.target) >= NUM_CORES),
+      clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_wr_port, wr_valid_d && core_target && (32'(wr_port) >= NUM_CORES), clk_i,
                    rst_ni)
   `GW_ASSERT_NEVER(a_info_early, info_wr_valid && state_q != ST_INFO, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
+
+  // The front waits for the stream alone. The mask by information index takes
+  // at most nine cycles, and the shortest downlink stream takes longer.
+  `GW_ASSERT_NEVER(a_known_late, stream_done && known_busy, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_known_encode,
+                   req_valid_i && req_ready_o && req_i.target == TGT_ENC && req_i.known_mask != '0,
+                   clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_known_payload, req_valid_i && req_ready_o && (req_i.known_mask & ~payload_bits(
+                   req_i.params)) != '0, clk_i, rst_ni)
   `GW_COVER(c_pending_line, line_write && chunk_valid, clk_i, rst_ni)
 
   // cost widths against the build's fork cost

@@ -13,6 +13,8 @@ module gw_construct_chunk
     input  logic                   in_valid_i,
     output logic                   in_ready_o,
     input  logic [CHUNK_IDX_W-1:0] in_chunk_i,
+    input  logic [      CHUNK-1:0] in_known_i,
+    input  logic [      CHUNK-1:0] in_value_i,
 
     // job
     input logic     [ NLOG_W-1:0] n_log2_i,
@@ -35,6 +37,7 @@ module gw_construct_chunk
     input  logic                    out_ready_i,
     output logic  [CHUNK_IDX_W-1:0] out_chunk_o,
     output leaf_e [      CHUNK-1:0] out_leaf_o,
+    output logic  [      CHUNK-1:0] out_value_o,
     output node_e [      CHUNK-1:0] out_node_o,
     output logic  [NODE_COST_W-1:0] out_cost_o
 );
@@ -49,17 +52,20 @@ module gw_construct_chunk
   logic                        leaf_valid_q;
   logic      [CHUNK_IDX_W-1:0] leaf_chunk_q;
   leaf_e     [      CHUNK-1:0] leaf_type_q;
+  logic      [      CHUNK-1:0] leaf_value_q;
   logic      [      CHUNK-1:0] leaf_after_q;
 
   logic                        mid_valid_q;
   logic      [CHUNK_IDX_W-1:0] mid_chunk_q;
   leaf_e     [      CHUNK-1:0] mid_leaf_q;
+  logic      [      CHUNK-1:0] mid_value_q;
   node_e     [      CHUNK-1:0] mid_node_q;
   node_rec_t [  MID_NODES-1:0] mid_rec_q;
 
   logic                        out_valid_q;
   logic      [CHUNK_IDX_W-1:0] out_chunk_q;
   leaf_e     [      CHUNK-1:0] out_leaf_q;
+  logic      [      CHUNK-1:0] out_value_q;
   node_e     [      CHUNK-1:0] out_node_q;
   logic      [NODE_COST_W-1:0] out_cost_q;
 
@@ -67,6 +73,7 @@ module gw_construct_chunk
   node_rec_t [  MID_NODES-1:0] mid_rec_d;
   node_e     [      CHUNK-1:0] out_node_d;
   logic      [NODE_COST_W-1:0] out_cost_d;
+  logic                        known_shortcut;
 
   assign advance    = !out_valid_q || out_ready_i;
   assign in_ready_o = advance;
@@ -150,11 +157,14 @@ module gw_construct_chunk
                    (has_pc_i && info_set && ranks[lane] <= pc_rank_i);
         if (parity) begin
           leaf_type_q[lane] <= LEAF_PC;
+        end else if (info_set && in_known_i[lane]) begin
+          leaf_type_q[lane] <= LEAF_KNOWN;
         end else if (info_set) begin
           leaf_type_q[lane] <= LEAF_INFO;
         end else begin
           leaf_type_q[lane] <= LEAF_FROZEN;
         end
+        leaf_value_q[lane] <= info_set && !parity && in_known_i[lane] && in_value_i[lane];
         leaf_after_q[lane] <= !has_pc_i || position > last_pc_i;
       end
     end
@@ -195,6 +205,7 @@ module gw_construct_chunk
     if (advance) begin
       mid_chunk_q <= leaf_chunk_q;
       mid_leaf_q  <= leaf_type_q;
+      mid_value_q <= leaf_value_q;
       mid_node_q  <= mid_node_d;
       mid_rec_q   <= mid_rec_d;
     end
@@ -238,6 +249,7 @@ module gw_construct_chunk
     if (advance) begin
       out_chunk_q <= mid_chunk_q;
       out_leaf_q  <= mid_leaf_q;
+      out_value_q <= mid_value_q;
       out_node_q  <= out_node_d;
       out_cost_q  <= out_cost_d;
     end
@@ -246,6 +258,7 @@ module gw_construct_chunk
   assign out_valid_o = out_valid_q;
   assign out_chunk_o = out_chunk_q;
   assign out_leaf_o  = out_leaf_q;
+  assign out_value_o = out_value_q;
   assign out_node_o  = out_node_q;
   assign out_cost_o  = out_cost_q;
 
@@ -253,7 +266,22 @@ module gw_construct_chunk
   // Checks
   // --------------------------------------------------------------------------
 
+  // no shortcut node holds a known leaf
+  always_comb begin
+    known_shortcut = 1'b0;
+    for (int unsigned stage = 1; stage <= CHUNK_LOG2; stage++) begin
+      for (int unsigned j = 0; j < (CHUNK >> stage); j++) begin
+        for (int unsigned lane = j << stage; lane < (j + 1) << stage; lane++) begin
+          if (out_node_q[(CHUNK>>stage)+j] != NODE_ORD && out_leaf_q[lane] == LEAF_KNOWN) begin
+            known_shortcut = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   `GW_ASSERT_HANDSHAKE(a_out, out_valid_o, out_ready_i, out_chunk_o, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_known_shortcut, out_valid_q && known_shortcut, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(a_out_valid_known, out_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -11,17 +11,20 @@ module gw_construct_info
     input logic rst_ni,
 
     // job
-    input logic                      start_i,
-    input logic      [CHUNK_IDX_W:0] chunks_i,
-    input logic      [      K_W-1:0] k_i,
-    input logic      [      A_W-1:0] a_seg_i,
-    input logic                      downlink_i,
-    input crc_type_e                 crc_type_i,
+    input logic                        start_i,
+    input logic      [  CHUNK_IDX_W:0] chunks_i,
+    input logic      [        K_W-1:0] k_i,
+    input logic      [        A_W-1:0] a_seg_i,
+    input logic                        downlink_i,
+    input crc_type_e                   crc_type_i,
+    input logic      [KNOWN_POS_W-1:0] known_mask_i,
+    input logic      [KNOWN_POS_W-1:0] known_value_i,
 
     // classified chunks in leaf order
     input  logic              chunk_valid_i,
     output logic              chunk_ready_o,
     input  leaf_e [CHUNK-1:0] chunk_leaf_i,
+    input  logic  [CHUNK-1:0] chunk_value_i,
     input  node_e [CHUNK-1:0] chunk_node_i,
 
     // table words
@@ -47,6 +50,8 @@ module gw_construct_info
 
   // index of a decided bit inside its Rate-1 or SPC node
   typedef struct packed {
+    logic           known;
+    logic           value;
     logic           rate1;
     logic           spc;
     logic [J_W-1:0] index;
@@ -58,6 +63,8 @@ module gw_construct_info
   logic  [      CHUNK-1:0]               sel_mask_q;
   logic  [      CHUNK-1:0][   TOP_W-1:0] sel_top_q;
   logic  [      CHUNK-1:0]               sel_spc_q;
+  logic  [      CHUNK-1:0]               sel_known_q;
+  logic  [      CHUNK-1:0]               sel_value_q;
   logic  [  CHUNK_IDX_W:0]               taken_q;
   logic  [      CHUNK-1:0]               sel_rest;
   logic  [  SEL_LANES-1:0]               sel_valid;
@@ -98,12 +105,13 @@ module gw_construct_info
   logic  [  SEL_LANES-1:0][     K_W-1:0] c_bit_q;
   logic  [  SEL_LANES-1:0][   COL_W-1:0] c_col_q;
 
-  logic  [      COL_W-1:0]               node_col_q [CHUNK];
+  logic  [      COL_W-1:0]               node_col_q  [CHUNK];
   logic  [  SEL_LANES-1:0][   COL_W-1:0] t_col;
 
   logic                                  wr_valid_q;
   logic  [SLOT_ADDR_W-1:0]               wr_addr_q;
   logic  [  SLOT_WR_W-1:0]               wr_data_q;
+  logic                                  known_wrong;
 
   // --------------------------------------------------------------------------
   // Information leaves of the current chunk
@@ -123,6 +131,8 @@ module gw_construct_info
       end
       top                  = sel_top_q[position];
       sel_valid[lane]      = |low;
+      sel_item[lane].known = sel_known_q[position];
+      sel_item[lane].value = sel_value_q[position];
       sel_item[lane].rate1 = top != '0;
       sel_item[lane].spc   = sel_spc_q[position];
       sel_item[lane].index = position & J_W'((7'd1 << top) - 7'd1);
@@ -145,7 +155,7 @@ module gw_construct_info
       taken_q    <= '0;
     end else if (load) begin
       for (int unsigned lane = 0; lane < CHUNK; lane++) begin
-        sel_mask_q[lane] <= chunk_leaf_i[lane] == LEAF_INFO;
+        sel_mask_q[lane] <= chunk_leaf_i[lane] == LEAF_INFO || chunk_leaf_i[lane] == LEAF_KNOWN;
       end
       taken_q <= taken_q + 1'b1;
     end else if (consume) begin
@@ -169,8 +179,10 @@ module gw_construct_info
             spc = node == NODE_SPC;
           end
         end
-        sel_top_q[lane] <= top;
-        sel_spc_q[lane] <= spc;
+        sel_top_q[lane]   <= top;
+        sel_spc_q[lane]   <= spc;
+        sel_known_q[lane] <= chunk_leaf_i[lane] == LEAF_KNOWN;
+        sel_value_q[lane] <= chunk_value_i[lane];
       end
     end
   end
@@ -412,6 +424,8 @@ module gw_construct_info
     wr_data_q <= '0;
     for (int unsigned lane = 0; lane < SEL_LANES; lane++) begin
       entry             = '0;
+      entry.known       = c_item_q[lane].known;
+      entry.known_value = c_item_q[lane].value;
       entry.payload     = c_bit_q[lane] < K_W'(a_seg_i);
       entry.payload_idx = entry.payload ? (A_W + 1)'(c_bit_q[lane]) : '0;
       entry.column      = CRC_MAX_W'(t_col[lane]);
@@ -423,6 +437,24 @@ module gw_construct_info
   assign wr_valid_o = wr_valid_q;
   assign wr_addr_o  = wr_addr_q;
   assign wr_data_o  = wr_data_q;
+
+  // The leaf pass and this table pair information leaves with CRC input bits
+  // on their own, so the flags of an entry are checked against its bit here.
+  always_comb begin
+    logic [K_W-1:0] crc_bit;
+    logic           rule;
+    known_wrong = 1'b0;
+    for (int unsigned lane = 0; lane < SEL_LANES; lane++) begin
+      crc_bit = c_bit_q[lane];
+      rule    = crc_bit < K_W'(KNOWN_POS_W) && known_mask_i[crc_bit[$clog2(KNOWN_POS_W)-1:0]];
+      if (c_valid_q && c_lane_q[lane]) begin
+        if (c_item_q[lane].known != rule) known_wrong = 1'b1;
+        if (rule && c_item_q[lane].value != known_value_i[crc_bit[$clog2(KNOWN_POS_W)-1:0]]) begin
+          known_wrong = 1'b1;
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Completion
@@ -454,6 +486,7 @@ module gw_construct_info
   `GW_ASSERT_NEVER(a_il_short, pop && DOWNLINK_DEC && downlink_i && 32'($countones(il_mask_q)
                    ) < 32'(pop_count), clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_il_left, done_q && il_mask_q != '0, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_known_entry, known_wrong, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(a_wr_valid_known, wr_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -246,6 +246,40 @@ package gw_construct_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Running counts, inclusive, in log-depth steps
+  // --------------------------------------------------------------------------
+
+  function automatic logic [CHUNK-1:0][CHUNK_LOG2:0] prefix_counts(input logic [CHUNK-1:0] mask);
+    logic [CHUNK-1:0][CHUNK_LOG2:0] sums;
+    logic [CHUNK-1:0][CHUNK_LOG2:0] next;
+    for (int unsigned lane = 0; lane < CHUNK; lane++) begin
+      sums[lane] = (CHUNK_LOG2 + 1)'(mask[lane]);
+    end
+    for (int unsigned span = 1; span < CHUNK; span = span << 1) begin
+      next = sums;
+      for (int unsigned lane = span; lane < CHUNK; lane++) begin
+        next[lane] = sums[lane] + sums[lane-span];
+      end
+      sums = next;
+    end
+    return sums;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Payload bits of the segment
+  // --------------------------------------------------------------------------
+
+  // CRC input bits below a_seg, without the filler bit at 0
+  function automatic logic [KNOWN_POS_W-1:0] payload_bits(input code_params_t params);
+    logic [KNOWN_POS_W-1:0] bits;
+    for (int unsigned c = 0; c < KNOWN_POS_W; c++) begin
+      bits[c] = A_W'(c) < params.a_seg;
+    end
+    if (params.filler) bits[0] = 1'b0;
+    return bits;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Lowest set bit, with a log-depth prefix OR in place of a carry chain
   // --------------------------------------------------------------------------
 
