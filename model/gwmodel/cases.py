@@ -488,12 +488,29 @@ def generate_construct(opts, rng, handle):
             continue
         job_type, a, e = choice
         flags = shortcut_flags(rng, opts.shortcuts)
-        code = con.build(job_type, a, e, flags, BUILDS[opts.build]["lanes"], BUILDS[opts.build]["fork"])
+
+        # Known bits over a_0 to a_31, drawn only when asked for so that the
+        # case stream of the other modes stays as it was. A quarter of the
+        # random jobs keep a zero mask between the others.
+        known = ()
+        if opts.known != "none":
+            payload = (1 << min(a, prm.KNOWN_W)) - 1
+            if opts.known == "all":
+                mask = payload
+            elif rng.random() < 0.25:
+                mask = 0
+            else:
+                mask = int(rng.integers(0, 1 << 32, dtype=np.uint64)) & payload
+                mask &= int(rng.integers(0, 1 << 32, dtype=np.uint64)) if rng.random() < 0.5 else payload
+            value = int(rng.integers(0, 1 << 32, dtype=np.uint64))
+            known = prm.known_of_segment(prm.code_params(job_type, a, e), mask, value, False, job_type)
+        code = con.build(job_type, a, e, flags, BUILDS[opts.build]["lanes"], BUILDS[opts.build]["fork"],
+                         *known)
         core = core_of(int(rng.integers(0, 2)))
         slot = int(rng.integers(0, 2))
-        lines = ["case {}".format(count),
-                 "req {} {} {} {} {} {} {} {} {}".format(
-                     core, slot, job_type, a, e, int(flags[0]), int(flags[1]), int(flags[2]), int(flags[3]))]
+        fields = [core, slot, job_type, a, e] + [int(flag) for flag in flags]
+        fields += [format(word, "x") for word in known]
+        lines = ["case {}".format(count), "req " + " ".join(str(field) for field in fields)]
         for mem, address, data in code.slot_writes():
             lines.append("wr {} {} {}".format(mem, address, hex_width(data, con.SLOT_WR_BITS)))
         lines.append("cycles {}".format(code.cycles))
@@ -572,6 +589,8 @@ def main(argv=None):
     parser.add_argument("--count", type=int, default=20)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--shortcuts", choices=SHORTCUT_MODES, default="all")
+    parser.add_argument("--known", choices=("none", "random", "all"), default="none",
+                        help="known payload bits of construction cases")
     parser.add_argument("--n-log2", type=int_list, default=None)
     parser.add_argument("--list-sizes", type=int_list, default=None)
     parser.add_argument("--first-lists", type=int_list, default=None)

@@ -15,21 +15,24 @@ module tb_construct;
 
   // one case of the file
   class con_case;
-    int unsigned                     index;
-    int unsigned                     target;
-    int unsigned                     slot;
-    int unsigned                     job_type;
-    int unsigned                     a_len;
-    int unsigned                     e_len;
-    int unsigned                     sc_rate0;
-    int unsigned                     sc_rate1;
-    int unsigned                     sc_rep;
-    int unsigned                     sc_spc;
-    int unsigned                     cycles;
-    logic            [SLOT_WR_W-1:0] data     [key_t];
-    bit                              seen     [key_t];
-    longint unsigned                 accepted;
-    int unsigned                     ahead;
+    int unsigned                       index;
+    int unsigned                       target;
+    int unsigned                       slot;
+    int unsigned                       job_type;
+    int unsigned                       a_len;
+    int unsigned                       e_len;
+    int unsigned                       sc_rate0;
+    int unsigned                       sc_rate1;
+    int unsigned                       sc_rep;
+    int unsigned                       sc_spc;
+    logic            [KNOWN_POS_W-1:0] known_mask;
+    logic            [KNOWN_POS_W-1:0] known_value;
+    int unsigned                       cycles;
+    int                                latency;
+    logic            [  SLOT_WR_W-1:0] data        [key_t];
+    bit                                seen        [key_t];
+    longint unsigned                   accepted;
+    int unsigned                       ahead;
   endclass
 
   logic                          clk;
@@ -52,6 +55,8 @@ module tb_construct;
   int unsigned                   port_writes   [NUM_CORES+1];
   bit                            all_ports;
   bit                            all_cores;
+  bit                            isolated;
+  int unsigned                   timed;
 
   // --------------------------------------------------------------------------
   // Clock, reset and design
@@ -102,13 +107,16 @@ module tb_construct;
       case (word)
         "case": begin
           item = new();
+          item.latency = -1;
           void'($sscanf(line, "case %d", item.index));
         end
         "req": begin
-          item.sc_spc = 0;
+          item.sc_spc      = 0;
+          item.known_mask  = '0;
+          item.known_value = '0;
           void'($sscanf(
               line,
-              "req %d %d %d %d %d %d %d %d %d",
+              "req %d %d %d %d %d %d %d %d %d %h %h",
               item.target,
               item.slot,
               item.job_type,
@@ -117,7 +125,9 @@ module tb_construct;
               item.sc_rate0,
               item.sc_rate1,
               item.sc_rep,
-              item.sc_spc
+              item.sc_spc,
+              item.known_mask,
+              item.known_value
           ));
         end
         "wr": begin
@@ -125,7 +135,8 @@ module tb_construct;
           item.data[{2'(mem), SLOT_ADDR_W'(addr)}] = data;
           item.seen[{2'(mem), SLOT_ADDR_W'(addr)}] = 1'b0;
         end
-        "cycles": void'($sscanf(line, "cycles %d", item.cycles));
+        "cycles":  void'($sscanf(line, "cycles %d", item.cycles));
+        "latency": void'($sscanf(line, "latency %d", item.latency));
         "end": begin
           if ((item.target >= NUM_CORES) && (item.target != TGT_ENC)) begin
             $display("TEST FAILED: case %0d asks for target %0d with %0d cores", item.index,
@@ -134,7 +145,7 @@ module tb_construct;
           end
           cases.push_back(item);
         end
-        default:  ;
+        default:   ;
       endcase
     end
     $fclose(handle);
@@ -205,6 +216,20 @@ module tb_construct;
               head.index, head.job_type, head.target, 1 << params.n_log2, params.k, params.e_seg,
               head.sc_rate0, head.sc_rate1, head.sc_rep, head.sc_spc, cycle - head.accepted,
               cycle - last_done, head.ahead);
+          if (head.known_mask != '0) begin
+            $display("case %0d: known mask %h value %h", head.index, head.known_mask,
+                     head.known_value);
+          end
+
+          // construction time of a request on an idle unit
+          if (isolated && head.latency >= 0) begin
+            timed++;
+            if (cycle - head.accepted != longint'(head.latency)) begin
+              $display("TEST FAILED: case %0d construction time %0d, expected %0d", head.index,
+                       cycle - head.accepted, head.latency);
+              errors++;
+            end
+          end
           last_done = cycle;
           void'(open.pop_front());
           finished++;
@@ -238,6 +263,8 @@ module tb_construct;
     read_cases(path);
     all_ports = $test$plusargs("all_ports");
     all_cores = $test$plusargs("all_cores");
+    isolated  = $test$plusargs("timed");
+    timed     = 0;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -255,6 +282,8 @@ module tb_construct;
       req.sc_rate1 <= cases[index].sc_rate1[0];
       req.sc_rep <= cases[index].sc_rep[0];
       req.sc_spc <= cases[index].sc_spc[0];
+      req.known_mask <= cases[index].known_mask;
+      req.known_value <= cases[index].known_value;
 
       // ready is sampled mid-cycle, so the request is taken at the next edge
       do @(negedge clk); while (!req_ready);
@@ -263,6 +292,15 @@ module tb_construct;
       cases[index].ahead = open.size();
       open.push_back(cases[index]);
       if (errors > 20) break;
+
+      // one request at a time on an idle unit
+      if (isolated) begin
+        req_valid <= 1'b0;
+        req       <= '0;
+        while (open.size() != 0) @(posedge clk);
+        repeat (4) @(posedge clk);
+        continue;
+      end
 
       // reset in mid-job, with the next request waiting as reset ends
       if (index % RESET_EVERY == RESET_EVERY - 1) begin
@@ -303,6 +341,9 @@ module tb_construct;
 
     if (open.size() != 0) begin
       $display("TEST FAILED: %0d cases did not finish", open.size());
+    end else if (isolated && timed != finished) begin
+      $display("TEST FAILED: %0d of %0d cases without a construction time", finished - timed,
+               finished);
     end else if (finished == 0) begin
       $display("TEST FAILED: no cases in %s", path);
     end else if (errors != 0) begin
