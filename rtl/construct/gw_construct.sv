@@ -587,8 +587,9 @@ module gw_construct
   `GW_ASSERT_NEVER(a_info_early, info_wr_valid && state_q != ST_INFO, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
 
-  // The front waits for the stream alone. The mask by information index takes
-  // at most nine cycles, and the shortest downlink stream takes longer.
+  // The front waits for the stream alone. The mask by information index is
+  // ready eight cycles after the start, and no downlink stream ends before
+  // thirteen.
   `GW_ASSERT_NEVER(a_known_late, stream_done && known_busy, clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_known_encode,
                    req_valid_i && req_ready_o && req_i.target == TGT_ENC && req_i.known_mask != '0,

@@ -225,10 +225,10 @@ def read_times(path, build):
         words = line.split("#", 1)[0].split()
         if not words:
             continue
-        if len(words) != 9:
+        if len(words) != 10:
             sys.exit("{}: cannot read line {!r}".format(path, line))
         if words[0] == build:
-            times[tuple(int(word) for word in words[1:8])] = int(words[8])
+            times[tuple(int(word) for word in words[1:9])] = int(words[9])
     return times
 
 
@@ -247,6 +247,11 @@ def write_known(handle, build, cores):
     return index
 
 
+def known_step_cycles(n_log2):
+    """Construction time that a nonzero mask adds, one cycle per 64 leaves and five more."""
+    return max(1, (1 << n_log2) // con.NODES_PER_WR) + 5
+
+
 def time_of(times, key):
     if times is None:
         return None
@@ -261,6 +266,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--known", action="store_true", help="directed cases with known payload bits")
     parser.add_argument("--times", help="construction times of release 1.5, checked on an idle unit")
+    parser.add_argument("--known-step", action="store_true",
+                        help="mark all payload bits of the core jobs, which adds the known step to their times")
     opts = parser.parse_args()
 
     folder = pathlib.Path(opts.out)
@@ -269,6 +276,8 @@ def main():
     fork = prm.BUILDS[opts.build]["fork"]
     cores = prm.BUILDS[opts.build]["cores"]
     times = read_times(opts.times, opts.build) if opts.times else None
+    if opts.known_step and times is None:
+        parser.error("--known-step checks construction times and needs --times")
     index = 0
     if opts.known:
         with open(path, "w") as handle:
@@ -280,11 +289,15 @@ def main():
             if not prm.fields_ok(*job, build=opts.build):
                 sys.exit("directed job {} is not valid for the {} build".format(job, opts.build))
             for flags in FLAG_SETS:
-                code = con.build(*job, tuple(bool(flag) for flag in flags), fork=fork)
+                mask = (1 << min(job[1], prm.KNOWN_W)) - 1 if opts.known_step else 0
+                code, known = known_code(opts.build, job, flags, mask, 0x5A5AC3C3)
                 if len(code.info_table) != code.k:
                     sys.exit("job {}: {} table entries for K = {}".format(job, len(code.info_table), code.k))
+                latency = time_of(times, (index % cores, *job, *flags))
+                if latency is not None and mask:
+                    latency += known_step_cycles(code.n_log2)
                 write_case(handle, index, index % cores, (index // cores) % 2, job, flags, code.slot_writes(),
-                           code.cycles, latency=time_of(times, (index % cores, *job, *flags)))
+                           code.cycles, known if mask else (), latency)
                 index += 1
         for job in ENC_JOBS[opts.build]:
             if not prm.fields_ok(*job, build=opts.build):
