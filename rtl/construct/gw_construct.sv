@@ -52,6 +52,7 @@ module gw_construct
   state_e                                                 state_q;
   state_e                                                 state_d;
 
+  logic      [          KNOWN_POS_W-1:0]                  req_payload;
   con_req_t                                               front_job_q;
   logic      [              LIMIT_W-1:0]                  front_limit_q;
   logic                                                   front_known;
@@ -142,6 +143,7 @@ module gw_construct
   // --------------------------------------------------------------------------
 
   assign req_ready_o = out_of_reset_q && front_q == FRONT_IDLE;
+  assign req_payload = payload_bits(req_i.params);
   assign handoff = front_q == FRONT_HANDOFF && state_q == ST_IDLE;
 
   always_comb begin
@@ -171,11 +173,9 @@ module gw_construct
     end else begin
       front_q <= front_d;
       if (req_valid_i && req_ready_o) begin
-        front_job_q <= req_i;
-        front_job_q.known_mask <= req_i.known_mask & payload_bits(req_i.params);
-        front_job_q.known_value <= req_i.known_value & req_i.known_mask & payload_bits(
-            req_i.params
-        );
+        front_job_q             <= req_i;
+        front_job_q.known_mask  <= req_i.known_mask & req_payload;
+        front_job_q.known_value <= req_i.known_value & req_i.known_mask & req_payload;
       end
       if (front_q == FRONT_PREP)
         front_limit_q <= punct_limit(front_job_q.params.n_log2, front_job_q.params.e_seg);
@@ -578,10 +578,8 @@ module gw_construct
       a_core_type,
       handoff && front_job_q.target != TGT_ENC && !gw_cfg_pkg::DEC_TYPES[front_job_q.job_type[2:0]],
       clk_i, rst_ni)
-  `GW_ASSERT_NEVER(
-      a_req_target,
-      req_valid_i && req_ready_o && (req_i.target != TGT_ENC) && (32'(req_i.target) >= NUM_CORES),
-      clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_req_target, req_valid_i && req_ready_o && (req_i.target != TGT_ENC) &&
+                   (32'(req_i.target) >= NUM_CORES), clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_wr_port, wr_valid_d && core_target && (32'(wr_port) >= NUM_CORES), clk_i,
                    rst_ni)
   `GW_ASSERT_NEVER(a_info_early, info_wr_valid && state_q != ST_INFO, clk_i, rst_ni)
@@ -594,8 +592,9 @@ module gw_construct
   `GW_ASSERT_NEVER(a_known_encode,
                    req_valid_i && req_ready_o && req_i.target == TGT_ENC && req_i.known_mask != '0,
                    clk_i, rst_ni)
-  `GW_ASSERT_NEVER(a_known_payload, req_valid_i && req_ready_o && (req_i.known_mask & ~payload_bits(
-                   req_i.params)) != '0, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(a_known_payload,
+                   req_valid_i && req_ready_o && (req_i.known_mask & ~req_payload) != '0, clk_i,
+                   rst_ni)
   `GW_COVER(c_pending_line, line_write && chunk_valid, clk_i, rst_ni)
 
   // cost widths against the build's fork cost
