@@ -59,8 +59,6 @@ module gw_construct_known
   // Mask by information index
   // --------------------------------------------------------------------------
 
-  // Uplink information bits carry the CRC input bits in order, so the mask
-  // already has the information index.
   if (DOWNLINK_DEC) begin : g_interleave
 
     localparam int unsigned GROUP = 32;
@@ -147,7 +145,8 @@ module gw_construct_known
       end
     end
 
-    // information index k of each group starts where the group before ended
+    // Information index k of each group starts where the group before ended.
+    // Uplink bits are in CRC input order, so their mask is taken as it is.
     always_ff @(posedge clk_i) begin
       if (start_i) begin
         base_q          <= '0;
@@ -270,8 +269,7 @@ module gw_construct_known
 
   `GW_ASSERT_NEVER(a_start_busy, start_i && busy_o, clk_i, rst_ni)
   `GW_ASSERT_NEVER(a_load_busy, load_i && busy_o, clk_i, rst_ni)
-  `GW_ASSERT_NEVER(a_known_frozen, rank_valid_q && ((leaf_known & ~rank_info_q) != '0), clk_i,
-                   rst_ni)
+  `GW_ASSERT_NEVER(a_known_left, done_q && window_known_q != '0, clk_i, rst_ni)
   `GW_ASSERT_KNOWN(a_done_known, done_o, clk_i, rst_ni)
 
 endmodule
