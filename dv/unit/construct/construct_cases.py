@@ -167,7 +167,7 @@ def leaf_of_bit(code, crc_bit):
 
 
 def alone_cases(build, job):
-    """(name, flags, bit) for the first payload bit alone in each shortcut type."""
+    """(name, flags, bit, node) for the first payload bit alone in each shortcut type."""
     cases = []
     for name, kind, flags in SHORTCUT_KINDS:
         plain, _ = known_code(build, job, flags, 0, 0)
@@ -187,6 +187,9 @@ def known_cases(build):
         a = job[1]
         payload = (1 << min(a, prm.KNOWN_W)) - 1
         for name, flags, bit, node in alone_cases(build, job):
+            if job[0] == prm.DEC_PBCH and name == "repetition" and (bit, node) != (0, PBCH_REP_NODE):
+                sys.exit("PBCH: a_{} in repetition node {}, expected a_0 in node {}".format(bit, node,
+                                                                                           PBCH_REP_NODE))
             for value in (0, 1 << bit):
                 cases.append((job, flags, 1 << bit, value, "a_{} alone in {} node {}".format(bit, name, node)))
         for flags in FLAG_SETS:
