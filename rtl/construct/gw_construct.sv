@@ -596,6 +596,10 @@ module gw_construct
                    req_valid_i && req_ready_o && (req_i.known_mask & ~req_payload) != '0, clk_i,
                    rst_ni)
   `GW_COVER(c_pending_line, line_write && chunk_valid, clk_i, rst_ni)
+  `GW_COVER(c_known_pass, state_q == ST_KNOWN && known_done && chunks != (CHUNK_IDX_W + 1)'(1),
+            clk_i, rst_ni)
+  `GW_COVER(c_known_front, stream_start && front_known && job_known_q && state_q != ST_IDLE, clk_i,
+            rst_ni)
 
   // cost widths against the build's fork cost
   // The largest chunk has an information bit in every leaf and no shortcut,
