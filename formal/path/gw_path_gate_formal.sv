@@ -16,6 +16,7 @@ module gw_path_gate_formal
     input dec_evt_t                              evt_i,
     input logic      [LMAX-1:0][       PM_W-1:0] pen0_i,
     input logic      [LMAX-1:0][       PM_W-1:0] pen1_i,
+    input logic      [LMAX-1:0]                  mismatch_i,
     input logic      [LMAX-1:0][NODE_LEAVES-1:0] spc_x_i,
     input logic                                  tb_bank_i,
     input logic                                  tb_row_re_i,
@@ -29,6 +30,7 @@ module gw_path_gate_formal
   logic        [    LMAX-1:0]           pc_bit;
   logic        [    LMAX-1:0][PM_W-1:0] pm;
   logic        [    LMAX-1:0]           infinite;
+  logic        [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches;
   logic        [PM_ABS_W-1:0]           offset;
   logic        [    ROW_AW:0]           rows;
   path_row_t                            tb_row;
@@ -46,12 +48,14 @@ module gw_path_gate_formal
       .evt_i          (evt_i),
       .pen0_i         (pen0_i),
       .pen1_i         (pen1_i),
+      .mismatch_i     (mismatch_i),
       .pc_bit_o       (pc_bit),
       .spc_x_i        (spc_x_i),
       .surv_valid_o   (surv_valid),
       .surv_o         (surv),
       .pm_o           (pm),
       .inf_o          (infinite),
+      .mismatches_o   (mismatches),
       .offset_o       (offset),
       .rows_o         (rows),
       .tb_bank_i      (tb_bank_i),

@@ -42,6 +42,7 @@ module gw_scl_formal
   dec_evt_t                                    evt;
   logic      [LMAX-1:0][             PM_W-1:0] pen0;
   logic      [LMAX-1:0][             PM_W-1:0] pen1;
+  logic      [LMAX-1:0]                        mismatch;
   logic                                        walk_done;
   logic                                        busy;
   logic                                        surv_valid;
@@ -62,6 +63,7 @@ module gw_scl_formal
       .evt_o          (evt),
       .pen0_o         (pen0),
       .pen1_o         (pen1),
+      .mismatch_o     (mismatch),
       .pc_bit_i       (pc_bit_i),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv_i),

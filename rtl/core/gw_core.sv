@@ -111,6 +111,7 @@ module gw_core
   dec_evt_t                              evt;
   logic      [LMAX-1:0][       PM_W-1:0] pen0;
   logic      [LMAX-1:0][       PM_W-1:0] pen1;
+  logic      [LMAX-1:0]                  mismatch;
   logic      [LMAX-1:0]                  pc_bit;
   logic                                  surv_valid;
   surv_t     [LMAX-1:0]                  surv;
@@ -138,6 +139,7 @@ module gw_core
       .evt_o          (evt),
       .pen0_o         (pen0),
       .pen1_o         (pen1),
+      .mismatch_o     (mismatch),
       .pc_bit_i       (pc_bit),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv),
@@ -153,6 +155,7 @@ module gw_core
 
   logic        [    LMAX-1:0][PM_W-1:0] pm;
   logic        [    LMAX-1:0]           infinite;
+  logic        [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches;
   logic        [PM_ABS_W-1:0]           offset;
   logic        [    ROW_AW:0]           rows;
   logic                                 tb_bank;
@@ -180,12 +183,14 @@ module gw_core
       .evt_i          (evt),
       .pen0_i         (pen0),
       .pen1_i         (pen1),
+      .mismatch_i     (mismatch),
       .pc_bit_o       (pc_bit),
       .spc_x_i        (spc_x_wide),
       .surv_valid_o   (surv_valid),
       .surv_o         (surv),
       .pm_o           (pm),
       .inf_o          (infinite),
+      .mismatches_o   (mismatches),
       .offset_o       (offset),
       .rows_o         (rows),
       .tb_bank_i      (tb_bank),
@@ -225,6 +230,7 @@ module gw_core
       .spc_fork_i     (spc_fork),
       .pm_i           (pm),
       .inf_i          (infinite),
+      .mismatches_i   (mismatches),
       .offset_i       (offset),
       .rows_i         (rows),
       .tb_bank_o      (tb_bank),

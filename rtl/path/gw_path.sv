@@ -22,6 +22,7 @@ module gw_path
     input  dec_evt_t                      evt_i,
     input  logic     [LMAX-1:0][PM_W-1:0] pen0_i,
     input  logic     [LMAX-1:0][PM_W-1:0] pen1_i,
+    input  logic     [LMAX-1:0]           mismatch_i,
     output logic     [LMAX-1:0]           pc_bit_o,
 
     // code bits of an SPC node at its last survivor map
@@ -34,6 +35,7 @@ module gw_path
     // list state for selection
     output logic [    LMAX-1:0][PM_W-1:0] pm_o,
     output logic [    LMAX-1:0]           inf_o,
+    output logic [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches_o,
     output logic [PM_ABS_W-1:0]           offset_o,
     output logic [    ROW_AW:0]           rows_o,
 
@@ -149,11 +151,13 @@ module gw_path
 
   logic                          fork_valid;
   logic                          step_valid;
+  logic                          known_step;
   logic [ NumCand-1:0]           cand_inf;
   logic [ NumCand-1:0][PM_W-1:0] cand_pm;
 
   assign fork_valid = evt_valid_i && (evt_i.kind == DEC_FORK);
   assign step_valid = evt_valid_i && (evt_i.kind != DEC_FORK);
+  assign known_step = step_valid && evt_i.known;
 
   // Slots past the list size take the largest metric, so the index order puts
   // them behind every infinite candidate of a slot in the list.
@@ -249,12 +253,13 @@ module gw_path
   // Slot clock gates
   // --------------------------------------------------------------------------
 
-  localparam int unsigned SlotBits = PM_W + 1 + PC_W + NODE_LEAVES + SLOT_W + 1;
+  localparam int unsigned SlotBits = PM_W + 1 + PC_W + KNOWN_CNT_W + NODE_LEAVES + SLOT_W + 1;
   localparam int unsigned UstageBits = NODE_LEAVES;
 
   logic            node_end;
   logic [LMAX-1:0] slot_live;
   logic [LMAX-1:0] metric_we;
+  logic [LMAX-1:0] count_we;
   logic [LMAX-1:0] node_we;
   logic [LMAX-1:0] ustage_we;
   logic [LMAX-1:0] slot_gate_en;
@@ -269,9 +274,10 @@ module gw_path
   for (genvar p = 0; p < LMAX; p++) begin : g_gate
     assign slot_live[p]      = (LIST_W'(p) < list_q);
     assign metric_we[p]      = start_i || (slot_live[p] && (sort_valid || step_valid));
+    assign count_we[p]       = start_i || (slot_live[p] && (sort_valid || known_step));
     assign node_we[p]        = slot_live[p] && sort_valid;
     assign ustage_we[p]      = slot_live[p] && node_end;
-    assign slot_gate_en[p]   = metric_we[p] || node_we[p];
+    assign slot_gate_en[p]   = metric_we[p] || count_we[p] || node_we[p];
     assign ustage_gate_en[p] = ustage_we[p];
 
     gw_clk_gate #(
@@ -333,9 +339,13 @@ module gw_path
         end
       end
     end else if (step_valid) begin
-      // infinite slots keep their metric, it still orders their candidates
+      // Infinite slots keep their metric, it still orders their candidates.
+      // A known leaf brings its charge in both penalties.
       for (int p = 0; p < LMAX; p++) begin
         pc_d[p] = pc_rotate(pc_q[p], step_rotate);
+        if (evt_i.known) begin
+          pc_d[p][0] = pc_d[p][0] ^ evt_i.known_value;
+        end
         if (inf_q[p]) begin
           pm_d[p] = pm_q[p];
         end else if ((evt_i.kind == DEC_PC) && pc_bit_o[p]) begin
@@ -376,6 +386,46 @@ module gw_path
     assign inf_q[p] = inf_slot_q;
     assign pc_q[p]  = pc_slot_q;
   end
+
+  // --------------------------------------------------------------------------
+  // Known-bit mismatch counts
+  // --------------------------------------------------------------------------
+
+  // The counts have their own data enable in the slot bank and no path into
+  // the metrics, so the known leaves add no logic to the metric update.
+  logic [LMAX-1:0][KNOWN_CNT_W-1:0] count_q;
+  logic [LMAX-1:0][KNOWN_CNT_W-1:0] count_d;
+
+  always_comb begin
+    count_d = count_q;
+    if (start_i) begin
+      count_d = '0;
+    end else if (sort_valid) begin
+      for (int r = 0; r < LMAX; r++) begin
+        count_d[r] = count_q[surv_o[r].parent];
+      end
+    end else if (known_step) begin
+      for (int p = 0; p < LMAX; p++) begin
+        count_d[p] = count_q[p] + KNOWN_CNT_W'(mismatch_i[p]);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < LMAX; p++) begin : g_count
+    logic [KNOWN_CNT_W-1:0] count_slot_q;
+
+    always_ff @(posedge slot_clk[p] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_slot_q <= '0;
+      end else if (count_we[p]) begin
+        count_slot_q <= count_d[p];
+      end
+    end
+
+    assign count_q[p] = count_slot_q;
+  end
+
+  assign mismatches_o = count_q;
 
   // u value of a PC leaf issued now, after its one rotation
   always_comb begin
@@ -444,6 +494,8 @@ module gw_path
   // --------------------------------------------------------------------------
 
   logic                                      row_wr_q;
+  logic                                      row_known_q;
+  logic                                      row_value_q;
   logic                                      row_rate1_q;
   logic                                      row_spc_q;
   logic        [       2:0]                  row_stage_q;
@@ -461,13 +513,15 @@ module gw_path
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_wr_q  <= 1'b0;
-      row_cnt_q <= '0;
+      row_wr_q    <= 1'b0;
+      row_known_q <= 1'b0;
+      row_cnt_q   <= '0;
       uaddr_q   <= '0;
       ud_left_q <= '0;
       ud_word_q <= '0;
     end else begin
-      row_wr_q <= node_end;
+      row_wr_q    <= node_end || known_step;
+      row_known_q <= known_step;
       if (start_i) begin
         row_cnt_q <= '0;
       end else if (row_wr_q) begin
@@ -493,7 +547,19 @@ module gw_path
       row_rate1_q <= node_rate1;
       row_spc_q   <= evt_last.spc;
       row_stage_q <= evt_last.stage;
+    end else if (known_step) begin
+      row_rate1_q <= 1'b0;
+      row_spc_q   <= 1'b0;
+      row_stage_q <= '0;
+      row_value_q <= evt_i.known_value;
     end
+  end
+
+  // a known leaf keeps every slot on its own path with the known bit
+  logic [LMAX-1:0][SLOT_W-1:0] own_slot;
+
+  for (genvar r = 0; r < LMAX; r++) begin : g_own
+    assign own_slot[r] = SLOT_W'(r);
   end
 
   always_comb begin
@@ -501,8 +567,8 @@ module gw_path
     row_wdata.spc    = row_spc_q;
     row_wdata.stage  = row_stage_q;
     row_wdata.ubase  = uaddr_q[UWORD_AW-1:0];
-    row_wdata.parent = entry_q;
-    row_wdata.ubit   = ubit_q;
+    row_wdata.parent = row_known_q ? own_slot : entry_q;
+    row_wdata.ubit   = row_known_q ? {LMAX{row_value_q}} : ubit_q;
   end
 
   // One transform per slot, outside a loop, keeps elaboration unrolling small.
@@ -592,9 +658,11 @@ module gw_path
   int unsigned     attempt_q;
   int unsigned     attempt_next;
   int unsigned     metric_tag  [LMAX];
+  int unsigned     count_tag   [LMAX];
   int unsigned     node_tag    [LMAX];
   int unsigned     ustage_tag  [LMAX];
   logic [LMAX-1:0] metric_stale;
+  logic [LMAX-1:0] count_stale;
   logic [LMAX-1:0] node_stale;
   logic [LMAX-1:0] ustage_stale;
 
@@ -610,15 +678,18 @@ module gw_path
 
   for (genvar p = 0; p < LMAX; p++) begin : g_tag
     int unsigned metric_tag_q;
+    int unsigned count_tag_q;
     int unsigned node_tag_q;
     int unsigned ustage_tag_q;
 
     always_ff @(posedge slot_clk[p] or negedge rst_ni) begin
       if (!rst_ni) begin
         metric_tag_q <= 0;
+        count_tag_q  <= 0;
         node_tag_q   <= 0;
       end else begin
         if (metric_we[p]) metric_tag_q <= attempt_next;
+        if (count_we[p]) count_tag_q <= attempt_next;
         if (node_we[p]) node_tag_q <= attempt_next;
       end
     end
@@ -632,6 +703,7 @@ module gw_path
     end
 
     assign metric_tag[p] = metric_tag_q;
+    assign count_tag[p]  = count_tag_q;
     assign node_tag[p]   = node_tag_q;
     assign ustage_tag[p] = ustage_tag_q;
   end
@@ -642,21 +714,25 @@ module gw_path
       logic [PATH_W-1:0] parent;
       parent          = surv_o[r].parent[PATH_W-1:0];
       metric_stale[r] = 1'b0;
+      count_stale[r]  = 1'b0;
       node_stale[r]   = 1'b0;
       ustage_stale[r] = 1'b0;
       if (slot_live[r]) begin
         if ((fork_valid || step_valid) && (metric_tag[r] != attempt_q)) metric_stale[r] = 1'b1;
         if (sort_valid && (metric_tag[parent] != attempt_q)) metric_stale[r] = 1'b1;
+        if (known_step && (count_tag[r] != attempt_q)) count_stale[r] = 1'b1;
+        if (sort_valid && (count_tag[parent] != attempt_q)) count_stale[r] = 1'b1;
         if (sort_valid && !evt_last.node_first && (node_tag[parent] != attempt_q)) begin
           node_stale[r] = 1'b1;
         end
-        if (row_wr_q && (node_tag[r] != attempt_q)) node_stale[r] = 1'b1;
+        if (row_wr_q && !row_known_q && (node_tag[r] != attempt_q)) node_stale[r] = 1'b1;
         if (uword_wr && (ustage_tag[r] != attempt_q)) ustage_stale[r] = 1'b1;
       end
     end
   end
 
   `GW_ASSERT_NEVER(metric_tag_a, metric_stale != '0, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(count_tag_a, count_stale != '0, clk_i, rst_ni)
   `GW_ASSERT_NEVER(node_tag_a, node_stale != '0, clk_i, rst_ni)
   `GW_ASSERT_NEVER(ustage_tag_a, ustage_stale != '0, clk_i, rst_ni)
 `endif
@@ -672,6 +748,15 @@ module gw_path
   `GW_ASSERT(surv_latency_a, fork_valid |-> ##ForkStages sort_valid, clk_i, rst_ni)
   `GW_ASSERT_NEVER(evt_at_start_a, start_i && evt_valid_i, clk_i, rst_ni)
 
+  // a known leaf is a PC-style step with its charge in both penalties
+  `GW_ASSERT_NEVER(known_kind_a, evt_valid_i && evt_i.known && (evt_i.kind != DEC_PC), clk_i,
+                   rst_ni)
+  for (genvar p = 0; p < LMAX; p++) begin : g_known_pen
+    `GW_ASSERT_NEVER(known_pen_a, known_step && slot_live[p] && (pen0_i[p] != pen1_i[p]), clk_i,
+                     rst_ni)
+    `GW_ASSERT_NEVER(count_range_a, count_q[p] > KNOWN_CNT_W'(KNOWN_W), clk_i, rst_ni)
+  end
+
   // slot invariants
   `GW_ASSERT(norm_zero_a, sort_valid |=> (pm_q[0] == '0), clk_i, rst_ni)
   `GW_ASSERT(best_finite_a, !inf_q[0], clk_i, rst_ni)
@@ -686,6 +771,7 @@ module gw_path
   `GW_ASSERT_NEVER(row_overflow_a, row_wr_q && (row_cnt_q >= (ROW_AW + 1)'(ROWS)), clk_i, rst_ni)
   `GW_ASSERT_NEVER(uword_overflow_a, uword_wr && (uaddr_q >= (UWORD_AW + 1)'(UWORDS)), clk_i,
                    rst_ni)
+  `GW_ASSERT_NEVER(row_clash_a, node_end && known_step, clk_i, rst_ni)
   `GW_ASSERT_NEVER(uword_drain_clash_a, node_end && node_rate1 && (ud_left_q > 4'd1), clk_i, rst_ni)
   `GW_ASSERT_NEVER(spc_single_a, fork_valid && evt_i.spc && evt_i.node_first && evt_i.node_last,
                    clk_i, rst_ni)
@@ -698,6 +784,7 @@ module gw_path
 
   // every write of a gated bank has its clock
   `GW_ASSERT_NEVER(metric_gate_a, |(metric_we & ~slot_gate_en), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(count_gate_a, |(count_we & ~slot_gate_en), clk_i, rst_ni)
   `GW_ASSERT_NEVER(node_gate_a, |(node_we & ~slot_gate_en), clk_i, rst_ni)
   `GW_ASSERT_NEVER(ustage_gate_a, |(ustage_we & ~ustage_gate_en), clk_i, rst_ni)
 
@@ -705,6 +792,7 @@ module gw_path
   always_comb begin
     if (rst_ni) begin
       metric_gate_f : assert (!(|(metric_we & ~slot_gate_en)));
+      count_gate_f : assert (!(|(count_we & ~slot_gate_en)));
       node_gate_f : assert (!(|(node_we & ~slot_gate_en)));
       ustage_gate_f : assert (!(|(ustage_we & ~ustage_gate_en)));
     end

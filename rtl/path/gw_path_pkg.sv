@@ -76,6 +76,7 @@ package gw_path_pkg;
     logic [SLOT_W-1:0]     chosen;
     logic [ROW_AW:0]       rows;
     logic [DEC_BITS_W-1:0] decided;
+    logic [KNOWN_CNT_W-1:0] mismatches;
   } sel_ctx_t;
 
 endpackage

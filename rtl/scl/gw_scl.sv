@@ -26,6 +26,7 @@ module gw_scl
     output dec_evt_t                        evt_o,
     output logic      [LMAX-1:0][ PM_W-1:0] pen0_o,
     output logic      [LMAX-1:0][ PM_W-1:0] pen1_o,
+    output logic      [LMAX-1:0]            mismatch_o,
     input  logic      [LMAX-1:0]            pc_bit_i,
     input  logic                            surv_valid_i,
     input  surv_t     [LMAX-1:0]            surv_i,
@@ -669,6 +670,7 @@ module gw_scl
       .start_i     (start_i),
       .kind_i      (cur_op.kind),
       .leaf_type_i (cur_op.leaf_type),
+      .leaf_value_i(cur_op.leaf_value),
       .node_llr_i  (node_llr_q),
       .sum_load_i  ((is_rate0 || is_rep) && (cur_cnt == '0)),
       .sum_hold_i  (is_rep && (cur_cnt == CNT_W'(1))),
@@ -681,6 +683,7 @@ module gw_scl
       .surv_i      (surv_i),
       .pen0_o      (unit_pen0),
       .pen1_o      (unit_pen1),
+      .mismatch_o  (mismatch_o),
       .beta_o      (unit_beta)
   );
 
@@ -763,6 +766,12 @@ module gw_scl
             evt_o.crc  = 1'b1;
           end
           LEAF_PC: evt_o.kind = DEC_PC;
+          LEAF_KNOWN: begin
+            evt_o.kind        = DEC_PC;
+            evt_o.known       = 1'b1;
+            evt_o.known_value = cur_op.leaf_value;
+            evt_o.crc         = 1'b1;
+          end
           default: evt_o.kind = DEC_FROZEN;
         endcase
         surv_expected = is_leaf && (cur_op.leaf_type == LEAF_INFO) &&

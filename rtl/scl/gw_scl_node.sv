@@ -20,6 +20,7 @@ module gw_scl_node
 
     input op_kind_e                                  kind_i,
     input leaf_e                                     leaf_type_i,
+    input logic                                      leaf_value_i,
     input logic     [LMAX-1:0][LANES-1:0][LLR_W-1:0] node_llr_i,
 
     input logic sum_load_i,
@@ -35,6 +36,7 @@ module gw_scl_node
 
     output logic [LMAX-1:0][ PM_W-1:0] pen0_o,
     output logic [LMAX-1:0][ PM_W-1:0] pen1_o,
+    output logic [LMAX-1:0]            mismatch_o,
     output logic [LMAX-1:0][LANES-1:0] beta_o
 );
 
@@ -61,15 +63,26 @@ module gw_scl_node
   // Leaf penalties
   // ---------------------------------------------------------------------------
 
+  // A known leaf of value v gives the charge of v in both penalties, so the
+  // path manager adds it whichever bit it picks. The flips only invert the
+  // sign that selects the magnitude, which keeps them off the adder path.
   pens_t leaf_pen0;
   pens_t leaf_pen1;
+  logic  known;
+  logic  flip0;
+  logic  flip1;
+
+  assign known = (leaf_type_i == LEAF_KNOWN);
+  assign flip0 = known && leaf_value_i;
+  assign flip1 = !known || leaf_value_i;
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_leaf
     logic [LLR_W-1:0] alpha;
 
-    assign alpha           = node_llr_i[slot][0];
-    assign leaf_pen0[slot] = alpha[LLR_W-1] ? PM_W'(magnitude(alpha)) : '0;
-    assign leaf_pen1[slot] = alpha[LLR_W-1] ? '0 : PM_W'(magnitude(alpha));
+    assign alpha            = node_llr_i[slot][0];
+    assign leaf_pen0[slot]  = (alpha[LLR_W-1] ^ flip0) ? PM_W'(magnitude(alpha)) : '0;
+    assign leaf_pen1[slot]  = (alpha[LLR_W-1] ^ flip1) ? PM_W'(magnitude(alpha)) : '0;
+    assign mismatch_o[slot] = alpha[LLR_W-1] ^ leaf_value_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -314,6 +327,8 @@ module gw_scl_node
             beta_o[slot][0] = pc_bit_i[slot];
           end else if (leaf_type_i == LEAF_INFO) begin
             beta_o[slot][0] = surv_i[slot].bit_value;
+          end else if (leaf_type_i == LEAF_KNOWN) begin
+            beta_o[slot][0] = leaf_value_i;
           end
         end
         OP_REP:   beta_o[slot] = {LANES{surv_i[slot].bit_value}};

@@ -25,6 +25,7 @@ package gw_scl_pkg;
   typedef struct packed {
     op_kind_e                  kind;
     gw_pkg::leaf_e             leaf_type;
+    logic                      leaf_value;
     logic [gw_pkg::NLOG_W-1:0] stage;
     logic [NODE_W-1:0]         node;
     logic [gw_pkg::LEAF_W-1:0] leaf;

@@ -148,8 +148,9 @@ module gw_scl_walk
         push_op.node  = node_q;
         push_op.leaf  = LEAF_W'((node_q << stage_q) & leaf_mask);
         if (stage_q == '0) begin
-          push_op.kind      = OP_LEAF;
-          push_op.leaf_type = leaf_e'(entry[1:0]);
+          push_op.kind       = OP_LEAF;
+          push_op.leaf_type  = leaf_e'(entry[1:0]);
+          push_op.leaf_value = entry[LEAF_VALUE_BIT];
         end else begin
           case (entry)
             NODE_RATE0: push_op.kind = OP_RATE0;
@@ -275,9 +276,10 @@ module gw_scl_walk
       shortcut_fits_a,
       (push && (push_op.kind inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC})) |-> (32'(push_op.stage) <= LANES_LOG2),
       clk_i, rst_ni)
-  `GW_ASSERT_NEVER(leaf_type_a,
-                   push && (push_op.kind == OP_LEAF) && (entry > NODE_TYPE_W'(LEAF_PC)), clk_i,
-                   rst_ni)
+  // only a known leaf carries a value bit
+  `GW_ASSERT_NEVER(leaf_value_a,
+                   push && (push_op.kind == OP_LEAF) && entry[LEAF_VALUE_BIT] &&
+                   (push_op.leaf_type != LEAF_KNOWN), clk_i, rst_ni)
   `GW_ASSERT_NEVER(spc_size_a, push && (push_op.kind == OP_SPC) && (push_op.stage < NLOG_W'(2)),
                    clk_i, rst_ni)
   `GW_ASSERT_NEVER(pop_empty_a, op_pop_i && !op_valid_o, clk_i, rst_ni)

@@ -39,6 +39,7 @@ module gw_select
     // list state
     input logic [    LMAX-1:0][PM_W-1:0] pm_i,
     input logic [    LMAX-1:0]           inf_i,
+    input logic [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches_i,
     input logic [PM_ABS_W-1:0]           offset_i,
     input logic [    ROW_AW:0]           rows_i,
 
@@ -180,14 +181,16 @@ module gw_select
   // Column read-ahead
   // --------------------------------------------------------------------------
 
-  // Two words are kept ahead of the decided-bit pointer. Forks are at least
-  // three cycles apart, so one refill per four entries is always in time.
+  // Two words are kept ahead of the decided-bit pointer. Known leaves can
+  // take an entry in every cycle, and a refill lands two cycles after the
+  // word before it empties, so one refill per four entries is in time.
   info_word_t [           1:0] ahead_q;
   logic       [           1:0] ahead_cnt_q;
   logic                        fetch_pend_q;
   logic       [           1:0] entry_q;
   logic       [DEC_BITS_W-1:0] decided_q;
   logic                        take;
+  logic                        known_take;
   logic                        pop;
   logic       [           1:0] kept;
   logic       [     CRC_W-1:0] column_q;
@@ -195,7 +198,8 @@ module gw_select
   logic                        spc_q;
   logic                        spc_last_q;
 
-  assign take     = evt_valid_i && (evt_i.kind == DEC_FORK) && evt_i.crc;
+  assign take       = evt_valid_i && evt_i.crc;
+  assign known_take = evt_valid_i && evt_i.known;
   assign pop      = take && (entry_q == 2'd3);
   assign fetch_re = decoding_q && !start_i && ((ahead_cnt_q + 2'(fetch_pend_q)) < 2'd2);
   assign kept     = ahead_cnt_q - 2'(pop);
@@ -282,6 +286,10 @@ module gw_select
       for (int r = 0; r < LMAX; r++) begin
         syn_d[r] = syn_q[surv_i[r].parent] ^ (surv_i[r].bit_value ? column_q : '0);
       end
+    end else if (known_take) begin
+      for (int r = 0; r < LMAX; r++) begin
+        syn_d[r] = syn_q[r] ^ (evt_i.known_value ? ahead_q[0][entry_q].column : '0);
+      end
     end
   end
 
@@ -299,7 +307,7 @@ module gw_select
     logic [CRC_W-1:0] col_p_slot_q;
 
     assign slot_live[r]   = (LIST_W'(r) < list_q);
-    assign syn_we[r]      = start_i || (slot_live[r] && surv_valid_i);
+    assign syn_we[r]      = start_i || (slot_live[r] && (surv_valid_i || known_take));
     assign col_p_we[r]    = slot_live[r] && surv_valid_i && spc_q;
     assign syn_gate_en[r] = syn_we[r] || col_p_we[r];
 
@@ -492,6 +500,7 @@ module gw_select
       ctx_q.chosen    <= s2_chosen_q;
       ctx_q.rows      <= rows_i;
       ctx_q.decided   <= decided_q;
+      ctx_q.mismatches <= mismatches_i[s2_chosen_q];
     end
   end
 
@@ -589,6 +598,7 @@ module gw_select
       col_p_stale[r] = 1'b0;
       if (slot_live[r]) begin
         if (surv_valid_i && (syn_tag[parent] != attempt_q)) syn_stale[r] = 1'b1;
+        if (known_take && (syn_tag[r] != attempt_q)) syn_stale[r] = 1'b1;
         if (walk_done_i && (syn_tag[r] != attempt_q)) syn_stale[r] = 1'b1;
         if (surv_valid_i && spc_q && spc_last_q && (from.xp ^ surv_i[r].bit_value) && !from.p_low &&
             !from.p_high && (col_p_tag[parent] != attempt_q)) begin
@@ -600,6 +610,32 @@ module gw_select
 
   `GW_ASSERT_NEVER(syn_tag_a, syn_stale != '0, clk_i, rst_ni)
   `GW_ASSERT_NEVER(col_p_tag_a, col_p_stale != '0, clk_i, rst_ni)
+
+  // --------------------------------------------------------------------------
+  // Known entries
+  // --------------------------------------------------------------------------
+
+  // The table memory leaves out the known flags, because the core takes a
+  // known leaf from the node map. A copy kept here checks that every entry
+  // is taken by its own kind of leaf, so no fork, and so no shortcut node,
+  // consumes a known entry.
+  logic [JOB_SLOTS-1:0][INFO_WORDS-1:0][INFO_PER_WR-1:0][1:0] known_copy_q;
+  logic [1:0]                                                known_entry;
+
+  always_ff @(posedge clk_i) begin
+    if (slot_wr_valid_i && (slot_wr_i.mem == SLOT_MEM_INFO)) begin
+      for (int e = 0; e < INFO_PER_WR; e++) begin
+        info_entry_t entry;
+        entry = slot_wr_i.data[e*INFO_ENTRY_W+:$bits(info_entry_t)];
+        known_copy_q[slot_wr_i.slot][slot_wr_i.addr[INFO_AW-1:0]][e] <= {entry.known, entry.known_value};
+      end
+    end
+  end
+
+  assign known_entry = known_copy_q[job_slot_q][INFO_AW'(decided_q>>2)][decided_q[1:0]];
+
+  `GW_ASSERT_NEVER(known_entry_a, take && (known_entry[1] != evt_i.known), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(known_value_a, known_take && (known_entry[0] != evt_i.known_value), clk_i, rst_ni)
 `endif
 
   // --------------------------------------------------------------------------
@@ -610,6 +646,8 @@ module gw_select
   `GW_ASSERT_NEVER(decided_count_a, walk_done_i && (decided_q != DEC_BITS_W'(params.info_count)),
                    clk_i, rst_ni)
   `GW_ASSERT_NEVER(column_late_a, take && (ahead_cnt_q == '0), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(take_kind_a, take && (evt_i.kind != DEC_FORK) && !evt_i.known, clk_i, rst_ni)
+  `GW_ASSERT_NEVER(known_crc_a, known_take && (!evt_i.crc || (evt_i.kind != DEC_PC)), clk_i, rst_ni)
   `GW_ASSERT_NEVER(start_busy_a, start_i && busy_q, clk_i, rst_ni)
   `GW_ASSERT_NEVER(walk_done_idle_a, walk_done_i && !decoding_q, clk_i, rst_ni)
   `GW_ASSERT_NEVER(evt_idle_a, evt_valid_i && !decoding_q, clk_i, rst_ni)

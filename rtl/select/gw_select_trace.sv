@@ -316,7 +316,7 @@ module gw_select_trace
     res_o.gap      = ctx.gap;
     res_o.a_seg    = ctx.a_seg;
     res_o.list_used = ctx.list_used;
-    res_o.mismatches = '0;
+    res_o.mismatches = ctx.mismatches;
   end
 
   assign res_valid_o     = (state_q == TB_HEAD);

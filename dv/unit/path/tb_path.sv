@@ -34,6 +34,7 @@ module tb_path;
   surv_t       [      LMAX-1:0]                  surv;
   logic        [      LMAX-1:0][       PM_W-1:0] pm;
   logic        [      LMAX-1:0]                  infinite;
+  logic        [      LMAX-1:0][KNOWN_CNT_W-1:0] mismatches;
   logic        [  PM_ABS_W-1:0]                  offset;
   logic        [      ROW_AW:0]                  rows;
   logic                                          tb_bank;
@@ -63,12 +64,14 @@ module tb_path;
       .evt_i          (evt),
       .pen0_i         (pen0),
       .pen1_i         (pen1),
+      .mismatch_i     ('0),
       .pc_bit_o       (pc_bit),
       .spc_x_i        (spc_x),
       .surv_valid_o   (surv_valid),
       .surv_o         (surv),
       .pm_o           (pm),
       .inf_o          (infinite),
+      .mismatches_o   (mismatches),
       .offset_o       (offset),
       .rows_o         (rows),
       .tb_bank_i      (tb_bank),
@@ -101,6 +104,7 @@ module tb_path;
       .spc_fork_i     (spc_fork),
       .pm_i           (pm),
       .inf_i          (infinite),
+      .mismatches_i   (mismatches),
       .offset_i       (offset),
       .rows_i         (rows),
       .tb_bank_o      (tb_bank),

@@ -72,6 +72,7 @@ module tb_scl;
   dec_evt_t                        evt;
   logic      [LMAX-1:0][ PM_W-1:0] pen0;
   logic      [LMAX-1:0][ PM_W-1:0] pen1;
+  logic      [LMAX-1:0]            mismatch;
   logic      [LMAX-1:0]            pc_bit;
   logic                            surv_valid;
   surv_t     [LMAX-1:0]            surv;
@@ -98,6 +99,7 @@ module tb_scl;
       .evt_o          (evt),
       .pen0_o         (pen0),
       .pen1_o         (pen1),
+      .mismatch_o     (mismatch),
       .pc_bit_i       (pc_bit),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv),
