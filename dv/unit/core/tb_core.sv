@@ -92,11 +92,19 @@ module tb_core;
     int                  attempt;
     int                  attempt_count;
     int                  attempt_cycles;
+    bit                  known_seen;
+    logic [ KNOWN_W-1:0] known_mask;
+    logic [ KNOWN_W-1:0] known_value;
+    int                  mismatches;
   endclass
 
   core_case cases  [$];
   int       errors;
   bit       log_results;
+  int       known_jobs;
+  int       mismatch_jobs;
+  int       known_min;
+  int       mismatch_min;
 
   task automatic read_cases(input string path);
     int       handle;
@@ -117,7 +125,8 @@ module tb_core;
         "job": begin
           item = new();
           void'($sscanf(line, "job %d", item.index));
-          item.attempt = 0;
+          item.attempt    = 0;
+          item.known_seen = 1'b0;
         end
         "slot": begin
           int slot;
@@ -183,11 +192,24 @@ module tb_core;
             errors++;
           end
         end
+        "known": begin
+          if ($sscanf(
+                  line, "known %h %h %d", item.known_mask, item.known_value, item.mismatches
+              ) != 3) begin
+            $display("%%Error: bad line %s", line);
+            errors++;
+          end
+          item.known_seen = 1'b1;
+        end
         "payload": begin
           item.payload = '0;
           void'($sscanf(line, "payload %h", item.payload));
         end
         "end": begin
+          if (!item.known_seen) begin
+            $display("%%Error: job %0d has no known line", item.index);
+            errors++;
+          end
           if (item.attempt == 0) begin
             item.first_list     = 0;
             item.list_used      = item.list;
@@ -467,17 +489,18 @@ module tb_core;
         if (log_results) begin
           $display("log: job %0d result slot %0d status %0d rnti %0d metric %h gap %h a %0d",
                    item.index, res.slot, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg);
-          $display("log: job %0d list used %0d", item.index, res.list_used);
+          $display("log: job %0d list used %0d mismatches %0d", item.index, res.list_used,
+                   res.mismatches);
         end
         if (res.slot !== item.slot || int'(res.status) != item.status || int'(res.rnti_idx) != item.rnti_idx ||
             res.metric !== item.metric || res.gap !== item.gap || int'(res.a_seg) != item.a_seg ||
-            int'(res.list_used) != item.list_used) begin
-          $display("%%Error: job %0d result status %0d rnti %0d metric %h gap %h a %0d list %0d",
+            int'(res.list_used) != item.list_used || res.mismatches !== KNOWN_CNT_W'(item.mismatches)) begin
+          $display("%%Error: job %0d result status %0d rnti %0d metric %h gap %h a %0d list %0d mismatches %0d",
                    item.index, res.status, res.rnti_idx, res.metric, res.gap, res.a_seg,
-                   res.list_used);
-          $display("%%Error: job %0d expected status %0d rnti %0d metric %h gap %h a %0d list %0d",
+                   res.list_used, res.mismatches);
+          $display("%%Error: job %0d expected status %0d rnti %0d metric %h gap %h a %0d list %0d mismatches %0d",
                    item.index, item.status, item.rnti_idx, item.metric, item.gap, item.a_seg,
-                   item.list_used);
+                   item.list_used, item.mismatches);
           errors++;
         end
         beats = (item.a_seg + MEM_DATA_W - 1) / MEM_DATA_W;
@@ -558,6 +581,15 @@ module tb_core;
       $display("TEST FAILED: no cases in %s", path);
       $finish;
     end
+
+    // known-bit jobs of the case file, as the model gives them
+    if (!$value$plusargs("known_min=%d", known_min)) known_min = 0;
+    if (!$value$plusargs("mismatch_min=%d", mismatch_min)) mismatch_min = 0;
+    foreach (cases[n]) begin
+      if (cases[n].known_mask != '0) known_jobs++;
+      if (cases[n].mismatches != 0) mismatch_jobs++;
+    end
+    $display("%0d jobs with known bits, %0d with mismatches", known_jobs, mismatch_jobs);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -588,6 +620,9 @@ module tb_core;
       $display("TEST FAILED: clk_on toggled %0d times", clk_toggles);
     end else if ((reset_mode != "none") && !reset_done) begin
       $display("TEST FAILED: no job with a failed attempt for +reset=%s", reset_mode);
+    end else if ((known_jobs < known_min) || (mismatch_jobs < mismatch_min)) begin
+      $display("TEST FAILED: %0d jobs with known bits and %0d with mismatches, %0d and %0d wanted",
+               known_jobs, mismatch_jobs, known_min, mismatch_min);
     end else if (errors != 0 || done_count != cases.size() || slot_frees != done_count) begin
       $display("TEST FAILED: %0d errors, %0d of %0d jobs done, %0d slots freed", errors, done_count,
                cases.size(), slot_frees);
