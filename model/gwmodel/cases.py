@@ -41,6 +41,11 @@ BUILDS = {
 # all: CTRL bits 1 to 3, spc: bits 1 to 4, spc_random: bit 4 and random bits 1 to 3
 SHORTCUT_MODES = ("none", "all", "random", "spc", "spc_random")
 
+# Known payload bits of a core job. first, middle and last take the payload
+# bit at that place among the information leaves in decode order, ends takes
+# all three, all takes a_0 to a_31 and random a random mask.
+KNOWN_MODES = ("none", "first", "middle", "last", "ends", "all", "random", "mixed")
+
 
 # ----------------------------------------------------------------------------
 # Formatting
@@ -142,8 +147,54 @@ def draw_first_list(rng, list_size, first_lists):
     return int(rng.choice(allowed))
 
 
+def known_positions(code, seg2):
+    """Payload index of every known-capable information leaf of the segment, in decode order."""
+    if seg2:
+        return []
+    filler = int(code.params["filler"])
+    positions = []
+    for leaf in code.info_positions:
+        crc_bit = int(code.leaf_crc[leaf])
+        if filler <= crc_bit < code.a_seg and crc_bit - filler < prm.KNOWN_W:
+            positions.append(crc_bit - filler)
+    return positions
+
+
+def known_words(rng, mode, wrong, code, payload, seg2):
+    """Descriptor words 10 and 11 (mask and value) of one job."""
+    if mode == "mixed":
+        mode = str(rng.choice(KNOWN_MODES[1:-1]))
+    positions = known_positions(code, seg2)
+    width = min(code.a, prm.KNOWN_W)
+    if mode == "all":
+        chosen = range(width)
+    elif mode == "random":
+        density = rng.uniform(0.05, 1.0)
+        chosen = [index for index in range(width) if rng.random() < density]
+    elif not positions:
+        chosen = []
+    elif mode == "first":
+        chosen = positions[:1]
+    elif mode == "middle":
+        chosen = positions[len(positions) // 2:len(positions) // 2 + 1]
+    elif mode == "last":
+        chosen = positions[-1:]
+    else:
+        chosen = sorted({positions[0], positions[len(positions) // 2], positions[-1]})
+    mask = 0
+    value = 0
+    for index in chosen:
+        mask |= 1 << index
+        bit = int(payload[index]) ^ int(rng.random() < wrong)
+        value |= bit << index
+
+    # value bits outside the mask are ignored
+    value |= int(rng.integers(0, 1 << prm.KNOWN_W)) & ~mask & ((1 << prm.KNOWN_W) - 1)
+    return mask, value
+
+
 def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, first_lists=None,
-             first_list=None, snr_span=None):
+             first_list=None, snr_span=None, known=("none", 0.0)):
     choice = random_job(rng, build, n_choices)
     if choice is None:
         return None
@@ -169,6 +220,17 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, fi
     e_seg = params["e_seg"]
     coded = coded[segment * e_seg:(segment + 1) * e_seg]
 
+    # Segment 2 of a segmented job has no known bits, so most known jobs
+    # take segment 1.
+    known_mask = known_value = 0
+    if known[0] != "none":
+        if segment and rng.random() < 0.75:
+            segment = 0
+            coded = encoder.encode(job_type, payload, e, rnti)[:e_seg]
+        known_mask, known_value = known_words(rng, known[0], known[1], code, payload, segment == 1)
+        segment_bits = prm.known_of_segment(params, known_mask, known_value, segment == 1, job_type)
+        code = con.build(job_type, a, e, flags, BUILDS[build]["lanes"], BUILDS[build]["fork"], *segment_bits)
+
     shift = int(rng.integers(0, 3))
     if directed == "zero":
         memory = np.zeros(e_seg, dtype=np.int64)
@@ -190,7 +252,7 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, fi
     result = decoder.decode_attempts(code, y, list_size, rntis, scl.FIXED, first_list)
     return {
         "code": code, "list": list_size, "rntis": rntis, "y": y, "result": result,
-        "directed": directed,
+        "directed": directed, "known_mask": known_mask, "known_value": known_value,
     }
 
 
@@ -302,6 +364,9 @@ def write_core(handle, index, job, rng, adaptive=False):
         lines.append("adaptive {} {} {} {} {}".format(
             result["first_list"], result["list_used"], result["attempt"], result["attempt_count"],
             result["cycles"]))
+    lines.append("known {} {} {}".format(
+        hex_width(job.get("known_mask", 0), prm.KNOWN_W), hex_width(job.get("known_value", 0), prm.KNOWN_W),
+        result["mismatches"]))
     lines.append("payload {}".format(bits_hex(result["payload"])))
     lines.append("end")
     handle.write("\n".join(lines) + "\n")
@@ -336,7 +401,8 @@ def generate_core(opts, rng, handle):
         # at least as many jobs as sizes holds every size at any seed.
         missing = [size for size in opts.list_sizes if size not in drawn]
         list_sizes = missing if opts.count - count <= len(missing) else opts.list_sizes
-        job = core_job(rng, opts.build, opts.n_log2, list_sizes, opts.shortcuts, kind, opts.first_lists)
+        job = core_job(rng, opts.build, opts.n_log2, list_sizes, opts.shortcuts, kind, opts.first_lists,
+                       known=(opts.known, opts.known_wrong))
         if job is None:
             continue
 
@@ -438,7 +504,7 @@ def sequence_job(rng, opts, entry, following, earlier):
     n_choices = (max(opts.n_log2),)
     for _ in range(SEQUENCE_TRIES):
         job = core_job(rng, opts.build, n_choices, (size,), opts.shortcuts, "noise" if kind == "noise" else None,
-                       first_list=first, snr_span=SEQUENCE_SNR.get(kind))
+                       first_list=first, snr_span=SEQUENCE_SNR.get(kind), known=(opts.known, opts.known_wrong))
         if job is None or job["code"].cycles < opts.min_cycles or not kind_met(job["result"], kind):
             continue
         used = job["result"]["list_used"]
@@ -580,6 +646,10 @@ def main(argv=None):
     parser.add_argument("--repeat", type=int, default=1, help="times the sequence is drawn")
     parser.add_argument("--min-cycles", type=int, default=0,
                         help="shortest decode of a sequence job, so that the next job's tables are written in time")
+    parser.add_argument("--known", choices=KNOWN_MODES, default="none",
+                        help="known payload bits of core jobs")
+    parser.add_argument("--known-wrong", type=float, default=0.0,
+                        help="chance that a known value differs from the sent payload bit")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args(argv)
 
