@@ -210,7 +210,6 @@ module gw_scl_formal
         if (u_scl.slot_en_q[s]) assume (u_scl.slot_en_q[surv_i[s].parent]);
       end
     end
-    assume ((leaf_type_i == LEAF_FROZEN) || (leaf_type_i == LEAF_INFO) || (leaf_type_i == LEAF_PC));
   end
 
   if (WALK) begin : g_walk
@@ -230,8 +229,6 @@ module gw_scl_formal
     // any operation the walker may issue, in any order
     always_comb begin
       assume (u_scl.next_op == free_op_i);
-      assume ((free_op_i.leaf_type == LEAF_FROZEN) || (free_op_i.leaf_type == LEAF_INFO) ||
-              (free_op_i.leaf_type == LEAF_PC));
       case (free_op_i.kind)
         OP_F, OP_G: assume ((free_op_i.stage != '0) && (free_op_i.stage <= u_scl.n_log2_q));
         OP_LEAF: assume (free_op_i.stage == '0);

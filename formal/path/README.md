@@ -203,13 +203,14 @@ that reads `gw_path`.
 The banks and their data enables are listed below. Slot p is live when p is
 below the list size registered at the last start.
 
-| Unit        | Bank                       | Data enable of slot p                                         | Gate            |
-|-------------|----------------------------|---------------------------------------------------------------|-----------------|
-| `gw_path`   | `pm_q`, `inf_q`, `pc_q`    | `metric_we`: start, or p live with a survivor map or a step   | `u_slot_gate`   |
-| `gw_path`   | `u_q`, `entry_q`, `ubit_q` | `node_we`: p live with a survivor map                         | `u_slot_gate`   |
-| `gw_path`   | `ustage_q`                 | `ustage_we`: p live with the last survivor map of a node      | `u_ustage_gate` |
-| `gw_select` | `syn_q`                    | `syn_we`: start, or p live with a survivor map                | `u_syn_gate`    |
-| `gw_select` | `col_p_q`                  | `col_p_we`: p live with a survivor map of an SPC node         | `u_syn_gate`    |
+| Unit        | Bank                       | Data enable of slot p                                            | Gate            |
+|-------------|----------------------------|------------------------------------------------------------------|-----------------|
+| `gw_path`   | `pm_q`, `inf_q`, `pc_q`    | `metric_we`: start, or p live with a survivor map or a step      | `u_slot_gate`   |
+| `gw_path`   | `count_q`                  | `count_we`: start, or p live with a survivor map or a known leaf | `u_slot_gate`   |
+| `gw_path`   | `u_q`, `entry_q`, `ubit_q` | `node_we`: p live with a survivor map                            | `u_slot_gate`   |
+| `gw_path`   | `ustage_q`                 | `ustage_we`: p live with the last survivor map of a node         | `u_ustage_gate` |
+| `gw_select` | `syn_q`                    | `syn_we`: start, or p live with a survivor map or a known leaf   | `u_syn_gate`    |
+| `gw_select` | `col_p_q`                  | `col_p_we`: p live with a survivor map of an SPC node            | `u_syn_gate`    |
 
 Each gate enable is the OR of the data enables of its banks.
 

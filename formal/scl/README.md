@@ -42,8 +42,8 @@ memory stage). The properties below are checked in every cycle after reset.
 
 The sby script cuts the walker outputs (`next_valid`, `next_op` and
 `start_n_log2`). In the `prove` tasks any legal operation may follow any
-other (F and G up to stage n, node operations up to stage 6, a leaf at
-stage 0), and the harness asserts lemmas that tie the read pipeline, the
+other (F and G up to stage n, node operations up to stage 6, a leaf of any
+of the four kinds at stage 0), and the harness asserts lemmas that tie the read pipeline, the
 read issue decided a cycle ahead, the operation count and the pending stage
 to the operation in flight. The root
 F issues its first read in the start cycle and resets its pointers from
