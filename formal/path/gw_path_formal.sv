@@ -27,16 +27,16 @@ module gw_path_formal
 
   localparam int unsigned Stages = COST_FORK - 1;
 
-  logic                                 surv_valid;
-  surv_t       [    LMAX-1:0]           surv;
-  logic        [    LMAX-1:0]           pc_bit;
-  logic        [    LMAX-1:0][PM_W-1:0] pm;
-  logic        [    LMAX-1:0]           infinite;
+  logic                                        surv_valid;
+  surv_t       [    LMAX-1:0]                  surv;
+  logic        [    LMAX-1:0]                  pc_bit;
+  logic        [    LMAX-1:0][       PM_W-1:0] pm;
+  logic        [    LMAX-1:0]                  infinite;
   logic        [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches;
-  logic        [PM_ABS_W-1:0]           offset;
-  logic        [    ROW_AW:0]           rows;
-  path_row_t                            tb_row;
-  path_uword_t                          tb_uword;
+  logic        [PM_ABS_W-1:0]                  offset;
+  logic        [    ROW_AW:0]                  rows;
+  path_row_t                                   tb_row;
+  path_uword_t                                 tb_uword;
 
   // the traceback port is idle, the path memory is outside these proofs
   gw_path u_path (

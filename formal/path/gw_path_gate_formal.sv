@@ -25,16 +25,16 @@ module gw_path_gate_formal
     input logic      [UWORD_AW-1:0]              tb_uword_addr_i
 );
 
-  logic                                 surv_valid;
-  surv_t       [    LMAX-1:0]           surv;
-  logic        [    LMAX-1:0]           pc_bit;
-  logic        [    LMAX-1:0][PM_W-1:0] pm;
-  logic        [    LMAX-1:0]           infinite;
+  logic                                        surv_valid;
+  surv_t       [    LMAX-1:0]                  surv;
+  logic        [    LMAX-1:0]                  pc_bit;
+  logic        [    LMAX-1:0][       PM_W-1:0] pm;
+  logic        [    LMAX-1:0]                  infinite;
   logic        [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches;
-  logic        [PM_ABS_W-1:0]           offset;
-  logic        [    ROW_AW:0]           rows;
-  path_row_t                            tb_row;
-  path_uword_t                          tb_uword;
+  logic        [PM_ABS_W-1:0]                  offset;
+  logic        [    ROW_AW:0]                  rows;
+  path_row_t                                   tb_row;
+  path_uword_t                                 tb_uword;
 
   // Every input is free, so the gate rule of gw_path is proven for any
   // input sequence, walker rules or not.

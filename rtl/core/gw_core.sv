@@ -153,18 +153,18 @@ module gw_core
   // Path manager
   // --------------------------------------------------------------------------
 
-  logic        [    LMAX-1:0][PM_W-1:0] pm;
-  logic        [    LMAX-1:0]           infinite;
+  logic        [    LMAX-1:0][       PM_W-1:0] pm;
+  logic        [    LMAX-1:0]                  infinite;
   logic        [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches;
-  logic        [PM_ABS_W-1:0]           offset;
-  logic        [    ROW_AW:0]           rows;
-  logic                                 tb_bank;
-  logic                                 tb_row_re;
-  logic        [  ROW_AW-1:0]           tb_row_addr;
-  path_row_t                            tb_row;
-  logic                                 tb_uword_re;
-  logic        [UWORD_AW-1:0]           tb_uword_addr;
-  path_uword_t                          tb_uword;
+  logic        [PM_ABS_W-1:0]                  offset;
+  logic        [    ROW_AW:0]                  rows;
+  logic                                        tb_bank;
+  logic                                        tb_row_re;
+  logic        [  ROW_AW-1:0]                  tb_row_addr;
+  path_row_t                                   tb_row;
+  logic                                        tb_uword_re;
+  logic        [UWORD_AW-1:0]                  tb_uword_addr;
+  path_uword_t                                 tb_uword;
 
   for (genvar slot = 0; slot < LMAX; slot++) begin : g_spc_x
     assign spc_x_wide[slot] = NODE_LEAVES'(spc_x[slot]);

@@ -33,11 +33,11 @@ module gw_path
     output surv_t [LMAX-1:0] surv_o,
 
     // list state for selection
-    output logic [    LMAX-1:0][PM_W-1:0] pm_o,
-    output logic [    LMAX-1:0]           inf_o,
+    output logic [    LMAX-1:0][       PM_W-1:0] pm_o,
+    output logic [    LMAX-1:0]                  inf_o,
     output logic [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches_o,
-    output logic [PM_ABS_W-1:0]           offset_o,
-    output logic [    ROW_AW:0]           rows_o,
+    output logic [PM_ABS_W-1:0]                  offset_o,
+    output logic [    ROW_AW:0]                  rows_o,
 
     // traceback read port
     input  logic                       tb_bank_i,
@@ -516,9 +516,9 @@ module gw_path
       row_wr_q    <= 1'b0;
       row_known_q <= 1'b0;
       row_cnt_q   <= '0;
-      uaddr_q   <= '0;
-      ud_left_q <= '0;
-      ud_word_q <= '0;
+      uaddr_q     <= '0;
+      ud_left_q   <= '0;
+      ud_word_q   <= '0;
     end else begin
       row_wr_q    <= node_end || known_step;
       row_known_q <= known_step;

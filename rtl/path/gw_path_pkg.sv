@@ -66,16 +66,16 @@ package gw_path_pkg;
 
   // selection outcome handed to the traceback
   typedef struct packed {
-    logic                  slot;
-    status_e               status;
-    logic [1:0]            rnti_idx;
-    logic [PM_ABS_W-1:0]   metric;
-    logic [GAP_W-1:0]      gap;
-    logic [A_W-1:0]        a_seg;
-    logic [LIST_W-1:0]     list_used;
-    logic [SLOT_W-1:0]     chosen;
-    logic [ROW_AW:0]       rows;
-    logic [DEC_BITS_W-1:0] decided;
+    logic                   slot;
+    status_e                status;
+    logic [1:0]             rnti_idx;
+    logic [PM_ABS_W-1:0]    metric;
+    logic [GAP_W-1:0]       gap;
+    logic [A_W-1:0]         a_seg;
+    logic [LIST_W-1:0]      list_used;
+    logic [SLOT_W-1:0]      chosen;
+    logic [ROW_AW:0]        rows;
+    logic [DEC_BITS_W-1:0]  decided;
     logic [KNOWN_CNT_W-1:0] mismatches;
   } sel_ctx_t;
 

@@ -277,9 +277,10 @@ module gw_scl_walk
       (push && (push_op.kind inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC})) |-> (32'(push_op.stage) <= LANES_LOG2),
       clk_i, rst_ni)
   // only a known leaf carries a value bit
-  `GW_ASSERT_NEVER(leaf_value_a,
-                   push && (push_op.kind == OP_LEAF) && entry[LEAF_VALUE_BIT] &&
-                   (push_op.leaf_type != LEAF_KNOWN), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(
+      leaf_value_a,
+      push && (push_op.kind == OP_LEAF) && entry[LEAF_VALUE_BIT] && (push_op.leaf_type != LEAF_KNOWN),
+      clk_i, rst_ni)
   `GW_ASSERT_NEVER(spc_size_a, push && (push_op.kind == OP_SPC) && (push_op.stage < NLOG_W'(2)),
                    clk_i, rst_ni)
   `GW_ASSERT_NEVER(pop_empty_a, op_pop_i && !op_valid_o, clk_i, rst_ni)

@@ -37,11 +37,11 @@ module gw_select
     input spc_fork_t [LMAX-1:0] spc_fork_i,
 
     // list state
-    input logic [    LMAX-1:0][PM_W-1:0] pm_i,
-    input logic [    LMAX-1:0]           inf_i,
+    input logic [    LMAX-1:0][       PM_W-1:0] pm_i,
+    input logic [    LMAX-1:0]                  inf_i,
     input logic [    LMAX-1:0][KNOWN_CNT_W-1:0] mismatches_i,
-    input logic [PM_ABS_W-1:0]           offset_i,
-    input logic [    ROW_AW:0]           rows_i,
+    input logic [PM_ABS_W-1:0]                  offset_i,
+    input logic [    ROW_AW:0]                  rows_i,
 
     // path memory
     output logic                       tb_bank_o,
@@ -200,9 +200,9 @@ module gw_select
 
   assign take       = evt_valid_i && evt_i.crc;
   assign known_take = evt_valid_i && evt_i.known;
-  assign pop      = take && (entry_q == 2'd3);
-  assign fetch_re = decoding_q && !start_i && ((ahead_cnt_q + 2'(fetch_pend_q)) < 2'd2);
-  assign kept     = ahead_cnt_q - 2'(pop);
+  assign pop        = take && (entry_q == 2'd3);
+  assign fetch_re   = decoding_q && !start_i && ((ahead_cnt_q + 2'(fetch_pend_q)) < 2'd2);
+  assign kept       = ahead_cnt_q - 2'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -490,16 +490,16 @@ module gw_select
       s3_has_other_q <= has_other;
     end
     if (sel_pipe_q[2]) begin
-      ctx_q.slot      <= job_slot_q;
-      ctx_q.status    <= s2_found_q ? ST_OK : ST_CRC_FAIL;
-      ctx_q.rnti_idx  <= s2_rnti_q;
-      ctx_q.metric    <= abs_sum[PM_ABS_W] ? {PM_ABS_W{1'b1}} : abs_sum[PM_ABS_W-1:0];
-      ctx_q.gap       <= gap;
-      ctx_q.a_seg     <= params.params.a_seg;
-      ctx_q.list_used <= list_q;
-      ctx_q.chosen    <= s2_chosen_q;
-      ctx_q.rows      <= rows_i;
-      ctx_q.decided   <= decided_q;
+      ctx_q.slot       <= job_slot_q;
+      ctx_q.status     <= s2_found_q ? ST_OK : ST_CRC_FAIL;
+      ctx_q.rnti_idx   <= s2_rnti_q;
+      ctx_q.metric     <= abs_sum[PM_ABS_W] ? {PM_ABS_W{1'b1}} : abs_sum[PM_ABS_W-1:0];
+      ctx_q.gap        <= gap;
+      ctx_q.a_seg      <= params.params.a_seg;
+      ctx_q.list_used  <= list_q;
+      ctx_q.chosen     <= s2_chosen_q;
+      ctx_q.rows       <= rows_i;
+      ctx_q.decided    <= decided_q;
       ctx_q.mismatches <= mismatches_i[s2_chosen_q];
     end
   end
@@ -620,14 +620,16 @@ module gw_select
   // is taken by its own kind of leaf, so no fork, and so no shortcut node,
   // consumes a known entry.
   logic [JOB_SLOTS-1:0][INFO_WORDS-1:0][INFO_PER_WR-1:0][1:0] known_copy_q;
-  logic [1:0]                                                known_entry;
+  logic [          1:0]                                       known_entry;
 
   always_ff @(posedge clk_i) begin
     if (slot_wr_valid_i && (slot_wr_i.mem == SLOT_MEM_INFO)) begin
       for (int e = 0; e < INFO_PER_WR; e++) begin
         info_entry_t entry;
         entry = slot_wr_i.data[e*INFO_ENTRY_W+:$bits(info_entry_t)];
-        known_copy_q[slot_wr_i.slot][slot_wr_i.addr[INFO_AW-1:0]][e] <= {entry.known, entry.known_value};
+        known_copy_q[slot_wr_i.slot][slot_wr_i.addr[INFO_AW-1:0]][e] <= {
+          entry.known, entry.known_value
+        };
       end
     end
   end
@@ -635,7 +637,8 @@ module gw_select
   assign known_entry = known_copy_q[job_slot_q][INFO_AW'(decided_q>>2)][decided_q[1:0]];
 
   `GW_ASSERT_NEVER(known_entry_a, take && (known_entry[1] != evt_i.known), clk_i, rst_ni)
-  `GW_ASSERT_NEVER(known_value_a, known_take && (known_entry[0] != evt_i.known_value), clk_i, rst_ni)
+  `GW_ASSERT_NEVER(known_value_a, known_take && (known_entry[0] != evt_i.known_value), clk_i,
+                   rst_ni)
 `endif
 
   // --------------------------------------------------------------------------

@@ -309,13 +309,13 @@ module gw_select_trace
   // --------------------------------------------------------------------------
 
   always_comb begin
-    res_o.slot     = ctx.slot;
-    res_o.status   = ctx.status;
-    res_o.rnti_idx = ctx.rnti_idx;
-    res_o.metric   = ctx.metric;
-    res_o.gap      = ctx.gap;
-    res_o.a_seg    = ctx.a_seg;
-    res_o.list_used = ctx.list_used;
+    res_o.slot       = ctx.slot;
+    res_o.status     = ctx.status;
+    res_o.rnti_idx   = ctx.rnti_idx;
+    res_o.metric     = ctx.metric;
+    res_o.gap        = ctx.gap;
+    res_o.a_seg      = ctx.a_seg;
+    res_o.list_used  = ctx.list_used;
     res_o.mismatches = ctx.mismatches;
   end
 
