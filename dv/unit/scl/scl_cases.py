@@ -23,7 +23,8 @@ CH_MAX = 31
 NODE_ORD, NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC = 0, 1, 2, 3, 4
 NODE_BITS = 3
 SPC_MIN = 4
-LEAF_FROZEN, LEAF_INFO, LEAF_PC = 0, 1, 2
+LEAF_FROZEN, LEAF_INFO, LEAF_PC, LEAF_KNOWN = 0, 1, 2, 3
+LEAF_VALUE_BIT = 2
 DEC_FROZEN, DEC_PC, DEC_RATE0, DEC_FORK = 0, 1, 2, 3
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
@@ -76,7 +77,17 @@ def make_leaves(rng, n):
     return leaves
 
 
-def make_map(rng, n, leaves, shortcuts):
+def mark_known(rng, leaves, rate):
+    """Known leaf values, every information leaf known with chance rate."""
+    values = {}
+    for i, leaf in enumerate(leaves):
+        if leaf == LEAF_INFO and rng.random() < rate:
+            leaves[i] = LEAF_KNOWN
+            values[i] = rng.randint(0, 1)
+    return values
+
+
+def make_map(rng, n, leaves, shortcuts, values=None):
     size = 1 << n
     if shortcuts == "none":
         enable = {NODE_RATE0: False, NODE_RATE1: False, NODE_REP: False, NODE_SPC: False}
@@ -89,7 +100,7 @@ def make_map(rng, n, leaves, shortcuts):
 
     entries = [0] * (2 * size)
     for i in range(size):
-        entries[size + i] = leaves[i]
+        entries[size + i] = leaves[i] | ((values or {}).get(i, 0) << LEAF_VALUE_BIT)
     for v in range(size - 1, 0, -1):
         stage = n - (v.bit_length() - 1)
         first = (v << stage) - size
@@ -156,8 +167,8 @@ class Walk:
             if not self.infinite[slot]:
                 self.metric[slot] = min(PM_MAX, self.metric[slot] + pens[slot])
 
-    def event(self, at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1, spc=0):
-        self.events.append((at, kind, crc, first, last, stage, rotate, leaf, list(pen0), list(pen1), spc))
+    def event(self, at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1, spc=0, known=(0, 0, 0)):
+        self.events.append((at, kind, crc, first, last, stage, rotate, leaf, list(pen0), list(pen1), spc, known))
 
     def fork(self, at, pen0, pen1):
         cands = []
@@ -192,8 +203,17 @@ class Walk:
         alpha = [int(self.slots[slot]["llr"][0][0]) for slot in range(LMAX)]
         pen0 = [abs(a) if a < 0 else 0 for a in alpha]
         pen1 = [0 if a < 0 else abs(a) for a in alpha]
-        kind = self.entries[v]
-        if kind == LEAF_FROZEN:
+        kind = self.entries[v] & 3
+        if kind == LEAF_KNOWN:
+            value = self.entries[v] >> LEAF_VALUE_BIT
+            hard = [int(a < 0) for a in alpha]
+            charge = [abs(alpha[s]) if hard[s] != value else 0 for s in range(LMAX)]
+            mismatch = sum(int(hard[s] != value) << s for s in range(LMAX))
+            self.event(self.cycle, DEC_PC, 1, 1, 1, 0, 1, first, charge, charge, known=(1, value, mismatch))
+            self.add_metric(charge)
+            bits = [value] * LMAX
+            self.cycle += 1
+        elif kind == LEAF_FROZEN:
             self.event(self.cycle, DEC_FROZEN, 0, 1, 1, 0, 1, first, pen0, pen1)
             self.add_metric(pen0)
             bits = [0] * LMAX
@@ -340,10 +360,11 @@ def channel_llrs(rng, size):
     return np.array(values, dtype=np.int64)
 
 
-def write_case(out, index, rng, n, list_size, shortcuts):
+def write_case(out, index, rng, n, list_size, shortcuts, known_rng=None, known_rate=0.0):
     size = 1 << n
     leaves = make_leaves(rng, n)
-    entries = make_map(rng, n, leaves, shortcuts)
+    values = mark_known(known_rng, leaves, known_rate) if known_rate else {}
+    entries = make_map(rng, n, leaves, shortcuts, values)
     channel = channel_llrs(rng, size)
     walk = Walk(rng, n, entries, channel, list_size)
     walk.node(1, n)
@@ -368,9 +389,10 @@ def write_case(out, index, rng, n, list_size, shortcuts):
     # slot fields are written for at least eight slots, zero past LMAX
     pad = [0] * (FILE_SLOTS - LMAX)
     mask_digits = FILE_SLOTS // 4
-    for at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1, spc in walk.events:
+    for at, kind, crc, first, last, stage, rotate, leaf, pen0, pen1, spc, known in walk.events:
         pens = " ".join(f"{p:03x}" for p in list(pen0) + pad + list(pen1) + pad)
-        out.append(f"evt {at} {kind} {crc} {first} {last} {stage} {rotate} {leaf} {pens} {spc}")
+        flags = f"{known[0]} {known[1]} {known[2]:0{mask_digits}x}"
+        out.append(f"evt {at} {kind} {crc} {first} {last} {stage} {rotate} {leaf} {pens} {spc} {flags}")
     for at, bits in walk.pcs:
         mask = sum(bit << s for s, bit in enumerate(bits))
         out.append(f"pc {at} {mask:0{mask_digits}x}")
@@ -394,6 +416,7 @@ def main():
     parser.add_argument("--n-log2", default="")
     parser.add_argument("--list-sizes", default="1,2,4,8")
     parser.add_argument("--shortcuts", default="random", choices=["none", "all", "random"])
+    parser.add_argument("--known", type=float, default=0.0, help="chance that an information leaf is known")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
@@ -403,6 +426,7 @@ def main():
     FILE_SLOTS = max(8, LMAX)
 
     rng = random.Random(opts.seed)
+    known_rng = random.Random(opts.seed + 1000)
     n_max = nmax_dec.bit_length() - 1
     n_list = [int(v) for v in opts.n_log2.split(",")] if opts.n_log2 else list(range(5, n_max + 1))
     list_sizes = [int(v) for v in opts.list_sizes.split(",") if int(v) <= LMAX]
@@ -412,7 +436,7 @@ def main():
     lines = []
     for index in range(opts.count):
         n = n_list[index % len(n_list)]
-        write_case(lines, index, rng, n, rng.choice(list_sizes), opts.shortcuts)
+        write_case(lines, index, rng, n, rng.choice(list_sizes), opts.shortcuts, known_rng, opts.known)
     out_dir = pathlib.Path(opts.out)
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "scl.txt").write_text("\n".join(lines) + "\n")

@@ -23,6 +23,9 @@ module tb_scl;
     logic [1:0]                kind;
     logic                      crc;
     logic                      spc;
+    logic                      known;
+    logic                      known_value;
+    logic [LMAX-1:0]           mismatch;
     logic                      first;
     logic                      last;
     logic [2:0]                stage;
@@ -115,6 +118,14 @@ module tb_scl;
 
   // Slots at or above the list size are gated and hold their last values,
   // which the sorter masks, so only the slots of the list are compared.
+  function automatic bit bits_match(input logic [LMAX-1:0] seen, input logic [LMAX-1:0] want,
+                                    input int unsigned list_size);
+    for (int unsigned slot = 0; slot < LMAX && slot < list_size; slot++) begin
+      if (seen[slot] !== want[slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit slots_match(input logic [LMAX-1:0][PM_W-1:0] seen,
                                      input logic [LMAX-1:0][PM_W-1:0] want,
                                      input int unsigned list_size);
@@ -290,6 +301,11 @@ module tb_scl;
             item.pen1[slot] = PM_W'(words[9+FILE_SLOTS+slot].atohex());
           end
           if (words.size() > 9 + 2 * FILE_SLOTS) item.spc = 1'(words[9+2*FILE_SLOTS].atoi());
+          if (words.size() > 12 + 2 * FILE_SLOTS) begin
+            item.known       = 1'(words[10+2*FILE_SLOTS].atoi());
+            item.known_value = 1'(words[11+2*FILE_SLOTS].atoi());
+            item.mismatch    = LMAX'(words[12+2*FILE_SLOTS].atohex());
+          end
           current.events.push_back(item);
         end
         "pc": begin
@@ -434,6 +450,15 @@ module tb_scl;
               "ERROR case %0d cycle %0d: event %0d is %p, expected kind %0d crc %0d first %0d last %0d stage %0d rotate %0d leaf %0d",
               index, at, next_evt, evt, want.kind, want.crc, want.first, want.last, want.stage,
               want.rotate, want.leaf);
+          errors++;
+        end else if ((evt.known != want.known) || (want.known && (evt.known_value != want.known_value))) begin
+          $display("ERROR case %0d cycle %0d: event %0d leaf %0d known %0d value %0d, expected %0d %0d",
+                   index, at, next_evt, want.leaf, evt.known, evt.known_value, want.known,
+                   want.known_value);
+          errors++;
+        end else if (want.known && !bits_match(mismatch, want.mismatch, item.list_size)) begin
+          $display("ERROR case %0d cycle %0d: event %0d leaf %0d mismatches %b, expected %b", index,
+                   at, next_evt, want.leaf, mismatch, want.mismatch);
           errors++;
         end else if (!slots_match(pen0, want.pen0, item.list_size) ||
                      !slots_match(pen1, want.pen1, item.list_size)) begin
