@@ -472,6 +472,7 @@ def stale_select(current, earlier, rntis):
     merged.pm = np.concatenate([current.pm, earlier.pm[low:]])
     merged.inf = np.concatenate([current.inf, earlier.inf[low:]])
     merged.syndrome = np.concatenate([current.syndrome, earlier.syndrome[low:]])
+    merged.mismatches = np.concatenate([current.mismatches, earlier.mismatches[low:]])
     stale_u = np.zeros((earlier.size - low, current.u.shape[1]), dtype=current.u.dtype)
     width = min(current.u.shape[1], earlier.u.shape[1])
     stale_u[:, :width] = earlier.u[low:, :width]
