@@ -118,8 +118,8 @@ module tb_scl;
 
   // Slots at or above the list size are gated and hold their last values,
   // which the sorter masks, so only the slots of the list are compared.
-  function automatic bit bits_match(input logic [LMAX-1:0] seen, input logic [LMAX-1:0] want,
-                                    input int unsigned list_size);
+  function automatic bit flags_match(input logic [LMAX-1:0] seen, input logic [LMAX-1:0] want,
+                                     input int unsigned list_size);
     for (int unsigned slot = 0; slot < LMAX && slot < list_size; slot++) begin
       if (seen[slot] !== want[slot]) return 1'b0;
     end
@@ -456,7 +456,7 @@ module tb_scl;
                    index, at, next_evt, want.leaf, evt.known, evt.known_value, want.known,
                    want.known_value);
           errors++;
-        end else if (want.known && !bits_match(mismatch, want.mismatch, item.list_size)) begin
+        end else if (want.known && !flags_match(mismatch, want.mismatch, item.list_size)) begin
           $display("ERROR case %0d cycle %0d: event %0d leaf %0d mismatches %b, expected %b", index,
                    at, next_evt, want.leaf, mismatch, want.mismatch);
           errors++;
