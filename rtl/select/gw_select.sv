@@ -182,8 +182,8 @@ module gw_select
   // --------------------------------------------------------------------------
 
   // Two words are kept ahead of the decided-bit pointer. Known leaves can
-  // take an entry in every cycle, and a refill lands two cycles after the
-  // word before it empties, so one refill per four entries is in time.
+  // take an entry in every cycle. A refill lands three cycles after a word
+  // empties, while the word behind it still has four entries to give.
   info_word_t [           1:0] ahead_q;
   logic       [           1:0] ahead_cnt_q;
   logic                        fetch_pend_q;
