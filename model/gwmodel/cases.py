@@ -194,8 +194,15 @@ def known_words(rng, mode, wrong, code, payload, seg2):
 
 
 def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, first_lists=None,
-             first_list=None, snr_span=None, known=("none", 0.0)):
+             first_list=None, snr_span=None, known=("none", 0.0), a_range=None):
     choice = random_job(rng, build, n_choices)
+    if a_range:
+        for _ in range(200):
+            if choice is None or a_range[0] <= choice[1] <= a_range[1]:
+                break
+            choice = random_job(rng, build, n_choices)
+        else:
+            return None
     if choice is None:
         return None
     job_type, a, e = choice
@@ -402,7 +409,7 @@ def generate_core(opts, rng, handle):
         missing = [size for size in opts.list_sizes if size not in drawn]
         list_sizes = missing if opts.count - count <= len(missing) else opts.list_sizes
         job = core_job(rng, opts.build, opts.n_log2, list_sizes, opts.shortcuts, kind, opts.first_lists,
-                       known=(opts.known, opts.known_wrong))
+                       known=(opts.known, opts.known_wrong), a_range=opts.a_range)
         if job is None:
             continue
 
@@ -651,6 +658,8 @@ def main(argv=None):
                         help="known payload bits of core jobs")
     parser.add_argument("--known-wrong", type=float, default=0.0,
                         help="chance that a known value differs from the sent payload bit")
+    parser.add_argument("--a-range", type=int_list, default=None,
+                        help="smallest and largest payload size A of core jobs, as 12,19")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args(argv)
 
