@@ -42,6 +42,7 @@ module gw_scl_formal
   dec_evt_t                                    evt;
   logic      [LMAX-1:0][             PM_W-1:0] pen0;
   logic      [LMAX-1:0][             PM_W-1:0] pen1;
+  logic      [LMAX-1:0]                        mismatch;
   logic                                        walk_done;
   logic                                        busy;
   logic                                        surv_valid;
@@ -62,6 +63,7 @@ module gw_scl_formal
       .evt_o          (evt),
       .pen0_o         (pen0),
       .pen1_o         (pen1),
+      .mismatch_o     (mismatch),
       .pc_bit_i       (pc_bit_i),
       .surv_valid_i   (surv_valid),
       .surv_i         (surv_i),
@@ -208,7 +210,6 @@ module gw_scl_formal
         if (u_scl.slot_en_q[s]) assume (u_scl.slot_en_q[surv_i[s].parent]);
       end
     end
-    assume ((leaf_type_i == LEAF_FROZEN) || (leaf_type_i == LEAF_INFO) || (leaf_type_i == LEAF_PC));
   end
 
   if (WALK) begin : g_walk
@@ -228,8 +229,6 @@ module gw_scl_formal
     // any operation the walker may issue, in any order
     always_comb begin
       assume (u_scl.next_op == free_op_i);
-      assume ((free_op_i.leaf_type == LEAF_FROZEN) || (free_op_i.leaf_type == LEAF_INFO) ||
-              (free_op_i.leaf_type == LEAF_PC));
       case (free_op_i.kind)
         OP_F, OP_G: assume ((free_op_i.stage != '0) && (free_op_i.stage <= u_scl.n_log2_q));
         OP_LEAF: assume (free_op_i.stage == '0);
