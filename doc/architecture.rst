@@ -186,8 +186,10 @@ information table per decided bit, which makes the downlink input
 interleaver and the uplink natural order look the same to the core. Fork k
 of an SPC node reads the fixed entries of code bits k and k + 1. A slot adds
 the column of its decided bit, picks up the column of its parity position
-when k or k + 1 equals p, and adds it at the last fork when x_p is 1. The
-path memory has one row per decision node and two banks, one per job slot.
+when k or k + 1 equals p, and adds it at the last fork when x_p is 1. A
+known leaf (section 12) updates the syndrome and the PC register as a
+decided bit does. The path memory has one row per decision node and per
+known leaf, and two banks, one per job slot.
 Traceback reads the finished job's bank in reverse after selection.
 
 4. Front end and code construction
@@ -701,10 +703,10 @@ The following table lists the gates of one slot in the handset build.
      - 225, 72, 118, 93
      - Tree cycles, SPC entry and step, fork middle cycle
    * - gw_path
-     - Metric, infinite flag, PC register, decision-node state
+     - Metric, infinite flag, PC register, mismatch count, decision-node state
      - 1
-     - 86
-     - Start (every slot), survivor map, non-fork step
+     - 92
+     - Start (every slot), survivor map, non-fork step, known leaf
    * - gw_path
      - Node code bits
      - 1
@@ -714,10 +716,10 @@ The following table lists the gates of one slot in the handset build.
      - CRC syndrome and SPC parity column
      - 1
      - 48 (22 with the 11-bit CRC)
-     - Start (every slot), survivor map
+     - Start (every slot), survivor map, known leaf of value 1
 
-One handset slot has 26 gates over 4,055 bits, so a handset core has 208
-gates over 32,440 bits. The recovered-LLR buffer, the path memory, the
+One handset slot has 26 gates over 4,061 bits, so a handset core has 208
+gates over 32,488 bits. The recovered-LLR buffer, the path memory, the
 sorter and the selection pipeline are shared by all slots and are not gated
 by slot.
 
