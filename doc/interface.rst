@@ -20,6 +20,11 @@ size, up to its list size L (section 3.7). Admission plans for the longest
 series of attempts, or for one attempt at L when the longest series would
 miss the deadline, and a job that passes early finishes early.
 
+A decode job can also name payload bits that the host already knows, such
+as the system frame number of the next PBCH (section 3.10). Every path of
+the decoder is forced to those bits, which lowers the error rate at the
+same list size and makes the decode somewhat longer.
+
 Three shipping builds come from one RTL tree. They have the same ports
 and register map and differ in the package values of the following table.
 The L=16 build (BUILD[3:0] = 4) is the small-cell build with a list size
@@ -332,14 +337,17 @@ decision HD(x) is 1 when x < 0 and 0 otherwise.
 Node types are set per job by code construction. Every node of the map is
 classified on its own, including nodes below a shortcut node, and entry 0
 (there is no node 0) is 0. A leaf is frozen,
-information or PC. An inner node is Rate-0 when all its leaves are frozen,
+information, PC or known (section 3.10). An inner node that covers a known
+leaf is ordinary. Any other inner node is Rate-0 when all its leaves are frozen,
 Rate-1 when all its leaves are information bits, repetition when all its
 leaves but the last are frozen and the last is an information bit,
 single-parity-check (SPC) when it covers at least four leaves, its first
 leaf is frozen and all its other leaves are information bits, and ordinary
 otherwise. A two-leaf node of the SPC form is a repetition node. A node map
-entry is 3 bits wide and holds ``node_e`` of ``gw_pkg`` (0 ordinary,
-1 Rate-0, 2 Rate-1, 3 repetition, 4 SPC).
+entry is 3 bits wide. An inner node's entry holds ``node_e`` of ``gw_pkg``
+(0 ordinary, 1 Rate-0, 2 Rate-1, 3 repetition, 4 SPC). A leaf's entry
+holds ``leaf_e`` in bits 1:0 (0 frozen, 1 information, 2 PC, 3 known) and
+the value of a known leaf in bit 2, which is 0 for every other leaf.
 
 A Rate-0, Rate-1, repetition or SPC node is decoded as one node operation
 (a shortcut) only when all of the following hold:
@@ -381,6 +389,8 @@ from HD(alpha_i).
      - u = 0, PM += abs(alpha) when alpha < 0
    * - PC leaf
      - u = path's PC bit, PM += abs(alpha) when u differs from HD(alpha)
+   * - Known leaf of value v
+     - u = v, PM += abs(alpha) when v differs from HD(alpha)
    * - Information leaf
      - fork on u
    * - Rate-0 node
@@ -411,8 +421,8 @@ fork and abs(alpha_j) - abs(alpha_p) when it does not. A survivor takes p,
 alpha and x from its parent slot, so every path leaves the node with a word
 of even weight.
 
-Infinite slots keep their metric, are not charged by frozen, PC or Rate-0
-operations or by the SPC entry flip, and their candidates are ordered among
+Infinite slots keep their metric, are not charged by frozen, PC, known or
+Rate-0 operations or by the SPC entry flip, and their candidates are ordered among
 themselves by that metric and index. Slots L and above are left out of the sort. In every survivor map each of
 them is its own parent with bit 0, and they stay infinite.
 
@@ -432,8 +442,8 @@ metric of slot 0 is subtracted from every finite metric and added to the
 job's metric offset. The absolute metric of a path is its PM plus the
 offset.
 
-Operations without a fork (frozen, PC, Rate-0 and the SPC entry flip) use
-the survivor map with each slot as its own parent.
+Operations without a fork (frozen, PC and known leaves, Rate-0 and the SPC
+entry flip) use the survivor map with each slot as its own parent.
 
 3.6 Parity-check bits
 ---------------------
@@ -441,8 +451,8 @@ the survivor map with each slot as its own parent.
 Each path keeps a 5-bit cyclic shift register y_0 to y_4, cleared at job
 start. At every leaf position, in order, the register rotates (y_0 takes
 y_1, y_1 takes y_2, y_2 takes y_3, y_3 takes y_4 and y_4 takes the old y_0).
-Then, at an information leaf, y_0 becomes y_0 XOR u, and at a PC leaf u is
-taken from y_0. A Rate-0 node of m leaves rotates the register m times.
+Then, at an information or known leaf, y_0 becomes y_0 XOR u, and at a PC
+leaf u is taken from y_0. A Rate-0 node of m leaves rotates the register m times.
 Rate-1, repetition and SPC shortcuts occur only after the last PC position,
 where the register is no longer needed.
 
@@ -458,7 +468,9 @@ coefficient of x^i.
 
 The information table of a job has K entries, one per information bit, in
 decode order. An entry is the 39-bit ``info_entry_t`` of ``gw_pkg`` in the low bits of
-its 40-bit field. Entries of CRC bits have payload 0 and payload index 0. For an information leaf or a repetition node, the entry's column is
+its 40-bit field. Entries of CRC bits have payload 0 and payload index 0.
+The known flag (bit 38) and the known value (bit 37) of an entry are set
+only for a known leaf (section 3.10), and are 0 in every other entry. For an information leaf or a repetition node, the entry's column is
 col(k) of the CRC input bit k that the leaf carries, after the input
 interleaver (DCI and PBCH). For the m information leaves of a Rate-1
 shortcut, entry j carries the column of code bit x_j, the XOR of col(k) over
@@ -556,7 +568,7 @@ layout build) and an F or G operation whose source stage is s costs
      - op(s) + cost(left child) + op(s) + cost(right child)
      - as in column 2
      - as in column 2
-   * - Frozen leaf or PC leaf
+   * - Frozen, PC or known leaf
      - 1
      - 1
      - 1
@@ -586,10 +598,11 @@ layout build) and an F or G operation whose source stage is s costs
      - 6
 
 The cost depends on the code, the shortcut enables and the build (read in
-BUILD[3:0]), but not on L or the data. Every information bit is decided by
-one fork, so a decode in the L=16 build takes K cycles more than the same
-decode in the small-cell build (K per segment), also when its L is 8 or
-less. The rate-1/2
+BUILD[3:0]), but not on L or the data. It also depends on the known bits
+of the job (section 3.10). Every information bit that is not known is
+decided by one fork, so a decode in the L=16 build takes K cycles more than
+the same decode in the small-cell build (K per segment), less one cycle for
+every known leaf, also when its L is 8 or less. The rate-1/2
 UCI code of N = 1,024 (A = 501, E = 1,024, K = 512) takes 2,617 cycles in
 the L=16 build against 2,105 in the small-cell build, and 2,522 against
 2,010 with the SPC shortcut enabled. A host that plans deadlines must use
@@ -707,6 +720,76 @@ setting and is clear after reset. A write takes effect in the cores from
 the second cycle after the cycle in which CTRL changes, at any time and
 also while a decode runs. Records, payloads, finish cycles and counters
 are the same with the bit set and clear.
+
+3.10 Known payload bits
+-----------------------
+
+A decode job can give the values of up to 32 payload bits a_0 to a_31 in
+descriptor words 10 and 11 (section 5.1). Construction then marks the
+information leaves that carry those bits as known leaves, and the decoder
+forces every path to their values. The job is decoded by sections 3.4 to
+3.8 with the rules of this section added.
+
+Known bits are located by CRC input index, which is the index c of the
+CRC input bits c_0 to c_(K-1) of section 3.7. An information leaf carries
+c = Pi(k) for DCI and PBCH, where k counts the information leaves in bit
+order and Pi is the input interleaver, and c = k for UCI. Payload bit a_i
+is at index c = i. In segment 1 of a segmented UCI job with a filler bit,
+the filler is at c = 0 and a_i is at c = i + 1. Segment 2 of a segmented
+job has no known bits, because such a job has A of at least 360, so a_0 to
+a_31 all lie in segment 1. An information leaf is known when its c is the
+index of a payload bit a_i whose mask bit i is set, and its value v is bit
+i of known_value. A CRC bit, a PC leaf and the filler bit are never known,
+whatever the mask. Note that the rule is applied to c, not to the payload
+index of the information table, which is 0 for every CRC bit.
+
+A known leaf keeps its information-table entry at its place in decode
+order, with the payload flag, payload index and column of an information
+leaf, and has the known flag set and v in the known value. Its node-map
+entry holds leaf type 3 with v in bit 2 (section 3.4). The table keeps K
+entries.
+
+Every live path takes u = v at a known leaf and is charged abs(alpha) when
+v differs from HD(alpha), with the saturating add of every metric charge.
+alpha = 0 gives HD(alpha) = 0, so v = 1 is then charged 0 but counts as a
+mismatch (below). The leaf makes
+no fork and no sort, and every slot is its own parent in its survivor map.
+From then on the leaf counts as a decided information bit of value v:
+
+- the syndrome of every path is XORed with the entry's column when v is 1,
+- the PC register takes y_0 XOR v (section 3.6),
+- the leaf consumes its information-table entry,
+- the leaf writes its path-memory row, with every slot its own parent and
+  decided bit v.
+
+The traceback therefore pairs rows with entries as after a fork, and the
+payload returns v at a_i.
+
+Each path also keeps a 6-bit mismatch count, the number of known leaves at
+which v differed from HD(alpha). It is cleared at job start and at the
+start of every attempt, copied with the survivor map like every other
+per-path state, and it cannot exceed 32. The record reports the count of
+the path whose metric and gap it reports (section 3.7), which is the chosen
+slot on OK and the best-metric slot on CRC_FAIL (section 5.3). A pass with
+a nonzero count passed its CRC on a path that disagreed with the channel at
+a known bit, and a host can reject such a pass in place of the check of the
+decoded fields that it makes without known bits.
+
+No shortcut holds a known leaf, because an inner node that covers one is
+ordinary (section 3.4). The decode is successive cancellation with a
+frozen bit of value v at every known leaf, so the full-tree walk and the
+shortcut walk give the same decisions and metrics with any mask, as they
+do without one. A known leaf costs 1 cycle and a node that loses its
+shortcut costs what the ordinary row of the cost table gives (section
+3.8), so D depends on the mask. The shortest decode time of the pool's
+deadline check (section 6.2) stays a lower bound for every mask, because
+every child of the root still costs at least two cycles.
+
+A zero mask marks no leaf. Construction then writes the node map,
+information table and D of release 1.5 and takes its cycles, and the
+decisions, metrics, payload, cycle counts and record are those of release
+1.5 bit for bit. The step that marks known leaves runs before the
+classification of section 3.4, and only for a nonzero mask.
 
 4. Registers
 ============
@@ -1032,6 +1115,14 @@ A descriptor is 64 bytes. The fields are given in the following table.
      - [15:0], [31:16]
      - rnti2, rnti3
      - RNTI list
+   * - 10
+     - [31:0]
+     - known_mask
+     - Known payload bits of a decode job, bit i for a_i (below)
+   * - 11
+     - [31:0]
+     - known_value
+     - Values of the known payload bits, bit i for a_i
 
 In the L=16 build the list field value 0, which release 1.1 builds
 reject, stands for L = 16. Every other value keeps its release 1.1
@@ -1063,6 +1154,17 @@ less than the job's L, read from the list field as in the table above (list
 field 0 counts as 16 in the L=16 build). A nonzero value that is not less
 than L gives status INVALID. Bit 27 stays reserved, and encode jobs ignore
 first_list.
+
+The known_mask and known_value fields give payload bits that the host
+knows before the decode (section 3.10). Bit i of known_value is the value
+of a_i in the payload as the record returns it, which is the CRC input.
+For PBCH that is the payload after the interleaving and scrambling of TS
+38.212, sections 7.1.1 and 7.1.2, which the host applies. Bits of
+known_value whose mask bit is clear are ignored. A decode job with a mask
+bit at or above A gets status INVALID, so every mask is legal for A of 32
+or more. Encode jobs ignore both words. The words were reserved up to
+release 1.5, so a release 1.5 descriptor has a zero mask and keeps its
+meaning.
 
 Payloads and coded bits are packed bit i at byte i / 8, bit i mod 8. A
 decode job's E LLRs are stored at in_addr, one byte each, in the order of
@@ -1133,9 +1235,9 @@ cycles.
      - [31:0]
      - Actual finish cycle
    * - 3
-     - [19:0], [24:20]
-     - Absolute metric of the chosen path, list size of the last attempt
-       (segment 1)
+     - [19:0], [24:20], [30:25]
+     - Absolute metric of the chosen path, list size of the last attempt,
+       mismatch count (segment 1)
    * - 4
      - [15:0]
      - Gap to the best other path, two's complement (segment 1)
@@ -1143,8 +1245,9 @@ cycles.
      - [10:0], [31:16]
      - A, decode cycle count D (segment 1) or encoder cycle count
    * - 6
-     - [19:0], [24:20]
-     - Absolute metric and list size of the last attempt, segment 2
+     - [19:0], [24:20], [30:25]
+     - Absolute metric, list size of the last attempt and mismatch count,
+       segment 2
    * - 7
      - [15:0], [31:16]
      - Gap and decode cycle count, segment 2
@@ -1159,6 +1262,15 @@ The list size of the last attempt (list_used) is L for a fixed-list job,
 16 included. It is 0 in the records of rejected and encode jobs, and word
 6 is 0 in the record of a decode job that is not segmented. The cycle
 counts of words 5 and 7 are D of one attempt.
+
+The mismatch count (mismatches, word 3 [30:25], and mismatches2, word 6
+[30:25]) is the count of section 3.10 of the reported path of the last
+attempt of its segment. It is 0 for a job with a zero mask and in the
+records of rejected and encode jobs. mismatches2 is taken from the decode
+of segment 2, which has no known leaves, so it reads 0. Bit 31 of words 3
+and 6 is reserved. A wrong known value gives the same outcomes as noise on
+those bits. The job ends in CRC_FAIL, or rarely in a pass with a nonzero
+mismatch count, and it takes its predicted time.
 
 The predicted finish is S + D_w and the actual finish is F_k (section
 3.8). Here a is the attempt count of L_1 and L, and k is the index of the
@@ -1311,9 +1423,10 @@ a job of the same ring leaves the pool by admission or rejection, or until
 a shared entry frees.
 
 On entry the code parameters are derived (section 3.1). A descriptor with a
-field out of range, a list size above the build's limit or a first list
-size not below L included (section 5.1), or with a deadline 2^30 cycles or
-more after the current cycle, is rejected with INVALID. Every job in the
+field out of range, a list size above the build's limit, a first list size
+not below L or a known bit at or above A included (section 5.1), or with a
+deadline 2^30 cycles or more after the current cycle, is rejected with
+INVALID. Every job in the
 pool, in every cycle, is compared with the current cycle plus 8 (the
 admission latency) plus the shortest decode time of its N, 2 op(n) + 10
 cycles (or the encoder's compute time for an encode job). A job that can no longer finish by its deadline is
@@ -1521,7 +1634,8 @@ The following table gives the effect of every error.
      - Effect
      - ERR_STATUS bit
    * - Invalid descriptor field or job type, including a list size above
-       the build's limit and a first list size not below L
+       the build's limit, a first list size not below L and a known bit at
+       or above A (decode jobs)
      - Record with INVALID
      - none
    * - Deadline unreachable at pool entry, while waiting or at admission
