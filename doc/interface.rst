@@ -608,6 +608,108 @@ the L=16 build against 2,105 in the small-cell build, and 2,522 against
 2,010 with the SPC shortcut enabled. A host that plans deadlines must use
 the table of the build it runs on.
 
+Known payload bits (section 3.10) lengthen the decode, because most of them
+lie inside Rate-1, repetition and SPC nodes and each one that does turns
+its node and the nodes above it into ordinary nodes. D of a job with known
+bits is that of its own mask, and a host that plans deadlines must use it.
+The following table gives D of named codes with a zero mask, with a_0 to
+a_7 known (mask 0x0000_00FF), with a_0 to a_31 known, and the largest D of
+any mask, with one mask that gives it. The largest D is found by a search
+over the code tree that is exact, because D depends only on which leaves
+are known. The table is produced by ``python3 -m gwmodel.known`` of the
+reference model, and ``python3 -m gwmodel.known --brute-force`` compares
+the search with every mask inside a set of 8 to 13 payload bits of each
+named code and of smaller codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Build
+     - Shortcuts
+     - D, zero mask
+     - D, a_0 to a_7
+     - D, a_0 to a_31
+     - Largest D
+     - Mask of the largest D
+   * - PBCH, A = 32, E = 864, N = 512
+     - handset
+     - SPC off
+     - 354
+     - 380
+     - 406
+     - 433
+     - 0x002E_0E93
+   * - PBCH, A = 32, E = 864, N = 512
+     - handset
+     - SPC on
+     - 335
+     - 363
+     - 399
+     - 420
+     - 0x202E_0E93
+   * - DCI, A = 140, E = 864, N = 512
+     - handset
+     - SPC off
+     - 777
+     - 787
+     - 810
+     - 842
+     - 0x6684_4201
+   * - DCI, A = 140, E = 864, N = 512
+     - handset
+     - SPC on
+     - 744
+     - 757
+     - 786
+     - 812
+     - 0x6684_4201
+   * - UCI, A = 501, E = 1,024, N = 1,024
+     - small-cell
+     - SPC off
+     - 2,105
+     - 2,140
+     - 2,156
+     - 2,185
+     - 0xC718_0223
+   * - UCI, A = 501, E = 1,024, N = 1,024
+     - small-cell
+     - SPC on
+     - 2,010
+     - 2,047
+     - 2,070
+     - 2,093
+     - 0xC718_0223
+   * - UCI, A = 501, E = 1,024, N = 1,024
+     - L=16
+     - SPC off
+     - 2,617
+     - 2,644
+     - 2,636
+     - 2,686
+     - 0xC718_0223
+   * - UCI, A = 501, E = 1,024, N = 1,024
+     - L=16
+     - SPC on
+     - 2,522
+     - 2,551
+     - 2,550
+     - 2,594
+     - 0xC718_0223
+
+"Shortcuts" means the Rate-0, Rate-1 and repetition shortcuts enabled,
+with the SPC shortcut off or on. The largest D is not always reached with
+every bit known, because a known leaf inside a node that is ordinary
+anyway costs 1 cycle where the fork would cost C_fork.
+
+The budgets of the builds hold at the largest D of any mask. The DCI codes
+of the 48-candidate blind search (A = 40 and 70 at E = 432 and 864) reach
+at most D = 587 (577 with SPC), and PBCH 433. Two cores with 24 candidates
+and two PBCH jobs each then take at most 24 (587 + 4) + 2 (433 + 4) =
+15,058 decode and turnaround cycles per core, against the 48,000 cycles of
+the blind search. The rate-1/2 UCI code of N = 1,024 takes at most 2,185
+cycles in the small-cell build and 2,686 in the L=16 build, against 3,500.
+
 The operands of the channel stage always pay the read latency, so N =
 32 and N = 64 pay it at the root. Consecutive jobs on a core start at least
 4 cycles apart (the turnaround).
