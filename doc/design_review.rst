@@ -799,3 +799,107 @@ table, with the fix proposed for each and the test that must cover it.
        result_writer_hold_smallcell and result_writer_hold_handset reach
        12 and 10 completion entries and 10 and 9 records taken ahead, and
        a_wait_bound is checked in every result writer test.
+
+The plan for known payload bits was reviewed before its RTL was written,
+with decode times computed from the cost table and the reference model's
+construction. Its cases are listed in the following table, with the fix
+and the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-KB-1
+     - high
+     - A rule that marks a table entry known when its payload index is
+       below 32 and its mask bit is set marks every CRC entry, because the
+       entries of CRC bits carry payload index 0. PBCH with mask 0x1 and
+       value 1 then forces all 24 CRC bits to 1, and a clean codeword ends
+       in CRC_FAIL. In a segmented UCI job with A = 1,013 the filler bit
+       (index 0) takes the value of a_0, and a_31 (index 32) is never
+       marked.
+     - Only payload bits can be known, never a CRC, PC or filler bit. The
+       rule is applied to the CRC input index of the leaf, and in segment 1
+       of a segmented job with a filler bit a_i is at index i + 1. The
+       scheduler hands construction the mask of the segment from
+       ``known_of_segment`` of gw_pkg (interface specification, sections
+       3.10 and 5.1).
+     - top_known_* in the handset, small-cell and L=16 builds (mask bit 0
+       at value 1 for PBCH, DCI and UCI, and a segmented UCI job with A
+       odd and a_0 and a_31 known, against the model); con_known_* (no
+       CRC, PC or filler leaf marked under random masks); model_known_*
+   * - SR-KB-2
+     - high
+     - Known flags formed as the table entries are written come after the
+       classification. In PBCH (K = 56, N = 512) a_0 sits on leaf 247, the
+       only information leaf of the 8-leaf repetition node 94. The node
+       stays a repetition shortcut and D = 354 is returned, where the rule
+       gives an ordinary node and D = 361. The job then finishes after its
+       predicted finish, or the core forks on a known bit.
+     - Construction marks the known leaves from the information set, the
+       input interleaver and the mask before the classification pass, in a
+       step that runs only for a nonzero mask. Its cycles count in the
+       construction time, and a zero mask keeps the construction time of
+       release 1.5 (interface specification, section 3.10).
+     - con_known_* (node maps, tables and D against the model for random
+       masks, with a known bit alone in a repetition, Rate-1 and SPC
+       node); top_known_* (predicted equal to actual finish on every job
+       with known bits); the construction unit tests of release 1.5 with a
+       zero mask
+   * - SR-KB-3
+     - high
+     - A known leaf on the PC-leaf datapath writes no path-memory row,
+       while the traceback pairs rows with table entries counted down from
+       the decided bits. PBCH with a_0 known on a clean channel passes its
+       CRC, but the traceback finds K - 1 rows for K entries, shifts every
+       earlier bit and never writes v, so the record shows OK with a wrong
+       payload.
+     - A known leaf counts as a decided bit and writes its path-memory
+       row, with every slot its own parent and bit v. The core asserts
+       that the count of decided bits at selection equals the entry count
+       of the table (interface specification, section 3.10).
+     - core_*_known* in every build (single known bits at the first, a
+       middle and the last information position, payload against the
+       model, with the decided-count assertion); top_known_*
+   * - SR-KB-4
+     - medium
+     - The plan said that known leaves make decodes cheaper. Most known
+       bits lie inside Rate-1 and repetition nodes, so each one breaks a
+       shortcut. PBCH takes 354 cycles with a zero mask, 406 with all 32
+       bits known and 433 at worst, the DCI code with A = 140 and E = 864
+       up to 842 (777 with a zero mask), and the rate-1/2 UCI code of
+       N = 1,024 up to 2,185 (2,105), or 2,686 (2,617) in the L=16 build.
+     - D grows with the mask. The specification gives D of named codes
+       with 0, 8 and 32 known bits and the largest D of any mask, and the
+       budgets are checked at the largest (interface specification,
+       section 3.8). The early expiry bound of the pool stays a lower
+       bound.
+     - model_known_* (``python3 -m gwmodel.known``: the table, the
+       worst-mask search against construction and against every mask
+       inside 8 to 13 payload bits of each named code); top_known_*
+       (decode times of the named codes, the 48-candidate blind search
+       with known bits on every candidate within 48,000 cycles, the
+       N = 1,024 latency test at the worst mask within 3,500 cycles in the
+       small-cell and L=16 builds)
+   * - SR-KB-5
+     - medium
+     - Forcing known bits removes the host's check of the decoded fields.
+       A DCI candidate on noise with 8 known bits passes about 8 x 2^-24
+       of the time either way, but without known bits the host can drop a
+       pass whose known fields are wrong (a further factor of 2^-8), and a
+       stale SFN that still passes goes unseen.
+     - Each path counts the known leaves at which v differed from its hard
+       decision, and the count is copied with the survivor map. The record
+       gives the count of the reported path (interface specification,
+       sections 3.10 and 5.3). The false-pass rate is measured against
+       decoding without known bits followed by the host's check of the
+       known fields.
+     - ``make bler BLER_KNOWN=8`` (false passes on noise without known
+       bits, with the host's check, with known bits and with screening on
+       the count, verification plan, section 2); top_known_* (a wrong
+       known value, with status and count against the model)
