@@ -226,22 +226,29 @@ BLER_MINUTES   ?= 90
 BLER_SPC       ?= 0
 BLER_L         ?= 8
 BLER_FIRST     ?= 0
+BLER_KNOWN     ?= 0
 BLER_NOISE     ?= 40000
-BLER_DIR       := build/bler$(if $(filter-out 8,$(BLER_L)),/l$(BLER_L))$(if $(filter 1,$(BLER_SPC)),/spc)$(if $(filter-out 0,$(BLER_FIRST)),/first$(BLER_FIRST))
+BLER_DIR       := build/bler$(if $(filter-out 8,$(BLER_L)),/l$(BLER_L))$(if $(filter 1,$(BLER_SPC)),/spc)$(if $(filter-out 0,$(BLER_FIRST)),/first$(BLER_FIRST))$(if $(filter-out 0,$(BLER_KNOWN)),/known$(BLER_KNOWN))
 
 # points around 1 % BLER, lower at L = 16
-BLER_POINTS_8  := 512:1.6,1.8,2.0,2.2 1024:1.4,1.55,1.7,1.85
-BLER_POINTS_16 := 512:1.5,1.7,1.9,2.1 1024:1.35,1.5,1.65,1.8
-BLER_POINTS    := $(or $(BLER_POINTS_$(BLER_L)),$(BLER_POINTS_8))
+BLER_POINTS_8    := 512:1.6,1.8,2.0,2.2 1024:1.4,1.55,1.7,1.85
+BLER_POINTS_16   := 512:1.5,1.7,1.9,2.1 1024:1.35,1.5,1.65,1.8
+BLER_POINTS_PBCH := pbch:2.6,2.9,3.2,3.5,3.8
+BLER_POINTS      := $(or $(BLER_POINTS_$(BLER_L)),$(BLER_POINTS_8))$(if $(filter-out 0,$(BLER_KNOWN)), $(BLER_POINTS_PBCH))
+
+# known bits add PBCH and the fixed point without them
+BLER_CODES    := 512 1024$(if $(filter-out 0,$(BLER_KNOWN)), pbch)
+BLER_EXTRA    := $(filter-out 0,$(BLER_FIRST) $(BLER_KNOWN))
+BLER_DECODERS := $(if $(BLER_EXTRA),--decoders fixed float$(if $(filter-out 0,$(BLER_FIRST)), adaptive)$(if $(filter-out 0,$(BLER_KNOWN)), zero_mask))
 
 bler:
 	mkdir -p $(BLER_DIR)
-	PYTHONPATH=model $(PYTHON) -m gwmodel.bler --n 512 1024 --list $(BLER_L) \
+	PYTHONPATH=model $(PYTHON) -m gwmodel.bler --n $(BLER_CODES) --list $(BLER_L) \
 	  --points $(BLER_POINTS) --min-errors 100 --max-frames 60000 \
 	  --processes $(BLER_PROCESSES) --minutes $(BLER_MINUTES) $(if $(filter 1,$(BLER_SPC)),--spc) \
-	  $(if $(filter-out 0,$(BLER_FIRST)),--decoders fixed float adaptive --first-list $(BLER_FIRST) \
-	    --noise-frames $(BLER_NOISE)) \
-	  --out $(BLER_DIR)/summary.json | tee $(BLER_DIR)/table.txt
+	  $(BLER_DECODERS) $(if $(filter-out 0,$(BLER_FIRST)),--first-list $(BLER_FIRST)) \
+	  $(if $(filter-out 0,$(BLER_KNOWN)),--known $(BLER_KNOWN)) $(if $(BLER_EXTRA),--noise-frames $(BLER_NOISE)) \
+  --out $(BLER_DIR)/summary.json | tee $(BLER_DIR)/table.txt
 
 # The equivalence proofs of the waived rows do not need the test images, so
 # CI starts them beside the tests and runs the mutants afterwards.

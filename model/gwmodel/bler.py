@@ -22,9 +22,11 @@ from . import tables
 # Codes, decoders and the demodulator rule
 # ----------------------------------------------------------------------------
 
+# by name, the two codes of the release 1.5 sweep by N
 CODES = {
-    512:  (prm.DEC_DCI, 100, 512),
-    1024: (prm.DEC_UCI, 501, 1024),
+    "512":  (prm.DEC_DCI, 100, 512),
+    "1024": (prm.DEC_UCI, 501, 1024),
+    "pbch": (prm.DEC_PBCH, 32, 864),
 }
 
 RNTI = 0x4A3B
@@ -39,7 +41,7 @@ NOISE_CODES = {
 # scale s of the demodulator rule in the interface specification
 LLR_SCALE = 4.0
 
-DECODERS = ("fixed", "float", "exact", "adaptive")
+DECODERS = ("fixed", "float", "exact", "adaptive", "zero_mask")
 
 REFERENCE = {
     "fixed": "fixed point as specified (6-bit channel, 8-bit internal, 12-bit metric), "
@@ -51,7 +53,12 @@ REFERENCE = {
              "same CRC, selection, list and tie rule",
     "adaptive": "fixed point as specified, node shortcuts on, attempts at list sizes {attempts} "
                 "stopping at the first passing attempt",
+    "zero_mask": "fixed point as specified, node shortcuts on, no known bits",
 }
+
+# per noise code with known bits: passes without them, those whose known fields match,
+# passes with them, those with a zero mismatch count
+NOISE_KNOWN = ("host_check", "known", "screened")
 
 # per adaptive point: attempts decoded, and frames that ended early with a wrong payload
 ADAPTIVE = ("attempts", "false_pass")
@@ -64,6 +71,25 @@ def demodulate(received, sigma, scale):
     """Memory LLRs of BPSK samples, round(s 2y / sigma^2) saturated to a byte."""
     llr = 2.0 * received / (sigma * sigma)
     return np.clip(np.round(scale * llr), -128, 127).astype(np.int64)
+
+
+def code_seed(name):
+    """Seed word of a code, N for the codes of release 1.5."""
+    return int(name) if name.isdigit() else sum(map(ord, name))
+
+
+def known_code(job_type, a, e, shortcuts, bits, value):
+    """Code with payload bits a_0 .. a_(bits-1) known at the given values."""
+    mask = (1 << bits) - 1
+    params = prm.code_params(job_type, a, e)
+    mask33, value33 = prm.known_of_segment(params, mask, value & mask, False)
+    return con.build(job_type, a, e, shortcuts, known_mask=mask33, known_value=value33)
+
+
+def known_value(rng, bits):
+    """Random values of a_0 .. a_(bits-1), bit i for a_i, and the same as a bit array."""
+    array = rng.integers(0, 2, bits)
+    return sum(int(bit) << index for index, bit in enumerate(array)), array
 
 
 def noise_sigma(ebn0, a, e):
@@ -80,14 +106,18 @@ def frame_failed(result, payload):
 
 
 def run_chunk(task):
-    n_size, ebn0, seed, frames, scales, llr_shift, list_size, decoders, spc, first_list = task
-    job_type, a, e = CODES[n_size]
+    code_name, ebn0, seed, frames, scales, llr_shift, list_size, decoders, spc, first_list, known_bits = task
+    job_type, a, e = CODES[code_name]
     params = prm.code_params(job_type, a, e)
-    shortcut_code = con.build(job_type, a, e, con.SHORTCUTS_SPC if spc else con.SHORTCUTS_ALL)
-    full_code = con.build(job_type, a, e, con.SHORTCUTS_NONE)
+    shortcuts = con.SHORTCUTS_SPC if spc else con.SHORTCUTS_ALL
     rntis = (RNTI,) if job_type == prm.DEC_DCI else ()
     rng = np.random.default_rng(seed)
     sigma = noise_sigma(ebn0, a, e)
+
+    # known bits share their values over the chunk, so one code serves the batch
+    value, value_bits = known_value(rng, known_bits) if known_bits else (0, None)
+    shortcut_code = known_code(job_type, a, e, shortcuts, known_bits, value)
+    full_code = known_code(job_type, a, e, con.SHORTCUTS_NONE, known_bits, value)
     counts = {"frames": 0, "seconds": 0.0}
     for name in decoders:
         if name == "fixed":
@@ -103,6 +133,8 @@ def run_chunk(task):
     samples = []
     for _ in range(frames):
         payload = rng.integers(0, 2, a)
+        if known_bits:
+            payload[:known_bits] = value_bits
         coded = encoder.encode(job_type, payload, e, RNTI)
         payloads.append(payload)
         samples.append(1.0 - 2.0 * coded + sigma * rng.standard_normal(e))
@@ -131,6 +163,8 @@ def run_chunk(task):
                 break
             key = "fixed@{:g}".format(scale)
             counts[key] += failures(shortcut_code, ys, scl.FIXED, key, fixed_results if index == 0 else None)
+            if index == 0 and "zero_mask" in decoders:
+                counts["zero_mask"] += failures(con.build(job_type, a, e, shortcuts), ys, scl.FIXED)
 
     if "adaptive" in decoders:
         final = [None] * frames
@@ -161,7 +195,7 @@ def run_chunk(task):
     counts["frames"] += frames
 
     counts["seconds"] = time.process_time() - start
-    return n_size, ebn0, counts
+    return code_name, ebn0, counts
 
 
 # ----------------------------------------------------------------------------
@@ -170,7 +204,7 @@ def run_chunk(task):
 
 def noise_chunk(task):
     """Frames of Gaussian noise without a codeword, passes of the fixed list and adaptive decoders."""
-    name, ebn0, seed, frames, list_size, first_list = task
+    name, ebn0, seed, frames, list_size, first_list, known_bits = task
     job_type, a, e = NOISE_CODES[name]
     params = prm.code_params(job_type, a, e)
     code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
@@ -181,18 +215,33 @@ def noise_chunk(task):
 
     ys = np.array([ratematch.recover(demodulate(sigma * rng.standard_normal(e), sigma, LLR_SCALE), params["n_log2"],
                                      params["rm_mode"], params["uplink"], 0) for _ in range(frames)])
-    counts = {"frames": frames, "fixed": 0, "adaptive": 0, "attempts": 0}
-    waiting = list(range(frames))
-    for size in prm.attempt_lists(first_list, list_size):
-        results = scl.decode_batch(code, ys[waiting], size, rntis, scl.FIXED)
-        passed = [result["status"] == prm.ST_OK for result in results]
-        counts["attempts"] += len(waiting)
-        counts["adaptive"] += sum(passed)
-        waiting = [index for index, flag in zip(waiting, passed) if not flag]
-        if not waiting:
-            break
-    counts["fixed"] = sum(result["status"] == prm.ST_OK
-                          for result in scl.decode_batch(code, ys, list_size, rntis, scl.FIXED))
+    counts = {"frames": frames, "fixed": 0}
+    if first_list:
+        counts.update(adaptive=0, attempts=0)
+        waiting = list(range(frames))
+        for size in prm.attempt_lists(first_list, list_size):
+            results = scl.decode_batch(code, ys[waiting], size, rntis, scl.FIXED)
+            passed = [result["status"] == prm.ST_OK for result in results]
+            counts["attempts"] += len(waiting)
+            counts["adaptive"] += sum(passed)
+            waiting = [index for index, flag in zip(waiting, passed) if not flag]
+            if not waiting:
+                break
+    results = scl.decode_batch(code, ys, list_size, rntis, scl.FIXED)
+    counts["fixed"] = sum(result["status"] == prm.ST_OK for result in results)
+
+    # the host's expected values of a_0 .. a_(k-1), drawn after the noise
+    if known_bits:
+        value, value_bits = known_value(rng, known_bits)
+        counts["host_check"] = sum(result["status"] == prm.ST_OK
+                                   and np.array_equal(result["payload"][:known_bits], value_bits)
+                                   for result in results)
+        forced = scl.decode_batch(known_code(job_type, a, e, con.SHORTCUTS_ALL, known_bits, value), ys,
+                                  list_size, rntis, scl.FIXED)
+        counts["known"] = sum(result["status"] == prm.ST_OK for result in forced)
+        counts["screened"] = sum(result["status"] == prm.ST_OK and result["mismatches"] == 0 for result in forced)
+        counts["mismatch_passes"] = [sum(result["status"] == prm.ST_OK and result["mismatches"] == count
+                                         for result in forced) for count in range(known_bits + 1)]
     counts["seconds"] = time.process_time() - start
     return name, counts
 
@@ -207,16 +256,20 @@ def noise_bounds(name, list_size, first_list):
 
 
 def noise_run(opts):
-    table = {name: {"frames": 0, "fixed": 0, "adaptive": 0, "attempts": 0, "seconds": 0.0} for name in opts.noise}
+    table = {name: {"frames": 0, "seconds": 0.0} for name in opts.noise}
     tasks = []
     for name in opts.noise:
         for index in range(-(-opts.noise_frames // opts.chunk)):
             tasks.append((name, opts.noise_ebn0, [opts.seed, 7, sum(map(ord, name)), index], opts.chunk,
-                          opts.list, opts.first_list))
+                          opts.list, opts.first_list, opts.known))
     with multiprocessing.Pool(opts.processes) as pool:
         for name, counts in pool.imap_unordered(noise_chunk, tasks):
             for key, value in counts.items():
-                table[name][key] += value
+                if isinstance(value, list):
+                    table[name][key] = [total + part for total, part in
+                                        zip(table[name].get(key, [0] * len(value)), value)]
+                else:
+                    table[name][key] = table[name].get(key, 0) + value
     summary = {}
     for name, counts in table.items():
         bounds, bits = noise_bounds(name, opts.list, opts.first_list)
@@ -228,15 +281,24 @@ def noise_run(opts):
 def noise_report(noise, ebn0):
     print("false passes on noise-only input at the noise level of Eb/N0 {:g} dB".format(ebn0))
     for name, entry in noise.items():
-        print("  {} job type {} A={} E={}, {} frames, {:.3f} attempts per frame".format(
+        print("  {} job type {} A={} E={}, {} frames{}".format(
             name, entry["job_type"], entry["a"], entry["e"], entry["frames"],
-            entry["attempts"] / max(entry["frames"], 1)))
+            ", {:.3f} attempts per frame".format(entry["attempts"] / max(entry["frames"], 1))
+            if "attempts" in entry else ""))
         for key in ("fixed", "adaptive"):
+            if key not in entry:
+                continue
             bound = entry["bounds"][key]
             print("    {:8} {:6d} passes, rate {:.2e}, {:2d} slots checked, M 2^-{} = {:.2e}, "
                   "1 - (1 - 2^-{})^M = {:.2e}".format(
                       key, entry[key], entry[key] / max(entry["frames"], 1), bound["slots"], entry["crc_bits"],
                       bound["union"], entry["crc_bits"], bound["estimate"]))
+        for key in NOISE_KNOWN:
+            if key in entry:
+                print("    {:10} {:6d} passes, rate {:.2e}".format(key, entry[key], entry[key] / max(entry["frames"], 1)))
+        if "mismatch_passes" in entry:
+            print("    passes with known bits by mismatch count: " + " ".join(
+                "{}:{}".format(count, passes) for count, passes in enumerate(entry["mismatch_passes"]) if passes))
 
 
 # ----------------------------------------------------------------------------
@@ -278,11 +340,11 @@ def point_done(counts, keys, min_errors, max_frames):
 
 def sweep_points(opts):
     """Eb/N0 points per code, --points N:x,y,.. overrides --ebn0 for that N."""
-    points = {n_size: list(opts.ebn0) for n_size in opts.n}
+    points = {code_name: list(opts.ebn0) for code_name in opts.n}
     for item in opts.points or ():
         n_text, _, values = item.partition(":")
-        if int(n_text) in points:
-            points[int(n_text)] = [float(value) for value in values.split(",")]
+        if n_text in points:
+            points[n_text] = [float(value) for value in values.split(",")]
     return points
 
 
@@ -293,18 +355,19 @@ def sweep(opts):
     stop_keys = [key for key in keys if key != "exact" or opts.exact_frames >= opts.max_frames] or keys
     table = {}
     issued = {}
-    for n_size, points in sweep_points(opts).items():
-        table[n_size] = {}
+    for code_name, points in sweep_points(opts).items():
+        table[code_name] = {}
         for ebn0 in points:
-            table[n_size][ebn0] = dict({"frames": 0, "seconds": 0.0, "exact_frames": 0}, **{key: 0 for key in keys})
-            issued[(n_size, ebn0)] = 0
+            table[code_name][ebn0] = dict({"frames": 0, "seconds": 0.0, "exact_frames": 0}, **{key: 0 for key in keys})
+            issued[(code_name, ebn0)] = 0
     deadline = time.time() + 60 * opts.minutes
     pending = []
 
     def next_task():
         best = None
-        for (n_size, ebn0), chunks in sorted(issued.items()):
-            counts = table[n_size][ebn0]
+        order = sorted(issued.items(), key=lambda item: (opts.n.index(item[0][0]), item[0][1]))
+        for (code_name, ebn0), chunks in order:
+            counts = table[code_name][ebn0]
             if point_done(counts, stop_keys, opts.min_errors, opts.max_frames):
                 continue
             if chunks * opts.chunk >= opts.max_frames:
@@ -313,16 +376,16 @@ def sweep(opts):
             if chunks * opts.chunk > counts["frames"] + 2 * opts.processes * opts.chunk:
                 continue
             if best is None or chunks < issued[best]:
-                best = (n_size, ebn0)
+                best = (code_name, ebn0)
         if best is None:
             return None
-        n_size, ebn0 = best
-        seed = [opts.seed, n_size, int(round(ebn0 * 1000)), issued[best]]
+        code_name, ebn0 = best
+        seed = [opts.seed, code_seed(code_name), int(round(ebn0 * 1000)), issued[best]]
         decoders = [name for name in opts.decoders
                     if name != "exact" or issued[best] * opts.chunk < opts.exact_frames]
         issued[best] += 1
-        return (n_size, ebn0, seed, opts.chunk, tuple(opts.scale), opts.llr_shift, opts.list,
-                tuple(decoders), opts.spc, opts.first_list)
+        return (code_name, ebn0, seed, opts.chunk, tuple(opts.scale), opts.llr_shift, opts.list,
+                tuple(decoders), opts.spc, opts.first_list, opts.known)
 
     with multiprocessing.Pool(opts.processes) as pool:
         while True:
@@ -339,14 +402,14 @@ def sweep(opts):
                 continue
             for job in ready:
                 pending.remove(job)
-                n_size, ebn0, counts = job.get()
+                code_name, ebn0, counts = job.get()
                 if "exact" in counts:
                     counts["exact_frames"] = counts["frames"]
                 for key, value in counts.items():
                     if key.endswith(":peak"):
-                        table[n_size][ebn0][key] = max(table[n_size][ebn0].get(key, 0), value)
+                        table[code_name][ebn0][key] = max(table[code_name][ebn0].get(key, 0), value)
                     else:
-                        table[n_size][ebn0][key] = table[n_size][ebn0].get(key, 0) + value
+                        table[code_name][ebn0][key] = table[code_name][ebn0].get(key, 0) + value
             if opts.out:
                 write_summary(opts, table, keys, partial=True)
     return table, keys
@@ -361,15 +424,16 @@ def summarize(opts, table, keys):
         "decoders": {name: REFERENCE[name].format(list=opts.list, attempts=attempt_text(opts))
                      for name in opts.decoders},
         "first_list": opts.first_list,
+        "known_bits": opts.known,
         "spc_shortcut": bool(opts.spc),
         "target_db": 0.25,
         "min_errors": opts.min_errors,
         "codes": {},
     }
-    for n_size in opts.n:
-        job_type, a, e = CODES[n_size]
+    for code_name in opts.n:
+        job_type, a, e = CODES[code_name]
         k = prm.code_params(job_type, a, e)["k"]
-        points = table[n_size]
+        points = table[code_name]
         entry = {
             "job_type": job_type, "a": a, "k": k, "e": e,
             "points": {"{:.3f}".format(x): c for x, c in sorted(points.items())},
@@ -395,6 +459,10 @@ def summarize(opts, table, keys):
             here, there = entry["crossing_db"]["adaptive"], entry["crossing_db"][fixed_key]
             if here is not None and there is not None:
                 gaps["adaptive - {}".format(fixed_key)] = here - there
+        if "zero_mask" in keys and fixed_key:
+            here, there = entry["crossing_db"]["zero_mask"], entry["crossing_db"][fixed_key]
+            if here is not None and there is not None:
+                gaps["zero_mask - {}".format(fixed_key)] = here - there
         if "adaptive" in keys:
             entry["mean_attempts"] = {ebn0: c.get("adaptive:attempts", 0) / max(c["frames"], 1)
                                       for ebn0, c in entry["points"].items()}
@@ -403,7 +471,7 @@ def summarize(opts, table, keys):
             if here is not None and there is not None:
                 gaps["float - exact"] = here - there
         entry["gap_db"] = gaps
-        summary["codes"][str(n_size)] = entry
+        summary["codes"][str(code_name)] = entry
     return summary
 
 
@@ -429,10 +497,15 @@ def report(summary, keys):
     print("list size {}, {}".format(summary["list_size"], summary["llr_rule"]))
     if summary.get("spc_shortcut"):
         print("  SPC shortcut on in the fixed and float decoders")
+    if summary.get("known_bits"):
+        print("  payload bits a_0 to a_{} known in the fixed and float decoders, values drawn per chunk".format(
+            summary["known_bits"] - 1))
     for name, text in summary["decoders"].items():
         print("  {:6} {}".format(name, text))
-    for n_size, entry in summary["codes"].items():
-        print("N={} job type {} A={} K={} E={}".format(n_size, entry["job_type"], entry["a"], entry["k"], entry["e"]))
+    for code_name, entry in summary["codes"].items():
+        print("{} job type {} A={} K={} E={}".format(
+            "N=" + code_name if code_name.isdigit() else code_name, entry["job_type"], entry["a"], entry["k"],
+            entry["e"]))
         header = "  {:>6}".format("Eb/N0")
         for key in keys:
             header += " {:>7} {:>10} {:>9}".format("frames", key, "BLER")
@@ -468,7 +541,8 @@ def report(summary, keys):
 def main(argv=None):
     argv = sys.argv[1:] if argv is None else argv
     parser = argparse.ArgumentParser(prog="python3 -m gwmodel.bler")
-    parser.add_argument("--n", type=int, nargs="+", default=[512, 1024], choices=sorted(CODES))
+    parser.add_argument("--n", nargs="+", default=["512", "1024"], choices=list(CODES),
+                        help="codes, 512 and 1024 by N")
     parser.add_argument("--ebn0", type=float, nargs="+", default=[1.5, 1.75, 2.0, 2.25])
     parser.add_argument("--points", nargs="+", default=None, help="per code, as 512:1.75,2.0")
     parser.add_argument("--exact-frames", type=int, default=10 ** 9,
@@ -480,8 +554,11 @@ def main(argv=None):
     parser.add_argument("--list", type=int, default=8)
     parser.add_argument("--spc", action="store_true", help="SPC shortcut on in the fixed and float decoders")
     parser.add_argument("--first-list", type=int, default=0, help="first list size of the adaptive decoder")
+    parser.add_argument("--known", type=int, default=0, choices=range(33), metavar="K",
+                        help="payload bits a_0 .. a_(K-1) known to the decoders, values drawn per chunk")
     parser.add_argument("--noise-frames", type=int, default=0,
-                        help="noise-only frames per code for the false-pass rate of the adaptive decoder")
+                        help="noise-only frames per code for the false-pass rate of the adaptive decoder "
+                             "or of known bits")
     parser.add_argument("--noise", nargs="+", choices=sorted(NOISE_CODES), default=sorted(NOISE_CODES))
     parser.add_argument("--noise-ebn0", type=float, default=2.0, help="Eb/N0 that sets the noise level")
     parser.add_argument("--min-errors", type=int, default=100, help="frame errors per point and decoder")
@@ -498,16 +575,23 @@ def main(argv=None):
         parser.error("the adaptive decoder and --first-list go together")
     if opts.first_list and not 1 <= opts.first_list < opts.list:
         parser.error("--first-list must be 1 to L - 1")
-    if opts.noise_frames and not opts.first_list:
-        parser.error("--noise-frames needs --first-list")
+    if opts.noise_frames and not (opts.first_list or opts.known):
+        parser.error("--noise-frames needs --first-list or --known")
+    if ("zero_mask" in opts.decoders) != bool(opts.known):
+        parser.error("the zero_mask decoder and --known go together")
+    if "zero_mask" in opts.decoders and "fixed" not in opts.decoders:
+        parser.error("the zero_mask decoder runs beside fixed")
+    codes = [CODES[name] for name in opts.n] + ([NOISE_CODES[name] for name in opts.noise] if opts.noise_frames else [])
+    if any(opts.known > a for _, a, _ in codes):
+        parser.error("--known above A of a code")
 
     if opts.report:
         with open(opts.report) as handle:
             earlier = json.load(handle)
         opts = parser.parse_args(earlier["command"].split()[3:])
         opts.argv = earlier["command"].split()[3:]
-        table = {int(n_size): {float(ebn0): counts for ebn0, counts in entry["points"].items()}
-                 for n_size, entry in earlier["codes"].items()}
+        table = {code_name: {float(ebn0): counts for ebn0, counts in entry["points"].items()}
+                 for code_name, entry in earlier["codes"].items()}
         first = next(iter(next(iter(table.values())).values()))
         keys = [key for key in first if key not in ("frames", "seconds", "exact_frames") and ":" not in key]
         summary = summarize(opts, table, keys)
