@@ -829,10 +829,12 @@ and the tests that cover it.
        scheduler hands construction the mask of the segment from
        ``known_of_segment`` of gw_pkg (interface specification, sections
        3.10 and 5.1).
-     - top_known_* in the handset, small-cell and L=16 builds (mask bit 0
-       at value 1 for PBCH, DCI and UCI, and a segmented UCI job with A
-       odd and a_0 and a_31 known, against the model); con_known_* (no
-       CRC, PC or filler leaf marked under random masks); model_known_*
+     - top_known_fields and top_known_wrong in the handset, small-cell and
+       L=16 builds (a_0 known at value 1 for PBCH, DCI and UCI, a segmented
+       UCI job with A odd and a_0 and a_31 known, against the model);
+       con_known_handset_directed and its small-cell and L=16 runs (masks
+       on CRC, PC and filler positions); model_known_construct (the case
+       above, a_0 and a_31 with a filler bit)
    * - SR-KB-2
      - high
      - Known flags formed as the table entries are written come after the
@@ -846,11 +848,13 @@ and the tests that cover it.
        step that runs only for a nonzero mask. Its cycles count in the
        construction time, and a zero mask keeps the construction time of
        release 1.5 (interface specification, section 3.10).
-     - con_known_* (node maps, tables and D against the model for random
-       masks, with a known bit alone in a repetition, Rate-1 and SPC
-       node); top_known_* (predicted equal to actual finish on every job
-       with known bits); the construction unit tests of release 1.5 with a
-       zero mask
+     - con_known_*_random, _spc, _all_bits and _directed in the handset,
+       small-cell and L=16 builds (node maps, tables and D against the
+       model for random masks, with a known bit alone in a repetition,
+       Rate-1 and SPC node); con_known_*_zero_time and _step_time
+       (construction time of release 1.5 with a zero mask, cycles of the
+       marking step); model_known_construct (repetition node 94); every
+       top_known_* test (predicted equal to actual finish on every job)
    * - SR-KB-3
      - high
      - A known leaf on the PC-leaf datapath writes no path-memory row,
@@ -863,9 +867,10 @@ and the tests that cover it.
        row, with every slot its own parent and bit v. The core asserts
        that the count of decided bits at selection equals the entry count
        of the table (interface specification, section 3.10).
-     - core_*_known* in every build (single known bits at the first, a
-       middle and the last information position, payload against the
-       model, with the decided-count assertion); top_known_*
+     - core_handset_known_first, _middle and _last (single known bits at
+       those information positions, payload against the model) and every
+       other core_*_known* test, all with the decided-count assertion;
+       model_known_decode; top_known_pbch and top_known_fields
    * - SR-KB-4
      - medium
      - The plan said that known leaves make decodes cheaper. Most known
@@ -879,13 +884,13 @@ and the tests that cover it.
        budgets are checked at the largest (interface specification,
        section 3.8). The early expiry bound of the pool stays a lower
        bound.
-     - model_known_* (``python3 -m gwmodel.known``: the table, the
+     - ``python3 -m gwmodel.known --brute-force`` (the table, the
        worst-mask search against construction and against every mask
-       inside 8 to 13 payload bits of each named code); top_known_*
-       (decode times of the named codes, the 48-candidate blind search
-       with known bits on every candidate within 48,000 cycles, the
-       N = 1,024 latency test at the worst mask within 3,500 cycles in the
-       small-cell and L=16 builds)
+       inside 8 to 13 payload bits of each named code);
+       top_known_pdcch48 and top_known_pdcch48_spc (the 48-candidate blind
+       search with the worst mask on every job within 48,000 cycles);
+       top_known_n1024_smallcell and top_known_n1024_l16 (the N = 1,024
+       decode at the worst mask within 3,500 cycles)
    * - SR-KB-5
      - medium
      - Forcing known bits removes the host's check of the decoded fields.
@@ -901,5 +906,6 @@ and the tests that cover it.
        known fields.
      - ``make bler BLER_KNOWN=8`` (false passes on noise without known
        bits, with the host's check, with known bits and with screening on
-       the count, verification plan, section 2); top_known_* (a wrong
-       known value, with status and count against the model)
+       the count, verification plan, section 2); top_known_wrong in the
+       three builds (wrong known values, with status and count against the
+       model); core_handset_known_wrong
