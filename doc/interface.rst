@@ -608,10 +608,14 @@ the L=16 build against 2,105 in the small-cell build, and 2,522 against
 2,010 with the SPC shortcut enabled. A host that plans deadlines must use
 the table of the build it runs on.
 
-Known payload bits (section 3.10) lengthen the decode, because most of them
-lie inside Rate-1, repetition and SPC nodes and each one that does turns
-its node and the nodes above it into ordinary nodes. D of a job with known
-bits is that of its own mask, and a host that plans deadlines must use it.
+Known payload bits (section 3.10) usually lengthen the decode, because most
+of them lie inside Rate-1, repetition and SPC nodes and each one that does
+turns its node and the nodes above it into ordinary nodes. A known leaf in
+a node that is ordinary anyway costs 1 cycle where its fork would cost
+C_fork, so D can also shrink. The UCI code with A = 12 and E = 100 takes
+155 cycles in the small-cell build with a zero mask and 146 with every
+payload bit known. D of a job with known bits is that of its own mask, and
+a host that plans deadlines must use it.
 The following table gives D of named codes with a zero mask, with a_0 to
 a_7 known (mask 0x0000_00FF), with a_0 to a_31 known, and the largest D of
 any mask, with one mask that gives it. The largest D is found by a search
@@ -698,9 +702,8 @@ named code and of smaller codes.
      - 0xC718_0223
 
 "Shortcuts" means the Rate-0, Rate-1 and repetition shortcuts enabled,
-with the SPC shortcut off or on. The largest D is not always reached with
-every bit known, because a known leaf inside a node that is ordinary
-anyway costs 1 cycle where the fork would cost C_fork.
+with the SPC shortcut off or on. For the same reason as above, the largest
+D is not always reached with every bit known.
 
 The budgets of the builds hold at the largest D of any mask. The DCI codes
 of the 48-candidate blind search (A = 40 and 70 at E = 432 and 864) reach
