@@ -23,7 +23,7 @@ miss the deadline, and a job that passes early finishes early.
 A decode job can also name payload bits that the host already knows, such
 as the system frame number of the next PBCH (section 3.10). Every path of
 the decoder is forced to those bits, which lowers the error rate at the
-same list size and makes the decode somewhat longer.
+same list size and usually makes the decode somewhat longer.
 
 Three shipping builds come from one RTL tree. They have the same ports
 and register map and differ in the package values of the following table.
