@@ -506,6 +506,227 @@ The scheduler proofs at three cores are listed in section 4, and
 and cores_3) and checks that 1 and 4 cores are refused (cores_1 and
 cores_4).
 
+Known payload bits (interface specification, sections 3.4 to 3.10, 5.1
+and 5.3) are tested in the handset, small-cell and L=16 builds by the tests
+of the following table. Every expected node map, D, decision, payload,
+record and mismatch count comes from the model with the job's mask, and
+every test of release 1.5, which runs with a zero mask, must keep its
+results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``model_known_construct``, ``model_known_equivalence``,
+       ``model_known_decode``
+     - Zero-mask codes and decodes against a table written by the model
+       of release 1.5, the marking rule by CRC input index (design review
+       SR-KB-1) and the repetition node of SR-KB-2, ``known_of_segment``,
+       the INVALID rule and the descriptor and record words; the
+       shortcut walk against the full-tree walk with random masks at every
+       L from 1 to 16, mismatch counts included; clean-channel decodes with
+       correct and wrong values in every number format, adaptive and
+       segmented, and the batch decoder against single decodes
+   * - ``python3 -m gwmodel.known --brute-force``
+     - The decode-time table of the interface specification (section 3.8)
+       from construction, and the worst-mask search against construction
+       and against every mask inside 8 to 13 payload bits of the named
+       codes and of small codes in every build (SR-KB-4)
+   * - ``con_known_<build>_random``, ``_spc``, ``_all_bits``,
+       ``_directed``, ``_zero_time``, ``_step_time`` (handset, small-cell
+       and L=16 builds)
+     - Node maps, information tables and D against the model for random
+       masks with random shortcut enables, with every payload bit known,
+       and directed masks with a known bit alone in a repetition, Rate-1
+       and SPC node (SR-KB-2) and masks on CRC, PC and filler positions
+       (SR-KB-1); construction times with a zero mask equal to those of
+       release 1.5, and the cycles of the marking step with a nonzero mask
+   * - ``core_handset_known_first``, ``_middle``, ``_last``, ``_all``,
+       ``_wrong``, ``_spc``, ``_full_tree``, ``_adaptive``,
+       ``_gate_random``, ``_gate_pairs``, ``core_smallcell_known_mixed``,
+       ``_spc``, ``core_l16_known``, ``_all``, ``_adaptive``,
+       ``core_layout_known``, ``scl_known_handset``, ``scl_known_l16``
+     - Single known bits at the first, a middle and the last information
+       position (SR-KB-3), every bit known, random masks with wrong values,
+       every walk, adaptive list size and gated back-to-back jobs, with
+       payload, metrics, finish cycle and mismatch count against the
+       model, and the walker's known-leaf events. The assertions that the
+       decided-bit count at selection equals the entry count of the table
+       and that no shortcut node consumes the entry of a known leaf run in
+       every core test.
+   * - ``sched_unit_known_handset``, ``_smallcell``, ``_l16``
+     - Words 10 and 11 carried to the pool hand-off, the mask of each
+       segment handed to construction, and the INVALID rule
+   * - ``top_known_pbch``, ``top_known_fields``, ``top_known_adapt``,
+       ``top_known_wrong``, ``top_known_sweep`` (each in the handset,
+       small-cell and L=16 builds)
+     - PBCH codewords of py3gpp combined over SS blocks, which fail
+       without known bits and pass with them; a_0 known at value 1, every
+       bit known, value bits outside the mask, INVALID for a mask bit at or
+       above A and encode jobs with words 10 and 11 set (SR-KB-1);
+       adaptive jobs with known bits ending at every attempt; wrong known
+       values with status and mismatch count (SR-KB-5), a_31 wrong in a
+       segmented job with a filler bit; random masks over every N. Every
+       job finishes on its predicted cycle, and every record's mismatch
+       counts are checked against the model.
+   * - ``top_known_pdcch48``, ``top_known_pdcch48_spc``
+     - The 48-candidate blind search with PBCH combining, with the worst
+       mask of its code on every job, within 48,000 cycles (SR-KB-4)
+   * - ``top_known_n1024_smallcell``, ``top_known_n1024_l16``
+     - The rate-1/2 decode of N = 1,024 at the worst mask, SPC off and on,
+       at L = 8 and 16, within 3,500 cycles (SR-KB-4)
+   * - ``make bler BLER_KNOWN=8``
+     - Error rate of the fixed point against floating-point CA-SCL with
+       a_0 to a_7 known, the gain of the known bits, and false passes on
+       noise with and without known bits (below)
+
+``make bler BLER_KNOWN=k`` adds PBCH (A = 32, E = 864, N = 512) to the two
+codes of the sweep, the DCI with A = 100 and E = N = 512 and the UCI with
+A = 501 and E = N = 1,024, and gives a_0 to a_(k-1) their true values as
+known bits in the ``fixed`` and ``float`` decoders. The values are drawn
+once per batch of 200 frames, so that one code serves the batch, and the
+other payload bits of every frame are random. The decoder ``zero_mask``
+is the fixed point without known bits on the same frames, and Eb/N0 is
+taken per payload bit (A) with and without known bits. The error rate
+with a_0 to a_7 known was measured at L = 8, s = 4 and SPC off with the
+following command, which decoded 216,800 frames (53,800 DCI, 42,000 UCI,
+121,000 PBCH) in 608 s of CPU and stopped every point at 100 errors of
+each decoder or 60,000 frames.
+
+::
+
+   make bler BLER_KNOWN=8 BLER_NOISE=1000000 BLER_MINUTES=50
+
+The frame errors are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Eb/N0 (dB)
+     - Frames
+     - ``fixed``, a_0 to a_7 known
+     - ``float``, a_0 to a_7 known
+     - ``zero_mask``
+   * - DCI
+     - 1.60
+     - 3,400
+     - 103
+     - 100
+     - 126
+   * - DCI
+     - 1.80
+     - 5,600
+     - 116
+     - 101
+     - 135
+   * - DCI
+     - 2.00
+     - 12,600
+     - 105
+     - 108
+     - 146
+   * - DCI
+     - 2.20
+     - 32,200
+     - 110
+     - 101
+     - 144
+   * - UCI
+     - 1.40
+     - 2,600
+     - 110
+     - 111
+     - 122
+   * - UCI
+     - 1.55
+     - 4,600
+     - 106
+     - 102
+     - 123
+   * - UCI
+     - 1.70
+     - 8,800
+     - 107
+     - 106
+     - 120
+   * - UCI
+     - 1.85
+     - 26,000
+     - 102
+     - 100
+     - 116
+   * - PBCH
+     - 2.60
+     - 3,400
+     - 119
+     - 105
+     - 270
+   * - PBCH
+     - 2.90
+     - 6,400
+     - 107
+     - 101
+     - 282
+   * - PBCH
+     - 3.20
+     - 13,000
+     - 112
+     - 100
+     - 263
+   * - PBCH
+     - 3.50
+     - 38,200
+     - 122
+     - 106
+     - 306
+   * - PBCH
+     - 3.80
+     - 60,000
+     - 61
+     - 52
+     - 210
+
+The Eb/N0 at 1 % BLER, interpolated in log BLER between the two points
+that bracket it, is given in the following table. Every crossing lies
+between two points with at least 100 errors of its decoder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - ``fixed`` (dB)
+     - ``float`` (dB)
+     - ``zero_mask`` (dB)
+     - Gap of ``fixed`` to ``float`` (target 0.25 dB)
+     - Gain of the known bits
+   * - DCI, A = 100, N = 512
+     - 1.960
+     - 1.959
+     - 2.031
+     - +0.001 dB
+     - 0.071 dB
+   * - UCI, A = 501, N = 1,024
+     - 1.726
+     - 1.724
+     - 1.742
+     - +0.001 dB
+     - 0.016 dB
+   * - PBCH, A = 32, N = 512
+     - 3.133
+     - 3.090
+     - 3.428
+     - +0.042 dB
+     - 0.296 dB
+
+The fixed point with known bits therefore meets the 0.25 dB bound for all
+three codes. The gain is the crossing of ``zero_mask`` less that of
+``fixed``, and it has no target. With about 100 errors per point each
+crossing is known to about 0.05 dB, as in the sweep of release 1.5, so the
+gain of the UCI code, where 8 of 501 bits are known, is small rather than
+measured. No path metric was clipped, and the largest live metric was 539.
+
 3. Cover points
 ===============
 
