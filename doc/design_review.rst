@@ -832,9 +832,10 @@ and the tests that cover it.
      - top_known_fields and top_known_wrong in the handset, small-cell and
        L=16 builds (a_0 known at value 1 for PBCH, DCI and UCI, a segmented
        UCI job with A odd and a_0 and a_31 known, against the model);
-       con_known_handset_directed and its small-cell and L=16 runs (masks
-       on CRC, PC and filler positions); model_known_construct (the case
-       above, a_0 and a_31 with a filler bit)
+       con_known_handset_directed and its small-cell and L=16 runs (every
+       payload bit known with only payload entries marked, a_0 and a_31
+       after the filler bit); model_known_construct (the case above, a_0
+       and a_31 with a filler bit)
    * - SR-KB-2
      - high
      - Known flags formed as the table entries are written come after the

@@ -539,9 +539,11 @@ results.
      - Node maps, information tables and D against the model for random
        masks with random shortcut enables, with every payload bit known,
        and directed masks with a known bit alone in a repetition, Rate-1
-       and SPC node (SR-KB-2) and masks on CRC, PC and filler positions
-       (SR-KB-1); construction times with a zero mask equal to those of
-       release 1.5, and the cycles of the marking step with a nonzero mask
+       and SPC node (SR-KB-2), every payload bit known with only payload
+       entries marked, and a_0 and a_31 after the filler bit of a
+       segmented job (SR-KB-1); construction times with a zero mask equal
+       to those of release 1.5, and the cycles of the marking step with a
+       nonzero mask
    * - ``core_handset_known_first``, ``_middle``, ``_last``, ``_all``,
        ``_wrong``, ``_spc``, ``_full_tree``, ``_adaptive``,
        ``_gate_random``, ``_gate_pairs``, ``core_smallcell_known_mixed``,
