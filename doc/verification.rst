@@ -729,6 +729,51 @@ crossing is known to about 0.05 dB, as in the sweep of release 1.5, so the
 gain of the UCI code, where 8 of 501 bits are known, is small rather than
 measured. No path metric was clipped, and the largest live metric was 539.
 
+The same run measured false passes on 1,000,000 frames of Gaussian noise
+per code, at the noise level of Eb/N0 = 2 dB, L = 8 and SPC off, in
+6,290 s of CPU. The whole run took 47 minutes with three processes. For
+every frame the host's expected values of a_0 to a_7 are drawn at random.
+The following table gives the passes without known bits, without known
+bits followed by the host's check that a_0 to a_7 equal the expected
+values, with a_0 to a_7 known at the expected values, and with known bits
+followed by the rejection of every pass with a nonzero mismatch count
+(design review SR-KB-5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Without known bits
+     - Without, host's check
+     - With known bits
+     - With, screened on the count
+   * - UCI, A = 12, E = 256, CRC-6
+     - 119,909 (12.0 %)
+     - 435 (0.044 %)
+     - 122,244 (12.2 %)
+     - 470 (0.047 %)
+   * - UCI, A = 501, E = 1,024, CRC-11
+     - 3,828 (0.38 %)
+     - 15 (0.0015 %)
+     - 3,904 (0.39 %)
+     - 9 (0.0009 %)
+   * - DCI, A = 100, E = 512, CRC-24
+     - 0
+     - 0
+     - 1
+     - 0
+
+Known bits leave the pass rate on noise about where it is without them,
+because the CRC decides a pass. The host's check of eight known fields
+divides it by about 2^8 (276 for CRC-6 and 255 for CRC-11), and screening
+on the mismatch count does the same (260 and 434), so the screened rate
+equals that of decoding without known bits followed by the host's check
+within the counting error (470 against 435 passes, and 9 against 15). By
+mismatch count 0 to 8, the CRC-6 passes with known bits were 470, 3,728,
+13,284, 26,678, 33,340, 26,999, 13,409, 3,882 and 454, close to the
+binomial distribution of eight bits at one half. The single CRC-24 pass
+with known bits had a mismatch count of 3 and is removed by the screen.
+
 3. Cover points
 ===============
 
