@@ -729,6 +729,15 @@ crossing is known to about 0.05 dB, as in the sweep of release 1.5, so the
 gain of the UCI code, where 8 of 501 bits are known, is small rather than
 measured. No path metric was clipped, and the largest live metric was 539.
 
+With the SPC shortcut on in ``fixed``, ``float`` and ``zero_mask``
+(``make bler BLER_KNOWN=8 BLER_SPC=1 BLER_MINUTES=30``, 216,400 frames in
+727 s of CPU) every point ended within 200 frames of its count with SPC
+off. The crossings of ``fixed`` and ``float`` were 1.956 dB and 1.956 dB
+for the DCI code, 1.726 dB and 1.724 dB for the UCI code and 3.128 dB and
+3.090 dB for PBCH, gaps of +0.000, +0.002 and +0.038 dB, and the gains of
+the known bits were 0.073, 0.016 and 0.299 dB. No path metric was clipped.
+The noise frames of that run are decoded with SPC off, as in every run.
+
 The same run measured false passes on 1,000,000 frames of Gaussian noise
 per code, at the noise level of Eb/N0 = 2 dB, L = 8 and SPC off, in
 6,290 s of CPU. The whole run took 47 minutes with three processes. For
