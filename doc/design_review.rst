@@ -870,7 +870,7 @@ and the tests that cover it.
        of the table (interface specification, section 3.10).
      - core_handset_known_first, _middle and _last (single known bits at
        those information positions, payload against the model) and every
-       other core_*_known* test, all with the decided-count assertion;
+       other core_*_known* test, with the core's assertions on;
        model_known_decode; top_known_pbch and top_known_fields
    * - SR-KB-4
      - medium

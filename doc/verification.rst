@@ -553,10 +553,8 @@ results.
        position (SR-KB-3), every bit known, random masks with wrong values,
        every walk, adaptive list size and gated back-to-back jobs, with
        payload, metrics, finish cycle and mismatch count against the
-       model, and the walker's known-leaf events. The assertions that the
-       decided-bit count at selection equals the entry count of the table
-       and that no shortcut node consumes the entry of a known leaf run in
-       every core test.
+       model, and the walker's known-leaf events, with the core's
+       assertions on
    * - ``sched_unit_known_handset``, ``_smallcell``, ``_l16``
      - Words 10 and 11 carried to the pool hand-off, the mask of each
        segment handed to construction, and the INVALID rule
