@@ -736,6 +736,20 @@ for the DCI code, 1.726 dB and 1.724 dB for the UCI code and 3.128 dB and
 the known bits were 0.073, 0.016 and 0.299 dB. No path metric was clipped.
 The noise frames of that run are decoded with SPC off, as in every run.
 
+At L = 16 (``make bler BLER_KNOWN=8 BLER_L=16 BLER_MINUTES=35``, 321,600
+frames in 1,623 s of CPU, on the points of the L = 16 sweep and the PBCH
+points above) every crossing again lies between two points with at least
+100 errors. The crossings of ``fixed`` and ``float`` were 1.767 dB and
+1.756 dB for the DCI code, 1.576 dB and 1.568 dB for the UCI code and
+2.855 dB and 2.811 dB for PBCH, gaps of +0.011, +0.008 and +0.044 dB, and
+the gains of the known bits were 0.075, 0.029 and 0.325 dB. No path metric
+was clipped, and the largest live metric was 530. DCI and PBCH are decoded
+only in the handset build, whose list size limit is 8, so their L = 16
+figures describe the model alone. On 40,000 noise frames per code at
+L = 16, CRC-6 passed 9,156 frames without known bits, 39 after the host's
+check, 9,492 with known bits and 35 after screening on the count, CRC-11
+passed 314, 1, 284 and 2, and CRC-24 none.
+
 The same run measured false passes on 1,000,000 frames of Gaussian noise
 per code, at the noise level of Eb/N0 = 2 dB, L = 8 and SPC off, in
 6,290 s of CPU. The whole run took 47 minutes with three processes. For
