@@ -19,7 +19,7 @@ CODES = (
     ("UCI rate 1/2",    prm.DEC_UCI,  501, 1024, ("smallcell", "l16")),
 )
 
-# DCI codes of the 48-candidate blind search, A by aggregation level 8 and 4
+# DCI codes of the 48-candidate blind search, E = 864 and 432 at aggregation levels 8 and 4
 BLIND_CODES = tuple((prm.DEC_DCI, a, e) for e in (864, 432) for a in (40, 70))
 BLIND_CANDIDATES = 48
 BLIND_PBCH_JOBS  = 4
@@ -192,6 +192,7 @@ def blind_search():
         per_core = (-(-BLIND_CANDIDATES // cores) * (largest + prm.COST_TURNAROUND)
                     + -(-BLIND_PBCH_JOBS // cores) * (pbch + prm.COST_TURNAROUND))
         rows.append({"shortcuts": shortcut_name, "worst": worst, "largest": largest, "pbch": pbch,
+                     "candidates": -(-BLIND_CANDIDATES // cores), "pbch_jobs": -(-BLIND_PBCH_JOBS // cores),
                      "per_core": per_core})
     return rows
 
@@ -209,8 +210,8 @@ def print_tables(times, blind):
     for row in blind:
         codes = ", ".join("A={} E={}: {}".format(a, e, d) for (a, e), d in sorted(row["worst"].items()))
         print("  {:8} {}; PBCH {}; per core {} x (D + 4) + {} x (PBCH + 4) = {} of {} cycles".format(
-            row["shortcuts"], codes, row["pbch"], -(-BLIND_CANDIDATES // 2), -(-BLIND_PBCH_JOBS // 2),
-            row["per_core"], BLIND_BUDGET))
+            row["shortcuts"], codes, row["pbch"], row["candidates"], row["pbch_jobs"], row["per_core"],
+            BLIND_BUDGET))
 
 
 # ----------------------------------------------------------------------------
