@@ -266,7 +266,7 @@ def main(argv=None):
     failures = check(times, blind, opts.brute_force)
     for failure in failures:
         print("FAIL " + failure)
-    print("known: {}".format("FAIL" if failures else "PASS"))
+    print("TEST FAILED" if failures else "TEST PASSED")
     return 1 if failures else 0
 
 
