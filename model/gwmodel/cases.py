@@ -663,8 +663,6 @@ def main(argv=None):
     parser.add_argument("--count", type=int, default=20)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--shortcuts", choices=SHORTCUT_MODES, default="all")
-    parser.add_argument("--known", choices=("none", "random", "all"), default="none",
-                        help="known payload bits of construction cases")
     parser.add_argument("--n-log2", type=int_list, default=None)
     parser.add_argument("--list-sizes", type=int_list, default=None)
     parser.add_argument("--first-lists", type=int_list, default=None)
@@ -674,7 +672,7 @@ def main(argv=None):
     parser.add_argument("--min-cycles", type=int, default=0,
                         help="shortest decode of a sequence job, so that the next job's tables are written in time")
     parser.add_argument("--known", choices=KNOWN_MODES, default="none",
-                        help="known payload bits of core jobs")
+                        help="known payload bits of core and construction cases")
     parser.add_argument("--known-wrong", type=float, default=0.0,
                         help="chance that a known value differs from the sent payload bit")
     parser.add_argument("--a-range", type=int_list, default=None,
