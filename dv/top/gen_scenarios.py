@@ -104,6 +104,11 @@ def pack_bits(bits):
     return [int(w) for w in np.packbits(padded, bitorder="little").view("<u4")]
 
 
+def known_words(mask, value):
+    # decode options of the model for descriptor words 10 and 11
+    return {"known_mask": mask & 0xFFFFFFFF, "known_value": value & 0xFFFFFFFF} if mask else {}
+
+
 def pack_bytes(values):
     raw = np.asarray(values, dtype=np.int8).view(np.uint8)
     padded = np.zeros(((len(raw) + 3) // 4) * 4, dtype=np.uint8)
@@ -244,7 +249,7 @@ class Scenario:
         return value
 
     def descriptor(self, job_type, job_id, a, e, list_size=0, tag=None, gen=0, shift=0, rntis=(), deadline=FAR_DEADLINE,
-                   in_addr=0, result_addr=0, out_addr=0, rnti_count=None, first_list=0):
+                   in_addr=0, result_addr=0, out_addr=0, rnti_count=None, first_list=0, known_mask=0, known_value=0):
         rnti_list = list(rntis) + [0] * (4 - len(rntis))
         if rnti_count is None:
             rnti_count = len(rntis)
@@ -257,6 +262,7 @@ class Scenario:
         words[4], words[5], words[6] = in_addr, result_addr, out_addr
         words[8] = rnti_list[0] | rnti_list[1] << 16
         words[9] = rnti_list[2] | rnti_list[3] << 16
+        words[10], words[11] = known_mask & 0xFFFFFFFF, known_value & 0xFFFFFFFF
         return words
 
     def expect(self, job_id, status, flags=0, result=None, cycles=0, bound=0, bits=None):
@@ -289,7 +295,7 @@ class Scenario:
     def decode(self, job_type, a, e, list_size=8, ring=0, llrs=None, rntis=(), shift=0, tag=None, gen=0,
                deadline=FAR_DEADLINE, relative=True, kick=True, status=None, in_addr=None, snr_db=4.0, flags=0,
                bound=0, rnti_count=None, result_addr=None, post=True, before_post=None, alternatives=(),
-               first_list=0, once=False):
+               first_list=0, once=False, known_mask=0, known_value=0):
         job_id = self.job_id()
         if job_type == DEC_DCI and not rntis:
             rntis = (int(self.rng.integers(1, 0xFFF0)),)
@@ -304,7 +310,9 @@ class Scenario:
         self.window(ID_REC, False, in_addr, in_addr + e)
         self.window(ID_RESULT, True, result_addr, result_addr + 32 + 16 * ((a + 127) // 128))
         words = self.descriptor(job_type, job_id, a, e, list_size, tag, gen, shift, rntis, deadline, in_addr,
-                                result_addr, rnti_count=rnti_count, first_list=first_list)
+                                result_addr, rnti_count=rnti_count, first_list=first_list, known_mask=known_mask,
+                                known_value=known_value)
+        known = known_words(known_mask, known_value)
         if status is None:
             from gwmodel import decoder
             # release 1.2 scenarios keep the call without the first list size, and
@@ -312,17 +320,20 @@ class Scenario:
             model_first = 0 if once else first_list
             adaptive = {"first_list": model_first} if model_first else {}
             result = decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, list_size, list(rntis),
-                                    llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork, **adaptive)
+                                    llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork, **adaptive, **known)
             result = {key: (int(value) if np.isscalar(value) else value) for key, value in result.items()}
             code = gwparams.code_params(job_type, a, e)
-            self.check_fork_cost(job_type, a, e, code, result["cycles"])
+            self.check_fork_cost(job_type, a, e, code, result["cycles"], known)
             extra = FLAG_FIELDS | (FLAG_SEGMENT if code["segmented"] else 0)
             self.expect(job_id, result["status"], extra | flags, result, result["cycles"], bound,
                         bits=np.asarray(result["payload"], dtype=np.uint8))
+            self.mismatches(job_id, result, known)
             if alternatives:
+                if known:
+                    raise RuntimeError(f"job {job_id}: alternatives are not drawn for known bits")
                 self.alternatives(job_id, job_type, llrs, a, e, list_size, rntis, shift, result, alternatives)
             if self.adaptive or first_list:
-                self.attempts(job_id, job_type, llrs, a, e, list_size, rntis, shift, model_first, result)
+                self.attempts(job_id, job_type, llrs, a, e, list_size, rntis, shift, model_first, result, known)
         else:
             self.expect(job_id, status, flags, bound=bound)
             if self.adaptive or first_list:
@@ -333,14 +344,15 @@ class Scenario:
             self.post(ring, words, relative, kick)
         return job_id, words
 
-    def attempts(self, job_id, job_type, llrs, a, e, list_size, rntis, shift, first_list, result):
+    def attempts(self, job_id, job_type, llrs, a, e, list_size, rntis, shift, first_list, result, known=None):
         # The model's attempts are redone here as fixed-list decodes, each
         # segment stopping at its first pass, before the record is trusted.
         from gwmodel import decoder
         sizes = attempt_sizes(first_list, list_size)
         code = gwparams.code_params(job_type, a, e)
         fixed = [decoder.decode(job_type, np.asarray(llrs, dtype=np.int8), a, e, size, list(rntis),
-                                llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork) for size in sizes]
+                                llr_shift=shift, shortcuts=self.shortcuts, fork=self.fork, **(known or {}))
+                 for size in sizes]
         segments = 2 if code["segmented"] else 1
         ends = []
         for index in range(segments):
@@ -351,7 +363,7 @@ class Scenario:
             if model is None or int(model["list_used"]) != sizes[last] or int(model["attempt"]) != last + 1:
                 raise RuntimeError(f"job {job_id}: model attempts disagree with fixed-list decodes "
                                    f"(segment {index + 1}, sizes {sizes}, attempt {last + 1})")
-            for field in ("status", "rnti_idx", "metric", "gap"):
+            for field in ("status", "rnti_idx", "metric", "gap") + (("mismatches",) if known else ()):
                 if int(model[field]) != int(fixed[last]["segments"][index][field]):
                     raise RuntimeError(f"job {job_id}: model {field} differs from the decode at L = {sizes[last]}")
         if first_list and int(result["worst"]) != attempt_cycles(int(result["cycles"]), len(sizes)):
@@ -362,15 +374,27 @@ class Scenario:
         self.attempt_log.append((job_id, len(sizes), ends[0] + 1, int(result["status"])))
         return ends
 
-    def check_fork_cost(self, job_type, a, e, code, cycles):
-        # every information bit takes one fork, so each added fork cycle costs K cycles per segment
+    def check_fork_cost(self, job_type, a, e, code, cycles, known=None):
+        # Every information bit takes one fork, so each added fork cycle costs
+        # K cycles per segment. A known leaf takes no fork and costs one cycle
+        # in every build.
         from gwmodel import decoder
         if self.fork == 3:
             return
-        base = decoder.decode_cycles(job_type, a, e, self.shortcuts, fork=3)
-        if cycles - base != (self.fork - 3) * code["k"]:
+        known = known or {}
+        forks = code["k"] - bin(known.get("known_mask", 0)).count("1")
+        base = decoder.decode_cycles(job_type, a, e, self.shortcuts, fork=3, **known)
+        if cycles - base != (self.fork - 3) * forks:
             raise RuntimeError(f"model decode time {cycles} at fork {self.fork} is not {base} + "
-                               f"{self.fork - 3} x K (K = {code['k']}) for type {job_type} A={a} E={e}")
+                               f"{self.fork - 3} x {forks} (K = {code['k']}) for type {job_type} A={a} E={e}")
+
+    def mismatches(self, job_id, result, known):
+        # records of jobs without known bits must read 0, which the testbench takes as its default
+        counts = (int(result.get("mismatches", 0)), int(result.get("mismatches2", 0)))
+        if known:
+            self.emit("known", job_id, int(result["mismatches"]), int(result.get("mismatches2", 0)))
+        elif counts != (0, 0):
+            raise RuntimeError(f"job {job_id}: model counts mismatches {counts} without known bits")
 
     def alternatives(self, job_id, job_type, llrs, a, e, list_size, rntis, shift, main, settings):
         # results under other shortcut enables, each segment on its own
@@ -3868,7 +3892,7 @@ SCENARIOS = {
 
 
 # scenarios of the three-core build, in their own files
-for extra in ("gen_place", "gen_core3"):
+for extra in ("gen_place", "gen_core3", "gen_known"):
     importlib.import_module(extra).register(sys.modules[__name__])
 
 

@@ -294,6 +294,9 @@ module tb_top;
     int unsigned attempt;
     int unsigned attempt2;
     int unsigned attempt_count;
+    bit          known_given;
+    int unsigned mismatches;
+    int unsigned mismatches2;
     bit          recorded;
     logic [31:0] record[8];
     bit          fetch_seen;
@@ -420,6 +423,9 @@ module tb_top;
     job.attempt       = 0;
     job.attempt2      = 0;
     job.attempt_count = 0;
+    job.known_given   = 1'b0;
+    job.mismatches    = 0;
+    job.mismatches2   = 0;
     job.recorded      = 1'b0;
     job.fetch_seen    = 1'b0;
     job.fetched       = '0;
@@ -1050,6 +1056,7 @@ module tb_top;
     if (!jobs[id].adaptive && jobs[id].desc[0][31:28] == '0) begin
       check_fixed_list(id, record, did_run && !encode, segmented);
     end
+    check_mismatches(id, record, did_run && !encode);
     if (did_run) begin
       ran++;
       if (jobs[id].adaptive) check_attempts(id, record);
@@ -1134,6 +1141,32 @@ module tb_top;
       if (encode) check_payload(id, jobs[id].desc[6], "coded bits");
       else check_payload(id, base + 32, "payload");
     end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Known payload bits
+  // --------------------------------------------------------------------------
+
+  // mismatch counts of words 3 and 6 from the model, 0 for a job without known bits or that did not decode
+  function automatic void check_mismatches(int id, logic [31:0] record[8], bit decoded);
+    automatic bit segmented = (jobs[id].flags & FLAG_SEGMENT) != 0;
+    automatic bit given = decoded && jobs[id].known_given;
+    automatic logic [5:0] expected = given ? 6'(jobs[id].mismatches) : '0;
+    automatic logic [5:0] expected2 = (given && segmented) ? 6'(jobs[id].mismatches2) : '0;
+
+    if (decoded && !given && jobs[id].desc[10] != '0) begin
+      fail($sformatf("job %0d: known mask %08h but no mismatch count from the model", id, jobs[id].desc[10]));
+    end
+    if (record[3][31] || record[6][31]) begin
+      fail($sformatf("job %0d: reserved bit 31 set in word 3 (%08h) or word 6 (%08h)", id, record[3], record[6]));
+    end
+    if (record[3][30:25] != expected || record[6][30:25] != expected2) begin
+      fail($sformatf("job %0d: mismatches %0d and %0d in words 3 and 6, expected %0d and %0d", id,
+                     record[3][30:25], record[6][30:25], expected, expected2));
+    end
+    if (jobs[id].desc[10] != '0)
+      $display("job %0d: known mask %08h, mismatches %0d and %0d", id, jobs[id].desc[10], record[3][30:25],
+               record[6][30:25]);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -2188,6 +2221,19 @@ module tb_top;
             jobs[id].attempt       = attempt;
             jobs[id].attempt2      = attempt2;
             jobs[id].attempt_count = count;
+          end
+        end
+
+        "known": begin
+          automatic int id = int'(next_value());
+          automatic int unsigned mismatches = next_value();
+          automatic int unsigned mismatches2 = next_value();
+          if (!jobs.exists(id) || !jobs[id].expected || jobs[id].posted) begin
+            fail($sformatf("mismatch counts of job %0d given outside its expectation", id));
+          end else begin
+            jobs[id].known_given = 1'b1;
+            jobs[id].mismatches  = mismatches;
+            jobs[id].mismatches2 = mismatches2;
           end
         end
 
