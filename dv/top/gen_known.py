@@ -453,10 +453,13 @@ def scenario_known_n1024(g, sc):
     if sc.build == "handset":
         raise RuntimeError("the N = 1,024 decode needs the small-cell or L=16 build")
     sc.start()
+    sc.setup(shortcuts=(True, True, True))
     a, e = 501, 1024
     list_sizes = (16, 8) if sc.list_max >= 16 else (8,)
     for shortcuts in ((True, True, True), (True, True, True, True)):
-        sc.setup(shortcuts=shortcuts)
+        if shortcuts != sc.shortcuts:
+            sc.shortcuts = shortcuts
+            sc.wr(g.REG_CTRL, sc.ctrl_value())
         mask, cycles = worst_mask(sc, g.DEC_UCI, a, e)
         for list_size in list_sizes:
             sc.comment(f"L = {list_size}, SPC {'on' if len(shortcuts) == 4 else 'off'}, D = {cycles}")
