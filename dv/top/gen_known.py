@@ -439,6 +439,16 @@ def scenario_known_wrong(g, sc):
                 list_size = int(sc.rng.choice(sorted({1, 4, 8, sc.list_max})))
                 sc.comment(f"type {job_type} A={a}: {flips} wrong values under mask {mask:08x}, {snr_db} dB")
                 noisy_known(g, sc, job_type, a, e, list_size, flips % 4, mask, snr_db=snr_db, flips=flips)
+    sc.comment("zero LLRs give alpha = 0 and a hard decision of 0 at every known leaf")
+    zero_codes = [(g.DEC_DCI, 32, 200), (g.DEC_PBCH, 32, 864)] if sc.build == "handset" else \
+        [(g.DEC_UCI, 32, 100), (g.DEC_UCI, 19, 100), (g.DEC_UCI, 401, 1300)]
+    for job_type, a, e in zero_codes:
+        mask = (1 << min(a, KNOWN_BITS)) - 1
+        rntis = (0x5A5A,) if job_type == g.DEC_DCI else ()
+        for list_size in sorted({1, 8, sc.list_max}):
+            for value in (mask, 0):
+                sc.decode(job_type, a, e, list_size, 1, llrs=np.zeros(e, dtype=np.int8), rntis=rntis,
+                          known_mask=mask, known_value=value)
     if sc.build == "handset":
         sc.comment("a_0 known as 1 on a payload with a_0 = 0")
         payload, _ = bch_codeword(g, sc, hrf=0)

@@ -73,6 +73,15 @@ predicted finish equals its actual finish, and its list size fields must
 read L (word 6 only for a segmented job) for a decode that ran and 0 for
 any other record.
 
+Every record is also checked for its mismatch counts, word 3 bits [30:25]
+for segment 1 and word 6 bits [30:25] for segment 2. A decode that ran
+with a nonzero known mask (descriptor word 10) must report the counts that
+the scenario gives in its `known` line, which come from the model. Every
+other record must read 0 there, which covers jobs without known bits,
+rejected jobs and encode jobs whatever their words 10 and 11 hold. A
+decode that ran with a nonzero mask and no `known` line fails, and bit 31
+of both words must read 0.
+
 The consumer waits for `irq_o`. Completion entries that are found after a
 wait longer than one slot period plus 5,000 cycles without an interrupt
 are an error. At the end, any ERR_STATUS bit outside the scenario's allowed
@@ -283,6 +292,7 @@ the following table.
 | `slack` | id low high | Check deadline minus predicted finish of a job that ran against a range |
 | `areset` | hold | Stop the clock low, pull rst_ni low, check that every READY and VALID output of the block is low before the next edge, restart the clock and release reset as `reset` does |
 | `resetw` | event nth hold addr data | As `reset`, with a register write to `addr` (all strobes) as the first access after release |
+| `known` | id mismatches mismatches2 | Mismatch counts of a job with known bits, given after its `exp` |
 | `adapt` | id list list2 attempt attempt2 count | Attempts of a job given after its `exp`: list size of the last attempt of each segment, the attempt that ended each segment and the attempt count a (1 for a single attempt at L, all zero for a job expected to be rejected) |
 | `segtime` | id first second | Check the finish cycles of segmented job id, whose segments were admitted behind jobs first and second on different cores, so that each segment starts 4 cycles after the predicted finish of the job on its core (the record's core names the core of segment 1) |
 | `core` | first second same | Check that two jobs ran on the same core (1) or on different cores (0) |
@@ -307,6 +317,14 @@ attempt with the same status, RNTI index, metric and gap, and unless the
 model's D_w equals a D + 4 (a - 1). LLRs that end a job at a given attempt
 are found by drawing noisy codewords at random SNR until the model
 reports that attempt.
+
+A decode with known bits passes descriptor words 10 and 11 to the model,
+which forces the known leaves and counts the mismatches of the chosen
+path. With a first list size the fixed-list decodes of each attempt carry
+the same words and must give the same count. The generator fails when the
+model reports a nonzero count for a job without known bits. In the L=16
+build the fork cost check counts K less the number of known bits per
+segment, because a known leaf costs one cycle in every build.
 
 The cycle count jump stands in for more than 2^31 idle cycles, which no
 simulation can afford. It is used only while STATUS reports idle.
@@ -428,7 +446,35 @@ The handset build has no decode code with N = 32, because a DCI payload of
 12 bits already gives K = 36. DR-8 is therefore run at N = 64 in that
 build.
 
+The scenarios with known payload bits are written by `gen_known.py` and
+listed in the following table. PBCH decodes exist only in the handset
+build, and UCI decodes only in the small-cell and L=16 builds, so each
+case runs on the job types of its build.
+
+| Test | Build | Scenario |
+|---|---|---|
+| `top_known_pbch` | handset | Three py3gpp BCH codewords (random MIB, SFN, half-frame bit and cell ID), each received as three SS blocks at -12 dB and accumulated in a tag of its own. Every generation is decoded at L = 8 and 2 with a zero mask, with the SFN and half-frame bits known and with every bit but the SSB index known, and once with a_0 = 1 known alone. The blocks are drawn until the model fails the zero-mask decode and passes the SFN mask on the third generation |
+| `top_known_pbch_smallcell`, `_l16` | small-cell, L=16 | The same combining with model UCI codewords (A = 40, E = 160) at -7.5 dB, with a_0 to a_23, a_0 to a_31 and a_0 = 1 known. Then py3gpp BCH payloads encoded by the block with words 10 and 11 set |
+| `top_known_fields`, `_smallcell`, `_l16` | all | a_0 = 1 known alone on PBCH and DCI (handset) or UCI, short, long and segmented (others), at L = 1, 2, 8 and the build's limit. Every payload bit known, and a_(A-1) alone. Value bits set outside the mask. In the small-cell and L=16 builds, A = 12 to 19 with PC bits at two E each with random and full masks, and segmented UCI with A of 360, 361, 401, 500 and 1,013, with a_0 and a_31 known and with all 32. Masks with a bit at or above A (INVALID), and encode jobs with words 10 and 11 nonzero |
+| `top_known_adapt`, `_smallcell`, `_l16` | all | Adaptive jobs with random masks for L = 8 with L_1 = 1 and 3, L = 4 with L_1 = 1 (and L = 16 with L_1 = 1 and 5 in the L=16 build) on two codes, ending at every attempt, and failing every attempt. PBCH with the SFN and half-frame bits known passing at attempt 2 (handset), segmented UCI with a_0 to a_31 known (others) |
+| `top_known_wrong`, `_smallcell`, `_l16` | all | Wrong known values (design review SR-KB-5): 1, 2 and 5 values inverted under a random mask, and every value inverted (under the full mask where A is at least 32), at 8 dB and 1 dB, on DCI and PBCH (handset) or short, PC, long and segmented UCI (others). Status and mismatch counts against the model. All-zero LLRs with every payload bit up to a_31 known, valued 1 (a count of 32, or A below it) and 0 (a count of 0), because alpha = 0 has the hard decision 0. a_0 = 1 known on a PBCH payload with a_0 = 0, and a_31 wrong in a segmented job with a filler bit |
+| `top_known_sweep`, `_smallcell`, `_l16` | all | Six random codes at every decode N of the build with random masks, list sizes, SNR and LLR shift, two in five of them with one or three wrong values |
+| `top_known_pdcch48`, `top_known_pdcch48_spc` | handset | The 48-candidate blind search of DR-9 with every candidate and PBCH job at the worst mask of its code (SPC off, and on), known values taken from the payload of the format on each CORESET. The candidates must be reported within 48,000 cycles of the last LLR |
+| `top_known_n1024_smallcell`, `_l16` | small-cell, L=16 | The rate-1/2 N = 1,024 decode (A = 501, E = 1,024) with the worst mask, SPC off and on, at L = 8 (and 16 in the L=16 build), each within 3,500 cycles |
+
 ## 5. Generation rules
+
+The worst mask of a code is the mask of a_0 to a_31 with the largest D. It
+comes from the model's search (`gwmodel.known`), which the generator
+checks by building the code with that mask and with 64 random masks, none
+of which may give a larger D. A frame for the combining scenarios is kept
+only when the model fails the zero-mask decode of the accumulated blocks
+and passes the known-bit decode with the sent payload, and the number of
+draws is written into the scenario as a comment. The py3gpp BCH codewords
+are decoded by the model on clean LLRs, and the payload must re-encode to
+the same codeword and carry the half-frame bit at a_0. The known values are
+then taken from that payload, which is the CRC input after the payload
+interleaving and scrambling.
 
 The placement and utilization scenarios of three cores are written by
 `gen_place.py`, which registers them with `gen_scenarios.py`. Their expected
