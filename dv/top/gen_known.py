@@ -365,10 +365,15 @@ def scenario_known_fields(g, sc):
     sc.finish()
 
 
-def known_search(g, sc, job_type, a, e, list_size, first_list, attempt, mask, status=None, rntis=(), tries=6000):
-    """LLRs and values whose first passing attempt is the given one, or that fail every attempt."""
+def known_search(g, sc, job_type, a, e, list_size, first_list, attempt, masks, status=None, rntis=(), tries=6000):
+    """LLRs, mask and values whose first passing attempt is the given one, or that fail every attempt.
+
+    A dense mask can leave too few frames that pass late, so a new mask is
+    drawn from masks() every 1,000 tries."""
     status = g.ST_OK if status is None else status
-    for _ in range(tries):
+    for count in range(tries):
+        if count % 1000 == 0:
+            mask = masks()
         low, high = (6.0, 12.0) if attempt == 1 and status == g.ST_OK else (-4.0, 2.0)
         if job_type == g.DEC_PBCH:
             low, high = low - 8.0, high - 8.0
@@ -379,8 +384,8 @@ def known_search(g, sc, job_type, a, e, list_size, first_list, attempt, mask, st
             value ^= flip_bits(sc, mask, 1)
         result = model_decode(g, sc, job_type, llrs, a, e, list_size, rntis, mask, value, first_list)
         if int(result["attempt"]) == attempt and int(result["status"]) == status:
-            return llrs, value
-    raise RuntimeError(f"no LLRs of type {job_type} A={a} E={e} with mask {mask:08x} end at attempt {attempt} "
+            return llrs, mask, value
+    raise RuntimeError(f"no LLRs of type {job_type} A={a} E={e} with known bits end at attempt {attempt} "
                        f"of L_1 = {first_list}, L = {list_size}")
 
 
@@ -397,23 +402,22 @@ def scenario_known_adapt(g, sc):
         for list_size, first_list in pairs:
             count = len(g.attempt_sizes(first_list, list_size))
             for attempt in range(1, count + 1):
-                mask = random_mask(sc, a, float(sc.rng.uniform(0.2, 0.9)))
                 rntis = (int(sc.rng.integers(1, 0xFFF0)),) if job_type == g.DEC_DCI else ()
+                llrs, mask, value = known_search(g, sc, job_type, a, e, list_size, first_list, attempt,
+                                                 lambda: random_mask(sc, a, float(sc.rng.uniform(0.2, 0.9))),
+                                                 rntis=rntis)
                 sc.comment(f"L = {list_size}, L_1 = {first_list}, mask {mask:08x}: attempt {attempt} passes")
-                llrs, value = known_search(g, sc, job_type, a, e, list_size, first_list, attempt, mask, rntis=rntis)
                 sc.decode(job_type, a, e, list_size, attempt % 4, llrs=llrs, rntis=rntis, first_list=first_list,
                           known_mask=mask, known_value=value)
             sc.comment(f"L = {list_size}, L_1 = {first_list}: every attempt fails")
-            mask = random_mask(sc, a, 0.5)
             rntis = (int(sc.rng.integers(1, 0xFFF0)),) if job_type == g.DEC_DCI else ()
-            llrs, value = known_search(g, sc, job_type, a, e, list_size, first_list, count, mask,
-                                       status=g.ST_CRC_FAIL, rntis=rntis)
+            llrs, mask, value = known_search(g, sc, job_type, a, e, list_size, first_list, count,
+                                             lambda: random_mask(sc, a, 0.5), status=g.ST_CRC_FAIL, rntis=rntis)
             sc.decode(job_type, a, e, list_size, 0, llrs=llrs, rntis=rntis, first_list=first_list, known_mask=mask,
                       known_value=value)
     if sc.build == "handset":
         sc.comment("PBCH passing at attempt 2 with the SFN and half-frame bits known")
-        mask = mask_of(PBCH_SFN_HRF)
-        llrs, value = known_search(g, sc, g.DEC_PBCH, 32, 864, 8, 1, 2, mask)
+        llrs, mask, value = known_search(g, sc, g.DEC_PBCH, 32, 864, 8, 1, 2, lambda: mask_of(PBCH_SFN_HRF))
         sc.decode(g.DEC_PBCH, 32, 864, 8, 1, llrs=llrs, first_list=1, known_mask=mask, known_value=value)
     else:
         sc.comment("segmented UCI with a_0 to a_31 known")
