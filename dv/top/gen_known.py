@@ -74,8 +74,8 @@ def model_cycles(sc, job_type, a, e, mask, shortcuts=None):
     return int(decoder.decode_cycles(job_type, a, e, tuple(shortcuts or sc.shortcuts), fork=sc.fork, **options))
 
 
-def passes(result, payload):
-    return int(result["status"]) == 0 and np.array_equal(np.asarray(result["payload"]) & 1,
+def passes(g, result, payload):
+    return int(result["status"]) == g.ST_OK and np.array_equal(np.asarray(result["payload"]) & 1,
                                                          np.asarray(payload) & 1)
 
 
@@ -131,7 +131,7 @@ def combined_frames(g, sc, job_type, a, e, payload, bits, mask, blocks, snr, amp
             contents = g.accumulate(contents, block)
         if int(model_decode(g, sc, job_type, contents, a, e, list_size, rntis)["status"]) != g.ST_CRC_FAIL:
             continue
-        if not passes(model_decode(g, sc, job_type, contents, a, e, list_size, rntis, mask, value), payload):
+        if not passes(g, model_decode(g, sc, job_type, contents, a, e, list_size, rntis, mask, value), payload):
             continue
         sc.comment(f"frame of {blocks} blocks at {snr} dB kept after {tries} draws")
         return received
@@ -179,10 +179,9 @@ def scenario_known_pbch(g, sc):
         sc.comment("model UCI codewords combined over three blocks")
         a, e = 40, 160
         for tag in (2, 3, 4):
-            payload, bits = sc.codeword(g.DEC_UCI, a, e)
-            if tag == 2:
-                payload[0] = 1
-                payload, bits = sc.codeword(g.DEC_UCI, a, e, payload=payload)
+            payload = sc.rng.integers(0, 2, a)
+            payload[0] |= tag == 2
+            payload, bits = sc.codeword(g.DEC_UCI, a, e, payload=payload)
             masks = [mask_of(range(24)), 0xFFFFFFFF] + ([1] if tag == 2 else [])
             combining_round(g, sc, tag, g.DEC_UCI, a, e, payload, bits, masks, UCI_SNR, 10.0,
                             list_sizes=(8, 2))
@@ -265,6 +264,8 @@ def scenario_known_pdcch48(g, sc):
 def noisy_known(g, sc, job_type, a, e, list_size, ring, mask, snr_db=None, flips=0, payload=None, rntis=None,
                 outside=False, **extra):
     """Decode of a noisy codeword with the mask's values taken from its payload."""
+    if not gwparams.fields_ok(job_type, a, e, build=sc.build, known_mask=mask):
+        raise RuntimeError(f"type {job_type} A={a} E={e} with mask {mask:08x} is not a valid decode")
     if rntis is None:
         rntis = (int(sc.rng.integers(1, 0xFFF0)),) if job_type == g.DEC_DCI else ()
     if payload is None:
