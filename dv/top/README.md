@@ -453,7 +453,7 @@ case runs on the job types of its build.
 
 | Test | Build | Scenario |
 |---|---|---|
-| `top_known_pbch` | handset | Three py3gpp BCH codewords (random MIB, SFN, half-frame bit and cell ID), each received as three SS blocks at -12 dB and accumulated in a tag of its own. Every generation is decoded at L = 8 and 2 with a zero mask, with the SFN and half-frame bits known and with every bit but the SSB index known, and once with a_0 = 1 known alone. The blocks are drawn until the model fails the zero-mask decode and passes the SFN mask on the third generation |
+| `top_known_pbch` | handset | Three py3gpp BCH codewords (random MIB, SFN, half-frame bit and cell ID), each received as three SS blocks at -12 dB and accumulated in a tag of its own. Every generation is decoded at L = 8 and 2 with a zero mask, with the SFN and half-frame bits known and with every bit but the SSB index known, and for the first codeword (half-frame bit 1) with a_0 = 1 known alone. The blocks are drawn until the model fails the zero-mask decode and passes the SFN mask on the third generation |
 | `top_known_pbch_smallcell`, `_l16` | small-cell, L=16 | The same combining with model UCI codewords (A = 40, E = 160) at -7.5 dB, with a_0 to a_23, a_0 to a_31 and a_0 = 1 known. Then py3gpp BCH payloads encoded by the block with words 10 and 11 set |
 | `top_known_fields`, `_smallcell`, `_l16` | all | a_0 = 1 known alone on PBCH and DCI (handset) or UCI, short, long and segmented (others), at L = 1, 2, 8 and the build's limit. Every payload bit known, and a_(A-1) alone. Value bits set outside the mask. In the small-cell and L=16 builds, A = 12 to 19 with PC bits at two E each with random and full masks, and segmented UCI with A of 360, 361, 401, 500 and 1,013, with a_0 and a_31 known and with all 32. Masks with a bit at or above A (INVALID), and encode jobs with words 10 and 11 nonzero |
 | `top_known_adapt`, `_smallcell`, `_l16` | all | Adaptive jobs with random masks for L = 8 with L_1 = 1 and 3, L = 4 with L_1 = 1 (and L = 16 with L_1 = 1 and 5 in the L=16 build) on two codes, ending at every attempt, and failing every attempt. PBCH with the SFN and half-frame bits known passing at attempt 2 (handset), segmented UCI with a_0 to a_31 known (others) |
