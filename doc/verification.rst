@@ -726,6 +726,47 @@ each reject entry now leaves by its own bit of the age order. Rows 56, 58,
 61, 62 and 77 moved with the rewrite and were killed again at their new
 lines.
 
+Rows 86 to 99 were drawn over the lines that the known payload bits added
+or changed in the construct, scl, path, select, sched and result folders
+(``mutants.py draw --since`` with the revision that added the known-bit
+fields of gw_pkg, seed 1601), seven in control and seven in datapath
+logic. Rows 100 to 106 are set by hand, one for each rule of the design
+review (SR-KB-1 to SR-KB-3) that a slip would break. They take the known
+flag of a table entry from its payload index instead of its CRC input bit
+(100), drop the filler shift of segment 1 in gw_pkg (101), keep each
+mismatch count on its slot at a fork (102), leave out the syndrome column
+of a known value of 1 (103), write no path-memory row at a known leaf
+(104), keep the counts over an adaptive restart (105) and fill the segment
+2 count of the record from segment 1 (106). Row 72 was run again after its
+line gained the count enable, and it is still killed by ``metric_gate_a``
+in ``path_list_handset``.
+
+Seventeen of the 21 new rows are killed by the test they name. The
+construction rows 87, 88, 90, 94 and 97 fire ``a_known_entry`` or
+``a_pack_overrun`` first, and with the assertion macros compiled out the
+memory compares of tb_construct still kill all five. Row 100 is killed
+only by the table compare of ``con_known_handset_all_bits``, because the
+core takes a known leaf from the node map and not from the table. The
+core rows fail on the mismatch count or status of a record, or on
+``column_late_a`` and ``bits_left_a``. The rows of gw_scl_node, gw_sched,
+gw_pkg and gw_result fail on the leaf penalties, the known bits of a
+construction request and the record compare. Four rows survive. Rows 91 and 93
+mutate the helper logic of the assertions ``a_known_entry`` and
+``a_known_shortcut``, which synthesis removes with them. That logic is
+not placed in a simulation-only block, so the draw takes it. Row 96
+narrows the cast of a one-bit operand to a width that still holds it, a
+form that the draw recognizes for literals only. The row is equivalent,
+but gw_construct_pkg is a package, which the equivalence proof cannot
+elaborate, so the row is listed as a survivor and not waived. Row 89
+changes the reset value of row_wr_q of gw_path, which loads in every
+cycle. The register then differs only in the first cycle after reset,
+when it writes and counts one path-memory row. The first start clears the
+count and every job writes its rows before its traceback reads them, and
+no check looks at path-memory writes outside a job. The rows were run on
+this release with the case generator reduced to one ``--known`` option,
+because the merged generator defines that option twice and every test
+that generates its cases stops there.
+
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
 depth, engine, result and time. The proofs, their assumptions and the
