@@ -1679,18 +1679,13 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The SPC shortcut is off after reset (CTRL bit 4 is 0), so a host must set
   it to get the shorter decode times.
 - The layout (``make pnr``) is of the reduced core (8 lanes, L up to 2, N up
-  to 128) with its 32 clock gates. On the release tree it meets every
-  sign-off criterion but one: hold at BC is -4.0 ps on one flop-to-flop
-  path inside gw_scl_spc (syn/pnr/README.md, section 4). The flow's hold
-  repair runs at both corners with no margin on the parasitics of global
-  routing, which left that path at +1.4 ps, and extraction after routing
-  took 5.4 ps from it. A hold margin of about 10 ps in the flow settings
-  is the expected fix and was not run. A hold change on the routed design
-  (nine buffers, 20 nets to reroute) was stopped because detailed routing
-  of those nets alone went past 8 GB while a coverage run shared the
-  machine. The layout of commit 1143e2c met every criterion, with +9.9 ps
-  of hold at BC. Detailed routing held 21.4 GB with four threads and took
-  70.5 minutes, so it needs a machine with more than 24 GB or swap. The
+  to 128) with its 32 clock gates. It ran on commit b05f305, whose gw_core
+  sources are those of release 1.5, with a hold margin of 10 ps in the
+  flow, and met every sign-off criterion (hold at BC +5.5 ps, where the
+  run of release 1.5 without margin gave -4.0 ps). The gw_core of
+  release 1.6 has not been placed and routed. Detailed routing held
+  21.5 GB with four threads and took 67 minutes, so it needs a machine
+  with more than 24 GB or swap. The
   16-lane core (N up to 256) was not routed. In the
   routed core ``busy_o`` follows ``start_i`` through four gates in the same
   cycle, so that output is not a flop output.

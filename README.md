@@ -163,9 +163,9 @@ names the command that measured it.
 | Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | on this tree: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells; release 1.5 before the sign-off +354.9 ps); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
 | Worst setup slack of gw_core in its own run | on this tree, with the clock gates: handset +790.1 ps (703,091 cells, 208 clock gates), small-cell +415.7 ps (765,736 cells, 208 clock gates, as on release 1.4), L=16 +548.9 ps (2,226,258 cells, 416 clock gates); release 1.3 without gates: handset +780.8 ps, L=16 +429.8 ps | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | handset 2.80 GB in 20 minutes, small-cell 2.86 GB in 32 minutes, L=16 6.11 GB in 84 minutes, with two synthesis runs at a time on a loaded machine, so no split was needed | one run on a 24 GB machine | `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` (the flow's yosys log) |
-| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | On this tree (commit 0f89fa6, whose gw_core sources are those of the release): routed with 0 router DRC violations and 0 unrouted nets (43,598 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization); setup +749.3 ps and hold +7.1 ps at WC, setup +917.4 ps at BC, clock-gate enable checks +1,327.6 ps setup and +310.1 ps hold at WC, +1,994.7 ps and +144.4 ps at BC; hold at BC is -4.0 ps on one flop-to-flop path inside gw_scl_spc, so the run fails (section 6). The layout of commit 1143e2c met every criterion (BC hold +9.9 ps) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` (99.6 minutes, detailed routing 70.5 minutes at a peak of 21.4 GB with four threads) |
-| Gate-level core test | On the routed netlist of this tree: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
-| Power of the routed layout build, slow corner, 4 jobs at N = 128 | On the routed netlist of this tree: L = 1: 30.785 mW gated against 32.402 mW with CTRL bit 5 set (clock network 1.996 against 3.057 mW); L = 2: 31.035 against 32.528 mW (2.067 against 3.057 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
+| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Commit b05f305, whose gw_core sources are those of release 1.5, with a hold margin of 10 ps in the flow: routed with 0 router DRC violations and 0 unrouted nets (43,800 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization, 691 hold buffers); setup +749.8 ps and hold +31.0 ps at WC, setup +917.3 ps and hold +5.5 ps at BC, clock-gate enable checks +1,331.1 ps setup and +305.7 ps hold at WC, +1,996.6 ps and +142.5 ps at BC, so every criterion is met. The gw_core of release 1.6 (known leaves, mismatch counts) has not been laid out (section 6) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` (92.7 minutes, detailed routing 66.6 minutes at a peak of 21.5 GB with four threads) |
+| Gate-level core test | On the routed netlist of commit b05f305: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
+| Power of the routed layout build, slow corner, 4 jobs at N = 128 | On the routed netlist of commit b05f305: L = 1: 30.784 mW gated against 32.401 mW with CTRL bit 5 set (clock network 1.994 against 3.056 mW); L = 2: 31.035 against 32.528 mW (2.065 against 3.056 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
 
 ## 5. Release 1.5
 
@@ -275,19 +275,10 @@ before placement and for setup only (hold across unit boundaries is
 checked only where a layout runs, design review SR-TIM-2). The open items
 are these.
 
-- The layout of the release tree misses one sign-off criterion: hold at
-  the BC corner is -4.0 ps on one flop-to-flop path inside gw_scl_spc
-  (every other criterion is met, section 4). The flow repairs hold at
-  both corners, but with no margin and on the parasitics of global
-  routing. The repair left that path at +1.4 ps, and the extracted
-  parasitics of the routed nets took 5.4 ps from it. A hold margin of
-  about 10 ps in the flow settings is the expected fix, and it was not
-  run. A second attempt, a hold change on the routed design (nine hold
-  buffers, 20 nets to reroute), was stopped because detailed routing of
-  those nets alone went past 8 GB beside the coverage run. A full layout
-  takes about 100 minutes and 21 GB, so it did not fit beside the
-  coverage run in this sign-off. The gate-level test runs without delays,
-  so it does not see the hold miss.
+- The layout (section 4) is of commit b05f305, whose gw_core sources are
+  those of release 1.5, and it meets every criterion. The gw_core of
+  release 1.6 adds the known-leaf datapath and the per-path mismatch
+  counts and has not been placed and routed, nor run at gate level.
 - The hierarchical runs of section 4 took their gw_top and gw_sched
   netlists from commit 028406d, whose RTL differs from this tree only in
   the line breaks of one assertion, one comment of gw_sched_check, the

@@ -110,38 +110,39 @@ delay here.
 ## 4. Results
 
 The reduced core (8 lanes, L up to 2, N up to 128) with its clock gates was
-placed and routed on commit 0f89fa6, whose `gw_core` sources are those of
-release 1.5. Every sign-off criterion is met except hold at the BC corner,
-which is -4.0 ps on one flop-to-flop path inside `gw_scl_spc` (from
-`g_tree[1]` level 16 to level 5 of the same tree), so `scripts/pnr_report.py`
-fails the run. The figures, as the report and the flow logs give them, are
-listed below.
+placed and routed on commit b05f305, whose `gw_core` sources are those of
+release 1.5, with a hold margin of 10 ps (`HOLD_SLACK_MARGIN` in
+`config.mk`). Every sign-off criterion is met. The figures, as the report
+and the flow logs give them, are listed below.
 
 | Figure | Value | Stage |
 |---|---|---|
-| Standard cells | 43,598, of which 32 `ICGx1_ASAP7_75t_R` | final |
+| Standard cells | 43,800, of which 32 `ICGx1_ASAP7_75t_R` | final |
 | Macros | 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 | final |
 | Core area, utilization | 52,188.0 um2, 36 % | final |
-| Router DRC violations per iteration | 11,284, 1,265, 787, 18, 2, 2, 0 | detailed routing |
+| Hold buffers | 660 after clock-tree synthesis, 31 after global routing | repair |
+| Router DRC violations per iteration | 11,328, 1,223, 674, 19, 5, 5, 0 | detailed routing |
 | Unrouted nets | 0 | final |
-| Worst setup and hold slack, WC | +749.3 ps and +7.1 ps | final, extracted parasitics |
-| Worst setup and hold slack, BC | +917.4 ps and -4.0 ps | final, extracted parasitics |
-| Clock gate enable checks, WC | setup +1,327.6 ps, hold +310.1 ps | final, extracted parasitics |
-| Clock gate enable checks, BC | setup +1,994.7 ps, hold +144.4 ps | final, extracted parasitics |
-| Worst IR drop | 1.28 % (VSS, WC), 1.27 % (VDD, WC) | final |
-| Peak memory | 1.7 GB to global routing, 21.4 GB in detailed routing | flow logs |
-| Run time | 2 min macro placement, 8 min placement, 2 min clock tree, 10 min global routing, 71 min detailed routing with four threads, 5 min final report, 100 min in all | flow logs |
+| Worst setup and hold slack, WC | +749.8 ps and +31.0 ps | final, extracted parasitics |
+| Worst setup and hold slack, BC | +917.3 ps and +5.5 ps | final, extracted parasitics |
+| Clock gate enable checks, WC | setup +1,331.1 ps, hold +305.7 ps | final, extracted parasitics |
+| Clock gate enable checks, BC | setup +1,996.6 ps, hold +142.5 ps | final, extracted parasitics |
+| Worst IR drop | 8.06 mV and 8.00 mV, about 1.28 % of the WC supply | final |
+| Peak memory | 1.7 GB to global routing, 21.5 GB in detailed routing | flow logs |
+| Run time | 2 min macro placement, 5 min placement, 1 min clock tree, 10 min global routing, 67 min detailed routing with four threads, 5 min final report, 93 min in all | flow logs |
 
-The flow repairs hold after clock-tree synthesis (454 buffers) and after
-global routing (35 buffers), at both corners together, with no margin and
-on the parasitics that global routing estimates. After that repair the
-failing path had +1.4 ps at BC, and the extracted parasitics of the routed
-nets took 5.4 ps from it. A hold margin of about 10 ps
-(`HOLD_SLACK_MARGIN`) is the expected fix and has not been run. A hold
-change on the routed design was also tried: `repair_timing -hold` on the
-extracted parasitics added nine hold buffers and left 20 nets to reroute,
-but detailed routing of those nets alone went past 8 GB within a minute
-while a coverage run shared the machine, and it was stopped.
+The flow repairs hold after clock-tree synthesis and after global routing,
+at both corners together and on the parasitics that global routing
+estimates. The release 1.5 layout (commit 0f89fa6) repaired with no margin
+and missed hold at BC by 4.0 ps on one flop-to-flop path inside
+`gw_scl_spc`, because the extracted parasitics of the routed nets took
+5.4 ps from the +1.4 ps that the repair had left. The margin of 10 ps
+covers that loss, at the cost of 202 more hold buffers than that run
+(489). Its other figures were 43,598 cells, +749.3 ps and +7.1 ps at WC
+and +917.4 ps at BC.
+
+The gw_core of release 1.6 (known leaves and per-path mismatch counts) has
+not been laid out.
 
 The layout of commit 1143e2c, whose core logic differs from release 1.5
 only in the OR that opens the clock gates in reset, met every criterion:
@@ -251,11 +252,11 @@ low and high.
 The same checks, with the unchanged testbench, passed on the synthesized
 netlist of the tree before the clock gates in 7 minutes 14 seconds.
 
-On the routed netlist of section 4 (43,613 cells and macros), every check
-passed in 6 minutes 37 seconds: the reset check, the core test with
+On the routed netlist of section 4 (43,815 cells and macros), every check
+passed in 4 minutes 11 seconds: the reset check, the core test with
 records and finish cycles equal to the RTL run, and the four activity
 runs with records equal to the RTL. The netlist is simulated without
-delays, so the hold miss of section 4 does not show in it.
+delays, so it does not check hold.
 
 ## 6. Power
 
@@ -293,15 +294,15 @@ the macro column is the same in every run.
 
 The check was run on the routed netlist of section 4 with its extracted
 parasitics and propagated clocks, with the activity of section 5.2 from the
-same netlist. Every pin was annotated in every run (151,444 pins). Its
+same netlist. Every pin was annotated in every run (151,848 pins). Its
 figures are listed below in mW.
 
 | Run | Total | Clock | Sequential | Combinational | Macro |
 |---|---|---|---|---|---|
-| `l1_gated` | 30.785 | 1.996 | 1.541 | 0.510 | 26.738 |
-| `l1_forced` | 32.402 | 3.057 | 2.097 | 0.509 | 26.738 |
-| `l2_gated` | 31.035 | 2.067 | 1.583 | 0.648 | 26.738 |
-| `l2_forced` | 32.528 | 3.057 | 2.087 | 0.646 | 26.738 |
+| `l1_gated` | 30.784 | 1.994 | 1.541 | 0.512 | 26.738 |
+| `l1_forced` | 32.401 | 3.056 | 2.097 | 0.511 | 26.738 |
+| `l2_gated` | 31.035 | 2.065 | 1.583 | 0.649 | 26.738 |
+| `l2_forced` | 32.528 | 3.056 | 2.087 | 0.647 | 26.738 |
 
 Gating takes 1.617 mW (5.0 %) off the total at L = 1 and 1.493 mW (4.6 %)
 at L = 2, and 35 % and 32 % off the clock network. Without the macros,
