@@ -1077,7 +1077,7 @@ number of decoder cores (NUM_CORES), which is 3 in the small-cell build and
        largest decode N, log2 of the largest encode N, cores, list size
        limit (0 meaning 16), lanes, release (1 for version 1.0, 2 for
        version 1.1, 3 for version 1.2, 4 for version 1.3, 5 for version
-       1.4, 6 for version 1.5)
+       1.4, 6 for version 1.5, 7 for version 1.6)
    * - CTRL
      - [0]
      - Enable. Descriptor fetch and admission run only while it is set.

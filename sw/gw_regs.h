@@ -60,7 +60,7 @@
 #define GW_NUM_RINGS            4u
 #define GW_NUM_TAGS             16u
 #define GW_ID_VALUE             0x47575343u
-#define GW_RELEASE              6u
+#define GW_RELEASE              7u
 
 /* --------------------------------------------------------------------------
  * Register fields

@@ -303,7 +303,7 @@ package gw_pkg;
   localparam logic [REG_ADDR_W-1:0] TAG_STATE        = 12'hC;
 
   localparam logic [31:0]           GW_ID_VALUE      = 32'h4757_5343;
-  localparam logic [3:0]            GW_RELEASE       = 4'd6;
+  localparam logic [3:0]            GW_RELEASE       = 4'd7;
 
   // CTRL bits
   localparam int unsigned CTRL_ENABLE   = 0;

@@ -792,13 +792,13 @@ module tb_gw_host;
     logic [ 1:0] resp;
     logic [31:0] build;
 
-    // BUILD of each build in release 6, with a list limit of 16 reading as 0
+    // BUILD of each build in release 7, with a list limit of 16 reading as 0
     // in [19:16] and the core count in [15:12]
     case (gw_cfg_pkg::BUILD_ID)
-      1:       build = 32'h6408_2A91;
-      2:       build = 32'h6408_39A2;
-      3:       build = 32'h6082_1773;
-      4:       build = 32'h6400_29A4;
+      1:       build = 32'h7408_2A91;
+      2:       build = 32'h7408_39A2;
+      3:       build = 32'h7082_1773;
+      4:       build = 32'h7400_29A4;
       default: fail($sformatf("no BUILD value known for build %0d", gw_cfg_pkg::BUILD_ID));
     endcase
     check_read(REG_ID, 32'h4757_5343, "ID");
