@@ -13,9 +13,10 @@ build (UCI decoding up to N = 1,024, DCI and PBCH encoding) and the L=16
 build, which is the small-cell build with a list size limit of 16. A
 decode job can use an adaptive list size, which stops at the first list
 size whose CRC passes while admission still plans for the worst case, and
-each core stops the clocks of its idle path lanes. This tree is release
-1.5, which reads as 6 in BUILD[31:28]. Its changes are listed in section
-5, and its open items in section 6.
+each core stops the clocks of its idle path lanes. A host can give up to
+32 payload bits that it already knows, which every path is forced to. This
+tree is release 1.6, which reads as 7 in BUILD[31:28]. Its changes are
+listed in section 5, and its open items in section 6.
 
 ```
  LLR stream --> gw_intake --+               +--> gw_core 0 --+
@@ -110,6 +111,11 @@ reference model and py3gpp:
   of idle slots and lanes are held at zero. Idle stage-memory columns get
   no enable, and CTRL bit 5 holds every gated clock on. Every test runs
   with gating on;
+- known payload bits: descriptor words 10 and 11 give a mask and values
+  over a_0 to a_31, construction marks the known leaves before it
+  classifies the tree, every path of the core is forced to them, and the
+  record gives the count of known bits at which the chosen path's hard
+  decision differed, for each segment;
 - exact-time prediction and deadline admission, with the cost table of
   the build. A fixed-list job finishes exactly at its predicted finish.
   An adaptive job is admitted on the time of all its attempts and finishes
@@ -143,6 +149,8 @@ names the command that measured it.
 | 48 PDCCH candidates (N = 512, L = 8) with PBCH combining, last LLR to last result | 10,034 cycles, 9,599 with SPC | 48,000 cycles | `make test TESTS=top_dr9_pdcch48` (and `top_dr9_pdcch48_spc`) |
 | N = 1,024 rate-1/2 decode at L = 8 (small-cell) | 2,105 cycles, 2,010 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency` (and `top_n1024_latency_spc`) |
 | N = 1,024 rate-1/2 decode at L = 16 and at L = 8 (L=16 build) | 2,617 cycles at both list sizes, 2,522 with SPC | 3,500 cycles | `make test TESTS=top_n1024_latency_l16` (and `top_n1024_latency_l16_spc`) |
+| Decodes with the worst known-bit mask of their code (`gwmodel.known`) | N = 1,024 rate-1/2: 2,185 cycles (2,093 with SPC) in the small-cell build and 2,686 (2,594) in the L=16 build; 48 PDCCH candidates with PBCH combining, last LLR to last result: 12,330 cycles (12,056 with SPC) | 3,500 and 48,000 cycles | `make test TESTS=top_known_n1024` and `TESTS=top_known_pdcch48` |
+| Decode time D with known bits, from the model and equal in every top-level test | PBCH (A = 32, E = 864) 354 / 380 / 406 / 433 cycles with 0, 8 and 32 known bits and the worst mask; DCI (A = 140, E = 864) 777 / 787 / 810 / 842; UCI N = 1,024 rate-1/2 2,105 / 2,140 / 2,156 / 2,185 (L=16 build 2,617 / 2,644 / 2,636 / 2,686), SPC off | none given | `make test TESTS=model_known_times` |
 | Jobs with actual finish different from predicted (fixed list), or from predicted - (a - k) (D + 4) (adaptive) | 0 (an adaptive segmented job with its segments on two cores is checked by a bound, section 6) | 0 | `make test` (every core and top-level test, every build) |
 | Adaptive decoder from list size 1 at 1 % BLER, against floating-point CA-SCL at L | L = 8: -0.014 dB (N = 512), +0.001 dB (N = 1,024); L = 16: +0.007 dB and +0.009 dB; mean attempts per frame 1.22 to 1.87 at L = 8 and 1.28 to 2.08 at L = 16 over the points around 1 % | 0.25 dB | `make bler BLER_FIRST=1` and `make bler BLER_FIRST=1 BLER_L=16` (78,400 and 120,000 frames) |
 | False passes on noise, fixed L = 8 against adaptive from list size 1 | CRC-6 UCI 12.1 % and 12.9 %, CRC-11 UCI 0.355 % and 0.630 %, CRC-24 DCI 0 and 0 (union bounds 12.5 % / 23.4 %, 0.391 % / 0.732 %) | none given | `make bler BLER_FIRST=1` (40,000 noise frames per code) |
@@ -167,7 +175,42 @@ names the command that measured it.
 | Gate-level core test | On the routed netlist of commit b05f305: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
 | Power of the routed layout build, slow corner, 4 jobs at N = 128 | On the routed netlist of commit b05f305: L = 1: 30.784 mW gated against 32.401 mW with CTRL bit 5 set (clock network 1.994 against 3.056 mW); L = 2: 31.035 against 32.528 mW (2.065 against 3.056 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
 
-## 5. Release 1.5
+## 5. Release 1.6
+
+Release 1.6 adds known payload bits (interface specification, sections
+3.4, 3.8, 3.10, 5.1 and 5.3; architecture, section 12; design review rows
+SR-KB-1 to SR-KB-5). A descriptor with a zero mask gives the construction
+time, node map, decode, cycle count and record of release 1.5 bit for bit.
+Its main points are these.
+
+- Descriptor word 10 is a mask over a_0 to a_31 and word 11 their values,
+  in the CRC-input domain in which the payload is returned. A mask bit at
+  or above A gives INVALID, and encode jobs ignore both words. Only
+  payload bits are known, never a CRC, PC or filler bit, and in segment 1
+  of a segmented UCI job with a filler bit a_i sits at CRC input i + 1
+  (SR-KB-1). The pool entry keeps both words, and the scheduler hands
+  each segment its share with the construction request.
+- Construction marks the known leaves from the information set, the input
+  interleaver and the mask in a pass before classification (SR-KB-2),
+  which runs only for a nonzero mask and adds max(1, N/64) + 5 cycles of
+  construction time (`make test TESTS=con_known_handset_step_time`). An
+  inner node with a known leaf is ordinary, and a known leaf costs one
+  cycle.
+- A known leaf runs on the PC-leaf datapath of the core. Every path takes
+  its value with the metric charge of a frozen bit, and the leaf then
+  counts as a decided bit for the syndrome, the PC register, the
+  information table and the path memory (SR-KB-3). Each path keeps a
+  6-bit count of known leaves where the value differed from its hard
+  decision, gated per slot, and record word 3 [30:25] and word 6 [30:25]
+  give the count of the chosen path of each segment (SR-KB-5).
+- D depends on the mask. It usually grows, because known bits break
+  shortcut nodes, and can shrink slightly where a known leaf sits in an
+  ordinary node. The specification gives the decode times of PBCH, one
+  DCI and the rate-1/2 UCI code at N = 1,024 with 0, 8 and 32 known bits
+  and the largest D of any mask (SR-KB-4), and the budgets hold there
+  (section 4).
+
+### 5.1 Release 1.5
 
 Release 1.5 adds a third decoder core to the small-cell build (interface
 specification, sections 4.2, 5.3, 6.4, 6.5, 9 and 10; architecture,
