@@ -43,8 +43,14 @@ SHORTCUT_MODES = ("none", "all", "random", "spc", "spc_random")
 
 # Known payload bits of a core job. first, middle and last take the payload
 # bit at that place among the information leaves in decode order, ends takes
-# all three, all takes a_0 to a_31 and random a random mask.
+# all three, all takes a_0 to a_31 and random a random mask. some gives a
+# random nonempty mask to about one random job in four.
 KNOWN_MODES = ("none", "first", "middle", "last", "ends", "all", "random", "mixed")
+KNOWN_SOME = "some"
+KNOWN_SHARE = 0.25
+
+# second seed word of the stream behind --known some
+KNOWN_STREAM = 0x6B62
 
 
 # ----------------------------------------------------------------------------
@@ -168,9 +174,11 @@ def known_words(rng, mode, wrong, code, payload, seg2):
     width = min(code.a, prm.KNOWN_W)
     if mode == "all":
         chosen = range(width)
-    elif mode == "random":
+    elif mode in ("random", KNOWN_SOME):
         density = rng.uniform(0.05, 1.0)
         chosen = [index for index in range(width) if rng.random() < density]
+        if mode == KNOWN_SOME and not chosen:
+            chosen = [int(rng.integers(0, width))]
     elif not positions:
         chosen = []
     elif mode == "first":
@@ -194,7 +202,7 @@ def known_words(rng, mode, wrong, code, payload, seg2):
 
 
 def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, first_lists=None,
-             first_list=None, snr_span=None, known=("none", 0.0), a_range=None):
+             first_list=None, snr_span=None, known=("none", 0.0), a_range=None, known_rng=None):
     choice = random_job(rng, build, n_choices)
     if a_range:
         for _ in range(200):
@@ -227,14 +235,24 @@ def core_job(rng, build, n_choices, list_sizes, shortcut_mode, directed=None, fi
     e_seg = params["e_seg"]
     coded = coded[segment * e_seg:(segment + 1) * e_seg]
 
+    # The share of masked jobs draws from a stream of its own, so the other
+    # jobs stay exactly those of a run without known bits. The zero,
+    # saturated and tie jobs keep a zero mask.
+    mode, wrong = known
+    draw = rng
+    if mode == KNOWN_SOME:
+        draw = known_rng
+        if draw.random() >= KNOWN_SHARE or directed not in (None, "noise"):
+            mode = "none"
+
     # Segment 2 of a segmented job has no known bits, so most known jobs
     # take segment 1.
     known_mask = known_value = 0
-    if known[0] != "none":
-        if segment and rng.random() < 0.75:
+    if mode != "none":
+        if segment and draw.random() < 0.75:
             segment = 0
             coded = encoder.encode(job_type, payload, e, rnti)[:e_seg]
-        known_mask, known_value = known_words(rng, known[0], known[1], code, payload, segment == 1)
+        known_mask, known_value = known_words(draw, mode, wrong, code, payload, segment == 1)
         segment_bits = prm.known_of_segment(params, known_mask, known_value, segment == 1, job_type)
         code = con.build(job_type, a, e, flags, BUILDS[build]["lanes"], BUILDS[build]["fork"], *segment_bits)
 
@@ -409,7 +427,7 @@ def generate_core(opts, rng, handle):
         missing = [size for size in opts.list_sizes if size not in drawn]
         list_sizes = missing if opts.count - count <= len(missing) else opts.list_sizes
         job = core_job(rng, opts.build, opts.n_log2, list_sizes, opts.shortcuts, kind, opts.first_lists,
-                       known=(opts.known, opts.known_wrong), a_range=opts.a_range)
+                       known=(opts.known, opts.known_wrong), a_range=opts.a_range, known_rng=opts.known_rng)
         if job is None:
             continue
 
@@ -512,7 +530,8 @@ def sequence_job(rng, opts, entry, following, earlier):
     n_choices = (max(opts.n_log2),)
     for _ in range(SEQUENCE_TRIES):
         job = core_job(rng, opts.build, n_choices, (size,), opts.shortcuts, "noise" if kind == "noise" else None,
-                       first_list=first, snr_span=SEQUENCE_SNR.get(kind), known=(opts.known, opts.known_wrong))
+                       first_list=first, snr_span=SEQUENCE_SNR.get(kind), known=(opts.known, opts.known_wrong),
+                       known_rng=opts.known_rng)
         if job is None or job["code"].cycles < opts.min_cycles or not kind_met(job["result"], kind):
             continue
         used = job["result"]["list_used"]
@@ -671,7 +690,7 @@ def main(argv=None):
     parser.add_argument("--repeat", type=int, default=1, help="times the sequence is drawn")
     parser.add_argument("--min-cycles", type=int, default=0,
                         help="shortest decode of a sequence job, so that the next job's tables are written in time")
-    parser.add_argument("--known", choices=KNOWN_MODES, default="none",
+    parser.add_argument("--known", choices=KNOWN_MODES + (KNOWN_SOME,), default="none",
                         help="known payload bits of core and construction cases")
     parser.add_argument("--known-wrong", type=float, default=0.0,
                         help="chance that a known value differs from the sent payload bit")
@@ -696,6 +715,10 @@ def main(argv=None):
         if any(not 1 <= size <= list_max or not 0 <= first < size for size, first, _ in opts.sequence):
             parser.error("sequence list sizes are 1 to {} with a first list size below L".format(list_max))
         opts.count = len(opts.sequence) * opts.repeat
+
+    if opts.kind == "construct" and opts.known not in ("none", "random", "all"):
+        parser.error("construction cases take --known none, random or all")
+    opts.known_rng = np.random.default_rng((opts.seed, KNOWN_STREAM))
 
     folder = pathlib.Path(opts.out)
     folder.mkdir(parents=True, exist_ok=True)

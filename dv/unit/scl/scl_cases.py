@@ -25,6 +25,7 @@ NODE_BITS = 3
 SPC_MIN = 4
 LEAF_FROZEN, LEAF_INFO, LEAF_PC, LEAF_KNOWN = 0, 1, 2, 3
 LEAF_VALUE_BIT = 2
+KNOWN_W = 32
 DEC_FROZEN, DEC_PC, DEC_RATE0, DEC_FORK = 0, 1, 2, 3
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
@@ -77,10 +78,12 @@ def make_leaves(rng, n):
     return leaves
 
 
-def mark_known(rng, leaves, rate):
+def mark_known(rng, leaves, rate, limit=None):
     """Known leaf values, every information leaf known with chance rate."""
     values = {}
     for i, leaf in enumerate(leaves):
+        if limit is not None and len(values) >= limit:
+            break
         if leaf == LEAF_INFO and rng.random() < rate:
             leaves[i] = LEAF_KNOWN
             values[i] = rng.randint(0, 1)
@@ -360,10 +363,10 @@ def channel_llrs(rng, size):
     return np.array(values, dtype=np.int64)
 
 
-def write_case(out, index, rng, n, list_size, shortcuts, known_rng=None, known_rate=0.0):
+def write_case(out, index, rng, n, list_size, shortcuts, known_rng=None, known_rate=0.0, known_limit=None):
     size = 1 << n
     leaves = make_leaves(rng, n)
-    values = mark_known(known_rng, leaves, known_rate) if known_rate else {}
+    values = mark_known(known_rng, leaves, known_rate, known_limit) if known_rate else {}
     entries = make_map(rng, n, leaves, shortcuts, values)
     channel = channel_llrs(rng, size)
     walk = Walk(rng, n, entries, channel, list_size)
@@ -417,6 +420,8 @@ def main():
     parser.add_argument("--list-sizes", default="1,2,4,8")
     parser.add_argument("--shortcuts", default="random", choices=["none", "all", "random"])
     parser.add_argument("--known", type=float, default=0.0, help="chance that an information leaf is known")
+    parser.add_argument("--known-share", type=float, default=0.0,
+                        help="chance that a case gets up to KNOWN_W known leaves at a random rate")
     parser.add_argument("--out", required=True)
     opts = parser.parse_args()
 
@@ -436,7 +441,14 @@ def main():
     lines = []
     for index in range(opts.count):
         n = n_list[index % len(n_list)]
-        write_case(lines, index, rng, n, rng.choice(list_sizes), opts.shortcuts, known_rng, opts.known)
+        list_size = rng.choice(list_sizes)
+
+        # A case of the share takes known leaves from the first information
+        # leaves on, at most KNOWN_W of them as a descriptor mask can give.
+        rate, limit = opts.known, None
+        if opts.known_share and known_rng.random() < opts.known_share:
+            rate, limit = known_rng.uniform(0.05, 1.0), KNOWN_W
+        write_case(lines, index, rng, n, list_size, opts.shortcuts, known_rng, rate, limit)
     out_dir = pathlib.Path(opts.out)
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "scl.txt").write_text("\n".join(lines) + "\n")
