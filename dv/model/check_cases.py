@@ -86,6 +86,8 @@ def walk_order(node, n_size, n_log2, lanes, fork):
             if kind == con.LEAF_INFO:
                 leaves.append(first)
                 return fork
+            if kind == con.LEAF_KNOWN:
+                leaves.append(first)
             return 1
         if kind == con.NODE_RATE0:
             return 2
@@ -116,20 +118,51 @@ def code_from_writes(writes, lanes, fork):
     check(all(word >> 192 == 0 for word in nodemap), "node map bits above 64 entries")
 
     node = np.array([field(nodemap[v // 64], 3 * (v % 64), 3) for v in range(2 * n_size)])
+
+    # leaf entries hold the kind in bits 1:0 and a known value in bit 2
+    leaf_value = (node[n_size:] >> con.LEAF_VALUE_BIT) & 1
+    node[n_size:] &= (1 << con.LEAF_VALUE_BIT) - 1
+    check(not leaf_value[node[n_size:] != con.LEAF_KNOWN].any(), "value bit of a leaf that is not known")
+
     entries = []
     for index in range(p["info_count"]):
         word = field(infos[index // 4], 40 * (index % 4), 40)
-        check(word >> 39 == 0 and field(word, 37, 2) == 0, "info entry reserved bits")
+        check(word >> 39 == 0, "info entry reserved bit")
         entries.append({"column": field(word, 0, 24), "payload_idx": field(word, 24, 12),
-                        "payload": field(word, 36, 1)})
+                        "payload": field(word, 36, 1), "known": field(word, 38, 1),
+                        "known_value": field(word, 37, 1)})
     leaves, cycles = walk_order(node, n_size, n_log2, lanes, fork)
     check(len(leaves) == len(entries) == p["k"], "decided bits {} entries {} K {}".format(
         len(leaves), len(entries), p["k"]))
+
+    # entries of known leaves, in decode order
+    for entry, leaf in zip(entries, leaves):
+        known = int(node[n_size + leaf] == con.LEAF_KNOWN)
+        check(entry["known"] == known, "known flag of the entry of leaf {}".format(leaf))
+        check(entry["known_value"] == (leaf_value[leaf] if known else 0),
+              "known value of the entry of leaf {}".format(leaf))
+        check(entry["payload"] or not entry["known"], "known entry of leaf {} is not a payload bit".format(leaf))
+
     code = types.SimpleNamespace(
-        n_size=n_size, n_log2=n_log2, node=node, leaf=node[n_size:], job_type=p["job_type"],
-        crc_expected=p["crc_expected"], a_seg=p["a_seg"], cycles=cycles, info_table=entries,
-        entry_column=np.array([entry["column"] for entry in entries]), entry_leaf=np.array(leaves))
+        n_size=n_size, n_log2=n_log2, node=node, leaf=node[n_size:], leaf_value=leaf_value,
+        job_type=p["job_type"], crc_expected=p["crc_expected"], a_seg=p["a_seg"], cycles=cycles,
+        info_table=entries, entry_column=np.array([entry["column"] for entry in entries]),
+        entry_leaf=np.array(leaves))
     return code, p
+
+
+def check_known(code, p, mask33, value33, label):
+    """Known entries are exactly the payload bits of the per-segment mask, with its values."""
+    for entry in code.info_table:
+        index = entry["payload_idx"]
+        wanted = int(bool(entry["payload"]) and index < prm.KNOWN_W + 1 and (mask33 >> index) & 1 == 1)
+        if entry["known"] != wanted:
+            check(False, "{} known flag of payload index {} is {} not {}".format(
+                label, index, entry["known"], wanted))
+            return
+        if wanted and entry["known_value"] != (value33 >> index) & 1:
+            check(False, "{} known value of payload index {}".format(label, index))
+            return
 
 
 def check_node_rules(code, p, flags, lanes, label):
@@ -232,6 +265,17 @@ runs += [
     ("core", "layout", "none", 20, "1"), ("core", "l16", "spc", 30, "1,2,3,4,8,15"),
 ]
 
+# known payload bits, the generator options given after the first list sizes
+runs += [
+    ("core", "handset", "random", 30, "", "--known mixed --known-wrong 0.1"),
+    ("core", "smallcell", "all", 30, "", "--known some --known-wrong 0.03"),
+    ("core", "layout", "random", 20, "", "--known random"),
+    ("core", "l16", "spc_random", 30, "", "--known some --known-wrong 0.03"),
+    ("construct", "handset", "random", 40, "", "--known random"),
+    ("construct", "smallcell", "spc_random", 30, "", "--known random"),
+    ("construct", "l16", "spc", 30, "", "--known all"),
+]
+
 
 def attempt_sizes(first, list_size):
     sizes = [first or list_size]
@@ -241,7 +285,9 @@ def attempt_sizes(first, list_size):
 
 
 rng = np.random.default_rng(3)
-for kind, build, shortcuts, count, *first_lists in runs:
+for kind, build, shortcuts, count, *extra in runs:
+    first_lists = [extra[0]] if extra and extra[0] else []
+    known_options = extra[1].split() if len(extra) > 1 else []
     lanes = prm.BUILDS[build]["lanes"]
     fork = prm.BUILDS[build]["fork"]
     n_max = 1 << prm.BUILDS[build]["n_max_dec"]
@@ -255,6 +301,11 @@ for kind, build, shortcuts, count, *first_lists in runs:
         command[-1] = str(out)
         command += ["--first-lists", first_lists[0]]
         allowed_first = [int(value) for value in first_lists[0].split(",")]
+    if known_options:
+        out = out.with_name(out.name + "_known")
+        command[-1] = str(out)
+        command += known_options
+    known_jobs = 0
     endings = []
     done = subprocess.run(command, capture_output=True, text=True)
     check(done.returncode == 0, "generator {} failed: {}".format(" ".join(command[3:]), done.stderr[-500:]))
@@ -302,6 +353,20 @@ for kind, build, shortcuts, count, *first_lists in runs:
             want = [int(expect[1]), int(expect[2]), int(expect[3], 16), int(expect[4], 16),
                     int(expect[5]), int(expect[6])]
             check(got == want, "{} expect {} re-derived {}".format(label, want, got))
+
+            # Segment 2 of a segmented job has no known leaves whatever the
+            # mask, and the case file does not say which segment a job is.
+            known_line = [w for w in block if w[0] == "known"]
+            check(len(known_line) == 1, label + " known line")
+            mask, value, mismatches = int(known_line[0][1], 16), int(known_line[0][2], 16), int(known_line[0][3])
+            check(mask >> min(p["a_seg"] - p["filler"], prm.KNOWN_W) == 0, label + " mask above the payload")
+            check(mismatches == result["mismatches"], "{} mismatches {} re-derived {}".format(
+                label, mismatches, result["mismatches"]))
+            known_jobs += bool(mask)
+            mask33, value33 = prm.known_of_segment(p, mask, value)
+            if p["segmented"] and not any(entry["known"] for entry in code.info_table):
+                mask33 = value33 = 0
+            check_known(code, p, mask33, value33, label)
             payload = int([w for w in block if w[0] == "payload"][0][1], 16)
             check(payload == sum(int(bit) << i for i, bit in enumerate(result["payload"])), label + " payload")
 
@@ -309,7 +374,7 @@ for kind, build, shortcuts, count, *first_lists in runs:
         for block in blocks(path, "case"):
             seen += 1
             label = "{} case {}".format(path.name, block[0][1])
-            req = [int(value) for value in block[1][1:]]
+            req = [int(value) for value in block[1][1:10]]
             job_type, a, e = req[2], req[3], req[4]
             flags = tuple(bool(flag) for flag in req[5:9])
             check(len(flags) == 4, label + " four shortcut enables")
@@ -320,6 +385,10 @@ for kind, build, shortcuts, count, *first_lists in runs:
             check(all(p[name] == expected_params[name] for name, _ in prm.CODE_PARAMS_FIELDS),
                   label + " code params")
             check(p["job_type"] == job_type, label + " job type")
+            check(len(block[1]) == (12 if known_options else 10), label + " request fields")
+            mask33, value33 = (int(word, 16) for word in block[1][10:12]) if known_options else (0, 0)
+            known_jobs += bool(mask33)
+            check_known(code, p, mask33, value33, label)
             check(int([w for w in block if w[0] == "cycles"][0][1]) == code.cycles, label + " cycles")
             check_node_rules(code, p, flags, lanes, label)
             check_columns(code, p, job_type, a, e, rng, label)
@@ -378,7 +447,10 @@ for kind, build, shortcuts, count, *first_lists in runs:
         print("  adaptive: {} jobs, {} pass after attempt 1, {} fail every attempt".format(
             sum(1 for item in endings if item[0]), later, failed))
         check(later >= 2 and failed >= 1, "{} later passes {} and failures {}".format(path, later, failed))
-    print("{} {} {}: {} cases read back".format(kind, build, shortcuts, seen))
+    if known_options:
+        check(known_jobs >= count // 8, "{} holds {} jobs with known bits".format(path, known_jobs))
+    print("{} {} {}: {} cases read back{}".format(
+        kind, build, shortcuts, seen, ", {} with known bits".format(known_jobs) if known_options else ""))
 
 for text in failures[:40]:
     print("failure:", text)
