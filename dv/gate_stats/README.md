@@ -86,22 +86,31 @@ checks of the test whose scenario it reuses.
 ## 5. Results
 
 The following table gives the removed fraction of the measured workloads
-on the merge of main at commit 2daf727. Each line comes from
-`make test TESTS=<test>` with `GW_BUILD_DIR` set to a build folder of its
-own and `JOBS=3`. In `gate_stats_n1024_l8` and `gate_stats_n1024_l2` core 1
-runs no job and removes every pulse of the run.
+on commit 5015622 of main, whose path manager holds the mismatch count of
+the known payload bits (92 bits in the metric bank of gw_path). A handset
+slot has 4,061 gated bits and a handset core 32,488 (architecture, section
+10.1), and a small-cell core has 36,400. In `gate_stats_n1024_l8` and
+`gate_stats_n1024_l2` cores 1 and 2 run no job and remove every pulse of
+the run.
 
 | Test                     | Core | Gates | BITS   | Busy cycles | Removed while busy | Removed over the run |
 |--------------------------|------|-------|--------|-------------|--------------------|----------------------|
-| gate_stats_n1024_l8      | 0    | 208   | 36,352 | 2,106       | 90.31 %            | 93.61 %              |
-| gate_stats_n1024_l2      | 0    | 208   | 36,352 | 2,106       | 97.58 %            | 98.40 %              |
-| gate_stats_pdcch48       | 0    | 208   | 32,440 | 11,282      | 91.36 %            | 92.11 %              |
-| gate_stats_pdcch48       | 1    | 208   | 32,440 | 11,282      | 91.36 %            | 92.11 %              |
-| gate_stats_adapt_first1  | 0    | 208   | 36,352 | 75,472      | 94.66 %            | 95.57 %              |
+| gate_stats_n1024_l8      | 0    | 208   | 36,400 | 2,106       | 90.29 %            | 93.60 %              |
+| gate_stats_n1024_l2      | 0    | 208   | 36,400 | 2,106       | 97.57 %            | 98.40 %              |
+| gate_stats_pdcch48       | 0    | 208   | 32,488 | 11,282      | 91.34 %            | 92.09 %              |
+| gate_stats_pdcch48       | 1    | 208   | 32,488 | 11,282      | 91.34 %            | 92.09 %              |
+| gate_stats_adapt_first1  | 0    | 208   | 36,400 | 75,472      | 94.66 %            | 95.56 %              |
 
 Both cores of the PDCCH search run the same mix of codes, one about 64
 cycles behind the other, which gives them equal totals. With the clocks
 held on, no pulse is removed while a core is busy in
 `gate_stats_n1024_l8_clk_on` and `gate_stats_adapt_first1_clk_on`. Their
-whole-run counts still hold the cycles before CTRL bit 5 is written (1.63 %)
-and the first cycle after reset (0.001 %).
+whole-run counts still hold the cycles before CTRL bit 5 is written
+(1.63 %) and the first cycle after reset (0.001 %).
+
+The figures come from one run of the following command, in which every
+test named passed.
+
+    GW_BUILD_DIR=build/sim python3 scripts/run_tests.py -j 3 --exact \
+        gate_stats_unit gate_stats_n1024_l8 gate_stats_n1024_l2 gate_stats_pdcch48 \
+        gate_stats_adapt_first1 gate_stats_n1024_l8_clk_on gate_stats_adapt_first1_clk_on model_cases
