@@ -1496,8 +1496,34 @@ meets the goal with the existing tests.
 
 Each line gives an item that is missing, failing or unmet, and the reason.
 
+- Release 1.6 is timed by ``make synth-top`` in the handset build only,
+  on commit 9979a85, whose RTL differs from this tree only in the release
+  number: +357.6 ps, TNS 0, worst path inside gw_recovery, gw_core
+  +807.5 ps in its own run, gw_construct with the known pass +728.7 ps
+  inside the unit and gw_sched +466.0 ps. The small-cell and L=16 builds
+  of release 1.6 have not been synthesized, and neither ``make
+  coverage`` (with cover points for each leaf kind in each node context,
+  each mask position class, a nonzero mismatch count and known bits in
+  adaptive attempts), the layout, gate-level and power runs of the
+  release 1.6 gw_core, nor the seed sweep of the new and changed random
+  tests has been run on release 1.6. The figures of release 1.5 below
+  stand for the units that release 1.6 left unchanged.
+- Mutant rows 89, 91, 93 and 96 of the known payload bits survive. Row 89
+  changes the reset value of ``row_wr_q`` of gw_path, which writes one
+  path-memory row in the first cycle after reset, and no check looks at
+  path-memory writes outside a job. Rows 91 and 93 weaken lines of
+  gw_construct that feed only simulation assertions. Row 96 is
+  equivalent, but the equivalence proof cannot elaborate a package, so
+  it is not waived.
+- PBCH with known bits is decoded at the top level in the handset build
+  only, the one build with PBCH decoding. The other builds run the
+  combining scenario on UCI codewords.
+- A known value that is wrong can still end in a pass with a short CRC
+  (4 of 120 model jobs with every value inverted passed, each with a
+  nonzero mismatch count), so the count, not the status alone, tells a
+  host that a known field disagreed with the channel.
 - Hierarchical timing (``make synth-top``) checks setup at the slow
-  corner before placement. On this release every build passes 2.604 ns:
+  corner before placement. On release 1.5 every build passes 2.604 ns:
   the handset build has +329.5 ps, TNS 0, and the L=16 build +420.7 ps,
   TNS 0, both with the worst path inside gw_recovery (col_top_q to the
   fetch window or reserved_q), and the small-cell build with three cores

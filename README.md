@@ -78,7 +78,7 @@ run outside CI:
 | `make power` | Total and clock-network power of the routed layout netlist with its parasitics, at the slow corner, for each activity run of `make gatesim` (`scripts/power.py`) |
 | `make seeds` | Every test marked `random` in its tests.toml at seeds 101 to 120 (`SEEDS=first-last`), one image build each, one pass or fail line per test and seed |
 | `make coverage` | Line, branch and cover-point coverage over every simulation test of every build, merged by `verilator_coverage` |
-| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_L=16` at list size 16, `BLER_SPC=1` with the SPC shortcut, `BLER_FIRST=1` for the adaptive decoder from list size 1 with its mean attempt count and the false-pass rate on noise) |
+| `make bler` | Error-rate sweep of the fixed-point model against floating-point CA-SCL (`BLER_L=16` at list size 16, `BLER_SPC=1` with the SPC shortcut, `BLER_FIRST=1` for the adaptive decoder from list size 1 with its mean attempt count and the false-pass rate on noise, `BLER_KNOWN=k` with a_0 to a_(k-1) known, PBCH added and the false passes with and without known bits) |
 
 ## 3. Features
 
@@ -160,6 +160,8 @@ names the command that measured it.
 | Path-lane register clock pulses removed by gating, while the core is busy (over the whole test in parentheses) | N = 1,024 rate-1/2 at L = 8 (small-cell) 90.3 % (93.6 %); 48 PDCCH candidates 91.4 % per core (92.1 %); adaptive UCI jobs from L_1 = 1 to L = 8 94.7 % (95.6 %); N = 1,024 at L = 2 (small-cell) 97.6 % (98.4 %); 0 with CTRL bit 5 set | none given | `make test TESTS=gate_stats` |
 | BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
 | The same gap at L = 16 | +0.008 dB (N = 512), +0.006 dB (N = 1,024); with SPC +0.007 dB and +0.007 dB; no path metric clipped (largest live metric 391 of 4,095) | 0.25 dB | `make bler BLER_L=16` and `make bler BLER_L=16 BLER_SPC=1` (137,800 frames each) |
+| The same gap with a_0 to a_7 known, L = 8 (gain of the known bits over a zero mask in parentheses) | DCI (A = 100, N = 512) +0.001 dB (0.071 dB); UCI (A = 501, N = 1,024) +0.001 dB (0.016 dB); PBCH (A = 32, N = 512) +0.042 dB (0.296 dB); with SPC +0.000, +0.002 and +0.038 dB; at L = 16 +0.011, +0.008 and +0.044 dB | 0.25 dB (the gain has none) | `make bler BLER_KNOWN=8 BLER_NOISE=1000000 BLER_MINUTES=50` (216,800 frames), with `BLER_SPC=1` and `BLER_L=16` |
+| False passes on 1,000,000 noise frames per code, L = 8: no known bits / with the host's check of a_0 to a_7 / a_0 to a_7 known / known and screened on a zero mismatch count | CRC-6 UCI 119,909 / 435 / 122,244 / 470; CRC-11 UCI 3,828 / 15 / 3,904 / 9; CRC-24 DCI 0 / 0 / 1 / 0 | none given | the same `make bler BLER_KNOWN=8` run |
 | Shortcuts against the full-tree walk (wide, non-saturating model), L = 1 to 16 | 0 mismatches on 301 tie-free random codes (Rate-0, Rate-1, repetition); SPC: 0 on 283 tie-free codes and 2,875 tie-free single nodes | 0 | `make test TESTS=model_equivalence` and `make test TESTS=model_spc` |
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
 | Records taken ahead of a ready record under long write holds, against the bound of 2 NUM_CORES + 5 (11 with three cores, 9 with two) | small-cell unit test: decode 7, encode 7, reject 10; handset unit test: 5, 6 and 9; top level, three cores: decode 5, encode 7, reject 4 (rejects alone on a ring: 7, 7 and 7); top level, handset: 5, 3 and 1 | the bound | `make test TESTS=result_writer_hold`, `TESTS=writer_order` |
@@ -168,8 +170,8 @@ names the command that measured it.
 | Deliberate test bugs | 70 of 73 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 5 rows drawn over the age order of the result writer are killed by `result_writer_smallcell` (rows 81, 82, 84 and 85 again after the next pair order was renamed `lower_first_d`), 5 rows whose lines moved were run again at their new lines, and row 78 left the table because its line is gone; row 59 is caught by `sched_unit_l16` and also by the three-core top-level tests `top_core3_segmented` and `top_adapt_segmented_smallcell` | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 71 SymbiYosys tasks pass, among them the age order of the result writer at 11 and 9 sources (k-induction), the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | release tree (commit 584e8b9): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,436 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 199 of 199 plan points, the 28 of list sizes 9 to 16 among them; 381 tests, the two failing ones listed known issues | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=4` (84.3 minutes on a shared machine) |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | on this tree: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells; release 1.5 before the sign-off +354.9 ps); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
-| Worst setup slack of gw_core in its own run | on this tree, with the clock gates: handset +790.1 ps (703,091 cells, 208 clock gates), small-cell +415.7 ps (765,736 cells, 208 clock gates, as on release 1.4), L=16 +548.9 ps (2,226,258 cells, 416 clock gates); release 1.3 without gates: handset +780.8 ps, L=16 +429.8 ps | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | release 1.6 (commit 9979a85, whose RTL differs from this tree only in the release number): handset +357.6 ps, TNS 0, worst path inside gw_recovery (2,046,784 cells), gw_construct with the known pass +728.7 ps inside the unit, gw_sched alone +466.0 ps; release 1.5: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells; release 1.5 before the sign-off +354.9 ps); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
+| Worst setup slack of gw_core in its own run | release 1.6 (commit 9979a85): handset +807.5 ps (708,725 cells); release 1.5, with the clock gates: handset +790.1 ps (703,091 cells, 208 clock gates), small-cell +415.7 ps (765,736 cells, 208 clock gates, as on release 1.4), L=16 +548.9 ps (2,226,258 cells, 416 clock gates); release 1.3 without gates: handset +780.8 ps, L=16 +429.8 ps | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | handset 2.80 GB in 20 minutes, small-cell 2.86 GB in 32 minutes, L=16 6.11 GB in 84 minutes, with two synthesis runs at a time on a loaded machine, so no split was needed | one run on a 24 GB machine | `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` (the flow's yosys log) |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Commit b05f305, whose gw_core sources are those of release 1.5, with a hold margin of 10 ps in the flow: routed with 0 router DRC violations and 0 unrouted nets (43,800 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization, 691 hold buffers); setup +749.8 ps and hold +31.0 ps at WC, setup +917.3 ps and hold +5.5 ps at BC, clock-gate enable checks +1,331.1 ps setup and +305.7 ps hold at WC, +1,996.6 ps and +142.5 ps at BC, so every criterion is met. The gw_core of release 1.6 (known leaves, mismatch counts) has not been laid out (section 6) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` (92.7 minutes, detailed routing 66.6 minutes at a peak of 21.5 GB with four threads) |
 | Gate-level core test | On the routed netlist of commit b05f305: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
@@ -322,6 +324,24 @@ are these.
   those of release 1.5, and it meets every criterion. The gw_core of
   release 1.6 adds the known-leaf datapath and the per-path mismatch
   counts and has not been placed and routed, nor run at gate level.
+- The closure runs of release 1.6 are partly done. `make synth-top` ran
+  for the handset build only; the small-cell and L=16 builds, `make
+  coverage` with the cover points of the known leaves, the layout, gate-
+  level and power runs of the release 1.6 gw_core, and the seed sweep of
+  the new and changed random tests have not been run.
+- Mutant rows 89, 91, 93 and 96 of the known payload bits survive. Row 89
+  changes the reset value of a register that writes one path-memory row
+  in the first cycle after reset, which no check looks at. Rows 91 and 93
+  weaken lines that feed only simulation assertions of gw_construct. Row
+  96 is equivalent, but its equivalence proof cannot elaborate a package,
+  so it is not waived.
+- PBCH decoding with known bits is tested at the top level in the handset
+  build only, the one build that decodes PBCH. The gain of known bits for
+  the UCI code with 8 of 501 bits known (0.016 dB) is within the 0.05 dB
+  resolution of the sweep.
+- A wrong known value can still end in a pass when the CRC is short (4 of
+  120 model jobs with every value inverted passed with a nonzero count),
+  so a host must read the mismatch count and not only the status.
 - The hierarchical runs of section 4 took their gw_top and gw_sched
   netlists from commit 028406d, whose RTL differs from this tree only in
   the line breaks of one assertion, one comment of gw_sched_check, the
