@@ -528,7 +528,7 @@ results.
        L from 1 to 16, mismatch counts included; clean-channel decodes with
        correct and wrong values in every number format, adaptive and
        segmented, and the batch decoder against single decodes
-   * - ``python3 -m gwmodel.known --brute-force``
+   * - ``model_known_times`` (``python3 -m gwmodel.known --brute-force``)
      - The decode-time table of the interface specification (section 3.8)
        from construction, and the worst-mask search against construction
        and against every mask inside 8 to 13 payload bits of the named
@@ -555,6 +555,11 @@ results.
        payload, metrics, finish cycle and mismatch count against the
        model, and the walker's known-leaf events, with the core's
        assertions on
+   * - The random rows of the core, core_layout and SCL tests
+     - About one random job in four has a random nonzero mask (values
+       from the sent payload, 3 % of them wrong), drawn from a random
+       stream of its own, so the jobs without a mask are those of release
+       1.5. Directed, tie, zero-LLR and failed-seed rows keep a zero mask.
    * - ``sched_unit_known_handset``, ``_smallcell``, ``_l16``
      - Words 10 and 11 carried to the pool hand-off, the mask of each
        segment handed to construction, and the INVALID rule

@@ -292,7 +292,7 @@ two minutes.
 | `model_py3gpp`      | CRC of all three polynomials, information sets, 28 DCI and PBCH codewords at N = 512 and E >= 512, UCI at N = 512 before the channel interleaver |
 | `model_roundtrip`   | Hand-derived 38.212 cases, clean-channel encode and decode in every rate-matching mode, with PC bits and segmentation, wrong RNTI |
 | `model_equivalence` | Shortcut walk against full-tree walk on 320 random codes (N = 32 to 1024) at every L from 1 to 16, at least 12 tie-free decodes per L, and the two directed tie cases |
-| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, adaptive core jobs attempt by attempt, construction checked against the shortcut rules and a real codeword, recovery recomputed through the encoder's forward mapping), in all four builds, with N, L and the cycle count checked against each build's limits, fork cost and P |
+| `model_cases`       | Every generator, read back and re-derived (core jobs decoded from the file's own tables, adaptive core jobs attempt by attempt, construction checked against the shortcut rules and a real codeword, known entries and leaves checked against the segment's mask and values, recovery recomputed through the encoder's forward mapping), in all four builds, with N, L and the cycle count checked against each build's limits, fork cost and P |
 | `model_batch`       | `decode_batch` against `decode_segment` on 208 frames of six codes from -1 to 4 dB, fixed point at L up to 16 and every shortcut setting (SPC included) with the saturation counts, and both floating-point decoders |
 | `model_spc`         | SPC shortcut against the full-tree walk on random codes and on single nodes at every L from 1 to 16, the SR-SPC-2 vectors and rejected rules, the SR-SPC-1 entry count, the node rules and the cost against the walk (section 7) |
 | `model_builds`      | `params.BUILDS` against the values of every build package (fork and selection cost included), the build limits in `fields_ok`, and op(s) for each P |
@@ -300,6 +300,7 @@ two minutes.
 | `model_known_construct` | Construction, node map, table and D with a zero mask against a table written by the release 1.5 model (600 codes, 80 decodes), SR-KB-1 and SR-KB-2, a_0 and a_31 with a filler bit, known entries, packing and cost on 128 codes, per-segment forms, the mask INVALID rule and the descriptor and record words |
 | `model_known_equivalence` | Shortcut walk against full-tree walk with random masks and values on 1,200 codes (DCI, PBCH, UCI, UCI with PC bits, segmented UCI) at every L from 1 to 16, SPC on and off, mismatch counts included |
 | `model_known_decode` | Directed known leaves, clean-channel decodes with correct and wrong values in every number format, adaptive and segmented, every live slot's metric and count replayed along its own decisions, batch against single frames |
+| `model_known_times` | Worst-mask search of `gwmodel.known` against construction and against every mask of small codes, and the decode-time table of PBCH, one DCI and the rate-1/2 UCI code at N = 1,024 with the budgets at the largest D |
 | `model_l16`         | List field encoding in `fields_ok` for every build (SR-L16-1), the cost table at fork 4, the decode time of section 8 against 3,500 cycles (SR-L16-3), selection and gap over 16 slots, batch against single frames at every L from 1 to 16, frames passing on slots 8 to 15, and the saturation count |
 
 py3gpp 0.6.0 encodes only with N = 2^nmax and rate-matches only by
