@@ -271,11 +271,11 @@ check(rejected(decoder.decode_adaptive, prm.DEC_UCI, np.zeros(400), 120, 400, 4,
 FRAMES = 60
 for n_size, ebn0, list_size in ((512, 1.2, 4), (1024, 1.3, 8)):
     seed = [5, n_size, 1]
-    task = (n_size, ebn0, seed, FRAMES, (bler.LLR_SCALE,), 0, list_size, ("fixed", "adaptive"), False, 1)
+    task = (str(n_size), ebn0, seed, FRAMES, (bler.LLR_SCALE,), 0, list_size, ("fixed", "adaptive"), False, 1, 0)
     _, _, shared = bler.run_chunk(task)
     _, _, alone = bler.run_chunk(task[:7] + (("adaptive",),) + task[8:])
 
-    job_type, a, e = bler.CODES[n_size]
+    job_type, a, e = bler.CODES[str(n_size)]
     params = prm.code_params(job_type, a, e)
     code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
     sweep_rng = np.random.default_rng(seed)
@@ -302,7 +302,7 @@ for n_size, ebn0, list_size in ((512, 1.2, 4), (1024, 1.3, 8)):
 # noise-only frames, the adaptive decoder passes whenever the fixed list does
 for name in ("crc6", "crc11"):
     seed = [5, 7, 1]
-    _, counts = bler.noise_chunk((name, 2.0, seed, 40, 8, 1))
+    _, counts = bler.noise_chunk((name, 2.0, seed, 40, 8, 1, 0))
     job_type, a, e = bler.NOISE_CODES[name]
     params = prm.code_params(job_type, a, e)
     code = con.build(job_type, a, e, con.SHORTCUTS_ALL)
