@@ -1751,8 +1751,14 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory ID are found only through the data they carry. The stream tests
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
-- The 10-minute aim for CI is not met. On the release tree (commit
-  584e8b9) a clean ``.ci/run`` with an empty HOME passed in 56.1 minutes
+- The 10-minute aim for CI is not met. On the tree of release 1.6 (commit
+  678fdb0, whose files differ from this tree only in this line) a clean
+  ``.ci/run`` with an empty HOME passed in 28.7 minutes on 8 cores with
+  nothing else running: lint and elaboration 5.5 minutes, 458 tests and 2
+  listed known-issue tests 22.5 minutes, 71 proofs beside them with the
+  two equivalence proofs of the waived mutants, and the mutant runs 6.3
+  minutes after the tests (87 killed, 5 listed survivors). On the release
+  1.5 tree (commit 584e8b9) a clean ``.ci/run`` with an empty HOME passed in 56.1 minutes
   on 8 cores while the coverage run and the seed sweep shared the
   machine: lint and elaboration 21.2 minutes, 391 tests and 2 listed
   known-issue tests 50.4 minutes, 71 proofs in 12.9 minutes beside them
