@@ -10,7 +10,8 @@ import sys
 PLATFORM = "asap7"
 NICKNAME = "gw_core_layout"
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold", "gating setup", "gating hold")
+CHECKS = ("setup", "hold", "gating setup", "gating hold", "reset recovery", "reset removal")
+LIBRARY_CHECK = {"reset recovery": "library recovery time", "reset removal": "library removal time"}
 
 
 class Missing(Exception):
@@ -38,20 +39,24 @@ def corner_paths(text):
     paths = {}
     sections = re.split(r"^=== ", text, flags=re.M)
     for section in sections:
-        head = re.match(r"corner (\w+) (gating )?(setup|hold)\s*$", section.splitlines()[0] if section else "")
+        head = re.match(r"corner (\w+) ((?:gating |reset )?(?:setup|hold|recovery|removal))\s*$",
+                        section.splitlines()[0] if section else "")
         if not head:
             continue
-        corner, gating, check = head.group(1), bool(head.group(2)), head.group(3)
-        key = (corner, "gating " + check if gating else check)
+        corner, check = head.group(1), head.group(2)
+        own_pins = check.startswith(("gating", "reset"))
+        key = (corner, check)
         start = re.search(r"^Startpoint: (\S+)", section, re.M)
         end = re.search(r"^Endpoint: (\S+)", section, re.M)
         slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", section, re.M)
-        if gating and not start:
+        if own_pins and not start:
             continue
         if not (start and end and slack):
             raise Missing(f"corner {corner} {key[1]} section not parsed")
-        if gating and "clock gating-check end-point" not in section:
-            raise Missing(f"corner {corner} {key[1]} path does not end at a clock gate")
+        if check.startswith("gating") and "clock gating-check end-point" not in section:
+            raise Missing(f"corner {corner} {check} path does not end at a clock gate")
+        if check in LIBRARY_CHECK and LIBRARY_CHECK[check] not in section:
+            raise Missing(f"corner {corner} {check} path does not end at a {check.split()[1]} check")
         paths[key] = (float(slack.group(1)), start.group(1), end.group(1))
     for corner in CORNERS:
         for check in CHECKS:
@@ -88,6 +93,7 @@ def main():
         signoff = read(reports / "6_signoff.rpt")
         paths = corner_paths(signoff)
         gates = int(last_match(r"^=== clock gates (\d+)$", signoff, "6_signoff.rpt"))
+        reset_pins = int(last_match(r"^=== reset pins (\d+)$", signoff, "6_signoff.rpt"))
         unrouted = int(last_match(r"^=== unrouted nets (\d+)$", signoff, "6_signoff.rpt"))
         core_area = float(last_match(r"^=== core area ([\d.]+) um2$", signoff, "6_signoff.rpt"))
 
@@ -109,6 +115,7 @@ def main():
             rows.append((f"{check} worst slack {corner}", f"{slack:.1f} ps", slack >= 0.0))
     rows += [
         ("clock gates", str(gates), gates > 0),
+        ("asynchronous reset pins", str(reset_pins), reset_pins > 0),
         ("detailed-route DRC", str(drc), drc == 0),
         ("unrouted nets", str(unrouted), unrouted == 0),
         ("standard cells", str(std_cells), None),

@@ -35,8 +35,7 @@ set_output_delay -max $io_max -clock clk -reference_pin $io_reference [all_outpu
 set_output_delay -min $io_min -clock clk -reference_pin $io_reference [all_outputs]
 
 # Reset
-# The reset of gw_core comes from the synchronizer in gw_top, outside this
-# block, so its release is timed at the top level where that synchronizer and
-# the reset tree are built. It is cut here to avoid a recovery check against
-# an input delay that does not exist in the chip.
-set_false_path -from [get_ports rst_ni]
+# rst_ni comes from the reset synchronizer of gw_top, a flop on the same
+# clock tree, so it takes the port delays above like every other input, and
+# its release is timed by the recovery and removal checks of the reset pins
+# and by the enable checks of the clock gates.

@@ -45,6 +45,26 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Recovery and removal checks of the asynchronous reset pins
+set reset_pins {}
+foreach cell [get_cells -hierarchical -quiet -filter "ref_name =~ DFFASR*"] {
+  foreach pin [get_pins -of_objects $cell] {
+    if { [get_property $pin lib_pin_name] in {RESETN SETN} } {
+      lappend reset_pins $pin
+    }
+  }
+}
+signoff_puts "\n=== reset pins [llength $reset_pins]"
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    signoff_puts "\n=== corner $corner reset $check"
+    if { [llength $reset_pins] > 0 } {
+      report_checks -scenes $corner -path_delay $delay -to $reset_pins -group_path_count 1 \
+        -fields {slew cap fanout} -digits 1 >> $::signoff_rpt
+    }
+  }
+}
+
 # Signal nets with two or more pins and no routed wire
 set block [ord::get_db_block]
 set unrouted 0
