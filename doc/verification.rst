@@ -1192,8 +1192,10 @@ in releases 1.4 and 1.5 (sched, result, recovery, host, top, scl, path and
 select) has no line or no branch records. The summary gives lines and
 branches per build for information. Excluded regions and their reasons are
 listed in dv/cover/exclusions.txt, and the method and the meaning of each
-figure in dv/cover/README.md. Toggle and expression coverage are not
-collected.
+figure in dv/cover/README.md. A rule that names lines by number also holds
+their expected source text, and ``scripts/coverage.py`` stops before any
+test runs when a line no longer holds it. Toggle and expression coverage
+are not collected.
 
 Where the machine is short of time or memory, ``make coverage
 COV_ARGS=--reduced`` runs only the tests that dv/cover/unit_tests.toml
@@ -1393,9 +1395,14 @@ last attempt of a test gives no hit of a point that a gate stays low.
 5.4 Exclusions and missed lines
 -------------------------------
 
-The exclusions were checked against the lines of release 1.5. Functions
-that run at elaboration only are now named rather than numbered, so they
-follow their code. The following table gives the rules that changed.
+Every numbered rule gives the source text of its line, or of the first
+and last line of its range. The coverage script compares it with the
+source, ignoring white space, before any image is built, and
+``scripts/coverage.py --check-exclusions`` runs that check alone. A rule
+whose line moved therefore fails the run instead of excluding other code.
+Functions that run at elaboration only are named rather than numbered, so
+they follow their code. The following table gives the rules that changed
+for release 1.5.
 
 .. list-table::
    :header-rows: 1

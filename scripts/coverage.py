@@ -451,7 +451,14 @@ def function_lines(path, name):
     return []
 
 
+QUOTED = re.compile(r'"([^"]*)"(?:\s+|$)')
+
+
 def load_exclusions():
+    """Rules of exclusions.txt.
+
+    A numbered rule also holds the source text it expects, in double quotes,
+    for its line or for the first and last line of its range."""
     rules = []
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         text = text.strip()
@@ -463,6 +470,7 @@ def load_exclusions():
         path, where, kinds, reason = fields
         if not (ROOT / path).is_file():
             raise ValueError(f"exclusions line {number}: no file {path}")
+        texts = []
         if where == "ifndef-SYNTHESIS":
             ranges = synthesis_regions(path)
             if not ranges:
@@ -475,14 +483,50 @@ def load_exclusions():
                     raise ValueError(f"exclusions line {number}: no function {name} in {path}")
                 ranges += found
         else:
-            low, _, high = where.partition("-")
-            ranges = [(int(low), int(high or low))]
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?", where)
+            if not match or not 0 < int(match.group(1)) <= int(match.group(2) or match.group(1)):
+                raise ValueError(f"exclusions line {number}: unknown lines {where}")
+            low, high = int(match.group(1)), int(match.group(2) or match.group(1))
+            ranges = [(low, high)]
+
+            # expected text of the line, or of both ends of the range
+            for line in sorted({low, high}):
+                quoted = QUOTED.match(reason)
+                if not quoted:
+                    raise ValueError(f"exclusions line {number}: no quoted source text for line {line} of {path}")
+                texts.append((line, quoted.group(1)))
+                reason = reason[quoted.end():]
+            if not reason:
+                raise ValueError(f"exclusions line {number}: needs a reason after the source text")
         chosen = {"line", "branch"} if kinds == "all" else set(kinds.split(","))
         if not chosen <= {"line", "branch"}:
             raise ValueError(f"exclusions line {number}: unknown kind in {kinds}")
-        rules.append({"file": path, "where": where, "ranges": ranges, "kinds": chosen, "reason": reason,
-                      "line": 0, "branch": 0})
+        rules.append({"number": number, "file": path, "where": where, "ranges": ranges, "texts": texts,
+                      "kinds": chosen, "reason": reason, "line": 0, "branch": 0})
     return rules
+
+
+def squeezed(text):
+    return "".join(text.split())
+
+
+def moved_exclusions(rules):
+    """Numbered rules whose lines no longer hold the text they expect."""
+    problems = []
+    for rule in rules:
+        source = (ROOT / rule["file"]).read_text().splitlines()
+        for line, expected in rule["texts"]:
+            held = source[line - 1].strip() if line <= len(source) else "nothing, past the end of the file"
+            if squeezed(held) == squeezed(expected):
+                continue
+            found = [str(at) for at, text in enumerate(source, 1) if squeezed(text) == squeezed(expected)]
+            if not found:
+                where = "no line holds that text"
+            else:
+                where = f"the text is at line{'s' if len(found) > 1 else ''} {', '.join(found)}"
+            problems.append(f"exclusions line {rule['number']}: {rule['file']} line {line} holds\n"
+                            f"    {held}\n  and not the expected\n    {expected}\n  ({where})")
+    return problems
 
 
 def excluded_by(rules, path, kind, line, tally=True):
@@ -946,8 +990,30 @@ def main():
     parser.add_argument("--report", action="store_true", help="summary of the data files already present")
     parser.add_argument("--choose", action="store_true",
                         help="with --report after a full run, write unit_tests.toml for --reduced")
+    parser.add_argument("--check-exclusions", action="store_true",
+                        help="only check the numbered exclusions against their source text")
     opts = parser.parse_args()
     began = time.time()
+
+    # A numbered exclusion whose line moved would drop the records of other
+    # code, so it stops the run before any image is built.
+    try:
+        rules = load_exclusions()
+    except ValueError as error:
+        print(f"coverage: {error}")
+        return 1
+    moved = moved_exclusions(rules)
+    for problem in moved:
+        print(problem)
+    if moved:
+        print(f"coverage: {len(moved)} {'lines' if len(moved) > 1 else 'line'} of the numbered exclusions "
+              "without their expected text")
+        return 1
+    if opts.check_exclusions:
+        checked = sum(len(rule["texts"]) for rule in rules)
+        print(f"coverage: {checked} lines of {sum(1 for rule in rules if rule['texts'])} numbered exclusions "
+              "hold their expected text")
+        return 0
 
     if opts.reduced:
         if opts.select:
@@ -964,7 +1030,6 @@ def main():
         return 1
     for folder in ("logs", "data", "cases", "points"):
         (BUILD / folder).mkdir(parents=True, exist_ok=True)
-    rules = load_exclusions()
 
     record = BUILD / "runs.json"
     known = json.loads(record.read_text()) if record.is_file() else {}

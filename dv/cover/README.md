@@ -75,12 +75,17 @@ a line that was never hit starts with `%`.
 `exclusions.txt` holds one rule a line: the file, the lines (`N`, `N-M`,
 `function:NAME` for the lines of one or more functions named with commas,
 or `ifndef-SYNTHESIS` for every `` `ifndef SYNTHESIS `` block of the file),
-the kinds it applies to (`line`, `branch` or `all`) and the reason. The
-script drops the DA and BRDA records that a rule matches and lists every
-rule with its reason, the number of records it removed and the source text
-of the first line of each range, so that a rule left behind by moved lines
-shows at once. Functions are named rather than numbered, so they follow
-their code. The RTL is never edited for coverage.
+the kinds it applies to (`line`, `branch` or `all`) and the reason. A
+numbered rule also gives, before its reason, the source text of its line,
+or of the first and last line of its range, each in double quotes. Before
+any image is built, the script compares that text with the source, ignoring
+white space, and stops with the line the rule names, the text it holds and
+where the expected text is now. `scripts/coverage.py
+--check-exclusions` runs that check alone in under a second. The script
+drops the DA and BRDA records that a rule matches and lists every rule with
+its reason, the number of records it removed and the source text of the
+first line of each range. Functions are named rather than numbered, so they
+follow their code. The RTL is never edited for coverage.
 
 ## 3. Cover points
 
