@@ -138,8 +138,9 @@ The top level is ``gw_top``. All ports are synchronous to ``clk_i``.
 The memory port issues INCR bursts of 16-byte beats (AxSIZE 4) that never
 cross a 4 KB boundary. Each requester inside the block uses a fixed ID, given
 in the following table. Several reads can be outstanding on one ID, and their
-data returns in order as AXI requires. A requester never has more than one
-write burst in progress.
+data returns in order as AXI requires. Several write bursts can be
+outstanding on one ID as well, and their responses return in order. The
+number of write bursts outstanding on one ID is free.
 
 .. list-table::
    :header-rows: 1
@@ -1127,8 +1128,9 @@ The following rules complete the register map.
   differs from its predicted finish minus (a - k) (D + 4), with a and k as
   in section 5.3, or when the actual finish of an encode job differs from
   its predicted finish.
-- A core is busy from the start of a job to its actual finish, and the
-  restart gaps of an adaptive job count as busy.
+- A core is busy from the start S of a job to its actual finish F_k
+  (section 3.8), both included, so a job counts F_k - S + 1 busy cycles.
+  The restart gaps of an adaptive job count as busy.
 - A memory error on the completion entry's own write sets ERR_STATUS bit 5
   with the entry's address in ERR_RESULT, and PROD still advances.
 
@@ -1194,7 +1196,7 @@ A descriptor is 64 bytes. The fields are given in the following table.
    * - 2
      - [18:16]
      - rnti_count
-     - RNTI list length, 1 to 4 (DCI decode)
+     - RNTI list length, 1 to 4 (DCI decode). Other jobs ignore the field.
    * - 3
      - [31:0]
      - deadline
@@ -1319,10 +1321,11 @@ job_id and A, every other field 0, and no payload. The record and the
 payload are written as one stream from result_addr, split at 4 KB
 boundaries. A segmented record takes its core from segment 1 and has RNTI
 index 0. An encode job writes its ceil(E' / 128) beats of coded bits at
-out_addr, with E' = E, or 2 E_r for a segmented UCI job, and a record
-without payload. An encode job whose payload fetch fails still runs to its
-predicted finish, writes no coded bits and reports MEM_ERR with its finish
-cycles.
+out_addr, with E' = E, or 2 E_r for a segmented UCI job, and unused bits
+of the last beat zero. Its record has no payload. An encode job whose
+payload fetch fails still runs to its predicted finish and writes no coded
+bits. An encode record with MEM_ERR keeps its finish cycles and its
+encoder cycle count in word 5.
 
 .. list-table::
    :header-rows: 1
@@ -1361,7 +1364,11 @@ The core number of the job runs from 0 to NUM_CORES - 1 and is given in
 core_num (word 0 [15:14]), which was reserved up to release 1.4. The
 one-bit field core (word 0 [8]) holds bit 0 of the core number, so
 software of release 1.3 still reads cores 0 and 1 where it did. Such
-software reads core 2 as core 0.
+software reads core 2 as core 0. Both core fields are 0 in encode records.
+
+The segmented flag (word 0 [11]) is 1 for a segmented UCI decode job, also
+when the job is rejected with a status other than INVALID. It is 0 in
+INVALID records and in every encode record.
 
 The list size of the last attempt (list_used) is L for a fixed-list job,
 16 included. It is 0 in the records of rejected and encode jobs, and word
@@ -1398,7 +1405,10 @@ each runs its own attempts, so their list_used values can differ.
 --------------------
 
 The block writes a 16-byte completion entry for every record, after all
-writes of the record and its payload have been acknowledged.
+writes of the record and its payload have been acknowledged. The completion
+ring is full when CPL_PROD + 1 equals CPL_CONS modulo CPL_SIZE, so the
+block writes at most CPL_SIZE - 1 entries that the host has not given
+back.
 
 .. list-table::
    :header-rows: 1
@@ -1547,9 +1557,12 @@ the ready cycle of its record counts from there (section 5.4).
 ----------------------------
 
 The intake keeps 16 tags. Each tag has a buffer address, a length, a mode,
-an 8-bit generation and the flags armed, writing and error. A stream
-segment on an armed tag is written to the tag's buffer (overwrite mode) or
-added to it with saturation to -128 to 127 (accumulate mode). The handshake
+an 8-bit generation and the flags armed, writing and error. The intake
+takes TAG_ADDR, TAG_LEN and the mode of TAG_CFG when the tag is armed, so
+a write to them counts from the next arm. An arm keeps the tag's
+generation, and a tag stays armed until reset. A stream segment on an
+armed tag is written to the tag's buffer (overwrite mode) or added to it
+with saturation to -128 to 127 (accumulate mode). The handshake
 of the first beat sets writing, which TAG_STATE shows from the next cycle,
 and retires the current generation. When every write of the segment has its OKAY response, the
 generation advances by one and writing clears. In this section the value
@@ -1558,8 +1571,9 @@ of a flag or generation in cycle c is the value TAG_STATE shows in cycle c.
 A decode descriptor with tag_en names a tag t and a generation g. Let
 d = (g - generation of t) mod 256, read as a signed 8-bit number. The job
 is eligible when d = 0 and the tag is armed, not writing and not in error.
-It waits while d > 0 or the tag is not armed. It is rejected with LLR_TAG
-when d < 0, when d = 0 and the tag is writing, or when the tag is in error.
+It is rejected with LLR_TAG when d < 0, when d = 0 and the tag is writing,
+or when the tag is in error, whatever d. Otherwise, while d > 0 or the tag
+is not armed, it waits.
 A job without tag_en is eligible at once. The scheduler applies these rules
 in cycle c to the tag's state of cycle c - 1.
 
@@ -1578,7 +1592,8 @@ in cycle c when all of the following hold:
 - the reader count of tag t of cycle c - 2 is zero,
 - no arm of tag t is waiting or applied in cycle c,
 - the intake has packed every beat of its previous segment into memory
-  beats and has fewer than four segments with writes outstanding.
+  beats and has fewer than four segments whose write bursts it has not
+  yet all requested.
 
 TREADY is then high in cycle c + 1, in which the first beat is taken. When
 tag t is not armed in cycle c and no arm of t is waiting or applied in c,
@@ -1722,10 +1737,12 @@ encode finish plus 4, and F = S plus the encoder's compute time (section
 6.6 Interrupts
 --------------
 
-IRQ_STATUS[0] sets when IRQ_COALESCE completion entries have been written
-since it last set, or at a slot strobe when at least one has. IRQ_STATUS[1]
-sets when any bit of ERR_STATUS sets. irq_o is high while any bit of
-IRQ_STATUS AND IRQ_MASK is set.
+IRQ_STATUS[0] sets when the count of completion entries written since it
+last set reaches IRQ_COALESCE, or at a slot strobe when the count is at
+least one. The count is compared with IRQ_COALESCE in every cycle, so
+lowering IRQ_COALESCE to or below the entries already counted sets the bit
+at once. IRQ_STATUS[1] sets when any bit of ERR_STATUS sets. irq_o is high
+while any bit of IRQ_STATUS AND IRQ_MASK is set.
 
 7. Errors
 =========
@@ -1769,7 +1786,9 @@ The following table gives the effect of every error.
    * - Memory error on an encoder fetch or write
      - Record with MEM_ERR
      - 6
-   * - Ring or completion-ring ADDR or SIZE write while enabled
+   * - RING_ADDR or RING_SIZE write while the ring's enable bit is set,
+       whatever CTRL.enable, or CPL_ADDR or CPL_SIZE write while
+       CTRL.enable is set
      - Write ignored
      - 7
    * - All paths of the last attempt fail CRC
@@ -1777,7 +1796,8 @@ The following table gives the effect of every error.
      - none
 
 A full completion ring stalls the result writer, which holds its result
-slots and so stops admission. Nothing is dropped.
+slots and so stops admission. How many jobs are still admitted after the
+ring becomes full is free, and nothing is dropped.
 
 The records of rejected jobs wait for the result writer in a queue of four
 entries. An entry is taken in the cycle in which the job leaves the pool
@@ -1838,7 +1858,7 @@ register, tag or resource in the same cycle.
    * - RING_PROD written while the block decides a fetch from that ring
      - The fetch decision uses the old value and the new one counts from
        the next cycle. The order is free.
-   * - RING_ADDR or RING_SIZE written while the ring is enabled
+   * - RING_ADDR or RING_SIZE written while the ring's enable bit is set
      - Ignored, ERR_STATUS bit 7
    * - Tag armed while it has readers or a segment in progress
      - Refused, ERR_STATUS bit 4 (cycles in section 6.3)

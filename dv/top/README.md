@@ -360,7 +360,7 @@ and "all" for these and the L=16 build.
 | `top_dr9_pdcch48` | handset | 48 PDCCH candidates with PBCH combining in parallel, target 48,000 cycles from the last LLR, cycles with intake and recovery reads in flight together |
 | `top_sr1_uci_encode_n1024` | handset | UCI encode at N = 1,024 |
 | `top_sr2_overwrite_retires_generation` | handset | Job on a generation being overwritten gets LLR_TAG |
-| `top_sr3_segment_hold` | handset | Segment held until the previous one has all its responses |
+| `top_sr3_segment_hold` | handset | Segment held until the previous one on its tag has all its responses |
 | `top_sr4_idle_core_wrap` | handset | New jobs after more than 2^31 idle cycles |
 | `top_sr5_segmented_deadline` | small-cell | Segmented UCI rejected as a whole before either segment runs |
 | `top_uci_smallcell` | small-cell | PC payloads, CRC-11, segmentation with and without filler |
