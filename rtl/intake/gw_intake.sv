@@ -301,12 +301,14 @@ module gw_intake (
   // --------------------------------------------------------------------------
 
   logic       in_progress;
+  logic       bad_length;
   logic       arm_refused;
   logic       length_error;
   logic [3:0] length_tag;
 
   assign in_progress  = writing_q[tag_cfg_idx_i] || (active_q && (seg_tag_q == tag_cfg_idx_i));
-  assign arm_refused  = tag_cfg_we_i && (in_progress || readers_q[tag_cfg_idx_i]);
+  assign bad_length   = (tag_cfg_i.len == '0) || (tag_cfg_i.len > (E_W + 1)'(EMAX));
+  assign arm_refused  = tag_cfg_we_i && (in_progress || readers_q[tag_cfg_idx_i] || bad_length);
   assign length_error = (take && unarmed_q) || early || late;
   assign length_tag   = seg_tag_q;
 
@@ -399,9 +401,6 @@ module gw_intake (
   // Checks
   // --------------------------------------------------------------------------
 
-  `GW_ASSERT_NEVER(arm_length_range,
-                   tag_cfg_we_i && ((tag_cfg_i.len == '0) || (tag_cfg_i.len > (E_W + 1)'(EMAX))),
-                   clk_i, rst_ni)
   `GW_ASSERT_NEVER(open_while_writing, open && writing_q[tag], clk_i, rst_ni)
   `GW_ASSERT_NEVER(open_with_readers, open && readers_q[tag], clk_i, rst_ni)
   `GW_ASSERT(first_beat_follows, start_q |-> (take_data && first_beat), clk_i, rst_ni)
@@ -412,5 +411,18 @@ module gw_intake (
   `GW_COVER(accumulate_open, open && cfg_q[tag].accumulate, clk_i, rst_ni)
   `GW_COVER(late_segment, late, clk_i, rst_ni)
   `GW_COVER(early_segment, early, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+
+  // arm with TAG_LEN outside 1 to EMAX
+  logic arm_outside;
+
+  assign arm_outside = tag_cfg_we_i && !(tag_cfg_i.len inside {[1 : EMAX]});
+
+  `GW_ASSERT(arm_length_refused, arm_outside |=> err_q[ERR_TAG_REARM], clk_i, rst_ni)
+  `GW_ASSERT(arm_length_tag, arm_outside |=> (err_tag_q == $past(tag_cfg_idx_i)), clk_i, rst_ni)
+  `GW_ASSERT(arm_length_kept, arm_outside |=> $stable(cfg_q) && $stable(armed_q), clk_i, rst_ni)
+
+`endif
 
 endmodule

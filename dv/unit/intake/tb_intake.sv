@@ -413,13 +413,15 @@ module tb_intake;
         seg_new      = 1;
       end
 
-      // host arm
+      // host arm, refused while busy or with TAG_LEN outside 1 to 8192
       if (cfg_we) begin
         int unsigned t;
         bit          busy;
-        t    = cfg_idx;
-        busy = model[t].writing || (readers_prev[t] != 0) || (in_segment && (seg_tag == t));
-        if (busy) begin
+        bit          length_bad;
+        t          = cfg_idx;
+        busy       = model[t].writing || (readers_prev[t] != 0) || (in_segment && (seg_tag == t));
+        length_bad = (cfg.len == 0) || (cfg.len > 8192);
+        if (busy || length_bad) begin
           errors[ERR_TAG_REARM] = 1;
           error_tag = int'(t);
         end else begin
@@ -644,6 +646,7 @@ module tb_intake;
     longint last;
     int unsigned gen_before;
     int unsigned reset_delay;
+    int unsigned writes_before;
 
     tvalid  = 1'b0;
     tdata   = '0;
@@ -747,6 +750,24 @@ module tb_intake;
     wait_idle(9);
     send(9, 0, 30, first, last);
     wait_idle(9);
+
+    // arms with TAG_LEN 0 and 8193, on an unarmed and on an armed tag
+    writes_before = writes_seen;
+    arm(9, 32'h0009_0000, 0, 0);
+    if (state[9].armed) fail("tag 9 armed with TAG_LEN 0");
+    send(9, 1, 30, first, last);
+    wait_idle(9);
+    arm(9, 32'h0009_0000, 8193, 0);
+    if (state[9].armed) fail("tag 9 armed with TAG_LEN 8193");
+    send(9, 1, 30, first, last);
+    wait_idle(9);
+    if (writes_seen != writes_before) fail("segment on a refused tag was written");
+    arm(0, 32'h0009_8000, 0, 1);
+    arm(0, 32'h0009_8000, 8193, 1);
+    send(0, 127, 30, first, last);
+    wait_idle(0);
+    arm(9, 32'h0009_0000, 8192, 0);
+    if (!state[9].armed) fail("tag 9 not armed with TAG_LEN 8192");
 
     // write error response on the first and on the last burst of a segment
     arm(7, 32'h0007_0000, 600, 0);
