@@ -75,8 +75,8 @@ module gw_enc_out #(
     end
     out_chunk      = pair[63:0];
     pair_unused    = pair[127:64];
-    out_chunk_bits = ((13'(e_seg_i) - 13'(count_i) * 13'd64) >= 13'd64) ? 7'd64 :
-                     7'(13'(e_seg_i) - 13'(count_i) * 13'd64);
+    out_chunk_bits = ((e_seg_i - E_W'(count_i) * E_W'(64)) >= E_W'(64)) ? 7'd64 :
+                     7'(e_seg_i - E_W'(count_i) * E_W'(64));
     for (int unsigned position = 0; position < 64; position++) begin
       if (7'(position) >= out_chunk_bits) out_chunk[position] = 1'b0;
     end

@@ -170,6 +170,8 @@ def main():
             a_len = int(rng.integers(12, 141))
             lo = 512 if opts.source == "py3gpp" else a_len + 24
             e_len = int(rng.integers(max(lo, a_len + 24), 1729))
+            if opts.source == "model" and index == 0:
+                e_len = 8192
         elif opts.source == "py3gpp":
             a_len = int(rng.integers(60, 300))
             e_len = int(rng.integers(1100, 8193)) if index else 8192
