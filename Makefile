@@ -125,19 +125,26 @@ SYN_BASE      := $(SYN_DIR)/results/asap7/$(SYN_TOP)_$(SYN_BUILD)/base
 SYN_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                  GW_BUILD=$(SYN_BUILD) GW_ROOT=$(CURDIR)
 SYN_LIBS       = $$($(SYN_FLOW) DESIGN_NAME=$(SYN_TOP) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
+SYN_LIBS_BC    = $$($(SYN_FLOW) DESIGN_NAME=$(SYN_TOP) -s print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')
 
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME (the OpenROAD flow scripts) is not set"; exit 1; }
 	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
 
+# syn/sta.tcl runs once per corner: setup and reset recovery at WC, reset
+# recovery and removal at BC. The summary fails on any negative slack.
 synth: synth-check
 	mkdir -p $(SYN_DIR)
 	cd $(SYN_DIR) && $(SYN_FLOW) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(CURDIR)/$(SYN_DIR) synth
 	cd $(SYN_DIR) && NETLIST=$(CURDIR)/$(SYN_BASE)/1_2_yosys.v DESIGN_NAME=$(SYN_TOP) \
 	  SDC_FILE=$(CURDIR)/syn/constraint.sdc WC_LIB_FILES="$(SYN_LIBS)" \
 	  sta -exit $(CURDIR)/syn/sta.tcl > timing.rpt 2>&1; status=$$?; cat timing.rpt; exit $$status
+	cd $(SYN_DIR) && NETLIST=$(CURDIR)/$(SYN_BASE)/1_2_yosys.v DESIGN_NAME=$(SYN_TOP) \
+	  SDC_FILE=$(CURDIR)/syn/constraint.sdc STA_CORNER=BC BC_LIB_FILES="$(SYN_LIBS_BC)" \
+	  sta -exit $(CURDIR)/syn/sta.tcl > timing_bc.rpt 2>&1; status=$$?; cat timing_bc.rpt; exit $$status
 	$(PYTHON) syn/summary.py --top $(SYN_TOP) --netlist $(SYN_BASE)/1_2_yosys.v --timing $(SYN_DIR)/timing.rpt \
-	  --libs "$(SYN_LIBS)" > $(SYN_DIR)/summary.txt; status=$$?; cat $(SYN_DIR)/summary.txt; exit $$status
+	  --timing-bc $(SYN_DIR)/timing_bc.rpt --libs "$(SYN_LIBS)" > $(SYN_DIR)/summary.txt; \
+	  status=$$?; cat $(SYN_DIR)/summary.txt; exit $$status
 
 # ----------------------------------------------------------------------------
 # Hierarchical timing of gw_top: units as Liberty models of their netlists
@@ -147,8 +154,8 @@ synth: synth-check
 # that OpenSTA writes from its netlist. The yosys abc pass is skipped
 # (SYNTH_ARGS=-noabc), because on gw_sched it runs for more than 25 minutes.
 # A unit's netlist is rebuilt by the flow whenever a file of the build is
-# newer, and its model whenever the netlist is. The units run one after
-# another to bound the memory in use.
+# newer, and its model and reports whenever the netlist, syn/sta.tcl or the
+# SDC is. The units run one after another to bound the memory in use.
 SYN_UNITS     := gw_core gw_enc gw_sched
 TOP_DIR       := build/syn/gw_top_$(SYN_BUILD)
 TOP_BASE      := $(TOP_DIR)/results/asap7/gw_top_$(SYN_BUILD)/base
@@ -162,12 +169,17 @@ synth-top: synth-check
 	  mkdir -p $$dir; \
 	  echo "synth-top: $$unit, $(SYN_BUILD) build"; \
 	  (cd $$dir && $(SYN_FLOW) DESIGN_NAME=$$unit WORK_HOME=$(CURDIR)/$$dir SYNTH_ARGS=-noabc $(CURDIR)/$$net); \
-	  lib=$(TOP_DIR)/$$unit.lib; \
-	  if [ -s $$lib ] && [ $$lib -nt $$net ] && [ $$lib -nt syn/sta.tcl ]; then continue; fi; \
-	  rm -f $$lib; \
+	  lib=$(TOP_DIR)/$$unit.lib; bc=$(TOP_DIR)/$${unit}_bc.rpt; \
+	  if [ -s $$lib ] && [ $$lib -nt $$net ] && [ $$lib -nt syn/sta.tcl ] && [ $$lib -nt syn/constraint.sdc ] \
+	    && [ -s $$bc ] && [ $$bc -nt $$lib ]; then continue; fi; \
+	  rm -f $$lib $$bc; \
 	  NETLIST=$$net DESIGN_NAME=$$unit SDC_FILE=syn/constraint.sdc WC_LIB_FILES="$(SYN_LIBS)" \
 	    MODEL_OUT=$$lib sta -exit syn/sta.tcl > $(TOP_DIR)/$$unit.rpt 2>&1 \
 	    || { tail -20 $(TOP_DIR)/$$unit.rpt; rm -f $$lib; exit 1; }; \
+	  NETLIST=$$net DESIGN_NAME=$$unit SDC_FILE=syn/constraint.sdc STA_CORNER=BC BC_LIB_FILES="$(SYN_LIBS_BC)" \
+	    sta -exit syn/sta.tcl > $$bc.tmp 2>&1 \
+	    || { tail -20 $$bc.tmp; rm -f $$lib; exit 1; }; \
+	  mv $$bc.tmp $$bc; \
 	done
 	cd $(TOP_DIR) && $(SYN_FLOW) DESIGN_NAME=gw_top WORK_HOME=$(CURDIR)/$(TOP_DIR) SYNTH_ARGS=-noabc \
 	  SYNTH_BLACKBOXES="$(SYN_UNITS)" SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl \
@@ -175,10 +187,14 @@ synth-top: synth-check
 	NETLIST=$(TOP_BASE)/1_2_yosys.v DESIGN_NAME=gw_top SDC_FILE=syn/constraint.sdc WC_LIB_FILES="$(SYN_LIBS)" \
 	  MODEL_LIBS="$(foreach unit,$(SYN_UNITS),$(TOP_DIR)/$(unit).lib)" BLACKBOXES="$(SYN_UNITS)" \
 	  sta -exit syn/sta.tcl > $(TOP_DIR)/timing.rpt 2>&1 || { tail -20 $(TOP_DIR)/timing.rpt; exit 1; }
+	NETLIST=$(TOP_BASE)/1_2_yosys.v DESIGN_NAME=gw_top SDC_FILE=syn/constraint.sdc STA_CORNER=BC \
+	  BC_LIB_FILES="$(SYN_LIBS_BC)" MODEL_LIBS="$(foreach unit,$(SYN_UNITS),$(TOP_DIR)/$(unit).lib)" \
+	  sta -exit syn/sta.tcl > $(TOP_DIR)/timing_bc.rpt 2>&1 || { tail -20 $(TOP_DIR)/timing_bc.rpt; exit 1; }
 	$(PYTHON) syn/summary.py --top gw_top --netlist $(TOP_BASE)/1_2_yosys.v --timing $(TOP_DIR)/timing.rpt \
-	  --libs "$(SYN_LIBS)" --blackboxes "$(SYN_UNITS)" \
+	  --timing-bc $(TOP_DIR)/timing_bc.rpt --libs "$(SYN_LIBS)" --blackboxes "$(SYN_UNITS)" \
 	  --box-netlists "$(foreach unit,$(SYN_UNITS),$(call unit_net,$(unit)))" \
-	  --box-timing "$(foreach unit,$(SYN_UNITS),$(TOP_DIR)/$(unit).rpt)" > $(TOP_DIR)/summary.txt; \
+	  --box-timing "$(foreach unit,$(SYN_UNITS),$(TOP_DIR)/$(unit).rpt)" \
+	  --box-timing-bc "$(foreach unit,$(SYN_UNITS),$(TOP_DIR)/$(unit)_bc.rpt)" > $(TOP_DIR)/summary.txt; \
 	  status=$$?; cat $(TOP_DIR)/summary.txt; exit $$status
 
 # ----------------------------------------------------------------------------

@@ -1,8 +1,12 @@
 # ============================================================================
-# sta.tcl : setup timing of a synthesized netlist, slow corner
+# sta.tcl : timing of a synthesized netlist at one corner
 # ============================================================================
 
-foreach lib $::env(WC_LIB_FILES) {
+set corner WC
+if {[info exists ::env(STA_CORNER)]} {
+  set corner $::env(STA_CORNER)
+}
+foreach lib $::env(${corner}_LIB_FILES) {
   read_liberty $lib
 }
 set models {}
@@ -15,6 +19,41 @@ foreach lib $models {
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
+puts "GW_CORNER $corner"
+
+# ----------------------------------------------------------------------------
+# Reset pins
+# ----------------------------------------------------------------------------
+
+# Recovery and removal of every asynchronous reset pin, one tagged line
+# each. Removal is reported at BC only, because the earliest release in the
+# SDC is a figure of that corner. A modelled unit's pins are left to its own
+# runs.
+set reset_pins [get_pins -hierarchical -quiet {*/RESETN */SETN}]
+puts "GW_RESET pins [llength $reset_pins]"
+set reset_checks {recovery max}
+if {$corner eq "BC"} {
+  lappend reset_checks removal min
+}
+foreach {check delay} $reset_checks {
+  set ends {}
+  if {[llength $reset_pins] > 0} {
+    set ends [find_timing_paths -path_delay $delay -to $reset_pins -group_path_count 1 -sort_by_slack]
+  }
+  if {[llength $ends] == 0} {
+    puts "GW_RESET $check none"
+    continue
+  }
+  set end [lindex $ends 0]
+  puts [format "GW_RESET %s %.1f %s %s" $check [get_property $end slack] \
+    [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]]
+  report_checks -path_delay $delay -to $reset_pins -digits 1 -fields {fanout}
+}
+
+# The fast corner checks the reset only
+if {$corner ne "WC"} {
+  exit
+}
 
 # ----------------------------------------------------------------------------
 # Full report
@@ -118,8 +157,14 @@ if {[llength $box_names] > 0} {
   }
 }
 
+# A design without a constrained path has an infinite worst slack
+set worst [sta::worst_slack -max]
 puts [format "GW_TNS %.1f" [sta::total_negative_slack -max]]
-puts [format "GW_WNS %.1f" [sta::worst_slack -max]]
+if {$worst > 1e20} {
+  puts "GW_WNS none"
+} else {
+  puts [format "GW_WNS %.1f" $worst]
+}
 
 # ----------------------------------------------------------------------------
 # Timing model of the netlist for a hierarchical run

@@ -5,13 +5,18 @@
 
 import argparse
 import gzip
+import math
 import pathlib
 import re
 import sys
 
 MACRO_PREFIX = "fake"
-# The reset synchronizer's paths are false paths in the SDC.
-UNTIMED_UNITS = ("u_rst_sync",)
+# Removal is a BC check only, because the earliest release in the SDC is a
+# figure of that corner.
+RESET_CHECKS = {
+    "WC": ("recovery",),
+    "BC": ("recovery", "removal"),
+}
 TIMING_CLASSES = [
     ("reg2reg", "register to register", True),
     ("macro_out", "out of RAM macro", False),
@@ -156,24 +161,69 @@ def unit_groups(modules, areas, top, box_modules):
 # Timing reports
 # ----------------------------------------------------------------------------
 
-def read_timing(path):
+def read_timing(path, corner):
     text = pathlib.Path(path).read_text()
+    found = re.search(r"^GW_CORNER (\S+)$", text, re.M)
+    if not found or found.group(1) != corner:
+        raise Missing(f"{path} is not a timing report of corner {corner}")
+
     paths = {}
     for match in re.finditer(r"^GW_PATH (\S+) (.*)$", text, re.M):
-        tag, rest = match.group(1), match.group(2).split()
-        if rest == ["none"]:
-            paths[tag] = None
-        elif len(rest) == 3:
-            paths[tag] = (float(rest[0]), rest[1], rest[2])
-        else:
-            raise Missing(f"unparsed timing line: {match.group(0)}")
-    totals = {}
-    for tag in ("TNS", "WNS"):
-        found = re.search(rf"^GW_{tag} (-?[0-9.]+)$", text, re.M)
+        paths[match.group(1)] = path_value(match, path)
+
+    resets = {}
+    found = re.search(r"^GW_RESET pins (\d+)$", text, re.M)
+    if not found:
+        raise Missing(f"GW_RESET pins line missing from {path}")
+    resets["pins"] = int(found.group(1))
+    for check in RESET_CHECKS[corner]:
+        found = re.search(rf"^GW_RESET {check} (.*)$", text, re.M)
         if not found:
-            raise Missing(f"GW_{tag} line missing from {path}")
-        totals[tag] = float(found.group(1))
-    return paths, totals
+            raise Missing(f"GW_RESET {check} line missing from {path}")
+        resets[check] = path_value(found, path)
+
+    totals = {}
+    if corner == "WC":
+        for tag in ("TNS", "WNS"):
+            found = re.search(rf"^GW_{tag} (\S+)$", text, re.M)
+            if not found:
+                raise Missing(f"GW_{tag} line missing from {path}")
+            if found.group(1) == "none":
+                raise Missing(f"no constrained path in {path}")
+            totals[tag] = number(found.group(1), found.group(0))
+    return paths, resets, totals
+
+
+def number(text, line):
+    try:
+        value = float(text)
+    except ValueError:
+        value = math.nan
+    if not math.isfinite(value):
+        raise Missing(f"unparsed timing line: {line}")
+    return value
+
+
+def path_value(match, path):
+    rest = match.group(match.lastindex).split()
+    if rest == ["none"]:
+        return None
+    if len(rest) != 3:
+        raise Missing(f"unparsed timing line in {path}: {match.group(0)}")
+    return (number(rest[0], match.group(0)), rest[1], rest[2])
+
+
+def reset_errors(resets, corner, where):
+    if resets["pins"] == 0:
+        return [f"no asynchronous reset pin in {where}"]
+    errors = []
+    for check in RESET_CHECKS[corner]:
+        found = resets[check]
+        if found is None:
+            errors.append(f"reset {check} at {corner} has no path in {where}")
+        elif found[0] < 0:
+            errors.append(f"reset {check} fails by {-found[0]:.1f} ps at {corner} in {where}")
+    return errors
 
 
 def path_row(label, found):
@@ -181,6 +231,11 @@ def path_row(label, found):
         return f"{label:<44} {'no path':>9}"
     slack, start, end = found
     return f"{label:<44} {slack:>9.1f}  {start} -> {end}"
+
+
+def slack_cell(found):
+    text = "no path" if found is None else f"{found[0]:.1f}"
+    return f" {text:>12}"
 
 
 # ----------------------------------------------------------------------------
@@ -191,36 +246,42 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
     parser.add_argument("--netlist", required=True)
-    parser.add_argument("--timing", required=True)
+    parser.add_argument("--timing", required=True, help="timing report at WC")
+    parser.add_argument("--timing-bc", required=True, help="reset timing report at BC")
     parser.add_argument("--libs", required=True, help="space-separated Liberty files")
     parser.add_argument("--blackboxes", default="", help="space-separated units timed as models")
     parser.add_argument("--box-netlists", default="", help="netlists of their own runs, in the same order")
-    parser.add_argument("--box-timing", default="", help="timing reports of their own runs, in the same order")
+    parser.add_argument("--box-timing", default="", help="WC reports of their own runs, in the same order")
+    parser.add_argument("--box-timing-bc", default="", help="BC reports of their own runs, in the same order")
     opts = parser.parse_args()
 
     boxes = opts.blackboxes.split()
     box_nets = dict(zip(boxes, opts.box_netlists.split()))
     box_reports = dict(zip(boxes, opts.box_timing.split()))
+    box_reports_bc = dict(zip(boxes, opts.box_timing_bc.split()))
     try:
         areas = read_areas(opts.libs.split())
         modules = read_netlist(opts.netlist)
         if opts.top not in modules:
             raise Missing(f"top {opts.top} not in {opts.netlist}")
-        paths, totals = read_timing(opts.timing)
+        paths, resets, totals = read_timing(opts.timing, "WC")
+        _, resets_bc, _ = read_timing(opts.timing_bc, "BC")
         box_modules = {}
-        box_paths = {}
+        box_runs = {}
         for box in boxes:
-            if box not in box_nets or box not in box_reports:
-                raise Missing(f"no netlist or timing report given for {box}")
+            if box not in box_nets or box not in box_reports or box not in box_reports_bc:
+                raise Missing(f"no netlist or timing reports given for {box}")
             box_modules[box] = read_netlist(box_nets[box])
             if box not in box_modules[box]:
                 raise Missing(f"{box} not in {box_nets[box]}")
-            box_paths[box], _ = read_timing(box_reports[box])
+            box_paths, box_resets, box_totals = read_timing(box_reports[box], "WC")
+            _, box_resets_bc, _ = read_timing(box_reports_bc[box], "BC")
+            box_runs[box] = (box_paths, box_resets, box_totals, box_resets_bc)
     except (Missing, OSError) as error:
         print(f"summary: {error}")
         return 1
 
-    status = 0
+    errors = []
     print(f"Synthesis summary of {opts.top}")
     print()
     units = []
@@ -251,35 +312,55 @@ def main():
     for (owner, kind), count in sorted(grouped.items()):
         print(f"{owner:<58} {kind:<20} {count:>5} {count * areas[kind]:>10,.1f}")
 
+    # Worst paths of the run
     print()
     print(f"{'Worst path':<44} {'Slack ps':>9}  Start -> end")
     rows = [(paths, tag, label, required) for tag, label, required in TIMING_CLASSES]
     for name, kind in units:
         if kind in boxes:
-            rows.append((box_paths[kind], "reg2reg", f"inside {name} (own run)", True))
+            rows.append((box_runs[kind][0], "reg2reg", f"inside {name} (own run)", True))
         else:
-            rows.append((paths, f"inside:{name}", f"inside {name}", name not in UNTIMED_UNITS))
-        rows.append((paths, f"boundary:{name}", f"across {name} boundary", name not in UNTIMED_UNITS))
+            rows.append((paths, f"inside:{name}", f"inside {name}", True))
+        rows.append((paths, f"boundary:{name}", f"across {name} boundary", True))
     for found, tag, label, required in rows:
         if tag not in found:
             if required:
-                print(f"summary: timing class {tag} of {label} missing")
-                status = 1
+                errors.append(f"timing class {tag} of {label} missing")
             continue
         if found[tag] is None and required:
-            status = 1
+            errors.append(f"no path {label}")
         print(path_row(label, found[tag]))
+    for corner, run in (("WC", resets), ("BC", resets_bc)):
+        for check in RESET_CHECKS[corner]:
+            print(path_row(f"reset {check} at {corner}", run[check]))
+        errors += reset_errors(run, corner, opts.top)
     print(f"{'worst slack, all paths':<44} {totals['WNS']:>9.1f}")
     print(f"{'total negative slack':<44} {totals['TNS']:>9.1f}")
+    if totals["WNS"] < 0:
+        errors.append(f"worst slack {totals['WNS']:.1f} ps at WC")
+
+    # Own runs of the modelled units
     if boxes:
         print()
+        print(f"{'Own run':<22} {'Worst slack':>12} {'TNS':>12} {'Recovery WC':>12} {'Recovery BC':>12} "
+              f"{'Removal BC':>12}")
+        for box in boxes:
+            _, box_resets, box_totals, box_resets_bc = box_runs[box]
+            print(f"{box:<22} {box_totals['WNS']:>12.1f} {box_totals['TNS']:>12.1f}"
+                  f"{slack_cell(box_resets['recovery'])}{slack_cell(box_resets_bc['recovery'])}"
+                  f"{slack_cell(box_resets_bc['removal'])}")
+            if box_totals["WNS"] < 0:
+                errors.append(f"worst slack {box_totals['WNS']:.1f} ps at WC in the own run of {box}")
+            errors += reset_errors(box_resets, "WC", f"the own run of {box}")
+            errors += reset_errors(box_resets_bc, "BC", f"the own run of {box}")
+        print()
         print(f"The units {' '.join(boxes)} are timed with the Liberty models that OpenSTA writes from their")
-        print("netlists. The models hold setup at the slow corner only, so hold across their boundaries")
-        print("is not checked here; it is checked only where a layout runs.")
-        if totals["WNS"] < 0:
-            print(f"summary: setup fails by {-totals['WNS']:.1f} ps")
-            status = 1
-    return status
+        print("netlists at WC. Hold across their boundaries is not checked here, only where a layout runs,")
+        print("and the recovery and removal of their own reset pins come from their own runs.")
+
+    for error in errors:
+        print(f"summary: {error}")
+    return 1 if errors else 0
 
 
 if __name__ == "__main__":

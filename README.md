@@ -72,7 +72,7 @@ run outside CI:
 | Target | Action |
 |---|---|
 | `make synth SYN_TOP=module SYN_BUILD=handset` | ASAP7 synthesis of one module at 2.604 ns, its timing and summary (`SYN_BUILD` is handset, smallcell or l16) |
-| `make synth-top SYN_BUILD=handset` | Hierarchical timing of gw_top: gw_core, gw_enc and gw_sched synthesized alone, replaced by Liberty models of their netlists, setup at the slow corner (syn/README.md) |
+| `make synth-top SYN_BUILD=handset` | Hierarchical timing of gw_top: gw_core, gw_enc and gw_sched synthesized alone, replaced by Liberty models of their netlists, setup at the slow corner and the reset's recovery and removal (syn/README.md) |
 | `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` (detailed routing holds about 20 GB) |
 | `make gatesim` | Reset check from X in Icarus, a core test on the layout netlist against the RTL run, and the activity of four core runs (L = 1 and L = 2, gated and with the clocks held on) for `make power` |
 | `make power` | Total and clock-network power of the routed layout netlist with its parasitics, at the slow corner, for each activity run of `make gatesim` (`scripts/power.py`) |

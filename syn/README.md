@@ -6,8 +6,21 @@ Synthesis uses the stock OpenROAD flow scripts in ASAP7 with the settings of
 `syn/config.mk` and the single clock of `syn/constraint.sdc` (2,604 ps).
 Every input and output port has 30 % of the period as its external delay.
 RAM arrays map to the fakeram and fakeregfile macros that `GW_MACROS`
-selects in `gw_ram_1p` and `gw_ram_1r1w`. Timing is checked with OpenSTA at
-the slow corner (WC) before placement, setup only.
+selects in `gw_ram_1p` and `gw_ram_1r1w`. Timing is checked with OpenSTA
+before placement, in one run of `syn/sta.tcl` per corner, as the following
+table shows.
+
+| Check | Slow corner (WC) | Fast corner (BC) |
+|---|---|---|
+| Setup of data paths and clock-gate enables | checked | not checked |
+| Recovery of the asynchronous reset pins | checked | checked |
+| Removal of the asynchronous reset pins | not checked | checked |
+| Hold of data paths and clock-gate enables | not checked | not checked |
+
+Hold of ordinary data paths would mean nothing before placement, because
+the clocks are ideal and the nets unbuffered, so it is checked only in the
+layout. The reset pins are the exception, because their release is timed
+against a budget for the buffer tree (section 2).
 
 The whole block does not fit one synthesis run on the build machine (two
 decoder cores are about 1.3 million cells), so gw_top is signed off
@@ -19,7 +32,9 @@ boundary is timed with the real delay on both sides.
 
 The models keep setup checks and maximum delays of the slow corner only.
 Hold across unit boundaries is checked only where a layout runs (design
-review, SR-TIM-2), so the hierarchical run reports setup only.
+review, SR-TIM-2), so the hierarchical run reports no hold across them.
+The recovery and removal of a modelled unit's own reset pins come from
+that unit's own runs at both corners.
 
 Both flows define `GW_ICG` and `OPENROAD_CLKGATE`. With `GW_ICG`,
 `gw_clk_gate` instantiates `OPENROAD_CLKGATE`, and the platform's clock-gate
@@ -32,25 +47,70 @@ edge at its `CLK` pin, and shows it as a clock gating end point.
 
 An ICG cell is not a register to OpenSTA, so these checks count in the
 worst and total negative slack of a run but fall into none of the path
-classes of the summary (section 3).
+classes of the summary (section 4).
 
-## 2. Targets
+## 2. Reset timing
+
+In gw_top, `rst_ni` clears `gw_rst_sync` (instance `u_rst_sync`) and
+nothing else. The first flop of the synchronizer takes its asynchronous
+release, so the path from the `rst_ni` port into the synchronizer is the
+one false path of the SDC. The synchronized reset is timed as a data path.
+Every reset pin (`RESETN` and `SETN` of the `DFFASR*` cells) has a recovery
+and a removal check, and the reset term of the clock-gate force input of
+gw_core (`!rst_ni`) is timed as an enable path. In a unit's own run,
+`rst_ni` is the synchronized reset and keeps the port delays of every
+other input.
+
+Before placement the synchronized reset drives every reset pin over one
+unbuffered net. OpenSTA times that net at several nanoseconds where a cell
+drives it (gw_top) and at none from an ideal port (a unit's own run), and
+neither stands for a real tree. The OpenSTA of the flow ignores
+`set_ideal_network`, so the SDC replaces the delay of that net by a fixed
+budget for the buffer tree that placement builds, with an ideal transition
+at the reset pins. The budget is given in the following table.
+
+| Term | Maximum (WC) | Minimum (BC) | Reason |
+|---|---|---|---|
+| Port delay of `rst_ni`, unit's own run | 781.2 ps | 20 ps | the same as every input |
+| Reset tree | 400 ps | 10 ps | five stages of 16 loads (about a million sinks) at WC, one buffer with a single load at BC |
+
+In a unit's own run the tree adds to the port delay of `rst_ni`, so the
+release reaches the reset pins and the clock-gate force logic at 1,181.2 ps
+at the latest and 30 ps at the earliest, because every load of the port is
+behind the tree in a layout. In gw_top the tree replaces the arc of the
+cell that leaves the synchronizer (its last flop, or the inverter that
+synthesis puts after that flop), so the last flop's clock-to-output delay
+is still timed. The release of each modelled unit is timed at its model
+pin in the boundary rows of the summary.
+
+Removal is checked at BC only, where the release is earliest. Note that
+the removal time of a `SETN` pin of `DFFASRHQNx1_ASAP7_75t_R` at BC with
+ideal transitions is 25.8 ps, so every unit with a flop that resets to one
+shows a removal slack of +4.2 ps in its own run, whatever its logic. That
+figure checks the budget against the library, and the layout checks the
+real tree. Any logic between the synchronizer and a reset pin is timed with
+its real delay. A release that arrives too late gives a negative recovery
+slack, which must be fixed in the RTL and never by relaxing the clock.
+
+## 3. Targets
 
 The following table lists the targets. Both read `SYN_BUILD` (handset,
 smallcell or l16) and write to `build/syn`.
 
 | Target | Action |
 |---|---|
-| `make synth SYN_TOP=module` | Synthesis of one module, its timing under the SDC and a summary of cells, macros and worst paths |
+| `make synth SYN_TOP=module` | Synthesis of one module, its timing under the SDC at WC (`timing.rpt`) and BC (`timing_bc.rpt`), and a summary of cells, macros and worst paths |
 | `make synth-top SYN_BUILD=build` | Hierarchical timing of gw_top as described above, with the summary in `build/syn/gw_top_<build>/summary.txt` |
 
 `make synth-top` runs the units one after another, each with
 `SYNTH_ARGS=-noabc`, because yosys' own abc pass runs for more than 25
 minutes on the scheduler's pool. A unit's netlist is rebuilt whenever a
-file of the build is newer than it. The models and each unit's own timing
-report are written next to the top run (`<unit>.lib`, `<unit>.rpt`).
+file of the build is newer than it, and its model and reports whenever the
+netlist, `syn/sta.tcl` or the SDC is. The models and each unit's own
+timing reports are written next to the top run (`<unit>.lib`, `<unit>.rpt`
+at WC and `<unit>_bc.rpt` at BC).
 
-## 3. Summary
+## 4. Summary
 
 `syn/summary.py` reads the netlists and the tagged lines of the timing
 reports. For gw_top it gives the following results.
@@ -62,7 +122,9 @@ reports. For gw_top it gives the following results.
 | Worst register-to-register path inside each unit | top run, or the unit's own run for a modelled unit |
 | Worst register-to-register path across each unit boundary | top run |
 | Worst path from input ports, to output ports and between ports | top run, under the SDC port delays |
+| Worst recovery of the reset pins at WC and BC, worst removal at BC | top run |
 | Worst slack and total negative slack | top run |
+| Worst slack, total negative slack, recovery and removal of each modelled unit | the unit's own runs |
 
 `make synth SYN_TOP=gw_clk_gate` maps the wrapper to one
 `ICGx1_ASAP7_75t_R` and reports the setup check of its enable (1,736.2 ps
@@ -73,7 +135,13 @@ clock-gate defines in this flow.
 
 A unit is the top-level instance named before the first dot or slash of a
 cell's name, because the flow flattens the smaller units (gw_host, for
-example) into gw_top. The reset synchronizer has no timed path, since the
-SDC makes its paths false paths. The summary fails when a netlist, a report
-or a timing class is missing, a tagged line cannot be parsed, or setup fails
-anywhere in the top run.
+example) into gw_top. The reset synchronizer is a unit of its own, and the
+release of the synchronized reset shows in the row across its boundary.
+
+The summary is the gate of both targets, since `sta` fails only on an
+error of the script. It fails when a netlist, a report or a timing class is
+missing, a tagged line cannot be parsed, a run has no constrained path or
+no reset pin, or a reset check has no path. It also fails when any of the
+following is negative: the worst slack at WC of the run and of each
+modelled unit's own run, and the recovery and removal slacks of each of
+those runs.
