@@ -156,6 +156,23 @@ The following table lists the test groups and what each one checks.
      - dv/top
      - End-to-end decodes and encodes, errors, backpressure, reset in
        mid-traffic, the design review cases
+   * - ``top_enc_dci_e8192``, ``top_enc_dci_e8192_l16``
+     - dv/top
+     - DCI encodes with A = 12 at E = 8,192 (the largest E of a
+       descriptor), at E = 8,191 with another payload and at E = 1,000,
+       all at N = 512 with repetition. Status, the encoder cycle count of
+       the model (checked against the formula of the interface
+       specification, section 3.8) and every coded bit against py3gpp,
+       with the unused bits of the last beat zero and no coded-bit write
+       past the last beat
+   * - ``top_arm_tag_len``, ``top_arm_tag_len_smallcell``
+     - dv/top
+     - First arms of tags with TAG_LEN 0, 8,193 and 16,383 are refused
+       (OKAY response, TAG_STATE unchanged, ERR_STATUS bit 4, ERR_TAG and
+       the error interrupt), and a two-beat segment on each of these tags
+       is dropped with ERR_STATUS bit 2 and no write burst of the intake,
+       as on a tag never armed. Arms at TAG_LEN 1 and 8,192 are taken,
+       and a segment on a tag armed at 16 is written
    * - Parameter ranges
      - scripts/corners.py (``make elab``)
      - Every build value elaborates in slang at both ends of its range in

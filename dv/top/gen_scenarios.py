@@ -215,7 +215,7 @@ class Scenario:
         clock_on = CTRL_CLK_ON if self.clock_on else 0
         return enable | rate0 << 1 | rate1 << 2 | rep << 3 | spc << 4 | clock_on | rings << 8
 
-    def setup(self, shortcuts=(True, True, True), ring_sizes=(64, 64, 64, 64), cpl_size=256, coalesce=1):
+    def setup(self, shortcuts=(True, True, True), ring_sizes=(64, 64, 64, 64), cpl_size=256, coalesce=1, rings=0xF):
         # --spc adds the SPC enable to the shortcuts of the scenario
         self.shortcuts = tuple(shortcuts) + ((True,) if self.spc and len(shortcuts) < 4 else ())
         for ring, size in enumerate(ring_sizes):
@@ -225,7 +225,7 @@ class Scenario:
         self.window(ID_RESULT, True, self.cpl_addr, self.cpl_addr + 16 * cpl_size)
         self.wr(REG_IRQ_COALESCE, coalesce)
         self.wr(REG_IRQ_MASK, 3)
-        self.wr(REG_CTRL, self.ctrl_value())
+        self.wr(REG_CTRL, self.ctrl_value(rings=rings))
 
     def arm(self, tag, length, accumulate=False, addr=None):
         if addr is None:
@@ -3810,6 +3810,154 @@ def scenario_gate_reset(sc):
         sc.emit("core", first, second, 1)
     sc.finish()
 
+
+# ----------------------------------------------------------------------------
+# DCI encode at the largest E
+# ----------------------------------------------------------------------------
+
+def dci_encode_cycles(a, e, n_log2):
+    # compute time of the interface specification, section 3.8
+    return 3 + 1 + a // 32 + a % 32 + 24 + 21 + max(1, (1 << n_log2) // 64) + 1 + max(1, n_log2 - 5) + 1 + -(-e // 64)
+
+
+def repeated_dci(sc, payload, e, rnti):
+    from gwmodel import encoder
+    a = len(payload)
+    code = gwparams.code_params(ENC_DCI, a, e)
+    if code["n_log2"] != 9 or code["rm_mode"] != RM_REPEAT:
+        raise RuntimeError(f"DCI A={a} E={e} is not N = 512 with repetition")
+    if not gwparams.fields_ok(ENC_DCI, a, e, build=sc.build):
+        raise RuntimeError(f"DCI A={a} E={e} is not a legal encode of the {sc.build} build")
+    bits = check_against_py3gpp(sc, ENC_DCI, payload, e, rnti)
+    # e_k = y_(k mod 512)
+    if not np.array_equal(bits, np.resize(bits[:512], e)):
+        raise RuntimeError(f"py3gpp output for E={e} is not the 512-bit word repeated")
+    model_cycles = encoder.enc_cycles(ENC_DCI, a, e)
+    if model_cycles != dci_encode_cycles(a, e, 9):
+        raise RuntimeError(f"model encoder time {model_cycles} for E={e} differs from the specification")
+    return bits
+
+
+def scenario_enc_dci_e8192(sc):
+    if ENC_DCI not in sc.cfg["enc"]:
+        raise RuntimeError(f"the {sc.build} build does not encode DCI")
+    sc.start()
+    sc.track_ids = True
+    sc.setup(ring_sizes=(64,), rings=0x1)
+    a = 12
+    rnti = int(sc.rng.integers(1, 0x10000))
+    first = sc.rng.integers(0, 2, a)
+    second = first
+    while np.array_equal(second, first):
+        second = sc.rng.integers(0, 2, a)
+    third = sc.rng.integers(0, 2, a)
+
+    sc.comment("E = 8192, the largest E, then E = 8191 with another payload")
+    for payload, e in ((first, 8192), (second, 8191)):
+        repeated_dci(sc, payload, e, rnti)
+        sc.encode(ENC_DCI, a, e, 0, rnti=rnti, payload=payload)
+
+    sc.comment("middle E")
+    rnti = int(sc.rng.integers(1, 0x10000))
+    repeated_dci(sc, third, 1000, rnti)
+    sc.encode(ENC_DCI, a, 1000, 0, rnti=rnti, payload=third)
+    sc.done()
+    sc.emit("quiet", 20000)
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Arms refused for their TAG_LEN
+# ----------------------------------------------------------------------------
+
+def clear_errors(sc, bits):
+    sc.wr(REG_ERR_STATUS, bits)
+    sc.rd(REG_ERR_STATUS, 0)
+    sc.wr(REG_IRQ_STATUS, 0x2)
+    sc.rd(REG_IRQ_STATUS, 0, 0x3)
+    sc.wait(2)
+    sc.emit("irq", 0)
+
+
+def expect_error(sc, bit, tag):
+    sc.poll(REG_ERR_STATUS, bit, bit, timeout=400)
+    sc.rd(REG_ERR_STATUS, bit)
+    sc.rd(REG_ERR_TAG, tag)
+    sc.rd(REG_IRQ_STATUS, 0x2, 0x3)
+    sc.emit("irq", 1)
+
+
+def dropped_segment(sc, tag, segment_id):
+    # The intake's ID has no address window here, so any write burst fails.
+    llrs = sc.rng.integers(-128, 128, 16).astype(np.int8)
+    sc.stream(segment_id, tag, llrs, gap=0)
+    sc.generation[tag] = 0
+    sc.emit("swait", 20000)
+    expect_error(sc, ERR_TAG_LEN, tag)
+    sc.comment("unarmed, generation 0, in error")
+    sc.rd(tag_reg(tag, TAG_STATE), 0x400)
+    sc.emit("quiet", 20000)
+    clear_errors(sc, ERR_TAG_LEN)
+
+
+def refused_arm_round(sc, tag, length, segment_id):
+    buffer = sc.alloc(64)
+    contents = sc.rng.integers(-128, 128, 64).astype(np.int8)
+    sc.mem(buffer, pack_bytes(contents))
+    sc.comment(f"tag {tag}: arm with TAG_LEN {length}")
+    sc.wr(tag_reg(tag, TAG_ADDR), buffer)
+    sc.wr(tag_reg(tag, TAG_LEN), length)
+    sc.wr(tag_reg(tag, TAG_CFG), 1 << 31)
+    expect_error(sc, ERR_TAG_REARM, tag)
+    sc.rd(tag_reg(tag, TAG_STATE), 0)
+    sc.rd(tag_reg(tag, TAG_CFG), 0)
+    clear_errors(sc, ERR_TAG_REARM)
+    sc.wait(6)
+    sc.rd(tag_reg(tag, TAG_STATE), 0)
+    sc.comment(f"tag {tag}: two-beat segment dropped")
+    dropped_segment(sc, tag, segment_id)
+    sc.emit("memchk", buffer, len(contents) // 4, *pack_bytes(contents))
+
+
+def taken_arm(sc, tag, length):
+    buffer = sc.arm(tag, length)
+    sc.poll(tag_reg(tag, TAG_STATE), 0x100, 0x1F07FF, timeout=400)
+    sc.rd(REG_ERR_STATUS, 0)
+    return buffer
+
+
+def scenario_arm_tag_len(sc):
+    sc.start()
+    sc.track_ids = True
+    sc.setup()
+    sc.emit("cpause", 1)
+    tags = [int(tag) for tag in sc.rng.permutation(16)[:7]]
+
+    sc.comment(f"tag {tags[0]}: segment on a tag never armed")
+    dropped_segment(sc, tags[0], 1)
+
+    for segment_id, (tag, length) in enumerate(zip(tags[1:4], (0, 8193, 16383)), start=2):
+        refused_arm_round(sc, tag, length, segment_id)
+
+    sc.comment("arms at both ends of the TAG_LEN range are taken")
+    for tag, length in zip(tags[4:6], (1, 8192)):
+        taken_arm(sc, tag, length)
+    written = tags[6]
+    buffer = taken_arm(sc, written, 16)
+    sc.comment(f"tag {written}: a segment of TAG_LEN is written")
+    llrs = sc.rng.integers(-128, 128, 16).astype(np.int8)
+    sc.stream(5, written, llrs, gap=0)
+    sc.emit("swait", 20000)
+    sc.poll(tag_reg(written, TAG_STATE), 0x101, 0x1F07FF, timeout=2000)
+    sc.emit("quiet", 20000)
+    expect_buffer(sc, buffer, llrs)
+    sc.rd(REG_ERR_STATUS, 0)
+    sc.rd(REG_IRQ_STATUS, 0, 0x2)
+    sc.emit("irq", 0)
+    sc.emit("cpause", 0)
+    sc.finish(err_allow=ERR_TAG_LEN | ERR_TAG_REARM)
+
+
 SCENARIOS = {
     "registers":             scenario_registers,
     "decode_full":           lambda sc: scenario_decode(sc, (False, False, False)),
@@ -3888,6 +4036,8 @@ SCENARIOS = {
     "gate_replay":           scenario_gate_replay,
     "gate_ctrl":             scenario_gate_ctrl,
     "gate_reset":            scenario_gate_reset,
+    "enc_dci_e8192":         scenario_enc_dci_e8192,
+    "arm_tag_len":           scenario_arm_tag_len,
 }
 
 
