@@ -1777,7 +1777,8 @@ The following table gives the effect of every error.
    * - Intake memory error
      - Tag in error, jobs on it get LLR_TAG
      - 3
-   * - Arming a tag with readers or a segment in progress
+   * - Arming a tag with readers, a segment in progress or a TAG_LEN of 0
+       or above 8192
      - Write refused, ERR_TAG holds the tag
      - 4
    * - Memory error on a record, payload or completion write

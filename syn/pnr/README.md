@@ -21,6 +21,7 @@ the routed nets.
 |---|---|
 | Worst setup and hold slack, WC and BC | 0 ps or more |
 | Worst setup and hold slack of the clock gate enables, WC and BC | 0 ps or more, and a path must be found |
+| Worst recovery and removal slack of the asynchronous reset pins, WC and BC | 0 ps or more, and a path must be found |
 | Clock gates (`ICGx1_ASAP7_75t_R`) | at least one |
 | Router DRC violations after the last iteration | 0 |
 | Unrouted signal nets | 0 |
@@ -89,7 +90,7 @@ The flow configuration is `syn/pnr/config.mk` with the constraints in
 | Clock | `clk_i`, 2,604 ps |
 | Corners | WC (setup sign-off corner) and BC, both with the macro libraries |
 | Input and output delay | 781.2 ps maximum (30 % of the period), 20 ps minimum, every port, from the clock at a leaf flop |
-| Reset | `rst_ni` false path |
+| Reset | `rst_ni` timed like every other input, with recovery and removal checks of the reset pins |
 | Synthesis | slang front end, `-noabc`, no adder map, `GW_MACROS`, `GW_ICG` and `OPENROAD_CLKGATE` defined |
 | Clock gates | `ICGx1_ASAP7_75t_R` from the platform's clock-gate map, dont-use for the resizer |
 | Parasitics | OpenRCX extraction in the final step, written to `6_final.spef` |
@@ -103,9 +104,13 @@ clock pin of a flop of the block. The flop is taken from those on the
 ungated clock, so that no ICG delay is added to the ports. Against the ideal
 clock, every input needed about 550 ps of hold delay once the tree was built
 (the tree insertion delay at the fast corner), and the hold buffers could
-not be placed. The reset of `gw_core` is driven by the synchronizer in
-`gw_top`, so its release is timed at the top level and not against an input
-delay here.
+not be placed. The reset of `gw_core` is driven by the last flop of the
+synchronizer in `gw_top`, so `rst_ni` takes the same port delays, and its
+release is timed by the recovery and removal checks of the reset pins and
+by the enable checks of the clock gates, whose force input it holds open
+during reset. `syn/pnr/signoff.tcl` reports the worst recovery and removal
+paths at each corner, and the report fails when either is negative or
+missing.
 
 ## 4. Results
 
