@@ -46,18 +46,24 @@ def corner_paths(text):
         corner, check = head.group(1), head.group(2)
         own_pins = check.startswith(("gating", "reset"))
         key = (corner, check)
-        start = re.search(r"^Startpoint: (\S+)", section, re.M)
-        end = re.search(r"^Endpoint: (\S+)", section, re.M)
-        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", section, re.M)
-        if own_pins and not start:
+        # One path per path group, so the section's worst is the least slack
+        found = []
+        for path in re.split(r"^(?=Startpoint: )", section, flags=re.M)[1:]:
+            start = re.search(r"^Startpoint: (\S+)", path, re.M)
+            end = re.search(r"^Endpoint: (\S+)", path, re.M)
+            slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", path, re.M)
+            if not (end and slack):
+                raise Missing(f"corner {corner} {check} path not parsed")
+            found.append((float(slack.group(1)), start.group(1), end.group(1)))
+        if own_pins and not found:
             continue
-        if not (start and end and slack):
-            raise Missing(f"corner {corner} {key[1]} section not parsed")
+        if not found:
+            raise Missing(f"corner {corner} {check} section not parsed")
         if check.startswith("gating") and "clock gating-check end-point" not in section:
             raise Missing(f"corner {corner} {check} path does not end at a clock gate")
         if check in LIBRARY_CHECK and LIBRARY_CHECK[check] not in section:
             raise Missing(f"corner {corner} {check} path does not end at a {check.split()[1]} check")
-        paths[key] = (float(slack.group(1)), start.group(1), end.group(1))
+        paths[key] = min(found)
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in paths:
