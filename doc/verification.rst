@@ -1526,17 +1526,26 @@ meets the goal with the existing tests.
 Each line gives an item that is missing, failing or unmet, and the reason.
 
 - Release 1.6 is timed by ``make synth-top`` in the handset build only,
-  on commit 9979a85, whose RTL differs from this tree only in the release
-  number: +357.6 ps, TNS 0, worst path inside gw_recovery, gw_core
-  +807.5 ps in its own run, gw_construct with the known pass +728.7 ps
-  inside the unit and gw_sched +466.0 ps. The small-cell and L=16 builds
-  of release 1.6 have not been synthesized, and neither ``make
-  coverage`` (with cover points for each leaf kind in each node context,
-  each mask position class, a nonzero mismatch count and known bits in
-  adaptive attempts), the layout, gate-level and power runs of the
-  release 1.6 gw_core, nor the seed sweep of the new and changed random
-  tests has been run on release 1.6. The figures of release 1.5 below
-  stand for the units that release 1.6 left unchanged.
+  on commit 9979a85, with the SDC that cut the reset: +357.6 ps, TNS 0,
+  worst path inside gw_recovery, gw_core +807.5 ps in its own run,
+  gw_construct with the known pass +728.7 ps inside the unit and gw_sched
+  +466.0 ps. ``make synth-top`` has not run with the reset checks and
+  slack gates of this tree on any build, and the small-cell and L=16
+  builds of release 1.6 have not been synthesized. With them, ``make synth SYN_TOP=gw_host``
+  gave reset recovery +1,435.3 ps (WC) and +1,429.8 ps (BC) and removal
+  +4.2 ps (BC). A ``make synth`` of the handset gw_core with them did not
+  finish within the run time available for this tree.
+  Neither ``make coverage`` (with cover points for each leaf kind in each
+  node context, each mask position class, a nonzero mismatch count and
+  known bits in adaptive attempts) nor the seed sweep of the new and
+  changed random tests has been run on release 1.6. The figures of
+  release 1.5 below stand for the units that release 1.6 left unchanged.
+- Before placement the synchronized reset is one unbuffered net, so the
+  synthesis runs give it a budget for the buffer tree that placement
+  builds (400 ps at WC, 10 ps at BC, syn/README.md) in place of its own
+  delay. Its recovery and removal slacks there test that budget, not a
+  built tree. The reset's own tree is timed only in the layout of
+  gw_core, where recovery and removal are met at both corners.
 - Mutant rows 89, 91, 93 and 96 of the known payload bits survive. Row 89
   changes the reset value of ``row_wr_q`` of gw_path, which writes one
   path-memory row in the first cycle after reset, and no check looks at
@@ -1622,9 +1631,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   small-cell gw_core on the loaded machine, so no split for synthesis was
   needed. Two synthesis runs were made at a time on this release, never
   beside a layout.
-- ``make synth-top`` checks setup at the slow corner only. Hold across unit
-  boundaries is checked only where a layout runs (design review, SR-TIM-2),
-  because the models of write_timing_model keep one corner.
+- ``make synth-top`` checks setup at the slow corner and the reset's
+  recovery and removal against its budget, and no data hold. Hold across
+  unit boundaries is checked only where a layout runs (design review,
+  SR-TIM-2), because the models of write_timing_model keep one corner.
 - The tag state and reader counts between gw_intake and gw_sched are
   registered where they enter each unit. The race rule of the specification
   (section 6.3) depends on two fixed values, the intake's three-cycle hold
@@ -1733,25 +1743,24 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   283 tie-free codes and 2,875 tie-free nodes.
 - The SPC shortcut is off after reset (CTRL bit 4 is 0), so a host must set
   it to get the shorter decode times.
-- The layout (``make pnr``) is of the reduced core (8 lanes, L up to 2, N up
-  to 128) with its 32 clock gates. It ran on commit b05f305, whose gw_core
-  sources are those of release 1.5, with a hold margin of 10 ps in the
-  flow, and met every sign-off criterion (hold at BC +5.5 ps, where the
-  run of release 1.5 without margin gave -4.0 ps). The gw_core of
-  release 1.6 has not been placed and routed. Detailed routing held
-  21.5 GB with four threads and took 67 minutes, so it needs a machine
-  with more than 24 GB or swap. The
-  16-lane core (N up to 256) was not routed. In the
-  routed core ``busy_o`` follows ``start_i`` through four gates in the same
-  cycle, so that output is not a flop output.
+- The layout (``make pnr``) is of the reduced core (8 lanes, L up to 2, N
+  up to 128) with its 32 clock gates. It ran on commit 15e2069, whose
+  gw_core sources equal this tree's, with a hold margin of 10 ps and the
+  reset timed like every other port, and met every sign-off criterion
+  (hold at BC +17.1 ps, reset removal at BC +66.0 ps). Detailed routing
+  held 23.4 GB with four threads and took 123 minutes, partly beside
+  simulation builds, so it needs a machine with more than 24 GB or swap.
+  The 16-lane core (N up to 256) was not routed. In the routed core
+  ``busy_o`` follows ``start_i`` through four gates in the same cycle, so
+  that output is not a flop output.
 - The gate-level core test runs on the routed netlist without delays (no
   SDF) and uses the Verilator flop models of dv/gate instead of the
   library's flop primitives, which Verilator 5.052 evaluates wrongly (a
   flop takes the value its source flop gets on the same edge). Flop X
   behaviour is checked only by the Icarus reset check. The case has four
   jobs at L = 2 and no SPC node.
-- ``make gatesim`` and ``make power`` ran on the routed netlist of the
-  release tree, with its hold miss. The activity files for ``make power``
+- ``make gatesim`` and ``make power`` ran on the routed netlist of commit
+  15e2069. The activity files for ``make power``
   cover the whole run of four jobs at N = 32 to 128, reset and loading
   included.
 - Build values are checked over their ranges (interface specification,

@@ -170,12 +170,12 @@ names the command that measured it.
 | Deliberate test bugs | 70 of 73 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 5 rows drawn over the age order of the result writer are killed by `result_writer_smallcell` (rows 81, 82, 84 and 85 again after the next pair order was renamed `lower_first_d`), 5 rows whose lines moved were run again at their new lines, and row 78 left the table because its line is gone; row 59 is caught by `sched_unit_l16` and also by the three-core top-level tests `top_core3_segmented` and `top_adapt_segmented_smallcell` | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 71 SymbiYosys tasks pass, among them the age order of the result writer at 11 and 9 sources (k-induction), the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | release tree (commit 584e8b9): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,436 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 199 of 199 plan points, the 28 of list sizes 9 to 16 among them; 381 tests, the two failing ones listed known issues | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=4` (84.3 minutes on a shared machine) |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | release 1.6 (commit 9979a85, whose RTL differs from this tree only in the release number): handset +357.6 ps, TNS 0, worst path inside gw_recovery (2,046,784 cells), gw_construct with the known pass +728.7 ps inside the unit, gw_sched alone +466.0 ps; release 1.5: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells; release 1.5 before the sign-off +354.9 ps); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | release 1.6 (commit 9979a85, with the SDC that cut the reset, and RTL that differs from this tree in the release number, the bit count of the encoder's output chunks and the TAG_LEN range of an arm): handset +357.6 ps, TNS 0, worst path inside gw_recovery (2,046,784 cells), gw_construct with the known pass +728.7 ps inside the unit, gw_sched alone +466.0 ps; release 1.5: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells; release 1.5 before the sign-off +354.9 ps); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
 | Worst setup slack of gw_core in its own run | release 1.6 (commit 9979a85): handset +807.5 ps (708,725 cells); release 1.5, with the clock gates: handset +790.1 ps (703,091 cells, 208 clock gates), small-cell +415.7 ps (765,736 cells, 208 clock gates, as on release 1.4), L=16 +548.9 ps (2,226,258 cells, 416 clock gates); release 1.3 without gates: handset +780.8 ps, L=16 +429.8 ps | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
 | Peak memory of synthesizing one gw_core | handset 2.80 GB in 20 minutes, small-cell 2.86 GB in 32 minutes, L=16 6.11 GB in 84 minutes, with two synthesis runs at a time on a loaded machine, so no split was needed | one run on a 24 GB machine | `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` (the flow's yosys log) |
-| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Commit b05f305, whose gw_core sources are those of release 1.5, with a hold margin of 10 ps in the flow: routed with 0 router DRC violations and 0 unrouted nets (43,800 cells with 32 integrated clock gates, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization, 691 hold buffers); setup +749.8 ps and hold +31.0 ps at WC, setup +917.3 ps and hold +5.5 ps at BC, clock-gate enable checks +1,331.1 ps setup and +305.7 ps hold at WC, +1,996.6 ps and +142.5 ps at BC, so every criterion is met. The gw_core of release 1.6 (known leaves, mismatch counts) has not been laid out (section 6) | no negative slack at either corner, no DRC violation, every net routed | `make pnr` (92.7 minutes, detailed routing 66.6 minutes at a peak of 21.5 GB with four threads) |
-| Gate-level core test | On the routed netlist of commit b05f305: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
-| Power of the routed layout build, slow corner, 4 jobs at N = 128 | On the routed netlist of commit b05f305: L = 1: 30.784 mW gated against 32.401 mW with CTRL bit 5 set (clock network 1.994 against 3.056 mW); L = 2: 31.035 against 32.528 mW (2.065 against 3.056 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
+| Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Release 1.6 (commit 15e2069, whose gw_core sources equal this tree's), with the reset timed like every other port and a hold margin of 10 ps: routed with 0 router DRC violations and 0 unrouted nets (44,514 cells with 32 integrated clock gates and 1,158 asynchronous reset pins, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization, 854 hold buffers); setup +779.8 ps and hold +33.6 ps at WC, setup +942.1 ps and hold +17.1 ps at BC, clock-gate enable checks +1,122.7 ps setup and +232.8 ps hold at WC, +1,459.2 ps and +110.3 ps at BC, reset recovery and removal +1,254.7 ps and +118.8 ps at WC, +1,537.2 ps and +66.0 ps at BC, so every criterion is met | no negative slack at either corner, no DRC violation, every net routed | `make pnr` (167 minutes, detailed routing 123 minutes at a peak of 23.4 GB with four threads, beside simulation builds for part of it) |
+| Gate-level core test | On the routed netlist of commit 15e2069: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
+| Power of the routed layout build, slow corner, 4 jobs at N = 128 | On the routed netlist of commit 15e2069: L = 1: 30.872 mW gated against 32.541 mW with CTRL bit 5 set (clock network 2.051 against 3.160 mW); L = 2: 31.132 against 32.675 mW (2.122 against 3.160 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
 
 ## 5. Release 1.6
 
@@ -211,6 +211,25 @@ Its main points are these.
   DCI and the rate-1/2 UCI code at N = 1,024 with 0, 8 and 32 known bits
   and the largest D of any mask (SR-KB-4), and the budgets hold there
   (section 4).
+
+The sign-off of release 1.6 changed the following, with no change to a
+cost-table entry, decode time or error-rate figure.
+
+- The encoder counts the bits of each 64-bit output chunk at the width of
+  E, so a DCI or PBCH encode at E = 8,192 is correct
+  (`top_enc_dci_e8192`, `top_enc_dci_e8192_l16`).
+- An arm with TAG_LEN of 0 or above 8,192 is refused like an arm with
+  readers (interface specification, section 4.4), and the intake asserts
+  the refusal (`top_arm_tag_len`, `top_arm_tag_len_smallcell`).
+- The synchronized reset is timed as a data path. The layout takes
+  `rst_ni` of gw_core with the port delays of the other inputs and reports
+  recovery and removal at both corners, and the synthesis runs keep only
+  the false path into the synchronizer (syn/README.md).
+- `syn/summary.py` fails any synthesis run, and in `make synth-top` the
+  own run of any modelled unit, on a negative slack or a missing figure.
+  `scripts/pnr_report.py` takes the least slack over every path group.
+- Every numbered coverage exclusion carries the text of its line, which
+  `scripts/coverage.py` checks before any test runs.
 
 ### 5.1 Release 1.5
 
@@ -312,23 +331,26 @@ and the result writer.
 Only `gw_core` is placed and routed, and only in the reduced layout build
 (8 lanes, L up to 2, N up to 128). One full core is about 700,000 to
 770,000 cells after synthesis (2.2 million at L = 16), and detailed
-routing of the 43,000-cell reduced core already holds about 19 GB of the
+routing of the 44,000-cell reduced core already holds about 22 GB of the
 24 GB build machine, so neither a full core nor the front-end units
 (gw_host, gw_intake, gw_recovery, gw_construct, gw_sched, gw_enc and
-gw_result) have a layout. They are timed after synthesis, hierarchically,
-before placement and for setup only (hold across unit boundaries is
-checked only where a layout runs, design review SR-TIM-2). The open items
-are these.
+gw_result) have a layout. They are timed after synthesis, hierarchically
+and before placement, for setup at the slow corner and for the recovery
+and removal of the synchronized reset against a budget for its buffer tree
+(syn/README.md). Hold across unit boundaries is checked only where a
+layout runs (design review SR-TIM-2). The open items are these.
 
-- The layout (section 4) is of commit b05f305, whose gw_core sources are
-  those of release 1.5, and it meets every criterion. The gw_core of
-  release 1.6 adds the known-leaf datapath and the per-path mismatch
-  counts and has not been placed and routed, nor run at gate level.
-- The closure runs of release 1.6 are partly done. `make synth-top` ran
-  for the handset build only; the small-cell and L=16 builds, `make
-  coverage` with the cover points of the known leaves, the layout, gate-
-  level and power runs of the release 1.6 gw_core, and the seed sweep of
-  the new and changed random tests have not been run.
+- `make synth-top` has not run with the reset checks and the slack gates
+  of `syn/constraint.sdc` and `syn/summary.py` on any build. The
+  hierarchical figures of section 4 come from the SDC that cut the reset,
+  and the small-cell and L=16 builds of release 1.6 have not been
+  synthesized. With them, `make synth SYN_TOP=gw_host` gave
+  reset recovery +1,435.3 ps (WC) and +1,429.8 ps (BC) and removal +4.2 ps
+  (BC). A `make synth` of the handset gw_core with them did not finish
+  within the run time available for this tree.
+- `make coverage` with the cover points of the known leaves and the seed
+  sweep of the new and changed random tests have not been run on release
+  1.6.
 - Mutant rows 89, 91, 93 and 96 of the known payload bits survive. Row 89
   changes the reset value of a register that writes one path-memory row
   in the first cycle after reset, which no check looks at. Rows 91 and 93

@@ -114,46 +114,42 @@ missing.
 
 ## 4. Results
 
-The reduced core (8 lanes, L up to 2, N up to 128) with its clock gates was
-placed and routed on commit b05f305, whose `gw_core` sources are those of
-release 1.5, with a hold margin of 10 ps (`HOLD_SLACK_MARGIN` in
-`config.mk`). Every sign-off criterion is met. The figures, as the report
-and the flow logs give them, are listed below.
+The reduced core (8 lanes, L up to 2, N up to 128) of release 1.6, with
+its clock gates, known leaves and per-path mismatch counts, was placed and
+routed on commit 15e2069 with a hold margin of 10 ps (`HOLD_SLACK_MARGIN`
+in `config.mk`) and the reset timed as above. Its gw_core sources equal
+those of this tree. Every sign-off criterion is met. The figures, as the
+report and the flow logs give them, are listed below.
 
 | Figure | Value | Stage |
 |---|---|---|
-| Standard cells | 43,800, of which 32 `ICGx1_ASAP7_75t_R` | final |
+| Standard cells | 44,514, of which 32 `ICGx1_ASAP7_75t_R` | final |
+| Asynchronous reset pins | 1,158 | final |
 | Macros | 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46 | final |
-| Core area, utilization | 52,188.0 um2, 36 % | final |
-| Hold buffers | 660 after clock-tree synthesis, 31 after global routing | repair |
-| Router DRC violations per iteration | 11,328, 1,223, 674, 19, 5, 5, 0 | detailed routing |
+| Core area, utilization | 52,323.8 um2, 36 % | final |
+| Hold buffers | 833 after clock-tree synthesis, 21 after global routing | repair |
+| Router DRC violations per iteration | 10,776, 1,213, 674, 10, 0 | detailed routing |
 | Unrouted nets | 0 | final |
-| Worst setup and hold slack, WC | +749.8 ps and +31.0 ps | final, extracted parasitics |
-| Worst setup and hold slack, BC | +917.3 ps and +5.5 ps | final, extracted parasitics |
-| Clock gate enable checks, WC | setup +1,331.1 ps, hold +305.7 ps | final, extracted parasitics |
-| Clock gate enable checks, BC | setup +1,996.6 ps, hold +142.5 ps | final, extracted parasitics |
-| Worst IR drop | 8.06 mV and 8.00 mV, about 1.28 % of the WC supply | final |
-| Peak memory | 1.7 GB to global routing, 21.5 GB in detailed routing | flow logs |
-| Run time | 2 min macro placement, 5 min placement, 1 min clock tree, 10 min global routing, 67 min detailed routing with four threads, 5 min final report, 93 min in all | flow logs |
+| Worst setup and hold slack, WC | +779.8 ps and +33.6 ps | final, extracted parasitics |
+| Worst setup and hold slack, BC | +942.1 ps and +17.1 ps | final, extracted parasitics |
+| Clock gate enable checks, WC | setup +1,122.7 ps (from `rst_ni`), hold +232.8 ps | final, extracted parasitics |
+| Clock gate enable checks, BC | setup +1,459.2 ps (from `rst_ni`), hold +110.3 ps | final, extracted parasitics |
+| Reset recovery and removal, WC | +1,254.7 ps and +118.8 ps | final, extracted parasitics |
+| Reset recovery and removal, BC | +1,537.2 ps and +66.0 ps | final, extracted parasitics |
+| Worst IR drop | 8.07 mV and 7.87 mV, about 1.28 % of the WC supply | final |
+| Peak memory | 1.8 GB to global routing, 23.4 GB in detailed routing | flow logs |
+| Run time | 8 min placement, 3 min clock tree, 10 min global routing, 123 min detailed routing with four threads, 9 min final report, 167 min in all | flow logs |
 
 The flow repairs hold after clock-tree synthesis and after global routing,
 at both corners together and on the parasitics that global routing
-estimates. The release 1.5 layout (commit 0f89fa6) repaired with no margin
-and missed hold at BC by 4.0 ps on one flop-to-flop path inside
-`gw_scl_spc`, because the extracted parasitics of the routed nets took
-5.4 ps from the +1.4 ps that the repair had left. The margin of 10 ps
-covers that loss, at the cost of 202 more hold buffers than that run
-(489). Its other figures were 43,598 cells, +749.3 ps and +7.1 ps at WC
-and +917.4 ps at BC.
-
-The gw_core of release 1.6 (known leaves and per-path mismatch counts) has
-not been laid out.
-
-The layout of commit 1143e2c, whose core logic differs from release 1.5
-only in the OR that opens the clock gates in reset, met every criterion:
-43,487 cells, +801.8 ps and +11.8 ps at WC, +932.6 ps and +9.9 ps at BC,
-clock-gate checks +1,295.2 and +323.1 ps at WC and +1,999.6 and +153.0 ps
-at BC, 18.9 GB and 111 minutes in detailed routing.
+estimates. Without a margin the repair of release 1.5 left a BC hold path
+inside `gw_scl_spc` at +1.4 ps, and the extracted parasitics of the routed
+nets took 5.4 ps from it, so the margin of 10 ps is kept. The release 1.5
+layout (commit b05f305, with `rst_ni` cut) had 43,800 cells, 660 hold
+buffers after clock-tree synthesis, +749.8 ps and +31.0 ps at WC and
++917.3 ps and +5.5 ps at BC, and its detailed routing took 67 minutes at
+21.5 GB. Detailed routing of this run shared the machine with simulation
+builds for part of its time.
 
 The release 1.1 layout of the ungated core (commit af534a2) had 44,186
 cells, +657.7 ps and +40.6 ps at WC and +820.1 ps and +14.6 ps at BC.
@@ -241,27 +237,13 @@ to `netlist.txt` beside the files.
 
 ### 5.2 Runs made
 
-On this tree the RTL run of the core test fails at cycle 9 with seed 7
-(assertion `best_finite_a` of `gw_path`), so `make gatesim` stops there.
-`tb_core` drives `rst_n` low from time 0. When the random initial value
-that Verilator gives `rst_n` is already 0, there is no falling edge, and
-flops behind a closed gate never see the asynchronous reset. Seeds 3, 6 and
-7 of the first eight fail this way. With `tb_core` changed to set `rst_n`
-high and then low at time 0, every check passed on the synthesized netlist
-of this tree (41,338 cells, 32 ICG cells) in 7 minutes 19 seconds, of
-which about 4 minutes went to building the netlist model with SAIF
-tracing. Every
-core and activity run gave records equal to the RTL run, with `clk_on_i`
-low and high.
-
-The same checks, with the unchanged testbench, passed on the synthesized
-netlist of the tree before the clock gates in 7 minutes 14 seconds.
-
-On the routed netlist of section 4 (43,815 cells and macros), every check
-passed in 4 minutes 11 seconds: the reset check, the core test with
-records and finish cycles equal to the RTL run, and the four activity
-runs with records equal to the RTL. The netlist is simulated without
-delays, so it does not check hold.
+On the routed netlist of section 4 (44,529 cells and macros), every check
+passed: the reset check from X, the core test with records and finish
+cycles equal to the RTL run, and the four activity runs with records equal
+to the RTL. The netlist is simulated without delays, so it does not check
+hold. `tb_core` drives `rst_n` high and then low at time 0, because a reset
+that starts at 0 gives no falling edge, and flops behind a closed gate would
+then never see the asynchronous reset.
 
 ## 6. Power
 
@@ -299,22 +281,20 @@ the macro column is the same in every run.
 
 The check was run on the routed netlist of section 4 with its extracted
 parasitics and propagated clocks, with the activity of section 5.2 from the
-same netlist. Every pin was annotated in every run (151,848 pins). Its
+same netlist. Every pin was annotated in every run (153,804 pins). Its
 figures are listed below in mW.
 
 | Run | Total | Clock | Sequential | Combinational | Macro |
 |---|---|---|---|---|---|
-| `l1_gated` | 30.784 | 1.994 | 1.541 | 0.512 | 26.738 |
-| `l1_forced` | 32.401 | 3.056 | 2.097 | 0.511 | 26.738 |
-| `l2_gated` | 31.035 | 2.065 | 1.583 | 0.649 | 26.738 |
-| `l2_forced` | 32.528 | 3.056 | 2.087 | 0.647 | 26.738 |
+| `l1_gated` | 30.872 | 2.051 | 1.549 | 0.534 | 26.738 |
+| `l1_forced` | 32.541 | 3.160 | 2.109 | 0.534 | 26.738 |
+| `l2_gated` | 31.132 | 2.122 | 1.592 | 0.679 | 26.738 |
+| `l2_forced` | 32.675 | 3.160 | 2.100 | 0.677 | 26.738 |
 
-Gating takes 1.617 mW (5.0 %) off the total at L = 1 and 1.493 mW (4.6 %)
-at L = 2, and 35 % and 32 % off the clock network. Without the macros,
-whose Liberty charges every edge, the saving is 29 % and 26 %. The layout
-of commit 1143e2c gave 30.613 against 32.203 mW at L = 1 and 30.859
-against 32.328 mW at L = 2. The L = 2
-job of this build has no idle slot, so its saving comes from lanes, idle
-cycles and the time between jobs. Before parasitics, on the synthesized
-netlist with an ideal clock, the same runs gave 28.732 and 29.417 mW at
-L = 1.
+Gating takes 1.669 mW (5.1 %) off the total at L = 1 and 1.543 mW (4.7 %)
+at L = 2, and 35 % and 33 % off the clock network. Without the macros,
+whose Liberty charges every edge, the saving is 29 % and 26 %. The release
+1.5 layout (commit b05f305) gave 30.784 against 32.401 mW at L = 1 and
+31.035 against 32.528 mW at L = 2. The L = 2 job of this build has no idle
+slot, so its saving comes from lanes, idle cycles and the time between
+jobs.
