@@ -1784,7 +1784,14 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory ID are found only through the data they carry. The stream tests
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
-- The 10-minute aim for CI is not met. On the tree of release 1.6 (commit
+- The 10-minute aim for CI is not met. On commit 956c5d8, whose tests
+  and RTL equal this tree's (only scripts/pnr_report.py, outside CI,
+  differs), a clean ``.ci/run`` with an empty
+  HOME passed in 64.7 minutes on 8 cores while gate-level, power and
+  synthesis runs shared the machine: lint and elaboration 14.6 minutes,
+  462 tests and 2 listed known-issue tests 52.1 minutes, 71 proofs beside
+  them, and the mutant runs after the tests (87 killed, 5 listed
+  survivors, 2 waived rows proven equivalent). On the tree of release 1.6 (commit
   678fdb0, whose files differ from this tree only in this line) a clean
   ``.ci/run`` with an empty HOME passed in 28.7 minutes on 8 cores with
   nothing else running: lint and elaboration 5.5 minutes, 458 tests and 2
