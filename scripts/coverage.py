@@ -42,9 +42,9 @@ TIMEOUT_SCALE = 3
 
 GOAL = 90.0
 
-# Units changed in releases 1.4 and 1.5. Each must have line and branch
+# Units changed in releases 1.4 to 1.6. Each must have line and branch
 # figures of its own in every run, full or reduced.
-CHANGED_UNITS = ["sched", "result", "recovery", "host", "top"]
+CHANGED_UNITS = ["construct", "enc", "host", "intake", "recovery", "result", "sched", "top"]
 GATED_UNITS = ["scl", "path", "select"]
 
 # Cover points of the verification plan, section 3: for each row, where it
