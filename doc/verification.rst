@@ -7,9 +7,9 @@ Guwahati-SCL Polar Codec: Verification
 
 The block has one transaction-level reference model in Python with NumPy
 (model/gwmodel). It is written from the interface specification and 3GPP
-TS 38.212 by engineers who do not read the RTL, and it is the source of every
-expected value, together with py3gpp where py3gpp covers a case. Where the
-model and the RTL disagree, the specification decides which one is fixed.
+TS 38.212, not from the RTL, and it is the source of every expected value,
+together with py3gpp where py3gpp covers a case. Where the model and the RTL
+disagree, the specification decides which one is fixed.
 
 Simulation runs in Verilator with assertions on, x-initial and x-assign
 unique and a random initial state (+verilator+rand+reset+2). Every testbench
@@ -24,15 +24,15 @@ marked ``random = true`` in its tests.toml. Every test of dv/unit/core is
 random, because tb_core draws its write stalls, LLR group order and result
 back-pressure from ``+seed``. Every test of dv/top is random except the
 three ``top_registers`` tests, whose generator draws only the start count
-of the slot timer. The other unit tests, the gate statistics and the
-layout build are not marked. ``make seeds`` reruns the random tests at seeds 101 to
-120, which no test of the suite uses. The seed replaces ``--seed`` of the
+of the slot timer. The other unit tests, the gate statistics, the layout
+build and the failed-seed entries described below are not marked.
+``make seeds`` reruns the random tests at seeds 101 to 120, which no test
+of the suite uses. The seed replaces ``--seed`` of the
 case generator, ``+seed`` of tb_core and ``+verilator+seed``, and each
 image is built once for all seeds. The target prints one pass or fail line
-per test and seed and a final count, and it is not run by CI. A full sweep
-is 4,520 test runs (4,340 simulations, because tests that differ only in
-their own seed share one run) and takes about five hours at ``JOBS=3``.
-The core case generator gives the last cases of a set the list sizes not
+per test and seed and a final count, and it is not run by CI. Tests that
+differ only in their own seed share one run at each swept seed. The core
+case generator gives the last cases of a set the list sizes not
 drawn yet, so every seed holds every size that a list check asks for, and
 it allows 4,000 draws for each entry of a job sequence.
 
@@ -81,29 +81,11 @@ in section 6 while it fails.
      - 0
      - 32 s at JOBS=2, image built before
 
-The first two runs ran beside other work on the shared machine, on the
-release 1.5 tree before the age-ordered result writer and the scheduler binding fix.
-The list size rule of the core case generator (commit fd843a3) was in the
-tree from the core tests of seed 102 on, and the draw limit (commit
-13f5c15) from seed 104 on. Before them, two core runs failed their list
-check and one its sequence draws. The 11 small-cell runs of seeds 102 and
-108 that failed on an encode job rejected with LLR_FETCH pass with the
-binding fix, and so does ``top_core3_cpl_full_seed105`` with the two-latency
-walk of that scenario. Seed 109 ran on the release tree beside the
-synthesis, coverage and CI runs. Seeds 110 to 120 ran on the release
-tree beside the layout, a coverage run and a CI run. Their five failures
-come from stimulus, not from the design. ``top_tim_stream_arm_next_cycle``
-at seed 112 missed the arm's handshake cycle in every arm race round, as
-seeds 103 and 106 had done, and passes since the race window is repeated
-eight times (commit 6ffe78f). ``top_core3_util60`` and
-``top_core3_util40`` at seeds 116 and 120 stopped in case generation,
-because the placement generator refused their first ring draw, in which a
-job changes core over the front-end range. The generator now draws again
-from the same seed (section 2). The last row of the table is the sweep of
-the two tests with the redraw, run with
-``python3 scripts/seed_sweep.py -j 2 --seeds 101-120 top_core3_util60 top_core3_util40``.
-The case files of seeds 1, 101 to 115 and 117 to 119 are the same as
-before the redraw.
+Every row is of release 1.5, the first two before its sign-off changes.
+The last row reruns the two placement tests whose generator now draws
+again (section 2). Each seed that failed in these runs has an entry of its
+own, and every such entry passes except ``core_l16_gate_pairs_seed101``
+(section 6). The sweep of release 1.6 has not run.
 
 2. Test plan
 ============
@@ -942,8 +924,8 @@ seed 1221), five in control and five in datapath logic. Nine are killed by
 the adaptive core test, the scheduler, result writer and recovery tests.
 Row 55 turns the wire behind the cover property
 ``three_lanes_one_position`` of gw_recovery_merge into one that is set in
-every valid take. No output uses that wire, and the row survived at first.
-The assertion ``three_without_two`` of that module now kills it in
+every valid take. No output uses that wire, so only the assertion
+``three_without_two`` of that module kills it, in
 ``recovery_merge_smallcell``. It checks that a take never has a lane with
 two earlier lanes on its position unless some lane has exactly one, which
 holds because the second lane on that position has exactly one earlier
@@ -978,10 +960,10 @@ them. All nine are killed, rows 46 to 53 by ``path_sort_l16``,
 ``path_list_l16``, ``core_l16_mixed`` and ``sched_unit_l16``. Row 45
 widens the list size compare of the sorter's output flags, so slot L takes
 the infinite flag of its own candidate 2 L instead of being forced
-infinite. It survived at first, because every sorter test drove the slots
-at and above the list size as infinite, as gw_path does.
-``path_sort_l16_beyond`` and ``path_sort_handset_beyond`` now drive those
-slots finite half of the time, and the first kills the row. The draw now
+infinite. The other sorter tests drive the slots at and above the list
+size as infinite, as gw_path does, so only ``path_sort_l16_beyond`` and
+``path_sort_handset_beyond`` drive those slots finite half of the time,
+and the first kills the row. The draw now
 skips simulation-only blocks and elaboration checks, and it proves a
 waived row in the build of its test.
 
@@ -1004,20 +986,18 @@ row 65, a reset value of an early write enable of gw_scl_sram, by
 Rows 67, 70, 71 and 73 turn the AND of a bank's write enable with its slot
 term into an OR. A live slot's bank is then also written in cycles without
 work, and an idle slot's bank is written by every operation of its kind.
-Neither changes a result, and the four rows survived at first. The SCL
-testbench now checks in every test that no gate enable of a slot at or
-above the list size of the running job rises. It takes the idle slots from
-the job it drives, not from the core. ``scl_idle_slots_handset`` runs only
-jobs below the list size limit, with every shortcut, and kills all four.
-Row 64 mutates the flag of gw_scl that marks the partial-sum read of a G
-operation. Only the attempt-tag check of gw_scl_psum reads it, in
-simulation, so the mutant weakens that check and changes no synthesized
-logic. The assertion ``sum_read_a`` of gw_scl, which checks that every G
-operation at the lanes had its read flagged, kills it in
-``scl_mixed_smallcell``. Rows 25, 37 and 38 left the
-table, because the gating rewrote their lines as banks per slot (the
-metric registers of gw_path, and the SPC path state and position compare
-of gw_scl_spc).
+Neither changes a result. The SCL testbench checks in every test that no
+gate enable of a slot at or above the list size of the running job rises. It
+takes the idle slots from the job it drives, not from the core.
+``scl_idle_slots_handset`` runs only jobs below the list size limit, with
+every shortcut, and kills all four. Row 64 mutates the flag of gw_scl that
+marks the partial-sum read of a G operation. Only the attempt-tag check of
+gw_scl_psum reads it, in simulation, so the mutant weakens that check and
+changes no synthesized logic. The assertion ``sum_read_a`` of gw_scl, which
+checks that every G operation at the lanes had its read flagged, kills it in
+``scl_mixed_smallcell``. Rows 25, 37 and 38 left the table, because the
+gating rewrote their lines as banks per slot (the metric registers of
+gw_path, and the SPC path state and position compare of gw_scl_spc).
 
 Rows 81 to 85 were drawn over the lines that the age order of the result
 writer added or changed in gw_result and gw_result_age (``mutants.py draw
@@ -1073,10 +1053,7 @@ changes the reset value of row_wr_q of gw_path, which loads in every
 cycle. The register then differs only in the first cycle after reset,
 when it writes and counts one path-memory row. The first start clears the
 count and every job writes its rows before its traceback reads them, and
-no check looks at path-memory writes outside a job. The rows were run on
-this release with the case generator reduced to one ``--known`` option,
-because the merged generator defines that option twice and every test
-that generates its cases stops there.
+no check looks at path-memory writes outside a job.
 
 ``make formal`` runs every SymbiYosys proof and fails on any failed,
 undecided or timed-out proof. It prints one line per proof with its mode,
@@ -1204,9 +1181,9 @@ three-core points count only in tests of the small-cell build.
 
 The goal is 90 % of lines and of branches for rtl/ as a whole, for each
 unit and for the files with clock gates of gw_scl, gw_path and gw_select,
-over all builds together. A run also fails when one of the units changed
-in releases 1.4 and 1.5 (sched, result, recovery, host, top, scl, path and
-select) has no line or no branch records. The summary gives lines and
+over all builds together. A run also fails when one of the units that
+``scripts/coverage.py`` lists as changed or gated (``CHANGED_UNITS`` and
+``GATED_UNITS``) has no line or no branch records. The summary gives lines and
 branches per build for information. Excluded regions and their reasons are
 listed in dv/cover/exclusions.txt, and the method and the meaning of each
 figure in dv/cover/README.md. A rule that names lines by number also holds
@@ -1225,7 +1202,7 @@ points and that every exclusion matches a record.
 --------------------------
 
 The figures below were measured with ``make coverage COV_JOBS=4`` on
-commit 584e8b9, the release tree with the gate cover points bound in the
+commit 584e8b9, the release 1.5 tree with the gate cover points bound in the
 units that own the enables (section 5.3). It ran 381 simulation tests,
 143 of the handset build, 154 of the small-cell build, 70 of the L=16
 build and 14 of the layout build, in 84.3 minutes, while the seed sweep,
@@ -1327,11 +1304,6 @@ figures are the L=16 encoder (87.5 % of branches) and intake (93.9 % of
 lines, 90.2 % of branches), and the handset recovery unit (95.5 % of
 lines). Those per-build figures are given for information.
 
-An earlier run on commit 1db4694 (76.5 minutes and 8.1 GB at three jobs,
-before the cover points of releases 1.4 and 1.5 and the age order) gave
-99.5 % and 98.7 % as well. A run on commit 8f054b7 failed, because every
-L=16 coverage image stopped on a gate assertion (section 5.3).
-
 The reduced list in dv/cover/unit_tests.toml was chosen from these data
 files and holds 16 tests in 13 images. With ``make coverage COV_JOBS=3
 COV_ARGS=--reduced`` it ran on the tree that holds the cover points of
@@ -1397,17 +1369,15 @@ at its place.
 
 The gate points are bound into each unit that owns the enables (gw_scl,
 gw_scl_node, gw_scl_psum, gw_scl_spc, gw_path and gw_select), with port
-connections to the unit's own signals. They were first bound into gw_core
-and named the enables by hierarchical name inside ``$bits`` of the bind
-parameters. Verilator 5.052 then declared the enables of the gw_scl
-submodules, whose LMAX parameter defaults to 8, at 8 bits in the L=16
-build, with SELRANGE warnings, so ``sum_gate_a`` and ``stage_gate_a``
-fired as soon as a slot above 7 wrote and every L=16 coverage image
-stopped. The same bind with literal widths gave 16 bits and passed. The
-stage-register enables are rebuilt in the cover module of gw_scl from the
-write port that gw_scl drives, because gw_scl_regs has no start input. In
-the units without a busy output an attempt ends at the next start, so the
-last attempt of a test gives no hit of a point that a gate stays low.
+connections to the unit's own signals. They are not bound into gw_core by
+hierarchical name, because Verilator 5.052 sizes a hierarchical name inside
+``$bits`` of the bind parameters at the default LMAX of 8 of the gw_scl
+submodules, so the gate assertions of the L=16 build fire as soon as a slot
+above 7 writes. The stage-register enables are rebuilt in the cover module
+of gw_scl from the write port that gw_scl drives, because gw_scl_regs has no
+start input. In the units without a busy output an attempt ends at the next
+start, so the last attempt of a test gives no hit of a point that a gate
+stays low.
 
 5.4 Exclusions and missed lines
 -------------------------------
@@ -1418,76 +1388,40 @@ source, ignoring white space, before any image is built, and
 ``scripts/coverage.py --check-exclusions`` runs that check alone. A rule
 whose line moved therefore fails the run instead of excluding other code.
 Functions that run at elaboration only are named rather than numbered, so
-they follow their code. The following table gives the rules that changed
-for release 1.5.
+they follow their code.
 
-.. list-table::
-   :header-rows: 1
+In the release 1.5 run of section 5.2, the 24 lines never hit are the
+following.
 
-   * - Rule
-     - Change
-   * - gw_scl, every ``ifndef SYNTHESIS`` block
-     - Reason extended to the attempt tags of the gated slot banks and the
-       early memory request checks, which release 1.4 placed in seven more
-       blocks
-   * - gw_scl_sram, group_depth
-     - Lines 45 to 51 held localparams, the function is at lines 56 to 63
-   * - gw_path, return-only case items of pc_rotate
-     - Lines 90 to 94 moved to 91 to 95
-   * - gw_path, subtract arms of mod5
-     - Lines 76 to 81 moved to 77 to 82
-   * - gw_path, saturation of the metric offset
-     - Line 277 moved to 326
-   * - gw_select, saturation of the absolute metric
-     - Line 453 moved to 488
-   * - gw_select, fork without a take
-     - Line 239 moved to 241
-   * - gw_pkg, return inside list_size_of
-     - Line 670 moved to 682
-   * - gw_host_regs, single-core arm of the CNT_BUSY1 increment
-     - Removed. The increment is now an AND with a constant, which has no
-       branch record, and no build has a single core
-   * - gw_scl_regs, gate_bits
-     - Added. The function sets the BITS parameter of the stage register
-       gates and runs at elaboration only
-   * - gw_enc, gw_enc_ufill, gw_recovery, gw_recovery_fold and
-       gw_ram_1r1w elaboration functions
-     - Named instead of numbered, same lines
-
-The 24 lines never hit are the following.
-
-- gw_enc, the drop of a loaded encode job before its start (two lines),
-  and gw_sched_enc, the release of an encode job that cannot be dropped in
-  the same cycle (line 71).
-- gw_pkg, three case items of the CRC length function that only return,
-  which Verilator never counts.
-- gw_recovery_fold, the lane clash flag of a chunk (lines 705 and 706),
-  and gw_recovery_merge, the case items of the lane merge that only
-  return (lines 129 to 132), which Verilator never counts.
-- In the simulation-only attempt-tag checks of the gated banks, the arms
-  that flag a stale tag: gw_path line 651, gw_select lines 594 and 595,
-  gw_scl_node line 403, gw_scl_psum lines 220, 221, 226 and 227, and
-  gw_scl_spc lines 456, 457, 461 and 462. They fire only on a fault that
-  their assertions report. Unlike those of gw_scl, these blocks are not
-  excluded.
+- gw_enc, the drop of a loaded encode job before its start (``drop_i``
+  in the loaded state, two lines), and gw_sched_enc, the setting of
+  ``drop_pending_q`` on a release that cannot drop in the same cycle.
+- gw_pkg, three case items of ``crc_length`` that only return, which
+  Verilator never counts.
+- gw_recovery_fold, the setting of ``lane_clash`` (two lines), and
+  gw_recovery_merge, the case items of ``reduce`` that only return, which
+  Verilator never counts.
+- In the simulation-only attempt-tag checks of the gated banks of
+  gw_path, gw_select, gw_scl_node, gw_scl_psum and gw_scl_spc, the arms
+  that flag a stale tag. They fire only on a fault that their assertions
+  report. Unlike those of gw_scl, these blocks are not excluded.
 
 Of the 45 branches never taken, 32 are the same stale-tag arms. The other
 13 are the following.
 
-- gw_pkg, the clamp to the minimum code length (line 662) and the taken
-  arm of list_size_of (line 681), whose point Verilator places after the
+- gw_pkg, the clamp of ``code_params`` to the minimum code length and the
+  taken arm of ``list_size_of``, whose point Verilator places after the
   return as for its line.
-- gw_ram_1r1w, the tile-select arms for arrays deeper than one macro
-  (lines 102 and 103).
-- gw_enc, the result port held not ready in the report state (line 563),
-  and gw_enc_mem, a burst cut to the longest burst (line 64).
-- gw_host_fetch, a descriptor read request held while the memory port is
-  not ready (line 115), and gw_sched_slots, a job that finishes and is
-  released in the same cycle while its slot is still being built (line
-  129).
+- gw_ram_1r1w, the arms of ``write_tile`` and ``read_tile`` for arrays
+  deeper than one macro.
+- gw_enc, the result port held not ready in the report state, and
+  gw_enc_mem, a read burst cut to ``MAX_BURST``.
+- gw_host_fetch, a descriptor read request (``ar_valid_q``) held while the
+  memory port is not ready, and gw_sched_slots, a job that finishes and is
+  released in the same cycle while its slot is still being built.
 - gw_recovery_fold, the lane clash check (three arms), and
-  gw_recovery_merge, the two clamp arms of the merged LLR, which only
-  return, as for its case items.
+  gw_recovery_merge, the two arms of ``clamp``, which only return, as for
+  the case items of ``reduce``.
 
 gw_result and gw_top miss no line or branch.
 
@@ -1531,15 +1465,15 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   gw_construct with the known pass +728.7 ps inside the unit and gw_sched
   +466.0 ps. ``make synth-top`` has not run with the reset checks and
   slack gates of this tree on any build, and the small-cell and L=16
-  builds of release 1.6 have not been synthesized. With them, ``make synth SYN_TOP=gw_host``
-  gave reset recovery +1,435.3 ps (WC) and +1,429.8 ps (BC) and removal
-  +4.2 ps (BC). A ``make synth`` of the handset gw_core with them did not
-  finish within the run time available for this tree.
+  builds of release 1.6 have not been synthesized. With them,
+  ``make synth SYN_TOP=gw_host`` gave reset recovery +1,435.3 ps (WC) and
+  +1,429.8 ps (BC) and removal +4.2 ps (BC). No ``make synth`` of the
+  handset gw_core has finished with them.
   Neither ``make coverage`` (with cover points for each leaf kind in each
   node context, each mask position class, a nonzero mismatch count and
   known bits in adaptive attempts) nor the seed sweep of the new and
-  changed random tests has been run on release 1.6. The figures of
-  release 1.5 below stand for the units that release 1.6 left unchanged.
+  changed random tests has been run on release 1.6. The release 1.5
+  figures below are of release 1.5 RTL.
 - Before placement the synchronized reset is one unbuffered net, so the
   synthesis runs give it a budget for the buffer tree that placement
   builds (400 ps at WC, 10 ps at BC, syn/README.md) in place of its own
@@ -1556,10 +1490,11 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - PBCH with known bits is decoded at the top level in the handset build
   only, the one build with PBCH decoding. The other builds run the
   combining scenario on UCI codewords.
-- A known value that is wrong can still end in a pass with a short CRC
-  (4 of 120 model jobs with every value inverted passed, each with a
-  nonzero mismatch count), so the count, not the status alone, tells a
-  host that a known field disagreed with the channel.
+- A known value that is wrong can still end in a pass with a short CRC (4
+  of 120 model jobs with every value inverted passed, each with a nonzero
+  mismatch count, ``make test TESTS=model_known_decode``), so the count,
+  not the status alone, tells a host that a known field disagreed with the
+  channel.
 - Hierarchical timing (``make synth-top``) checks setup at the slow
   corner before placement. On release 1.5 every build passes 2.604 ns:
   the handset build has +329.5 ps, TNS 0, and the L=16 build +420.7 ps,
@@ -1570,12 +1505,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   own run, the last from the 16-slot pipeline register of gw_scl to a
   node LLR register, so the clock gates at LMAX = 16 are timed. gw_result
   with its age order has +1,164.2 ps (handset), +1,000.1 ps (small-cell)
-  and +1,138.1 ps (L=16) inside the unit. The gw_top and gw_sched netlists come from commit
-  028406d, whose RTL differs from this tree only in the line breaks of
-  one assertion, one comment of gw_sched_check, the name of one signal of
-  gw_result_age and its check of the source count at elaboration, none of
-  which changes the logic, and the gw_core and gw_enc netlists from commit 1db4694,
-  whose sources of those units equal this tree's. The 32-to-16 sorter is
+  and +1,138.1 ps (L=16) inside the unit. The release 1.5 hierarchical
+  figures are of release 1.5 RTL, not of this tree. The 32-to-16 sorter is
   timed before placement only, because the routed layout is of the
   reduced layout build.
 - The record order of the result writer is checked at the top level from
@@ -1604,14 +1535,14 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   design. A placement scenario is accepted only when its placement is the
   same over front ends from half to three times those times, but the
   utilization figures of the model depend on them.
-- Over the whole span of 40 short UCI jobs, from the post to the last
-  completion, three cores are 89.1 % busy (``top_dr7_uci_utilization``),
+- From the post of 40 short UCI jobs to their last completion, three cores
+  are 89.1 % busy (``top_dr7_uci_utilization``),
   in line with the bound of design review SR-CORE3-3. From each core's
-  first start to its last finish they are 98.9 % busy.
+  first start to its last finish they are 98.8 to 99.0 % busy.
 - The scheduler unit test of equal finishes (``sched_unit_core3_ties``)
   sets up equal finishes from the admission spacing of its own testbench,
   and fails rather than passes if that spacing changes.
-- The new mutant rows of this release were drawn from the changed lines of
+- The mutant rows of release 1.5 were drawn from the changed lines of
   the scheduler, result writer, recovery and host units. No changed line
   of gw_construct carries an operator of the draw, and the boundary
   registers of gw_top are not in a unit folder, so neither has a row.
@@ -1624,13 +1555,12 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   starts late), and the other core3, placement and adaptive small-cell
   tests run against it pass, because a job on one core is released before
   it could start.
-- Synthesis memory (design review SR-L16-5): on this release the L=16
-  gw_core took 84 minutes at a peak of 6.1 GB, beside other synthesis runs
-  (49 to 53 minutes at 5.9 GB alone on release 1.3), against 20 minutes
-  at 2.8 GB for the handset gw_core and 32 minutes at 2.9 GB for the
-  small-cell gw_core on the loaded machine, so no split for synthesis was
-  needed. Two synthesis runs were made at a time on this release, never
-  beside a layout.
+- Synthesis memory (design review SR-L16-5): on release 1.5 the L=16
+  gw_core took 84 minutes at a peak of 6.1 GB, beside other synthesis runs,
+  against 20 minutes at 2.8 GB for the handset gw_core and 32 minutes at
+  2.9 GB for the small-cell gw_core, so no split for synthesis is needed
+  (``make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc``, README.md,
+  section 4).
 - ``make synth-top`` checks setup at the slow corner and the reset's
   recovery and removal against its budget, and no data hold. Hold across
   unit boundaries is checked only where a layout runs (design review,
@@ -1644,31 +1574,32 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The default ``make synth`` does not finish on gw_sched, because yosys' own
   abc pass runs for more than 25 minutes on the pool. Every synthesis
   figure is taken with SYNTH_ARGS=-noabc.
-- Area: with the clock gates a handset core is 703,091 cells, a small-cell
-  core 765,736 and an L=16 core 2,226,258 on this release (the L=16
-  core is about 2.9 times the small-cell core, most of it in gw_scl), all with the SPC unit (the SPC unit alone is 79,118 cells, ``make synth
-  SYN_TOP=gw_scl_spc``). The page crossbar and the F/G lanes were not
-  narrowed. The four-job read-ahead and takes across columns took
-  gw_recovery (small-cell, ``make synth SYN_TOP=gw_recovery
-  SYNTH_ARGS=-noabc``) from 146,853 to 161,310 cells, and the lane merge
-  and 64 staging banks of this release to 214,946 cells (20,870 of them in
-  gw_recovery_merge, most of the rest in the lane-to-bank crossbar), with
-  +366.9 ps of slack (+424.5 ps before). The 16-row channel interleaver grew gw_enc (handset) from 96,777 to
-  134,353 cells.
-- Rate recovery with the channel deinterleaver and repetition now merges
-  the lanes of a take that fold onto one position and stages into 64
-  banks, so the four cases of ``recovery_rate_uplink_repeat_smallcell``
-  reach 8.4 to 11.9 LLRs per cycle (6.1 to 7.9 before) and that test
-  passes at three seeds. The sweep over every E from N + 1 to 4 N at
-  N = 32 and 64 (``recovery_rate_uplink_sweep_smallcell``, a known issue
-  in its test list) still finds two misses at N = 32. With E of 37 to 39 a
-  take spans at most two columns of the interleaver triangle, so these
-  jobs need five takes against four write-out cycles (7.4 to 7.8 LLRs per
-  cycle). With E = 34 a job whose LLRs start at byte 15 of a read beat gets
-  a first take of one LLR, because its second beat reaches the read window
-  a cycle late (7.85, one seed in about twenty). Above N = 64 a take still
-  stops at a shared staging bank. The rate tests use a fixed read latency
-  of 8 cycles without stalls.
+- Area of gw_core in its own run (README.md, section 4): on release 1.6
+  (commit 9979a85) a handset core is 708,725 cells. On release 1.5, with
+  the clock gates, a handset core was 703,091 cells, a small-cell core
+  765,736 and an L=16 core 2,226,258 (about 2.9 times the small-cell
+  core, most of it in gw_scl), all with the SPC unit (the SPC unit alone
+  is 79,118 cells, ``make synth SYN_TOP=gw_scl_spc``). The page crossbar
+  and the F/G lanes were not narrowed. The four-job read-ahead and takes
+  across columns took gw_recovery (small-cell, ``make synth
+  SYN_TOP=gw_recovery SYNTH_ARGS=-noabc``) from 146,853 to 161,310 cells,
+  and the lane merge and 64 staging banks of release 1.3 to 214,946 cells
+  (20,870 of them in gw_recovery_merge, most of the rest in the
+  lane-to-bank crossbar), with +366.9 ps of slack (+424.5 ps before).
+- Rate recovery with the channel deinterleaver and repetition merges the
+  lanes of a take that fold onto one position and stages into 64 banks, so
+  the four cases of ``recovery_rate_uplink_repeat_smallcell`` reach 8.4 to
+  11.9 LLRs per cycle and that test passes at three seeds. The sweep over
+  every E from N + 1 to 4 N at N = 32 and 64
+  (``recovery_rate_uplink_sweep_smallcell``, a known issue in its test
+  list) still finds two misses at N = 32. With E of 37 to 39 a take spans
+  at most two columns of the interleaver triangle, so these jobs need five
+  takes against four write-out cycles (7.4 to 7.8 LLRs per cycle). With
+  E = 34 a job whose LLRs start at byte 15 of a read beat gets a first
+  take of one LLR, because its second beat reaches the read window a cycle
+  late (7.85, one seed in about twenty). Above N = 64 a take still stops
+  at a shared staging bank. The rate tests use a fixed read latency of 8
+  cycles without stalls.
 - The UCI encoder's channel interleaver reads 16 rows of one column per
   cycle, so it averages 14.1 bits per cycle at E = 8,192 (632 cycles for the
   whole encode) and not the 64 of the other encoder stages. It grew gw_enc
@@ -1700,9 +1631,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   nor a proof, because it changes a reset value seen only while its valid
   is low (section 4). Row 55 is killed only by the assertion
   ``three_without_two`` of gw_recovery_merge, because its line drives a
-  cover property and no output. The draw now skips a cast width
-  made wider, a form that the first draw of this release produced once
-  and that was withdrawn before any run. Row 32 is killed only by the
+  cover property and no output. The draw skips a cast width made wider.
+  Row 32 is killed only by the
   scheduler's assertion ``half_join_live``, so no check at the ports sees
   that fault. Row 50 is killed only by the assertion ``sram_wr_early_a``
   of gw_scl. Its line was drawn from the design logic, but after the
@@ -1715,9 +1645,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   gate enables of gw_path, gw_select and the stage-memory columns. Faults
   planted there by hand in a copy (four at once) were caught by the
   idle-slot checks of tb_core, and by no other check of tb_core.
-- ``make coverage`` of the release tree passed (section 5.2). The gate
-  cover points of the L=16 build are measured since they are bound into
-  the units that own the enables (section 5.3). Toggle and expression
+- ``make coverage`` passed on release 1.5 (section 5.2) and has not run
+  on release 1.6. The gate cover points of the L=16 build are measured,
+  because they are bound into the units that own the enables (section
+  5.3). Toggle and expression
   coverage are not collected. Verilator never counts case items or if arms that only return, so the
   arms of ``crc_poly`` (gw_enc) and ``pc_rotate`` (gw_path) are excluded
   and those of gw_pkg and gw_recovery_merge are counted as missed. The
@@ -1748,8 +1679,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   gw_core sources equal this tree's, with a hold margin of 10 ps and the
   reset timed like every other port, and met every sign-off criterion
   (hold at BC +17.1 ps, reset removal at BC +66.0 ps). Detailed routing
-  held 23.4 GB with four threads and took 123 minutes, partly beside
-  simulation builds, so it needs a machine with more than 24 GB or swap.
+  holds more than 20 GB (README.md, section 4), close to the 24 GB of the
+  build machine, so it needs swap or a larger machine.
   The 16-lane core (N up to 256) was not routed. In the routed core
   ``busy_o`` follows ``start_i`` through four gates in the same cycle, so
   that output is not a flop output.
@@ -1784,47 +1715,14 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   memory ID are found only through the data they carry. The stream tests
   also passed on the RTL before the registered TREADY, so they were not
   shown to catch a broken registered TREADY.
-- The 10-minute aim for CI is not met. On commit 956c5d8, whose tests
-  and RTL equal this tree's (only scripts/pnr_report.py, outside CI,
-  differs), a clean ``.ci/run`` with an empty
-  HOME passed in 64.7 minutes on 8 cores while gate-level, power and
-  synthesis runs shared the machine: lint and elaboration 14.6 minutes,
-  462 tests and 2 listed known-issue tests 52.1 minutes, 71 proofs beside
-  them, and the mutant runs after the tests (87 killed, 5 listed
-  survivors, 2 waived rows proven equivalent). On the tree of release 1.6 (commit
-  678fdb0, whose files differ from this tree only in this line) a clean
-  ``.ci/run`` with an empty HOME passed in 28.7 minutes on 8 cores with
-  nothing else running: lint and elaboration 5.5 minutes, 458 tests and 2
-  listed known-issue tests 22.5 minutes, 71 proofs beside them with the
-  two equivalence proofs of the waived mutants, and the mutant runs 6.3
-  minutes after the tests (87 killed, 5 listed survivors). On the release
-  1.5 tree (commit 584e8b9) a clean ``.ci/run`` with an empty HOME passed in 56.1 minutes
-  on 8 cores while the coverage run and the seed sweep shared the
-  machine: lint and elaboration 21.2 minutes, 391 tests and 2 listed
-  known-issue tests 50.4 minutes, 71 proofs in 12.9 minutes beside them
-  with the two equivalence proofs of the waived mutants, and the mutant
-  runs 5.6 minutes after the tests (70 killed, 1 listed survivor). An
-  earlier clean run of the sign-off tree passed in 56.7 minutes, with
-  69 proofs. Before the
-  sign-off, a clean ``.ci/run`` of release 1.5 with an empty HOME took
-  about 21 minutes on 8 cores while a synthesis run shared the machine: lint and elaboration 5.5 minutes,
-  362 tests 17.8 minutes, 69 proofs 21.2 minutes beside the two
-  equivalence proofs of the waived mutants, and the mutant runs 3.4
-  minutes after the tests. That run failed on mutant row 59, whose
-  catching test was then changed (see below). A second clean run after
-  that change passed in about 21 minutes, with every step as before.
-  An earlier clean ``.ci/run`` with an empty HOME passed in 14
-  minutes 57 seconds on 8 cores (76.5 CPU-minutes),
-  while ``make coverage`` with 3 jobs and a synthesis run shared the
-  machine: tests 12.7 minutes for 303 tests, lint and elaboration 5.7
-  minutes, proofs 6.5 minutes for 47 tasks, and the mutant runs 2.2
-  minutes after the tests. Release 1.2 took 23 minutes 26 seconds. The
-  proofs got faster with bitwuzla on three 32-to-16 sorter parts and one
-  job per proof, longest first, and the tests with shared Verilator
-  runtime objects. Each proof may take 900 s of wall-clock time, since
-  the longest proof once passed the earlier limit of 420 s on a loaded
-  machine. A second clean run with nothing else on the machine passed in
-  11 minutes 49 seconds.
+- The 10-minute aim for CI is not met. On commit 956c5d8 of release 1.6
+  a clean ``.ci/run`` with an empty HOME passed in 64.7 minutes on 8
+  cores while gate-level, power and synthesis runs shared the machine:
+  lint and elaboration 14.6 minutes, 462 tests and 2 listed known-issue
+  tests 52.1 minutes, 71 proofs beside them, and the mutant runs after
+  the tests (87 killed, 5 listed survivors, 2 waived rows proven
+  equivalent). Each proof may take ``FORMAL_LIMIT`` seconds of wall-clock
+  time (Makefile).
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.
@@ -1898,7 +1796,8 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   section 3.8). The rate-1/2 UCI decode of N = 1,024 takes 2,617 cycles
   (2,522 with SPC) against the 3,500-cycle target. With every shortcut
   off it takes 4,706 cycles (4,194 in the small-cell build), so in both
-  builds the target holds only with shortcuts enabled (model figures).
+  builds the target holds only with shortcuts enabled (``decode_cycles``
+  of the model, model/README.md, section 8).
 - At 20 dB the largest live path metric reaches 3,968 at L = 8 and at
   L = 16 alike, without clipping, so the 12-bit metric keeps only a small
   margin at high SNR.
@@ -1933,7 +1832,7 @@ Each line gives an item that is missing, failing or unmet, and the reason.
 - The SCL unit testbench compares the penalties, the SPC fork views and
   the SPC code bits of the slots below the list size only, because the
   outputs of gated slots hold their last values, which the sorter masks.
-  Before this release it compared every slot. It also fails when a gate
+  It also fails when a gate
   enable of a slot at or above the list size rises. The core testbench
   fails when a gate enable of gw_path or gw_select for a slot at or above
   the running attempt's list size rises outside the attempt's start cycle,

@@ -73,7 +73,7 @@ run outside CI:
 |---|---|
 | `make synth SYN_TOP=module SYN_BUILD=handset` | ASAP7 synthesis of one module at 2.604 ns, its timing and summary (`SYN_BUILD` is handset, smallcell or l16) |
 | `make synth-top SYN_BUILD=handset` | Hierarchical timing of gw_top: gw_core, gw_enc and gw_sched synthesized alone, replaced by Liberty models of their netlists, setup at the slow corner and the reset's recovery and removal (syn/README.md) |
-| `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` (detailed routing holds about 20 GB) |
+| `make pnr` | Layout of `gw_core` in the reduced layout build, with the report of `scripts/pnr_report.py` (detailed routing holds more than 20 GB, section 4) |
 | `make gatesim` | Reset check from X in Icarus, a core test on the layout netlist against the RTL run, and the activity of four core runs (L = 1 and L = 2, gated and with the clocks held on) for `make power` |
 | `make power` | Total and clock-network power of the routed layout netlist with its parasitics, at the slow corner, for each activity run of `make gatesim` (`scripts/power.py`) |
 | `make seeds` | Every test marked `random` in its tests.toml at seeds 101 to 120 (`SEEDS=first-last`), one image build each, one pass or fail line per test and seed |
@@ -141,8 +141,9 @@ after reset.
 
 ## 4. Measured results
 
-The following table gives the measured results of this tree. Each figure
-names the command that measured it.
+The following table gives the measured results. Each figure names the
+command that measured it, and the release or commit where it is not of
+this tree.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
@@ -154,8 +155,8 @@ names the command that measured it.
 | Jobs with actual finish different from predicted (fixed list), or from predicted - (a - k) (D + 4) (adaptive) | 0 (an adaptive segmented job with its segments on two cores is checked by a bound, section 6) | 0 | `make test` (every core and top-level test, every build) |
 | Adaptive decoder from list size 1 at 1 % BLER, against floating-point CA-SCL at L | L = 8: -0.014 dB (N = 512), +0.001 dB (N = 1,024); L = 16: +0.007 dB and +0.009 dB; mean attempts per frame 1.22 to 1.87 at L = 8 and 1.28 to 2.08 at L = 16 over the points around 1 % | 0.25 dB | `make bler BLER_FIRST=1` and `make bler BLER_FIRST=1 BLER_L=16` (78,400 and 120,000 frames) |
 | False passes on noise, fixed L = 8 against adaptive from list size 1 | CRC-6 UCI 12.1 % and 12.9 %, CRC-11 UCI 0.355 % and 0.630 %, CRC-24 DCI 0 and 0 (union bounds 12.5 % / 23.4 %, 0.391 % / 0.732 %) | none given | `make bler BLER_FIRST=1` (40,000 noise frames per code) |
-| Core utilization, 60 short UCI jobs posted together (small-cell, three cores), each core from its first start to its last finish | 98.9 % on each core (20 jobs each, CNT_BUSY0 to CNT_BUSY2 5,020 cycles), model 98.5 %; 96.3 % over the whole span, model 97.0 % | 90 % per core | `make test TESTS=top_core3_util60` |
-| The same with 40 jobs | 98.9 % on each core (14, 13 and 13 jobs), model 98.5 %; 94.2 % over the whole span, model 93.8 % | none given (design review SR-CORE3-3) | `make test TESTS=top_core3_util40` |
+| Core utilization, 60 short UCI jobs posted together (small-cell, three cores), each core from its first start to its last finish | 98.9 % on each core (20 jobs each, CNT_BUSY0 to CNT_BUSY2 5,020 cycles), model 98.5 %; 96.3 % over all cores from the first start to the last finish, model 97.0 % | 90 % per core | `make test TESTS=top_core3_util60` |
+| The same with 40 jobs | 98.9 % on each core (14, 13 and 13 jobs), model 98.5 %; 94.2 % over all cores from the first start to the last finish, model 93.8 % | none given (design review SR-CORE3-3) | `make test TESTS=top_core3_util40` |
 | Rate-1/2 N = 1,024 decodes at L = 8 finished within one 125 µs slot (48,000 cycles) of their post | 66 with three cores; the model gives 66 with three cores and 44 with two | none given | `make test TESTS=top_core3_slot1024` |
 | Path-lane register clock pulses removed by gating, while the core is busy (over the whole test in parentheses) | N = 1,024 rate-1/2 at L = 8 (small-cell) 90.3 % (93.6 %); 48 PDCCH candidates 91.4 % per core (92.1 %); adaptive UCI jobs from L_1 = 1 to L = 8 94.7 % (95.6 %); N = 1,024 at L = 2 (small-cell) 97.6 % (98.4 %); 0 with CTRL bit 5 set | none given | `make test TESTS=gate_stats` |
 | BLER gap of the fixed-point model to floating-point min-sum CA-SCL at 1 % BLER, L = 8 | -0.015 dB (N = 512), +0.002 dB (N = 1,024); with SPC -0.017 dB and +0.001 dB; each known to about 0.05 dB | 0.25 dB | `make bler` (89,200 frames) and `make bler BLER_SPC=1` (88,200 frames), at least 100 frame errors at each point bracketing 1 % |
@@ -163,16 +164,16 @@ names the command that measured it.
 | The same gap with a_0 to a_7 known, L = 8 (gain of the known bits over a zero mask in parentheses) | DCI (A = 100, N = 512) +0.001 dB (0.071 dB); UCI (A = 501, N = 1,024) +0.001 dB (0.016 dB); PBCH (A = 32, N = 512) +0.042 dB (0.296 dB); with SPC +0.000, +0.002 and +0.038 dB; at L = 16 +0.011, +0.008 and +0.044 dB | 0.25 dB (the gain has none) | `make bler BLER_KNOWN=8 BLER_NOISE=1000000 BLER_MINUTES=50` (216,800 frames), with `BLER_SPC=1` and `BLER_L=16` |
 | False passes on 1,000,000 noise frames per code, L = 8: no known bits / with the host's check of a_0 to a_7 / a_0 to a_7 known / known and screened on a zero mismatch count | CRC-6 UCI 119,909 / 435 / 122,244 / 470; CRC-11 UCI 3,828 / 15 / 3,904 / 9; CRC-24 DCI 0 / 0 / 1 / 0 | none given | the same `make bler BLER_KNOWN=8` run |
 | Shortcuts against the full-tree walk (wide, non-saturating model), L = 1 to 16 | 0 mismatches on 301 tie-free random codes (Rate-0, Rate-1, repetition); SPC: 0 on 283 tie-free codes and 2,875 tie-free single nodes | 0 | `make test TESTS=model_equivalence` and `make test TESTS=model_spc` |
-| Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64 (6.1 to 7.9 in release 1.2); the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
+| Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64; the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
 | Records taken ahead of a ready record under long write holds, against the bound of 2 NUM_CORES + 5 (11 with three cores, 9 with two) | small-cell unit test: decode 7, encode 7, reject 10; handset unit test: 5, 6 and 9; top level, three cores: decode 5, encode 7, reject 4 (rejects alone on a ring: 7, 7 and 7); top level, handset: 5, 3 and 1 | the bound | `make test TESTS=result_writer_hold`, `TESTS=writer_order` |
 | Completion entries of other records written ahead of a ready record, against 2 NUM_CORES + 5 + RES_SLOTS (19 and 13) | 19 and 13 reached by the worst-case unit tests; 10 and 11 at the top level with three cores, 7 with two | the bound | `make test TESTS=result_writer_res_bound`, `TESTS=writer_order` |
-| Seed sweep of the random tests (229 top-level and core tests, seeds 101 to 120) | seeds 101 to 108 before the sign-off changes: 1,808 runs, 1,789 passed; of the 19 failing lines, 12 were the scheduler fault fixed in this release (11 runs, one reported under two test names), 3 came from the core case generator (fixed), 1 (`top_core3_cpl_full` at seed 105) passes with the reworked scenario, and 3 were stimulus limits; seeds 109 to 120 on the release tree: 2,748 runs, 2,743 passed, 5 failed on stimulus (one arm race test, which passes with the repeated race window, and four placement draws refused by the generator, which now draws again and passes all 40 runs of `top_core3_util60` and `top_core3_util40` at seeds 101 to 120); 148 minutes for seeds 110 to 120 at four jobs | 20 seeds per test | `make seeds` |
-| Deliberate test bugs | 70 of 73 rows killed, 2 waived with an equivalence proof, 1 listed survivor (row 41); the 5 rows drawn over the age order of the result writer are killed by `result_writer_smallcell` (rows 81, 82, 84 and 85 again after the next pair order was renamed `lower_first_d`), 5 rows whose lines moved were run again at their new lines, and row 78 left the table because its line is gone; row 59 is caught by `sched_unit_l16` and also by the three-core top-level tests `top_core3_segmented` and `top_adapt_segmented_smallcell` | every one killed or proved equivalent, at most two waived | `make mutants` |
+| Seed sweep of the random tests, seeds 101 to 120 | release 1.5 (229 tests): 4,556 runs, 4,532 passed, seeds 101 to 108 on the tree before the sign-off changes; the seeds that still fail are listed in doc/verification.rst, section 6. The sweep of release 1.6 (268 tests marked random) has not run | 20 seeds per test | `make seeds` |
+| Deliberate test bugs | 87 rows killed, 2 waived with an equivalence proof (29, 34), 5 listed survivors (41, 89, 91, 93, 96) | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 71 SymbiYosys tasks pass, among them the age order of the result writer at 11 and 9 sources (k-induction), the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in seven parts | pass | `make formal` |
-| Line, branch and cover-point coverage of rtl/ | release tree (commit 584e8b9): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,436 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 199 of 199 plan points, the 28 of list sizes 9 to 16 among them; 381 tests, the two failing ones listed known issues | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=4` (84.3 minutes on a shared machine) |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | release 1.6 (commit 9979a85, with the SDC that cut the reset, and RTL that differs from this tree in the release number, the bit count of the encoder's output chunks and the TAG_LEN range of an arm): handset +357.6 ps, TNS 0, worst path inside gw_recovery (2,046,784 cells), gw_construct with the known pass +728.7 ps inside the unit, gw_sched alone +466.0 ps; release 1.5: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells; release 1.5 before the sign-off +354.9 ps); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
+| Line, branch and cover-point coverage of rtl/ | release 1.5 (commit 584e8b9): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,436 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 199 of 199 plan points, the 28 of list sizes 9 to 16 among them; 381 tests, the two failing ones listed known issues; release 1.6 has not run | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=4` (84.3 minutes on a shared machine) |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | release 1.6 (commit 9979a85, with the SDC that cut the reset, and RTL that differs from this tree in the release number, the bit count of the encoder's output chunks and the TAG_LEN range of an arm): handset +357.6 ps, TNS 0, worst path inside gw_recovery (2,046,784 cells), gw_construct with the known pass +728.7 ps inside the unit, gw_sched alone +466.0 ps; release 1.5: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
 | Worst setup slack of gw_core in its own run | release 1.6 (commit 9979a85): handset +807.5 ps (708,725 cells); release 1.5, with the clock gates: handset +790.1 ps (703,091 cells, 208 clock gates), small-cell +415.7 ps (765,736 cells, 208 clock gates, as on release 1.4), L=16 +548.9 ps (2,226,258 cells, 416 clock gates); release 1.3 without gates: handset +780.8 ps, L=16 +429.8 ps | about 250 ps of margin | same, and `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` |
-| Peak memory of synthesizing one gw_core | handset 2.80 GB in 20 minutes, small-cell 2.86 GB in 32 minutes, L=16 6.11 GB in 84 minutes, with two synthesis runs at a time on a loaded machine, so no split was needed | one run on a 24 GB machine | `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` (the flow's yosys log) |
+| Peak memory of synthesizing one gw_core | release 1.5 (commit 1db4694): handset 2.80 GB in 20 minutes, small-cell 2.86 GB in 32 minutes, L=16 6.11 GB in 84 minutes, with two synthesis runs at a time on a loaded machine, so no split was needed | one run on a 24 GB machine | `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` (the flow's yosys log) |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Release 1.6 (commit 15e2069, whose gw_core sources equal this tree's), with the reset timed like every other port and a hold margin of 10 ps: routed with 0 router DRC violations and 0 unrouted nets (44,514 cells with 32 integrated clock gates and 1,158 asynchronous reset pins, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization, 854 hold buffers); setup +779.8 ps and hold +33.6 ps at WC, setup +942.1 ps and hold +17.1 ps at BC, clock-gate enable checks +1,122.7 ps setup and +232.8 ps hold at WC, +1,459.2 ps and +110.3 ps at BC, reset recovery and removal +1,254.7 ps and +118.8 ps at WC, +1,537.2 ps and +66.0 ps at BC, so every criterion is met | no negative slack at either corner, no DRC violation, every net routed | `make pnr` (167 minutes, detailed routing 123 minutes at a peak of 23.4 GB with four threads, beside simulation builds for part of it) |
 | Gate-level core test | On the routed netlist of commit 15e2069: the reset check from X (Icarus) passed, and a 4-job core case (N = 32, 64 and 128, L = 2) gave records and finish cycles equal to the RTL run; four activity runs (L = 1 and 2, gated and with the clocks held on) passed with records equal to the RTL | pass | `make gatesim` |
 | Power of the routed layout build, slow corner, 4 jobs at N = 128 | On the routed netlist of commit 15e2069: L = 1: 30.872 mW gated against 32.541 mW with CTRL bit 5 set (clock network 2.051 against 3.160 mW); L = 2: 31.132 against 32.675 mW (2.122 against 3.160 mW); the macros are 26.738 mW in every run, because their Liberty charges every clock edge | none given | `make gatesim`, then `make power` |
@@ -263,9 +264,7 @@ error-rate figure changes. Its main points are these.
   bit 0. CNT_BUSY2 at 0x060 counts core 2's busy cycles and reads 0 in
   two-core builds. BUILD[15:12] reads the core count.
 - The scheduler's job slots, halves, binding, record queue and core queue
-  pushes are proven at two and three cores (formal/sched). These proofs
-  found four faults in the first three-core scheduler RTL, which were
-  repaired.
+  pushes are proven at two and three cores (formal/sched).
 
 The sign-off of release 1.5 changed the following, with no change to a
 cost-table entry, decode time or error-rate figure.
@@ -280,12 +279,10 @@ cost-table entry, decode time or error-rate figure.
   other records written ahead of its own (19 and 13). The pick is formed
   in the same cycle as before, so no record is written later. Design
   review rows SR-RES-1 and SR-RES-2 hold the cases found in the plan.
-- The seed sweep (`make seeds`) found an encode job of the small-cell
-  build rejected with LLR_FETCH without a memory error, depending on the
-  initial state. The half-error check of the scheduler read the half
-  binding of a pool entry that an encode job never writes. The check now
-  skips encode jobs and the binding is reset, and
-  `sched_unit_stale_binding` shows the fault on the old RTL.
+- The half-error check of the scheduler skips encode jobs, whose pool
+  entries never write a half binding, and the binding is reset, so an
+  encode job never gets LLR_FETCH without a memory error
+  (`sched_unit_stale_binding`).
 - The specification gives when a fetched descriptor enters the pending
   pool and when a DEADLINE reject becomes ready at the result writer
   (sections 5.4, 6.2 and 7), which a top-level test of the record order
@@ -298,10 +295,9 @@ cost-table entry, decode time or error-rate figure.
   gw_path or gw_select and no stage-memory column of an idle slot opens
   after an attempt's start, and an arm race test whose window is repeated
   so that every seed meets the arm's handshake cycle. The gate cover
-  points are bound into the units that own the enables, because
-  Verilator 5.052 gave some enables the width of a default parameter when
-  gw_core named them in the parameters of a bind, which stopped every
-  coverage run of the L=16 build.
+  points are bound into the units that own the enables and are not named
+  from gw_core, because Verilator 5.052 sizes such names in the
+  parameters of a bind at the default LMAX of the submodule.
 
 Release 1.4 added the gating of idle path lanes (interface specification,
 section 3.9): a clock gate (`gw_clk_gate`) on every per-slot register bank
@@ -329,52 +325,33 @@ and the result writer.
 ## 6. Limits of this release
 
 Only `gw_core` is placed and routed, and only in the reduced layout build
-(8 lanes, L up to 2, N up to 128). One full core is about 700,000 to
-770,000 cells after synthesis (2.2 million at L = 16), and detailed
-routing of the 44,000-cell reduced core already holds about 22 GB of the
-24 GB build machine, so neither a full core nor the front-end units
-(gw_host, gw_intake, gw_recovery, gw_construct, gw_sched, gw_enc and
-gw_result) have a layout. They are timed after synthesis, hierarchically
-and before placement, for setup at the slow corner and for the recovery
-and removal of the synchronized reset against a budget for its buffer tree
-(syn/README.md). Hold across unit boundaries is checked only where a
-layout runs (design review SR-TIM-2). The open items are these.
+(8 lanes, L up to 2, N up to 128). A full core has many times the cells
+of the reduced core, whose detailed routing already holds more than 20 GB
+of the 24 GB build machine (section 4), so neither a full core nor the
+front-end units (gw_host, gw_intake, gw_recovery, gw_construct, gw_sched,
+gw_enc and gw_result) have a layout. They are timed after synthesis,
+hierarchically and before placement, for setup at the slow corner and for
+the recovery and removal of the synchronized reset against a budget for
+its buffer tree (syn/README.md). Hold across unit boundaries is checked
+only where a layout runs (design review SR-TIM-2). The open items are
+these.
 
-- `make synth-top` has not run with the reset checks and the slack gates
-  of `syn/constraint.sdc` and `syn/summary.py` on any build. The
-  hierarchical figures of section 4 come from the SDC that cut the reset,
-  and the small-cell and L=16 builds of release 1.6 have not been
-  synthesized. With them, `make synth SYN_TOP=gw_host` gave
-  reset recovery +1,435.3 ps (WC) and +1,429.8 ps (BC) and removal +4.2 ps
-  (BC). A `make synth` of the handset gw_core with them did not finish
-  within the run time available for this tree.
-- `make coverage` with the cover points of the known leaves and the seed
-  sweep of the new and changed random tests have not been run on release
-  1.6.
-- Mutant rows 89, 91, 93 and 96 of the known payload bits survive. Row 89
-  changes the reset value of a register that writes one path-memory row
-  in the first cycle after reset, which no check looks at. Rows 91 and 93
-  weaken lines that feed only simulation assertions of gw_construct. Row
-  96 is equivalent, but its equivalence proof cannot elaborate a package,
-  so it is not waived.
+- `make synth-top` has not run with the reset checks and slack gates of
+  this tree, and the small-cell and L=16 builds of release 1.6 have not
+  been synthesized (doc/verification.rst, section 6).
+- The release 1.5 hierarchical figures of section 4 are of release 1.5
+  RTL, not of this tree, and check setup at the slow corner only.
+- `make coverage` and the seed sweep have not run on release 1.6.
+- `core_l16_gate_pairs_seed101` stays a listed known issue, because the
+  specification does not time the traceback that frees a job slot.
+- Mutant rows 41, 89, 91, 93 and 96 are listed survivors, and rows 32, 50,
+  55 and 64 are killed only by assertions (doc/verification.rst,
+  section 6).
 - PBCH decoding with known bits is tested at the top level in the handset
-  build only, the one build that decodes PBCH. The gain of known bits for
-  the UCI code with 8 of 501 bits known (0.016 dB) is within the 0.05 dB
-  resolution of the sweep.
-- A wrong known value can still end in a pass when the CRC is short (4 of
-  120 model jobs with every value inverted passed with a nonzero count),
-  so a host must read the mismatch count and not only the status.
-- The hierarchical runs of section 4 took their gw_top and gw_sched
-  netlists from commit 028406d, whose RTL differs from this tree only in
-  the line breaks of one assertion, one comment of gw_sched_check, the
-  name of one signal of gw_result_age and its check of the source count
-  at elaboration, none of which changes the logic, and their gw_core and gw_enc netlists
-  from commit 1db4694, whose sources of those units equal this tree's.
-  They check setup at the slow corner only.
-- The seed sweep ran seeds 101 to 108 on the tree before the sign-off
-  changes and seeds 109 to 120 on the release tree (section 4). One seed
-  test stays a listed known issue, `core_l16_gate_pairs_seed101`, because
-  the specification does not time the traceback that frees a job slot.
+  build only, the one build that decodes PBCH.
+- A wrong known value can still end in a pass when the CRC is short
+  (`make test TESTS=model_known_decode`), so a host must read the mismatch
+  count and not only the status.
 - An adaptive segmented job whose two segments ran on different cores is
   checked at the top level by a bound on its finish gap, not exactly,
   because the ports do not show each segment's start.
@@ -385,23 +362,20 @@ layout runs (design review SR-TIM-2). The open items are these.
 - Gating checks: the gate-enable proofs hold by construction, and the
   attempt tags cannot see a stale value written earlier in the same
   attempt. The checks that idle-slot gates stay closed run in the SCL
-  and core unit testbenches, not in the top-level testbench. The SCL testbench now compares the outputs of slots
-  below the list size only, because gated slots hold their last values.
+  and core unit testbenches, not in the top-level testbench. The SCL
+  testbench compares only the slots below the list size, because gated
+  slots hold their last values.
 - Adaptive list size: an adaptive job's predicted finish is its worst
   case, so predicted and actual finish agree exactly only through the
   relation word 2 = word 1 - (a - k) (D + 4). An adaptive blind search is
   slower than a fixed-list one, and the false-pass rate on noise rises
-  (12.9 % against 12.1 % for CRC-6 UCI at L = 8).
-- Mutant row 41 survives with neither a test nor a proof (a reset value
-  seen only while its valid is low). Rows 50, 55 and 64 are killed only by
-  assertions.
+  (12.9 % against 12.1 % for CRC-6 UCI at L = 8, section 4).
 - Rate recovery still reaches only 7.4 to 7.85 LLRs per cycle, against 8,
   for uplink repetition at N = 32 with E = 37 to 39 and for one start
   offset at E = 34.
 - A fork period of 4 with a list size limit of 8 or less is legal but only
   elaborated, never simulated.
-- CI misses the 10-minute aim (section 4 of this README does not list it;
-  doc/verification.rst, section 6, gives the last measured time).
+- CI takes longer than the 10-minute aim (doc/verification.rst, section 6).
 
 The known-issues list in doc/verification.rst, section 6, gives these and
 every other unmet target, skipped check and open item with its reason.
