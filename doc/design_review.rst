@@ -5,8 +5,8 @@ Guwahati-SCL Polar Codec: Design Review
 1. Findings
 ===========
 
-The architecture plan was reviewed before design work by reviewers who had
-only the requirements and the plan, and a second set of cases was worked
+The architecture plan was reviewed before design work from the requirements
+and the plan, not from the RTL, and a second set of cases was worked
 through the plan later. Each finding below was shown with a concrete failing
 case. The fix is in the specification and the RTL, and the last column
 names the test or run that covers it.

@@ -21,11 +21,11 @@ the stored data files.
 Every compile process and every test run holds one of the `-j` job tokens
 (`COV_JOBS` in make). Top-level images compile one at a time, each with two
 processes unless `--build-jobs` gives another count, for every build (`1`)
-or per build (`handset=1,l16=2`). At three jobs a full run of release 1.5
-took 76.5 minutes and 8.1 GB on a shared machine (verification plan,
-section 5.2). Where the machine is short of time or memory, the
-`--reduced` run takes only the tests that `unit_tests.toml` lists for each
-unit, 16 tests in 13 images that ran in 10.2 minutes and 5.8 GB.
+or per build (`handset=1,l16=2`). A full run of release 1.5 with
+`COV_JOBS=4` took 84.3 minutes (verification plan, section 5.2). Where the
+machine is short of time or memory, the `--reduced` run takes only the
+tests that `unit_tests.toml` lists for each unit, 16 tests in 13 images
+that ran in 10.2 minutes and 5.8 GB with `COV_JOBS=3`.
 `scripts/coverage.py --report --choose` writes that file from the data
 files of a full run. It picks tests by their run and compile times until
 the merged data of the chosen tests gives every unit and every group of
@@ -40,8 +40,8 @@ included, each in the image of its own build. The target fails on a failing
 test, a missing data file or a record of the lcov data that does not parse. A failing test that its list
 marks as a known issue is listed with its reason and does not fail the
 target. A full run and a reduced run also fail when the goal is not met for
-rtl/ or for any unit, or when one of the units changed in releases 1.4 and
-1.5 (sched, result, recovery, host, top, scl, path and select) or the files
+rtl/ or for any unit, or when one of the units that `scripts/coverage.py`
+lists as changed or gated (`CHANGED_UNITS` and `GATED_UNITS`) or the files
 with clock gates of scl, path and select have no line or no branch records.
 A full run also fails when a plan cover point is missed at its place or an
 exclusion matches no record. A run of a few named tests is held to none of
@@ -186,10 +186,10 @@ The following definitions apply where the plan leaves room.
   the syndrome banks of gw_select. Every unit that owns enables holds an
   instance of `gw_cover_gate` connected to its own signals, and a point is
   hit when any instance hits it. The enables are not named hierarchically
-  from `gw_core`. With such names inside `$bits` in the bind parameters,
-  Verilator 5.052 declared the enables of gw_scl_node, gw_scl_psum,
-  gw_scl_spc and gw_scl_regs at their default LMAX of 8 in the L=16 build,
-  and every L=16 run stopped on a gate assertion. gw_scl_regs has no start
+  from `gw_core`, because with such names inside `$bits` in the bind
+  parameters Verilator 5.052 declares the enables of gw_scl_node,
+  gw_scl_psum, gw_scl_spc and gw_scl_regs at their default LMAX of 8 in the
+  L=16 build, and the gate assertions fire. gw_scl_regs has no start
   input, so its enables are formed again in the instance of gw_scl from
   the write port of gw_scl_regs. A decode runs from the cycle after an
   attempt start to the fall of the busy output of gw_scl or gw_select.

@@ -41,11 +41,8 @@ The pool and start queue checkers are bound into every `gw_sched_pool` and
 part of the scheduler unit testbench file list. They run in
 `sched_unit_handset`, `sched_unit_smallcell` and `formal_sched_pool_check`
 (the handset unit testbench with another seed). The allocation checkers are
-bound by `gw_sched_alloc_bind.sv` and run wherever that file and the five
-checkers are compiled with the scheduler. The scheduler unit testbench file
-list does not name them yet. Added to a copy of it, they hold in
-`sched_unit_handset`, `sched_unit_reject_credit` and `sched_unit_l16`, and
-in `sched_unit_smallcell` once the faults of section 8 are repaired.
+bound by `gw_sched_alloc_bind.sv`, which the scheduler unit testbench file
+list also names, so they run in every scheduler unit test.
 
 ## 2. Pool properties
 
@@ -87,9 +84,9 @@ that the assumptions of `prove16` still allow a full pool and a watched
 descriptor that leaves, and `prove4` proves the facts directly at 4 entries.
 
 A direct proof at 16 entries, which asserts the facts instead of assuming
-them as `prove4` does, also closes (smtbmc bitwuzla, k-induction at depth 3).
-It took 225 s on the shared machine against the 420 s limit that `make formal`
-had then, so it is not part of the target.
+them as `prove4` does, also closes (smtbmc bitwuzla, k-induction at depth 3),
+but it takes about 225 s against about 60 s for the split tasks together, so
+it has no task here.
 
 In simulation `gw_sched_pool_check` states the facts, the occupancy, room,
 shared bound and reservation properties and the watched descriptor as
@@ -206,23 +203,5 @@ the load of a half whose sharers have all left, `gw_sched_dispatch cover3`
 places a new half on each core, and `gw_sched_records cover3` fills all
 eight records and passes a core 2 admission record through the queue.
 
-Earlier attempts to close 16 entries in one step did not finish. The harness
-with a lemma that ties `active_q` to the reset ran out of 5 minutes by
-k-induction at depth 3 (smtbmc yices) and of 4 minutes by abc pdr, and the
-shared bound alone ran out of 8 minutes. The whole-pool count facts without
-the group step ran out of 10 minutes by k-induction with smtbmc yices and by
-abc pdr. `counts16` ran out of 4 minutes with smtbmc yices and of 2 minutes
-with boolector, which is why it uses bitwuzla.
-
-## 8. Faults found at three cores
-
-The allocation proofs at three cores failed on the first scheduler RTL of
-this release, in the decode of core numbers above 1. Each counterexample
-below was repaired, and every task of this folder now passes.
-
-| Task                               | Counterexample                                                                                                              |
-|------------------------------------|-----------------------------------------------------------------------------------------------------------------------------|
-| `gw_sched_slots prove3`, `cover3`  | Slot 5 (core 2, slot 1) raised a construction request with target TGT_CORE1, and its done landed on slot 3                  |
-| `gw_sched_halves prove3`, `cover3` | Half 4 (core 2, half 0) raised a recovery request for core 0 half 0, because the request took only bit 1 of the half index  |
-| `gw_sched_dispatch prove3`         | A job joining a live half of core 2 was bound to core 0, because the join binding cast h / HALVES to one bit                |
-| `gw_sched_dispatch cover3`         | No new half was ever placed on core 2, because the placement choice was one bit wide                                        |
+`counts16` uses bitwuzla, because smtbmc yices and boolector did not close
+it in 4 and 2 minutes.

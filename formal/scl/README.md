@@ -85,9 +85,8 @@ on the read pipeline are those of the `prove` tasks.
 ## 4. Proofs
 
 The proofs are listed below, with the time of one run under `make formal`.
-The pointer proofs use bitwuzla because smtbmc yices took 216 s and 385 s for
-them on the loaded shared machine, close to the 420 s limit of `make formal`,
-against 14 s and 42 s with bitwuzla.
+The pointer proofs use bitwuzla, because smtbmc yices took 216 s and 385 s
+for them on a loaded machine, more than ten times as long as bitwuzla.
 
 | Proof                      | Size                                         | Engine          | Kind                 | Time |
 |----------------------------|----------------------------------------------|-----------------|----------------------|------|
@@ -101,14 +100,11 @@ against 14 s and 42 s with bitwuzla.
 | `gw_scl_gate gates`        | L = 8, handset, free inputs                  | smtbmc bitwuzla | k-induction, depth 1 | 46 s |
 | `gw_scl_gate gates_layout` | L = 2, layout build, free inputs             | smtbmc bitwuzla | k-induction, depth 1 | 3 s  |
 
-Both the pointer and the read properties hold without bound. The read
-properties were earlier checked by a bounded run of depth 24 (abc bmc3), and
-without the walk invariants k-induction at depth 4 fails in a few seconds on
-`page_node_own` from a walk state that no walk reaches. A copy of the tree
-whose F and G operations end one cycle before their last write fails the
-`reads` proof on the read pipeline lemmas. The page tags inside `gw_scl` and
-the read properties in `formal_scl_page_list8` also check the walk order in
-simulation.
+Both the pointer and the read properties hold without bound. A copy of the
+tree whose F and G operations end one cycle before their last write fails
+the `reads` proof on the read pipeline lemmas. The page tags inside `gw_scl`
+and the read properties in `formal_scl_page_list8` also check the walk order
+in simulation.
 
 The checker also runs bound into the `gw_scl` unit testbench
 (`formal_scl_page_list8`, list size 8, N = 32, 256, 512 and 1,024) against
