@@ -426,7 +426,7 @@ class Scenario:
                 self.emit("alt", job_id, *fields)
 
     def encode(self, job_type, a, e, ring=0, rnti=0, deadline=FAR_DEADLINE, relative=True, kick=True, status=None,
-               payload=None, out_offset=0, flags=0, before_post=None):
+               payload=None, out_offset=0, flags=0, before_post=None, bits=None):
         job_id = self.job_id()
         if payload is None:
             payload = self.rng.integers(0, 2, a)
@@ -441,7 +441,9 @@ class Scenario:
                                 out_addr)
         if status is None:
             from gwmodel import encoder
-            bits = np.asarray(encoder.encode(job_type, payload, e, rnti=rnti), dtype=np.uint8)
+            if bits is None:
+                bits = encoder.encode(job_type, payload, e, rnti=rnti)
+            bits = np.asarray(bits, dtype=np.uint8)
             self.expect(job_id, ST_OK, FLAG_CYCLES | flags, cycles=encoder.enc_cycles(job_type, a, e), bits=bits)
         else:
             self.expect(job_id, status, flags)
@@ -3829,9 +3831,13 @@ def repeated_dci(sc, payload, e, rnti):
     if not gwparams.fields_ok(ENC_DCI, a, e, build=sc.build):
         raise RuntimeError(f"DCI A={a} E={e} is not a legal encode of the {sc.build} build")
     bits = check_against_py3gpp(sc, ENC_DCI, payload, e, rnti)
-    # e_k = y_(k mod 512)
-    if not np.array_equal(bits, np.resize(bits[:512], e)):
-        raise RuntimeError(f"py3gpp output for E={e} is not the 512-bit word repeated")
+
+    # y from py3gpp at E = N = 512, where rate matching is the sub-block interleaver alone
+    word = py3gpp_downlink(ENC_DCI, payload, 512, rnti)
+    if len(word) != 512 or len(bits) != e:
+        raise RuntimeError(f"py3gpp gave {len(word)} and {len(bits)} bits for E = 512 and E = {e}")
+    if not np.array_equal(bits, word[np.arange(e) % 512]):
+        raise RuntimeError(f"py3gpp output for E={e} is not e_k = y_(k mod 512)")
     model_cycles = encoder.enc_cycles(ENC_DCI, a, e)
     if model_cycles != dci_encode_cycles(a, e, 9):
         raise RuntimeError(f"model encoder time {model_cycles} for E={e} differs from the specification")
@@ -3854,13 +3860,13 @@ def scenario_enc_dci_e8192(sc):
 
     sc.comment("E = 8192, the largest E, then E = 8191 with another payload")
     for payload, e in ((first, 8192), (second, 8191)):
-        repeated_dci(sc, payload, e, rnti)
-        sc.encode(ENC_DCI, a, e, 0, rnti=rnti, payload=payload)
+        bits = repeated_dci(sc, payload, e, rnti)
+        sc.encode(ENC_DCI, a, e, 0, rnti=rnti, payload=payload, bits=bits)
 
     sc.comment("middle E")
     rnti = int(sc.rng.integers(1, 0x10000))
-    repeated_dci(sc, third, 1000, rnti)
-    sc.encode(ENC_DCI, a, 1000, 0, rnti=rnti, payload=third)
+    bits = repeated_dci(sc, third, 1000, rnti)
+    sc.encode(ENC_DCI, a, 1000, 0, rnti=rnti, payload=third, bits=bits)
     sc.done()
     sc.emit("quiet", 20000)
     sc.finish()
@@ -3880,6 +3886,10 @@ def clear_errors(sc, bits):
 
 
 def expect_error(sc, bit, tag):
+    # ERR_TAG must change for its read to show this error
+    if tag == getattr(sc, "error_tag", 0):
+        raise RuntimeError(f"ERR_TAG would already read tag {tag}")
+    sc.error_tag = tag
     sc.poll(REG_ERR_STATUS, bit, bit, timeout=400)
     sc.rd(REG_ERR_STATUS, bit)
     sc.rd(REG_ERR_TAG, tag)
@@ -3900,7 +3910,7 @@ def dropped_segment(sc, tag, segment_id):
     clear_errors(sc, ERR_TAG_LEN)
 
 
-def refused_arm_round(sc, tag, length, segment_id):
+def refused_arm_round(sc, tag, length, other, segment_id):
     buffer = sc.alloc(64)
     contents = sc.rng.integers(-128, 128, 64).astype(np.int8)
     sc.mem(buffer, pack_bytes(contents))
@@ -3914,8 +3924,11 @@ def refused_arm_round(sc, tag, length, segment_id):
     clear_errors(sc, ERR_TAG_REARM)
     sc.wait(6)
     sc.rd(tag_reg(tag, TAG_STATE), 0)
+
+    sc.comment(f"tag {other}: ERR_TAG moved off tag {tag}")
+    dropped_segment(sc, other, segment_id)
     sc.comment(f"tag {tag}: two-beat segment dropped")
-    dropped_segment(sc, tag, segment_id)
+    dropped_segment(sc, tag, segment_id + 1)
     sc.emit("memchk", buffer, len(contents) // 4, *pack_bytes(contents))
 
 
@@ -3933,11 +3946,15 @@ def scenario_arm_tag_len(sc):
     sc.emit("cpause", 1)
     tags = [int(tag) for tag in sc.rng.permutation(16)[:7]]
 
+    # ERR_TAG resets to 0, so tag 0 cannot give the first error
+    if tags[0] == 0:
+        tags[0], tags[1] = tags[1], tags[0]
+
     sc.comment(f"tag {tags[0]}: segment on a tag never armed")
     dropped_segment(sc, tags[0], 1)
 
-    for segment_id, (tag, length) in enumerate(zip(tags[1:4], (0, 8193, 16383)), start=2):
-        refused_arm_round(sc, tag, length, segment_id)
+    for segment_id, (tag, length) in zip((2, 4, 6), zip(tags[1:4], (0, 8193, 16383))):
+        refused_arm_round(sc, tag, length, tags[0], segment_id)
 
     sc.comment("arms at both ends of the TAG_LEN range are taken")
     for tag, length in zip(tags[4:6], (1, 8192)):
@@ -3946,7 +3963,7 @@ def scenario_arm_tag_len(sc):
     buffer = taken_arm(sc, written, 16)
     sc.comment(f"tag {written}: a segment of TAG_LEN is written")
     llrs = sc.rng.integers(-128, 128, 16).astype(np.int8)
-    sc.stream(5, written, llrs, gap=0)
+    sc.stream(8, written, llrs, gap=0)
     sc.emit("swait", 20000)
     sc.poll(tag_reg(written, TAG_STATE), 0x101, 0x1F07FF, timeout=2000)
     sc.emit("quiet", 20000)
