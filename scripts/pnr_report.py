@@ -46,15 +46,18 @@ def corner_paths(text):
         corner, check = head.group(1), head.group(2)
         own_pins = check.startswith(("gating", "reset"))
         key = (corner, check)
-        # One path per path group, so the section's worst is the least slack
+        # One path per path group, so the section's worst is the least slack.
+        # A path fails on a negative slack or on VIOLATED, because -0.0 can be
+        # either.
         found = []
         for path in re.split(r"^(?=Startpoint: )", section, flags=re.M)[1:]:
             start = re.search(r"^Startpoint: (\S+)", path, re.M)
             end = re.search(r"^Endpoint: (\S+)", path, re.M)
-            slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", path, re.M)
-            if not (end and slack):
+            slack = re.search(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)", path, re.M)
+            if not (start and end and slack):
                 raise Missing(f"corner {corner} {check} path not parsed")
-            found.append((float(slack.group(1)), start.group(1), end.group(1)))
+            value = float(slack.group(1))
+            found.append((value, start.group(1), end.group(1), value < 0.0 or slack.group(2) == "VIOLATED"))
         if own_pins and not found:
             continue
         if not found:
@@ -63,7 +66,8 @@ def corner_paths(text):
             raise Missing(f"corner {corner} {check} path does not end at a clock gate")
         if check in LIBRARY_CHECK and LIBRARY_CHECK[check] not in section:
             raise Missing(f"corner {corner} {check} path does not end at a {check.split()[1]} check")
-        paths[key] = min(found)
+        slack, start, end, _ = min(found)
+        paths[key] = (slack, start, end, any(path[3] for path in found))
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in paths:
@@ -117,8 +121,8 @@ def main():
     rows = []
     for check in CHECKS:
         for corner in CORNERS:
-            slack, start, end = paths[(corner, check)]
-            rows.append((f"{check} worst slack {corner}", f"{slack:.1f} ps", slack >= 0.0))
+            slack, start, end, failed = paths[(corner, check)]
+            rows.append((f"{check} worst slack {corner}", f"{slack:.1f} ps", not failed))
     rows += [
         ("clock gates", str(gates), gates > 0),
         ("asynchronous reset pins", str(reset_pins), reset_pins > 0),
@@ -135,8 +139,8 @@ def main():
     for name, value, ok in rows:
         state = "" if ok is None else ("met" if ok else "MISSED")
         print(f"{name:<30} {value:>14}  {state}")
-    for (corner, check), (slack, start, end) in sorted(paths.items()):
-        if slack < 0.0:
+    for (corner, check), (slack, start, end, failed) in sorted(paths.items()):
+        if failed:
             print(f"failing {check} path {corner}: {start} -> {end}, slack {slack:.1f} ps")
 
     missed = [name for name, _, ok in rows if ok is False]

@@ -33,6 +33,11 @@ class Missing(Exception):
     pass
 
 
+# A slack printed as -0.0 was negative before rounding
+def negative(value):
+    return value < 0 or math.copysign(1.0, value) < 0
+
+
 # ----------------------------------------------------------------------------
 # Netlist and libraries
 # ----------------------------------------------------------------------------
@@ -161,8 +166,18 @@ def unit_groups(modules, areas, top, box_modules):
 # Timing reports
 # ----------------------------------------------------------------------------
 
+TAGGED_LINES = re.compile(r"GW_CORNER \S+|GW_PATH \S+ .+|GW_RESET (pins|recovery|removal) \S.*"
+                          r"|GW_[TW]NS \S+|GW_MODEL \S+")
+
+
 def read_timing(path, corner):
     text = pathlib.Path(path).read_text()
+    found = re.search(r"^Error.*$", text, re.M)
+    if found:
+        raise Missing(f"{path} holds an error of OpenSTA: {found.group(0)}")
+    for line in text.splitlines():
+        if line.startswith("GW_") and not TAGGED_LINES.fullmatch(line):
+            raise Missing(f"unparsed timing line in {path}: {line}")
     found = re.search(r"^GW_CORNER (\S+)$", text, re.M)
     if not found or found.group(1) != corner:
         raise Missing(f"{path} is not a timing report of corner {corner}")
@@ -221,8 +236,8 @@ def reset_errors(resets, corner, where):
         found = resets[check]
         if found is None:
             errors.append(f"reset {check} at {corner} has no path in {where}")
-        elif found[0] < 0:
-            errors.append(f"reset {check} fails by {-found[0]:.1f} ps at {corner} in {where}")
+        elif negative(found[0]):
+            errors.append(f"reset {check} slack {found[0]:.1f} ps at {corner} in {where}")
     return errors
 
 
@@ -315,7 +330,10 @@ def main():
     # Worst paths of the run
     print()
     print(f"{'Worst path':<44} {'Slack ps':>9}  Start -> end")
-    rows = [(paths, tag, label, required) for tag, label, required in TIMING_CLASSES]
+    # The macro classes are due wherever the run's own netlist holds a macro
+    own_macros = bool(macros_under(modules, opts.top, ""))
+    rows = [(paths, tag, label, required or (own_macros and tag.startswith("macro")))
+            for tag, label, required in TIMING_CLASSES]
     for name, kind in units:
         if kind in boxes:
             rows.append((box_runs[kind][0], "reg2reg", f"inside {name} (own run)", True))
@@ -336,7 +354,7 @@ def main():
         errors += reset_errors(run, corner, opts.top)
     print(f"{'worst slack, all paths':<44} {totals['WNS']:>9.1f}")
     print(f"{'total negative slack':<44} {totals['TNS']:>9.1f}")
-    if totals["WNS"] < 0:
+    if negative(totals["WNS"]):
         errors.append(f"worst slack {totals['WNS']:.1f} ps at WC")
 
     # Own runs of the modelled units
@@ -349,7 +367,7 @@ def main():
             print(f"{box:<22} {box_totals['WNS']:>12.1f} {box_totals['TNS']:>12.1f}"
                   f"{slack_cell(box_resets['recovery'])}{slack_cell(box_resets_bc['recovery'])}"
                   f"{slack_cell(box_resets_bc['removal'])}")
-            if box_totals["WNS"] < 0:
+            if negative(box_totals["WNS"]):
                 errors.append(f"worst slack {box_totals['WNS']:.1f} ps at WC in the own run of {box}")
             errors += reset_errors(box_resets, "WC", f"the own run of {box}")
             errors += reset_errors(box_resets_bc, "BC", f"the own run of {box}")
@@ -364,4 +382,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except Missing as error:
+        print(f"summary: {error}")
+        sys.exit(1)
