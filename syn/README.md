@@ -30,11 +30,11 @@ OpenSTA writes a Liberty timing model of each netlist
 black boxes and timed with their models. A path that crosses a unit
 boundary is timed with the real delay on both sides.
 
-The models keep setup checks and maximum delays of the slow corner only.
-Hold across unit boundaries is checked only where a layout runs (design
-review, SR-TIM-2), so the hierarchical run reports no hold across them.
-The recovery and removal of a modelled unit's own reset pins come from
-that unit's own runs at both corners.
+The models are written at the slow corner, and the hierarchical run uses
+only their setup checks and maximum delays. Hold across unit boundaries is
+checked only where a layout runs (design review, SR-TIM-2), so the
+hierarchical run reports no hold across them. The reset checks of a
+modelled unit's own pins come from that unit's own runs.
 
 Both flows define `GW_ICG` and `OPENROAD_CLKGATE`. With `GW_ICG`,
 `gw_clk_gate` instantiates `OPENROAD_CLKGATE`, and the platform's clock-gate
@@ -48,6 +48,14 @@ edge at its `CLK` pin, and shows it as a clock gating end point.
 An ICG cell is not a register to OpenSTA, so these checks count in the
 worst and total negative slack of a run but fall into none of the path
 classes of the summary (section 4).
+
+`make synth SYN_TOP=gw_clk_gate` maps the wrapper to one
+`ICGx1_ASAP7_75t_R`, and the full report of `syn/sta.tcl` gives the setup
+check of its enable (1,736.2 ps of slack from `force_i` under the port
+delays). The target then fails, because the wrapper has no register for
+the path classes and no reset pin, so that run serves only to read the
+enable check. No other module has been synthesized with the clock-gate
+defines in this flow.
 
 ## 2. Reset timing
 
@@ -67,9 +75,11 @@ drives it (gw_top) and at none from an ideal port (a unit's own run), and
 neither stands for a real tree. The OpenSTA of the flow ignores
 `set_ideal_network`, so the SDC replaces the delay of that net by a fixed
 budget for the buffer tree that placement builds, with an ideal transition
-at the reset pins. The budget is given in the following table.
+at the reset pins. The budget is given in the following table. The latest
+release is used by the recovery checks at both corners and the earliest by
+the removal check at BC.
 
-| Term | Maximum (WC) | Minimum (BC) | Reason |
+| Term | Latest release | Earliest release | Reason |
 |---|---|---|---|
 | Port delay of `rst_ni`, unit's own run | 781.2 ps | 20 ps | the same as every input |
 | Reset tree | 400 ps | 10 ps | five stages of 16 loads (about a million sinks) at WC, one buffer with a single load at BC |
@@ -77,20 +87,27 @@ at the reset pins. The budget is given in the following table.
 In a unit's own run the tree adds to the port delay of `rst_ni`, so the
 release reaches the reset pins and the clock-gate force logic at 1,181.2 ps
 at the latest and 30 ps at the earliest, because every load of the port is
-behind the tree in a layout. In gw_top the tree replaces the arc of the
-cell that leaves the synchronizer (its last flop, or the inverter that
-synthesis puts after that flop), so the last flop's clock-to-output delay
-is still timed. The release of each modelled unit is timed at its model
-pin in the boundary rows of the summary.
+behind the tree in a layout. In gw_top the tree replaces the delay of the
+cell that leaves the synchronizer, which is either the inverter that
+synthesis puts after its last flop or that flop itself. After an inverter
+the last flop's clock-to-output delay is still timed. A last flop that
+drives the tree itself has its clock-to-output delay replaced as well, so
+its recovery is checked about 77 ps short at WC, and its earliest release
+of 10 ps fails the removal check of a `SETN` pin at BC. The release of
+each modelled unit is timed at its model pin in the boundary rows of the
+summary.
 
-Removal is checked at BC only, where the release is earliest. Note that
-the removal time of a `SETN` pin of `DFFASRHQNx1_ASAP7_75t_R` at BC with
-ideal transitions is 25.8 ps, so every unit with a flop that resets to one
-shows a removal slack of +4.2 ps in its own run, whatever its logic. That
-figure checks the budget against the library, and the layout checks the
-real tree. Any logic between the synchronizer and a reset pin is timed with
-its real delay. A release that arrives too late gives a negative recovery
-slack, which must be fixed in the RTL and never by relaxing the clock.
+Removal is checked at BC only, because the earliest figures of the table
+are those of the fast corner. At WC the removal time of a `SETN` pin of
+`DFFASRHQNx1_ASAP7_75t_R` is 42.8 ps, which a release at 30 ps would miss
+in every unit's own run, whatever its logic. The layout checks removal at
+both corners on the real tree. Note that the removal time of that pin at
+BC with ideal transitions is 25.8 ps, so every unit with a flop that resets
+to one shows a removal slack of +4.2 ps in its own run. That figure checks
+the budget against the library. Any logic between the synchronizer and a
+reset pin is timed with its real delay. A release that arrives too late
+gives a negative recovery slack, which must be fixed in the RTL and never
+by relaxing the clock.
 
 ## 3. Targets
 
@@ -126,13 +143,6 @@ reports. For gw_top it gives the following results.
 | Worst slack and total negative slack | top run |
 | Worst slack, total negative slack, recovery and removal of each modelled unit | the unit's own runs |
 
-`make synth SYN_TOP=gw_clk_gate` maps the wrapper to one
-`ICGx1_ASAP7_75t_R` and reports the setup check of its enable (1,736.2 ps
-of slack from `force_i` under the port delays). `syn/sta.tcl` stops after
-its full report on that run, because the path classes need a register and
-the wrapper has none. No other module has been synthesized with the
-clock-gate defines in this flow.
-
 A unit is the top-level instance named before the first dot or slash of a
 cell's name, because the flow flattens the smaller units (gw_host, for
 example) into gw_top. The reset synchronizer is a unit of its own, and the
@@ -140,8 +150,11 @@ release of the synchronized reset shows in the row across its boundary.
 
 The summary is the gate of both targets, since `sta` fails only on an
 error of the script. It fails when a netlist, a report or a timing class is
-missing, a tagged line cannot be parsed, a run has no constrained path or
-no reset pin, or a reset check has no path. It also fails when any of the
-following is negative: the worst slack at WC of the run and of each
-modelled unit's own run, and the recovery and removal slacks of each of
-those runs.
+missing, a tagged line cannot be parsed, a report holds an error of
+OpenSTA, a cell has no area, a run has no constrained path or no reset pin,
+or a reset check has no path. A run whose own netlist holds a macro must
+also report the macro classes. The summary also fails when any of the
+following is negative, a slack printed as -0.0 included: the worst slack at
+WC of the run and of each modelled unit's own run, and the recovery and
+removal slacks of each of those runs. The script test `flow_summary`
+(`dv/flow`) checks each of these failures on fabricated reports.

@@ -20,21 +20,27 @@ the routed nets.
 | Figure | Criterion |
 |---|---|
 | Worst setup and hold slack, WC and BC | 0 ps or more |
-| Worst setup and hold slack of the clock gate enables, WC and BC | 0 ps or more, and a path must be found |
-| Worst recovery and removal slack of the asynchronous reset pins, WC and BC | 0 ps or more, and a path must be found |
+| Worst setup and hold slack of the clock gate enables, WC and BC | 0 ps or more |
+| Worst recovery and removal slack of the asynchronous reset pins, WC and BC | 0 ps or more |
 | Clock gates (`ICGx1_ASAP7_75t_R`) | at least one |
+| Asynchronous reset pins | at least one |
 | Router DRC violations after the last iteration | 0 |
 | Unrouted signal nets | 0 |
+
+Each slack is the least over the path groups of its section. A check
+without a path fails, and so does a path that OpenSTA marks as violated,
+whatever its rounded slack. The script test `flow_pnr_report` (`dv/flow`)
+checks these failures on fabricated reports.
 
 The path-lane registers of the core are clocked through `gw_clk_gate`,
 which both flows map to the ASAP7 integrated clock gate (syn/README.md,
 section 1). The enable of every ICG cell is checked against the rising
-clock at the cell, after the cell's own insertion delay. The enable checks
-are also part of the worst slacks of the first row, but they are reported
-on their own because the clock tree puts a gate ahead of the flops it
-drives, which leaves its enable less time than a flop's data input. A
-layout without ICG cells fails the report, since it can only come from
-ungated RTL or from a flow without the defines.
+clock at the cell, after the cell's own insertion delay. The enable and
+reset checks are also part of the worst slacks of the first row. The enable
+checks are reported on their own because the clock tree puts a gate ahead
+of the flops it drives, which leaves its enable less time than a flop's
+data input. A layout without ICG cells fails the report, since it can only
+come from ungated RTL or from a flow without the defines.
 
 `make pnr PNR_STAGE=synth PNR_DIR=<folder>` runs the synthesis step alone
 (about 2 minutes), for a quick look at the netlist without disturbing a
@@ -90,7 +96,7 @@ The flow configuration is `syn/pnr/config.mk` with the constraints in
 | Clock | `clk_i`, 2,604 ps |
 | Corners | WC (setup sign-off corner) and BC, both with the macro libraries |
 | Input and output delay | 781.2 ps maximum (30 % of the period), 20 ps minimum, every port, from the clock at a leaf flop |
-| Reset | `rst_ni` timed like every other input, with recovery and removal checks of the reset pins |
+| Reset | `rst_ni` with the port delays of every other input |
 | Synthesis | slang front end, `-noabc`, no adder map, `GW_MACROS`, `GW_ICG` and `OPENROAD_CLKGATE` defined |
 | Clock gates | `ICGx1_ASAP7_75t_R` from the platform's clock-gate map, dont-use for the resizer |
 | Parasitics | OpenRCX extraction in the final step, written to `6_final.spef` |
@@ -108,9 +114,7 @@ not be placed. The reset of `gw_core` is driven by the last flop of the
 synchronizer in `gw_top`, so `rst_ni` takes the same port delays, and its
 release is timed by the recovery and removal checks of the reset pins and
 by the enable checks of the clock gates, whose force input it holds open
-during reset. `syn/pnr/signoff.tcl` reports the worst recovery and removal
-paths at each corner, and the report fails when either is negative or
-missing.
+during reset.
 
 ## 4. Results
 
@@ -142,14 +146,12 @@ report and the flow logs give them, are listed below.
 
 The flow repairs hold after clock-tree synthesis and after global routing,
 at both corners together and on the parasitics that global routing
-estimates. Without a margin the repair of release 1.5 left a BC hold path
-inside `gw_scl_spc` at +1.4 ps, and the extracted parasitics of the routed
-nets took 5.4 ps from it, so the margin of 10 ps is kept. The release 1.5
-layout (commit b05f305, with `rst_ni` cut) had 43,800 cells, 660 hold
-buffers after clock-tree synthesis, +749.8 ps and +31.0 ps at WC and
-+917.3 ps and +5.5 ps at BC, and its detailed routing took 67 minutes at
-21.5 GB. Detailed routing of this run shared the machine with simulation
-builds for part of its time.
+estimates, so the extracted parasitics of the routed nets can take part of
+the margin. The release 1.5 layout (commit b05f305, with `rst_ni` cut) had
+43,800 cells, 660 hold buffers after clock-tree synthesis, +749.8 ps and
++31.0 ps at WC and +917.3 ps and +5.5 ps at BC, and its detailed routing
+took 67 minutes at 21.5 GB. Detailed routing of this run shared the machine
+with simulation builds for part of its time.
 
 The release 1.1 layout of the ungated core (commit af534a2) had 44,186
 cells, +657.7 ps and +40.6 ps at WC and +820.1 ps and +14.6 ps at BC.
@@ -164,12 +166,6 @@ gated tree.
 | Gated tree | 41,338 | 5,699 | 32 |
 
 The ICG cells belong to `gw_scl` (26), `gw_path` (4) and `gw_select` (2).
-
-Earlier runs of the 16-lane core (N up to 256) stopped in clock-tree
-synthesis (port delays from the ideal clock, hold buffers that could not be
-placed), in global routing (26 overflowing edges with 2 um halos at 40 %
-utilization) and in detailed routing, which held more than 20 GB and did
-not finish its second iteration in the time available.
 
 ## 5. Gate-level check
 
