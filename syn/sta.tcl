@@ -16,6 +16,36 @@ if {[info exists ::env(MODEL_LIBS)]} {
 foreach lib $models {
   read_liberty $lib
 }
+
+# ----------------------------------------------------------------------------
+# Release of the reset synchronizer
+# ----------------------------------------------------------------------------
+
+# A unit's own run takes its earliest reset release from the clock-to-output
+# delay of gw_rst_sync's last flop. That delay is timed here on a copy of
+# the flop loaded by INVx1, the smallest inverter that synthesis may use,
+# with the corner's Liberty, and handed to the SDC. The copy is linked first
+# and then replaced by the netlist of the run.
+set ::rst_sync_cell DFFASRHQNx1_ASAP7_75t_R
+set handle [file tempfile release_path gw_release.v]
+puts $handle "module gw_release (clk, d, q);
+  input clk;
+  input d;
+  output q;
+  wire qn;
+  $::rst_sync_cell stage (.CLK(clk), .D(d), .RESETN(1'b1), .SETN(1'b1), .QN(qn));
+  INVx1_ASAP7_75t_R root (.A(qn), .Y(q));
+endmodule"
+close $handle
+read_verilog $release_path
+file delete $release_path
+link_design gw_release
+create_clock -name clk -period 1000 [get_ports clk]
+set arc [get_timing_edges -from [get_pins stage/CLK] -to [get_pins stage/QN]]
+set ::rst_sync_release [expr {min([get_property $arc delay_min_rise], [get_property $arc delay_min_fall])}]
+puts [format "Earliest release of gw_rst_sync at %s: %.1f ps, CLK to QN of %s" \
+  $corner $::rst_sync_release $::rst_sync_cell]
+
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
@@ -26,16 +56,10 @@ puts "GW_CORNER $corner"
 # ----------------------------------------------------------------------------
 
 # Recovery and removal of every asynchronous reset pin, one tagged line
-# each. Removal is reported at BC only, because the earliest release in the
-# SDC is a figure of that corner. A modelled unit's pins are left to its own
-# runs.
+# each. A modelled unit's pins are left to its own runs.
 set reset_pins [get_pins -hierarchical -quiet {*/RESETN */SETN}]
 puts "GW_RESET pins [llength $reset_pins]"
-set reset_checks {recovery max}
-if {$corner eq "BC"} {
-  lappend reset_checks removal min
-}
-foreach {check delay} $reset_checks {
+foreach {check delay} {recovery max removal min} {
   set ends {}
   if {[llength $reset_pins] > 0} {
     set ends [find_timing_paths -path_delay $delay -to $reset_pins -group_path_count 1 -sort_by_slack]
@@ -170,8 +194,10 @@ if {$worst > 1e20} {
 # Timing model of the netlist for a hierarchical run
 # ----------------------------------------------------------------------------
 
-# The model keeps one corner and setup only, so hold across the boundary of
-# a modelled unit is not checked by the hierarchical run.
+# The model is written at WC only. It holds setup and hold arcs on every
+# input, rst_ni included, but the hierarchical run reports setup and the
+# reset pins of library cells only, so hold across the boundary of a
+# modelled unit, and the removal at its rst_ni pin, are not checked there.
 if {[info exists ::env(MODEL_OUT)] && $::env(MODEL_OUT) ne ""} {
   write_timing_model -library_name $::env(DESIGN_NAME)_model -cell_name $::env(DESIGN_NAME) \
     $::env(MODEL_OUT)

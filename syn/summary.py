@@ -11,12 +11,7 @@ import re
 import sys
 
 MACRO_PREFIX = "fake"
-# Removal is a BC check only, because the earliest release in the SDC is a
-# figure of that corner.
-RESET_CHECKS = {
-    "WC": ("recovery",),
-    "BC": ("recovery", "removal"),
-}
+RESET_CHECKS = ("recovery", "removal")
 TIMING_CLASSES = [
     ("reg2reg", "register to register", True),
     ("macro_out", "out of RAM macro", False),
@@ -191,7 +186,7 @@ def read_timing(path, corner):
     if not found:
         raise Missing(f"GW_RESET pins line missing from {path}")
     resets["pins"] = int(found.group(1))
-    for check in RESET_CHECKS[corner]:
+    for check in RESET_CHECKS:
         found = re.search(rf"^GW_RESET {check} (.*)$", text, re.M)
         if not found:
             raise Missing(f"GW_RESET {check} line missing from {path}")
@@ -232,7 +227,7 @@ def reset_errors(resets, corner, where):
     if resets["pins"] == 0:
         return [f"no asynchronous reset pin in {where}"]
     errors = []
-    for check in RESET_CHECKS[corner]:
+    for check in RESET_CHECKS:
         found = resets[check]
         if found is None:
             errors.append(f"reset {check} at {corner} has no path in {where}")
@@ -349,7 +344,7 @@ def main():
             errors.append(f"no path {label}")
         print(path_row(label, found[tag]))
     for corner, run in (("WC", resets), ("BC", resets_bc)):
-        for check in RESET_CHECKS[corner]:
+        for check in RESET_CHECKS:
             print(path_row(f"reset {check} at {corner}", run[check]))
         errors += reset_errors(run, corner, opts.top)
     print(f"{'worst slack, all paths':<44} {totals['WNS']:>9.1f}")
@@ -360,13 +355,13 @@ def main():
     # Own runs of the modelled units
     if boxes:
         print()
-        print(f"{'Own run':<22} {'Worst slack':>12} {'TNS':>12} {'Recovery WC':>12} {'Recovery BC':>12} "
-              f"{'Removal BC':>12}")
+        print(f"{'Own run':<22} {'Worst slack':>12} {'TNS':>12} {'Recovery WC':>12} {'Removal WC':>12} "
+              f"{'Recovery BC':>12} {'Removal BC':>12}")
         for box in boxes:
             _, box_resets, box_totals, box_resets_bc = box_runs[box]
             print(f"{box:<22} {box_totals['WNS']:>12.1f} {box_totals['TNS']:>12.1f}"
-                  f"{slack_cell(box_resets['recovery'])}{slack_cell(box_resets_bc['recovery'])}"
-                  f"{slack_cell(box_resets_bc['removal'])}")
+                  f"{slack_cell(box_resets['recovery'])}{slack_cell(box_resets['removal'])}"
+                  f"{slack_cell(box_resets_bc['recovery'])}{slack_cell(box_resets_bc['removal'])}")
             if negative(box_totals["WNS"]):
                 errors.append(f"worst slack {box_totals['WNS']:.1f} ps at WC in the own run of {box}")
             errors += reset_errors(box_resets, "WC", f"the own run of {box}")

@@ -57,6 +57,7 @@ endmodule
 TOP_WC = """GW_CORNER WC
 GW_RESET pins 8
 GW_RESET recovery 2139.8 u_rst_sync.chain_q_reg[1]/QN u_host.state_q_reg/RESETN
+GW_RESET removal 58.9 u_rst_sync.chain_q_reg[1]/QN u_host.state_q_reg/RESETN
 GW_PATH reg2reg 1500.2 u_host.state_q_reg/QN out_q_reg/D
 GW_PATH input 1792.8 d_i u_host.state_q_reg/D
 GW_PATH output 1753.6 out_q_reg/QN q_o
@@ -80,6 +81,7 @@ GW_RESET removal 18.1 u_rst_sync.chain_q_reg[1]/QN u_host.state_q_reg/RESETN
 CORE_WC = """GW_CORNER WC
 GW_RESET pins 1
 GW_RESET recovery 1435.3 rst_ni u_scl.lane_q_reg/RESETN
+GW_RESET removal 52.0 rst_ni u_scl.lane_q_reg/RESETN
 GW_PATH reg2reg 2494.6 u_scl.lane_q_reg/QN u_scl.lane_q_reg/D
 GW_PATH input 1435.3 rst_ni u_scl.lane_q_reg/RESETN
 GW_PATH output 1753.6 u_scl.lane_q_reg/QN q_o
@@ -92,7 +94,7 @@ GW_MODEL gw_core.lib
 CORE_BC = """GW_CORNER BC
 GW_RESET pins 1
 GW_RESET recovery 1429.8 rst_ni u_scl.lane_q_reg/RESETN
-GW_RESET removal 4.2 rst_ni u_scl.lane_q_reg/RESETN
+GW_RESET removal 18.1 rst_ni u_scl.lane_q_reg/RESETN
 """
 
 # ----------------------------------------------------------------------------
@@ -115,6 +117,7 @@ endmodule
 UNIT_WC = """GW_CORNER WC
 GW_RESET pins 2
 GW_RESET recovery 1435.3 rst_ni addr_q_reg/RESETN
+GW_RESET removal 52.0 rst_ni addr_q_reg/RESETN
 GW_PATH reg2reg 2100.0 addr_q_reg/QN out_q_reg/D
 GW_PATH input 1435.3 rst_ni addr_q_reg/RESETN
 GW_PATH output 1753.6 out_q_reg/QN q_o
@@ -128,7 +131,7 @@ GW_WNS 1435.3
 UNIT_BC = """GW_CORNER BC
 GW_RESET pins 2
 GW_RESET recovery 1429.8 rst_ni addr_q_reg/RESETN
-GW_RESET removal 4.2 rst_ni addr_q_reg/RESETN
+GW_RESET removal 18.1 rst_ni addr_q_reg/RESETN
 """
 
 BASE_FILES = {
@@ -180,6 +183,10 @@ CASES = [
     # Reset checks of the top run
     ("negative recovery at WC, top", top_args,
      [("top_wc.rpt", "recovery 2139.8", "recovery -5.0")], "reset recovery slack -5.0 ps at WC in gw_top"),
+    ("negative removal at WC, top", top_args,
+     [("top_wc.rpt", "removal 58.9", "removal -12.8")], "reset removal slack -12.8 ps at WC in gw_top"),
+    ("removal at WC rounded to -0.0, top", top_args,
+     [("top_wc.rpt", "removal 58.9", "removal -0.0")], "reset removal slack -0.0 ps at WC"),
     ("negative recovery at BC, top", top_args,
      [("top_bc.rpt", "recovery 2176.2", "recovery -5.0")], "reset recovery slack -5.0 ps at BC in gw_top"),
     ("negative removal at BC, top", top_args,
@@ -192,15 +199,30 @@ CASES = [
      [("core_wc.rpt", "recovery 1435.3", "recovery -1.0")], "recovery slack -1.0 ps at WC in the own run"),
     ("negative recovery at BC, own run", top_args,
      [("core_bc.rpt", "recovery 1429.8", "recovery -1.0")], "recovery slack -1.0 ps at BC in the own run"),
+    ("negative removal at WC, own run", top_args,
+     [("core_wc.rpt", "removal 52.0", "removal -12.8")], "removal slack -12.8 ps at WC in the own run"),
+    ("removal at WC rounded to -0.0, own run", top_args,
+     [("core_wc.rpt", "removal 52.0", "removal -0.0")], "removal slack -0.0 ps at WC in the own run"),
     ("negative removal at BC, own run", top_args,
-     [("core_bc.rpt", "removal 4.2", "removal -0.4")], "removal slack -0.4 ps at BC in the own run"),
+     [("core_bc.rpt", "removal 18.1", "removal -0.4")], "removal slack -0.4 ps at BC in the own run"),
+    ("negative removal at WC, module run", unit_args,
+     [("unit_wc.rpt", "removal 52.0", "removal -3.0")], "reset removal slack -3.0 ps at WC in gw_select"),
 
     # Missing or empty figures
     ("removal line missing at BC, top", top_args,
      [("top_bc.rpt", "GW_RESET removal 18.1 u_rst_sync.chain_q_reg[1]/QN u_host.state_q_reg/RESETN\n", "")],
      "GW_RESET removal line missing"),
+    ("removal line missing at WC, top", top_args,
+     [("top_wc.rpt", "GW_RESET removal 58.9 u_rst_sync.chain_q_reg[1]/QN u_host.state_q_reg/RESETN\n", "")],
+     "GW_RESET removal line missing"),
+    ("removal line missing at WC, own run", top_args,
+     [("core_wc.rpt", "GW_RESET removal 52.0 rst_ni u_scl.lane_q_reg/RESETN\n", "")],
+     "GW_RESET removal line missing"),
+    ("removal line missing at WC, module run", unit_args,
+     [("unit_wc.rpt", "GW_RESET removal 52.0 rst_ni addr_q_reg/RESETN\n", "")],
+     "GW_RESET removal line missing"),
     ("removal line missing at BC, own run", top_args,
-     [("core_bc.rpt", "GW_RESET removal 4.2 rst_ni u_scl.lane_q_reg/RESETN\n", "")],
+     [("core_bc.rpt", "GW_RESET removal 18.1 rst_ni u_scl.lane_q_reg/RESETN\n", "")],
      "GW_RESET removal line missing"),
     ("recovery line missing at WC, own run", top_args,
      [("core_wc.rpt", "GW_RESET recovery 1435.3 rst_ni u_scl.lane_q_reg/RESETN\n", "")],
@@ -210,8 +232,11 @@ CASES = [
     ("no reset pin", top_args,
      [("top_wc.rpt", "GW_RESET pins 8", "GW_RESET pins 0")], "no asynchronous reset pin"),
     ("reset check without a path", top_args,
-     [("core_bc.rpt", "GW_RESET removal 4.2 rst_ni u_scl.lane_q_reg/RESETN", "GW_RESET removal none")],
+     [("core_bc.rpt", "GW_RESET removal 18.1 rst_ni u_scl.lane_q_reg/RESETN", "GW_RESET removal none")],
      "reset removal at BC has no path"),
+    ("removal at WC without a path, own run", top_args,
+     [("core_wc.rpt", "GW_RESET removal 52.0 rst_ni u_scl.lane_q_reg/RESETN", "GW_RESET removal none")],
+     "reset removal at WC has no path in the own run of gw_core"),
     ("WNS line missing", top_args, [("top_wc.rpt", "GW_WNS 1450.0\n", "")], "GW_WNS line missing"),
     ("TNS line missing in an own run", top_args, [("core_wc.rpt", "GW_TNS 0.0\n", "")], "GW_TNS line missing"),
     ("no constrained path", top_args, [("core_wc.rpt", "GW_WNS 1435.3", "GW_WNS none")], "no constrained path"),
