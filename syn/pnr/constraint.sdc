@@ -11,8 +11,8 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # Ports
 # Every port is driven or sampled by a flop of gw_top on the same clock tree,
 # so the port delays are taken from the clock at a leaf flop of this block.
-# Against the ideal clock the inputs would need about 500 ps of hold buffers
-# each once the tree is built, which the placer cannot fit.
+# Against the ideal clock every input would need hold buffers as long as the
+# insertion delay of the built tree.
 # The reference is taken from a flop on the ungated clock net where there is
 # one (the netlist before clock-tree synthesis), since a flop behind an ICG
 # cell would add the gate's delay to every port.

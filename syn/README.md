@@ -14,7 +14,7 @@ table shows.
 |---|---|---|
 | Setup of data paths and clock-gate enables | checked | not checked |
 | Recovery of the asynchronous reset pins | checked | checked |
-| Removal of the asynchronous reset pins | not checked | checked |
+| Removal of the asynchronous reset pins | checked | checked |
 | Hold of data paths and clock-gate enables | not checked | not checked |
 
 Hold of ordinary data paths would mean nothing before placement, because
@@ -30,8 +30,9 @@ OpenSTA writes a Liberty timing model of each netlist
 black boxes and timed with their models. A path that crosses a unit
 boundary is timed with the real delay on both sides.
 
-The models are written at the slow corner, and the hierarchical run uses
-only their setup checks and maximum delays. Hold across unit boundaries is
+The models are written at the slow corner. They hold setup and hold arcs
+for every input, `rst_ni` included, but the hierarchical run reports only
+setup and the reset pins of library cells. Hold across unit boundaries is
 checked only where a layout runs (design review, SR-TIM-2), so the
 hierarchical run reports no hold across them. The reset checks of a
 modelled unit's own pins come from that unit's own runs.
@@ -64,50 +65,55 @@ nothing else. The first flop of the synchronizer takes its asynchronous
 release, so the path from the `rst_ni` port into the synchronizer is the
 one false path of the SDC. The synchronized reset is timed as a data path.
 Every reset pin (`RESETN` and `SETN` of the `DFFASR*` cells) has a recovery
-and a removal check, and the reset term of the clock-gate force input of
-gw_core (`!rst_ni`) is timed as an enable path. In a unit's own run,
-`rst_ni` is the synchronized reset and keeps the port delays of every
-other input.
+and a removal check at both corners, and the reset term of the clock-gate
+force input of gw_core (`!rst_ni`) is timed as an enable path. In a unit's
+own run, `rst_ni` is the synchronized reset.
 
 Before placement the synchronized reset drives every reset pin over one
 unbuffered net. OpenSTA times that net at several nanoseconds where a cell
 drives it (gw_top) and at none from an ideal port (a unit's own run), and
 neither stands for a real tree. The OpenSTA of the flow ignores
-`set_ideal_network`, so the SDC replaces the delay of that net by a fixed
-budget for the buffer tree that placement builds, with an ideal transition
-at the reset pins. The budget is given in the following table. The latest
-release is used by the recovery checks at both corners and the earliest by
-the removal check at BC.
+`set_ideal_network`, so the SDC gives the tree a fixed budget, with an
+ideal transition at the reset pins. The release is made up of the terms in
+the following table. The tree budget is the same at both corners.
 
-| Term | Latest release | Earliest release | Reason |
+| Term | Latest release | Earliest release | Source |
 |---|---|---|---|
-| Port delay of `rst_ni`, unit's own run | 781.2 ps | 20 ps | the same as every input |
+| Synchronizer, gw_top | clock-to-output delay of the last flop | clock-to-output delay of the last flop | the netlist, with the flop's real load |
+| Synchronizer, unit's own run | 781.2 ps, the port delay of every input | clock-to-output delay of the last flop, 70.2 ps at WC and 33.9 ps at BC | `syn/sta.tcl`, from the Liberty of the corner |
 | Reset tree | 400 ps | 10 ps | five stages of 16 loads (about a million sinks) at WC, one buffer with a single load at BC |
 
-In a unit's own run the tree adds to the port delay of `rst_ni`, so the
-release reaches the reset pins and the clock-gate force logic at 1,181.2 ps
-at the latest and 30 ps at the earliest, because every load of the port is
-behind the tree in a layout. In gw_top the tree replaces the delay of the
-cell that leaves the synchronizer, which is either the inverter that
-synthesis puts after its last flop or that flop itself. After an inverter
-the last flop's clock-to-output delay is still timed. A last flop that
-drives the tree itself has its clock-to-output delay replaced as well, so
-its recovery is checked about 77 ps short at WC, and its earliest release
-of 10 ps fails the removal check of a `SETN` pin at BC. The release of
-each modelled unit is timed at its model pin in the boundary rows of the
-summary.
+`DFFASRHQNx1_ASAP7_75t_R` has an inverted output only, so synthesis puts an
+inverter after the synchronizer's last flop. In gw_top the budget replaces
+the delay of that inverter, and the clock-to-output delay of the flop is
+timed with its real load. The SDC stops the run when the last flop drives a
+reset pin itself, because the budget would then replace its clock-to-output
+delay, and when the cell after it has more than one input.
 
-Removal is checked at BC only, because the earliest figures of the table
-are those of the fast corner. At WC the removal time of a `SETN` pin of
-`DFFASRHQNx1_ASAP7_75t_R` is 42.8 ps, which a release at 30 ps would miss
-in every unit's own run, whatever its logic. The layout checks removal at
-both corners on the real tree. Note that the removal time of that pin at
-BC with ideal transitions is 25.8 ps, so every unit with a flop that resets
-to one shows a removal slack of +4.2 ps in its own run. That figure checks
-the budget against the library. Any logic between the synchronizer and a
-reset pin is timed with its real delay. A release that arrives too late
-gives a negative recovery slack, which must be fixed in the RTL and never
-by relaxing the clock.
+In a unit's own run every load of `rst_ni` is behind the tree in a layout,
+so the release reaches them at 1,181.2 ps at the latest and at 80.2 ps (WC)
+and 43.9 ps (BC) at the earliest. Before it reads the netlist, `syn/sta.tcl`
+times the clock-to-output delay on a copy of the flop loaded by
+`INVx1_ASAP7_75t_R`, the smallest inverter that synthesis may use, so the
+earliest release follows the Liberty of the corner and is never later than
+in gw_top. The top run stops when the last flop of its synchronizer is not
+the cell of that copy. The release at the model pin of each modelled unit
+is timed in the boundary rows of the summary.
+
+`make synth SYN_TOP=gw_host` gives the reset slacks below. The worst pin
+is a `SETN` pin, whose removal time with ideal transitions is 42.8 ps at WC
+and 25.8 ps at BC, so every unit with a flop that resets to one and no
+logic in its reset path shows the same removal slacks in its own run.
+
+| Check | WC | BC |
+|---|---|---|
+| Recovery | +1,435.3 ps | +1,429.8 ps |
+| Removal | +37.3 ps | +18.1 ps |
+
+Any logic between the synchronizer and a reset pin is timed with its real
+delay. A negative recovery or removal slack must be fixed in the RTL and
+never by relaxing the clock. The layout checks both at both corners on the
+real tree (syn/pnr/README.md).
 
 ## 3. Targets
 
@@ -123,7 +129,9 @@ smallcell or l16) and write to `build/syn`.
 `SYNTH_ARGS=-noabc`, because yosys' own abc pass runs for more than 25
 minutes on the scheduler's pool. A unit's netlist is rebuilt whenever a
 file of the build is newer than it, and its model and reports whenever the
-netlist, `syn/sta.tcl` or the SDC is. The models and each unit's own
+netlist, `syn/sta.tcl` or the SDC is. The flow scripts take the clock
+period for synthesis from the SDC, so a newer SDC also resynthesizes every
+unit and gw_top. The models and each unit's own
 timing reports are written next to the top run (`<unit>.lib`, `<unit>.rpt`
 at WC and `<unit>_bc.rpt` at BC).
 
@@ -139,7 +147,7 @@ reports. For gw_top it gives the following results.
 | Worst register-to-register path inside each unit | top run, or the unit's own run for a modelled unit |
 | Worst register-to-register path across each unit boundary | top run |
 | Worst path from input ports, to output ports and between ports | top run, under the SDC port delays |
-| Worst recovery of the reset pins at WC and BC, worst removal at BC | top run |
+| Worst recovery and removal of the reset pins at WC and BC | top run |
 | Worst slack and total negative slack | top run |
 | Worst slack, total negative slack, recovery and removal of each modelled unit | the unit's own runs |
 
@@ -156,5 +164,5 @@ or a reset check has no path. A run whose own netlist holds a macro must
 also report the macro classes. The summary also fails when any of the
 following is negative, a slack printed as -0.0 included: the worst slack at
 WC of the run and of each modelled unit's own run, and the recovery and
-removal slacks of each of those runs. The script test `flow_summary`
+removal slacks of each of those runs at both corners. The script test `flow_summary`
 (`dv/flow`) checks each of these failures on fabricated reports.

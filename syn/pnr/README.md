@@ -108,13 +108,12 @@ Every port of `gw_core` is driven or sampled by a flop of `gw_top` on the
 same clock tree, so the port delays are given with `-reference_pin` at the
 clock pin of a flop of the block. The flop is taken from those on the
 ungated clock, so that no ICG delay is added to the ports. Against the ideal
-clock, every input needed about 550 ps of hold delay once the tree was built
-(the tree insertion delay at the fast corner), and the hold buffers could
-not be placed. The reset of `gw_core` is driven by the last flop of the
+clock, every input would need hold buffers as long as the insertion delay
+of the built tree. The reset of `gw_core` comes from the last flop of the
 synchronizer in `gw_top`, so `rst_ni` takes the same port delays, and its
-release is timed by the recovery and removal checks of the reset pins and
-by the enable checks of the clock gates, whose force input it holds open
-during reset.
+release is timed by the recovery and removal checks of the reset pins at
+both corners and by the enable checks of the clock gates, whose force input
+it holds open during reset.
 
 ## 4. Results
 
