@@ -131,8 +131,8 @@ synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME (the OpenROAD flow scripts) is not set"; exit 1; }
 	@command -v sta >/dev/null || { echo "synth: sta not found"; exit 1; }
 
-# syn/sta.tcl runs once per corner: setup and reset recovery at WC, reset
-# recovery and removal at BC. The summary fails on any negative slack.
+# syn/sta.tcl runs once per corner: setup at WC, reset recovery and removal
+# at both. The summary fails on any negative slack.
 synth: synth-check
 	mkdir -p $(SYN_DIR)
 	cd $(SYN_DIR) && $(SYN_FLOW) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(CURDIR)/$(SYN_DIR) synth
