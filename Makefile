@@ -281,11 +281,11 @@ mutant-runs:
 # Formal: every SymbiYosys proof, three at once and the longest first
 # ----------------------------------------------------------------------------
 
-# The limit is wall-clock time per proof. The longest proof takes about
-# 170 s alone and passed 420 s once on a machine loaded by the tests, so the
-# limit leaves room for a loaded CI machine.
+# The limit is wall-clock time per proof. The 32-to-16 sorter parts took
+# 620 to 754 s in a CI run beside the tests and more than 900 s in
+# another, so the limit leaves three times the first figure.
 FORMAL_JOBS  ?= 3
-FORMAL_LIMIT ?= 900
+FORMAL_LIMIT ?= 2400
 
 formal:
 	$(PYTHON) formal/run_formal.py -j $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)

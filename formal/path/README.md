@@ -278,8 +278,8 @@ run of depth 5 (abc bmc3) before.
 `make formal` runs every task of every `.sby` file under `formal/` through
 `formal/run_formal.py`, three proofs at once and the longest first. It prints one
 line per proof (name, mode and depth, engine, result, seconds) and fails on
-any result other than PASS, including a time-out (420 s per proof under
-`make formal`, `FORMAL_LIMIT`) or a crashed tool. Logs and work folders are placed under
+any result other than PASS, including a time-out (the per-proof limit
+of `make formal`, `FORMAL_LIMIT`) or a crashed tool. Logs and work folders are placed under
 `$GW_BUILD_DIR/formal/<unit>`.
 
 ```
