@@ -8,7 +8,9 @@ module gw_path_sort_formal
     parameter int unsigned LMAX     = 4,
     parameter int unsigned PART     = 0,
     parameter int unsigned METRIC_W = PM_W,
-    parameter int unsigned CHECKS   = 0
+    parameter int unsigned CHECKS   = 0,
+    parameter int unsigned FIRST    = 0,
+    parameter int unsigned LAST     = 2 * LMAX - 1
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -106,17 +108,84 @@ module gw_path_sort_formal
   // Rank lemmas
   // --------------------------------------------------------------------------
 
-  function automatic logic precedes_cand(input int unsigned a, input int unsigned b);
-    if (u_sort.s1_inf_q[a] != u_sort.s1_inf_q[b]) return u_sort.s1_inf_q[b];
-    if (u_sort.s1_pm_q[a] != u_sort.s1_pm_q[b]) return u_sort.s1_pm_q[a] < u_sort.s1_pm_q[b];
-    return a < b;
+  // key (infinite flag, metric, candidate index), a strictly before b
+  function automatic logic precedes_key(input logic inf_a, input logic inf_b,
+                                        input logic [PM_W-1:0] pm_a, input logic [PM_W-1:0] pm_b,
+                                        input logic index_below);
+    if (inf_a != inf_b) return inf_b;
+    if (pm_a != pm_b) return pm_a < pm_b;
+    return index_below;
   endfunction
 
-  function automatic logic precedes_rank(input int unsigned a, input int unsigned b);
-    if (u_sort.rank_inf[a] != u_sort.rank_inf[b]) return u_sort.rank_inf[b];
-    if (u_sort.rank_pm[a] != u_sort.rank_pm[b]) return u_sort.rank_pm[a] < u_sort.rank_pm[b];
-    return a < b;
-  endfunction
+  // The lemmas are built from one signal per pair and per rank in generate
+  // loops, because a single process holding all of them took the Yosys proc
+  // passes about two minutes at LMAX 16.
+  logic [NumCand-1:0][NumCand-1:0] compare_bad;
+  logic [NumCand-1:0][NumCand-1:0] rank_compare_bad;
+  logic [NumCand-1:0][NumCand-1:0] rank_order_bad;
+  logic [NumCand-1:0]              count_bad;
+  logic [NumCand-1:0]              rank_once_bad;
+  logic [NumCand-1:0]              rank_finite_bad;
+  logic [NumCand-1:0]              rank_tail_bad;
+  logic [NumCand-1:0]              tail_cand;
+  logic [NumCand-1:0]              tail_busy;
+  logic [    CandW:0]              finite;
+
+  always_comb begin
+    finite = '0;
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      finite = finite + (CandW + 1)'(!u_sort.rank_inf[c]);
+    end
+  end
+
+  for (genvar i = 0; i < NumCand; i++) begin : g_cand
+    logic [NumCand-1:0] holder;
+    logic [   CandW:0] ahead_count;
+
+    for (genvar j = 0; j < NumCand; j++) begin : g_pair
+      if (i == j) begin : g_self
+        assign compare_bad[i][j]      = 1'b0;
+        assign rank_compare_bad[i][j] = 1'b0;
+        assign rank_order_bad[i][j]   = 1'b0;
+      end else begin : g_other
+        logic cand_before;
+        logic rank_before;
+
+        assign cand_before = precedes_key(
+            u_sort.s1_inf_q[i], u_sort.s1_inf_q[j], u_sort.s1_pm_q[i], u_sort.s1_pm_q[j], i < j
+        );
+        assign rank_before = precedes_key(
+            u_sort.rank_inf[i], u_sort.rank_inf[j], u_sort.rank_pm[i], u_sort.rank_pm[j], i < j
+        );
+        assign compare_bad[i][j] = (u_sort.ahead[i][j] != cand_before);
+        assign rank_compare_bad[i][j] = (u_sort.rank_ahead[i][j] != rank_before);
+        // pairs with j below i follow, since the key order is strict and total
+        // and the ranks are distinct
+        assign rank_order_bad[i][j] = (i < j) && (rank_before != (u_sort.rank[i] < u_sort.rank[j]));
+      end
+
+      // candidate j holds rank i
+      assign holder[j] = (u_sort.rank[j] == (CandW + 1)'(i));
+    end
+
+    always_comb begin
+      ahead_count = '0;
+      for (int unsigned j = 0; j < NumCand; j++) begin
+        if (j != i) ahead_count = ahead_count + (CandW + 1)'(u_sort.rank_ahead[j][i]);
+      end
+    end
+
+    assign count_bad[i] = (u_sort.rank[i] != ahead_count);
+    assign rank_once_bad[i] = (holder == '0) || ((holder & (holder - 1'b1)) != '0);
+    assign rank_finite_bad[i] = ((u_sort.rank[i] < finite) != !u_sort.rank_inf[i]);
+
+    // candidates from 2L up, which must all be idle and last by the key
+    assign tail_cand[i] = ((CandW + 1)'(i) >= (CandW + 1)'(2 * u_sort.rank_list));
+    assign tail_busy[i] = tail_cand[i] && (!u_sort.rank_inf[i] ||
+                                           (u_sort.rank_pm[i] != PM_W'(PM_MAX)));
+    assign rank_tail_bad[i] = (tail_busy == '0) && tail_cand[i] &&
+        (u_sort.rank[i] < (CandW + 1)'(2 * u_sort.rank_list));
+  end
 
   logic compare_ok;
   logic rank_compare_ok;
@@ -126,88 +195,67 @@ module gw_path_sort_formal
   logic rank_finite_ok;
   logic rank_tail_ok;
 
-  always_comb begin
-    logic [CandW:0] finite;
-    logic           tail_idle;
-
-    compare_ok      = 1'b1;
-    rank_compare_ok = 1'b1;
-    count_ok        = 1'b1;
-    rank_once_ok    = 1'b1;
-    rank_order_ok   = 1'b1;
-    rank_finite_ok  = 1'b1;
-    rank_tail_ok    = 1'b1;
-
-    finite          = '0;
-    tail_idle       = 1'b1;
-    for (int unsigned c = 0; c < NumCand; c++) begin
-      finite = finite + (CandW + 1)'(!u_sort.rank_inf[c]);
-      if (((CandW + 1)'(c) >= (CandW + 1)'(2 * u_sort.rank_list)) &&
-          (!u_sort.rank_inf[c] || (u_sort.rank_pm[c] != PM_W'(PM_MAX)))) begin
-        tail_idle = 1'b0;
-      end
-    end
-
-    for (int unsigned i = 0; i < NumCand; i++) begin
-      logic [CandW:0] ahead_count;
-      ahead_count = '0;
-      for (int unsigned j = 0; j < NumCand; j++) begin
-        if (i != j) begin
-          ahead_count = ahead_count + (CandW + 1)'(u_sort.rank_ahead[j][i]);
-          if (u_sort.ahead[i][j] != precedes_cand(i, j)) compare_ok = 1'b0;
-          if (u_sort.rank_ahead[i][j] != precedes_rank(i, j)) rank_compare_ok = 1'b0;
-          if (precedes_rank(i, j) != (u_sort.rank[i] < u_sort.rank[j])) rank_order_ok = 1'b0;
-        end
-      end
-      if (u_sort.rank[i] != ahead_count) count_ok = 1'b0;
-      if ((u_sort.rank[i] < finite) != !u_sort.rank_inf[i]) rank_finite_ok = 1'b0;
-      if (tail_idle && ((CandW + 1)'(i) >= (CandW + 1)'(2 * u_sort.rank_list)) &&
-          (u_sort.rank[i] < (CandW + 1)'(2 * u_sort.rank_list))) begin
-        rank_tail_ok = 1'b0;
-      end
-    end
-
-    for (int unsigned r = 0; r < NumCand; r++) begin
-      logic [NumCand-1:0] holder;
-      for (int unsigned i = 0; i < NumCand; i++) begin
-        holder[i] = (u_sort.rank[i] == (CandW + 1)'(r));
-      end
-      if ((holder == '0) || ((holder & (holder - 1'b1)) != '0)) rank_once_ok = 1'b0;
-    end
-  end
+  assign compare_ok      = (compare_bad == '0);
+  assign rank_compare_ok = (rank_compare_bad == '0);
+  assign count_ok        = (count_bad == '0);
+  assign rank_once_ok    = (rank_once_bad == '0);
+  assign rank_order_ok   = (rank_order_bad == '0);
+  assign rank_finite_ok  = (rank_finite_bad == '0);
+  assign rank_tail_ok    = (rank_tail_bad == '0);
 
   // --------------------------------------------------------------------------
-  // Order and best in parts
+  // Checks over a lane range
   // --------------------------------------------------------------------------
 
   // The key is a strict total order, so survivors in order between
-  // neighbouring slots are in order between any two, and best holds when it
-  // holds for each half of the candidates.
+  // neighbouring slots are in order between any two.
   function automatic logic precedes_out(input int unsigned a, input int unsigned b);
     if (inf_q[Last][a] != inf_q[Last][b]) return inf_q[Last][b];
     if (pm_q[Last][a] != pm_q[Last][b]) return pm_q[Last][a] < pm_q[Last][b];
     return a < b;
   endfunction
 
-  logic [   LMAX-1:0] order_next_ok;
-  logic [NumCand-1:0] best_each_ok;
+  logic [LMAX-1:0] order_next_ok;
 
   always_comb begin
-    logic [NumCand-1:0] chosen;
-    logic [ LIST_W-1:0] last;
-    chosen        = '0;
-    last          = list_q[Last] - LIST_W'(1);
     order_next_ok = '1;
-    for (int unsigned r = 0; r < LMAX; r++) begin
-      if (LIST_W'(r) < list_q[Last]) chosen[sel_o[r]] = 1'b1;
-      if ((r + 1 < LMAX) && (LIST_W'(r + 1) < list_q[Last]) && !precedes_out(
-              32'(sel_o[r]), 32'(sel_o[(r+1)%LMAX])
-          )) begin
+    for (int unsigned r = 0; r + 1 < LMAX; r++) begin
+      if ((LIST_W'(r + 1) < list_q[Last]) && !precedes_out(32'(sel_o[r]), 32'(sel_o[r+1]))) begin
         order_next_ok[r] = 1'b0;
       end
     end
-    for (int unsigned c = 0; c < NumCand; c++) begin
-      best_each_ok[c] = chosen[c] || precedes_out(32'(sel_o[last[CandW-2:0]]), c);
+  end
+
+  // slots FIRST to LAST, or candidates FIRST to LAST for best
+  logic distinct_part;
+  logic fields_part;
+  logic idle_part;
+  logic finite_part;
+  logic tail_part;
+  logic order_part;
+  logic order_next_part;
+  logic best_part;
+
+  always_comb begin
+    distinct_part   = 1'b1;
+    fields_part     = 1'b1;
+    idle_part       = 1'b1;
+    finite_part     = 1'b1;
+    tail_part       = 1'b1;
+    order_part      = 1'b1;
+    order_next_part = 1'b1;
+    best_part       = 1'b1;
+    for (int unsigned r = FIRST; (r <= LAST) && (r < LMAX); r++) begin
+      distinct_part   = distinct_part && u_spec.distinct_slot[r];
+      fields_part     = fields_part && u_spec.fields_slot[r];
+      idle_part       = idle_part && u_spec.idle_slot[r];
+      finite_part     = finite_part && u_spec.finite_slot[r];
+      tail_part       = tail_part && u_spec.tail_slot[r];
+      order_part      = order_part && u_spec.order_slot[r];
+      order_next_part = order_next_part && order_next_ok[r];
+    end
+    for (int unsigned c = FIRST; (c <= LAST) && (c < NumCand); c++) begin
+      best_part = best_part && u_spec.best_cand[c];
     end
   end
 
@@ -238,12 +286,10 @@ module gw_path_sort_formal
   // PART selects the whole proof (0) or one step of the full-size
   // decomposition: the comparison matrix (1), the rank count on a free
   // comparison matrix (2) and the rank select on free ranks (3). CHECKS
-  // keeps every sorter property (0), all but order and best (1), order (2)
-  // or best (3). The induction step of all of them together takes more than
-  // twice as long as any one part, so the rank select proof is split. At
-  // LMAX 16 order and best are split once more, into the neighbouring pairs
-  // of the lower (4) and upper (7) half of the slots and the lower (5) and
-  // upper (6) half of the candidates.
+  // keeps every sorter property (0), all but order and best (1), order (2),
+  // best (3) or order between neighbouring slots (4). FIRST and LAST narrow
+  // the checks to a range of slots, or of candidates for best, so that the
+  // 32-to-16 rank select can be proven in parts.
   if (PART == 1) begin : g_compare
     always_ff @(posedge clk_i) begin
       if (rst_ni) sort_compare : assert (compare_ok);
@@ -262,27 +308,27 @@ module gw_path_sort_formal
       end
     end
 
-    always_ff @(posedge clk_i) begin
+    // The checks are combinational, so each one reads the cycle it is checked
+    // in. A clocked check reads the cycle before and costs the induction one
+    // more unrolled step of the rank select.
+    always_comb begin
       if (rst_ni) begin
         if (CHECKS <= 1) begin
           sort_latency : assert (latency_ok);
-          sort_distinct : assert (!valid_o || distinct_ok);
-          sort_fields : assert (!valid_o || fields_ok);
-          sort_idle : assert (!valid_o || idle_ok);
-          sort_finite : assert (!valid_o || finite_ok);
-          sort_tail : assert (!valid_o || tail_ok);
+          sort_distinct : assert (!valid_o || distinct_part);
+          sort_fields : assert (!valid_o || fields_part);
+          sort_idle : assert (!valid_o || idle_part);
+          sort_finite : assert (!valid_o || finite_part);
+          sort_tail : assert (!valid_o || tail_part);
         end
-        if ((CHECKS == 0) || (CHECKS == 2)) sort_order : assert (!valid_o || order_ok);
-        if ((CHECKS == 0) || (CHECKS == 3)) sort_best : assert (!valid_o || best_ok);
-        if (CHECKS == 4) sort_order_low : assert (!valid_o || (&order_next_ok[LMAX/2-1:0]));
-        if (CHECKS == 7) sort_order_high : assert (!valid_o || (&order_next_ok[LMAX-1:LMAX/2]));
-        if (CHECKS == 5) sort_best_low : assert (!valid_o || (&best_each_ok[NumCand/2-1:0]));
-        if (CHECKS == 6) sort_best_high : assert (!valid_o || (&best_each_ok[NumCand-1:NumCand/2]));
+        if ((CHECKS == 0) || (CHECKS == 2)) sort_order : assert (!valid_o || order_part);
+        if ((CHECKS == 0) || (CHECKS == 3)) sort_best : assert (!valid_o || best_part);
+        if (CHECKS == 4) sort_order_next : assert (!valid_o || order_next_part);
       end
     end
 
     // Tie the pipeline to the input copy, so that induction closes in one step.
-    always_ff @(posedge clk_i) begin
+    always_comb begin
       if (rst_ni) begin
         sort_pipe_valid :
         assert ((u_sort.s1_valid_q == valid_q[0]) && (u_sort.rank_valid == valid_q[Stages-2]));
@@ -347,9 +393,6 @@ module gw_path_sort_formal
   sort_order_next_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (&order_next_ok))
   else $error("%m: neighbouring survivors out of key order");
-  sort_best_each_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (&best_each_ok))
-  else $error("%m: a dropped candidate sorts before the last survivor");
   sort_fields_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> fields_ok)
   else $error("%m: selected flag or metric differs from its candidate");

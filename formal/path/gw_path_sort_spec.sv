@@ -83,21 +83,29 @@ module gw_path_sort_spec
     return a < b;
   endfunction
 
+  // Every check is kept per output slot, and per candidate for best, so a
+  // proof can take a range of them. Each output is the AND over its vector.
   logic [NumCand-1:0] chosen;
   logic [ LIST_W-1:0] last;
   logic [    CandW:0] finite;
   logic               tail_idle;
+  logic [   LMAX-1:0] distinct_slot;
+  logic [   LMAX-1:0] order_slot;
+  logic [   LMAX-1:0] fields_slot;
+  logic [   LMAX-1:0] idle_slot;
+  logic [   LMAX-1:0] finite_slot;
+  logic [   LMAX-1:0] tail_slot;
+  logic [NumCand-1:0] best_cand;
 
   always_comb begin
     chosen        = '0;
     last          = list_last - LIST_W'(1);
-    distinct_ok_o = 1'b1;
-    order_ok_o    = 1'b1;
-    best_ok_o     = 1'b1;
-    fields_ok_o   = 1'b1;
-    idle_ok_o     = 1'b1;
-    finite_ok_o   = 1'b1;
-    tail_ok_o     = 1'b1;
+    distinct_slot = '1;
+    order_slot    = '1;
+    fields_slot   = '1;
+    idle_slot     = '1;
+    finite_slot   = '1;
+    tail_slot     = '1;
 
     // candidates past twice the list size all idle and last by the key
     finite        = '0;
@@ -113,29 +121,38 @@ module gw_path_sort_spec
     for (int unsigned r = 0; r < LMAX; r++) begin
       if (LIST_W'(r) < list_last) begin
         chosen[sel_o[r]] = 1'b1;
-        if (sel_inf_o[r] != inf_last[sel_o[r]]) fields_ok_o = 1'b0;
-        if (sel_pm_o[r] != pm_last[sel_o[r]]) fields_ok_o = 1'b0;
-        if (sel_inf_o[r] != ((CandW + 1)'(r) >= finite)) finite_ok_o = 1'b0;
-        if (tail_idle && ((CandW + 1)'(sel_o[r]) >= (CandW + 1)'(2 * list_last))) tail_ok_o = 1'b0;
+        if (sel_inf_o[r] != inf_last[sel_o[r]]) fields_slot[r] = 1'b0;
+        if (sel_pm_o[r] != pm_last[sel_o[r]]) fields_slot[r] = 1'b0;
+        if (sel_inf_o[r] != ((CandW + 1)'(r) >= finite)) finite_slot[r] = 1'b0;
+        if (tail_idle && ((CandW + 1)'(sel_o[r]) >= (CandW + 1)'(2 * list_last))) begin
+          tail_slot[r] = 1'b0;
+        end
         for (int unsigned s = r + 1; s < LMAX; s++) begin
-          if ((LIST_W'(s) < list_last) && (sel_o[r] == sel_o[s])) distinct_ok_o = 1'b0;
+          if ((LIST_W'(s) < list_last) && (sel_o[r] == sel_o[s])) distinct_slot[r] = 1'b0;
           if ((LIST_W'(s) < list_last) && !precedes(32'(sel_o[r]), 32'(sel_o[s]))) begin
-            order_ok_o = 1'b0;
+            order_slot[r] = 1'b0;
           end
         end
       end else begin
-        if (sel_o[r] != CandW'(2 * r)) idle_ok_o = 1'b0;
-        if (!sel_inf_o[r]) idle_ok_o = 1'b0;
-        if (sel_pm_o[r] != pm_last[2*r]) idle_ok_o = 1'b0;
+        if (sel_o[r] != CandW'(2 * r)) idle_slot[r] = 1'b0;
+        if (!sel_inf_o[r]) idle_slot[r] = 1'b0;
+        if (sel_pm_o[r] != pm_last[2*r]) idle_slot[r] = 1'b0;
       end
     end
 
     // every dropped candidate sorts behind the last survivor
     for (int unsigned c = 0; c < NumCand; c++) begin
-      if (!chosen[c] && !precedes(32'(sel_o[last[CandW-2:0]]), c)) best_ok_o = 1'b0;
+      best_cand[c] = chosen[c] || precedes(32'(sel_o[last[CandW-2:0]]), c);
     end
   end
 
-  assign latency_ok_o = (valid_o == valid_q[Last]);
+  assign distinct_ok_o = &distinct_slot;
+  assign order_ok_o    = &order_slot;
+  assign best_ok_o     = &best_cand;
+  assign fields_ok_o   = &fields_slot;
+  assign idle_ok_o     = &idle_slot;
+  assign finite_ok_o   = &finite_slot;
+  assign tail_ok_o     = &tail_slot;
+  assign latency_ok_o  = (valid_o == valid_q[Last]);
 
 endmodule

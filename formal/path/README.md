@@ -30,7 +30,7 @@ Every harness reads the RTL with `SYNTHESIS` and `FORMAL` defined, so the
 concurrent assertions inside the RTL itself are not part of the proofs. They
 still run in every simulation. The L = 8 proofs read the handset
 configuration package (fork cost 3), and the L = 16 proofs, whose task names
-end in 16 or `_l16`, read the L = 16 package (fork cost 4). The fork cost
+contain 16, read the L = 16 package (fork cost 4). The fork cost
 sets the sorter pipeline, two register stages at 3 and three at 4, and the
 harnesses follow it. The gate proofs whose task names end in 2 read the
 layout package.
@@ -95,54 +95,63 @@ sees it as a free input.
 | select     | `rank`  | With the rank facts below assumed, every sorter property holds   |
 
 The rank facts assumed by the select part are that every value 0 to 15 is
-the rank of exactly one candidate, that i sorts before j exactly when `rank[i]` is
-below `rank[j]`, that a candidate is finite exactly when its rank is below
-the number of finite candidates, and that a candidate from 2L up is ranked
+the rank of exactly one candidate, that for i below j candidate i sorts
+before candidate j exactly when `rank[i]` is below `rank[j]`, that a
+candidate is finite exactly when its rank is below the number of finite
+candidates, and that a candidate from 2L up is ranked
 at 2L or later when all those candidates are infinite with the largest
 metric. By the first two parts `rank[i]` is the number of candidates ahead of
 i in the key order, which is a strict total order, and each fact is an
-elementary property of such ranks. The comparison matrix is the only place
+elementary property of such ranks. The pairs with j below i follow from the
+others, because the key order is strict and total and the ranks are
+distinct, and the induction step takes about half as long without them. The comparison matrix is the only place
 where metric values meet the rank select, so the select part narrows the
 metric to the values 0 to 30 and the largest one (`PM_MAX`). The 16 metrics of one
 sort take at most 16 values, and an order-preserving map onto those 32 values
 that keeps `PM_MAX` keeps every comparison, equality and `PM_MAX` test that
 the properties make.
 
-The select part closes by k-induction at depth 2 (smtbmc bitwuzla), with the
-lemmas that tie both pipeline stages to the input copy. It is split into
-three tasks over the same harness, `select8` (latency, distinct, fields,
-idle, finite and tail), `order8` and `best8`, because the induction step of
-all properties together took about 3.5 minutes on the shared machine,
-against 40 to 85 s for each part. smtbmc yices and boolector did not finish the
-whole step in 6 minutes. The select part was earlier a bounded proof of
-depth 4, complete only by the argument that the sorter output depends on the
-input of two cycles before and nothing else.
+The select part closes by k-induction at depth 1 (smtbmc bitwuzla), with the
+lemmas that tie both pipeline stages to the input copy. Its checks are
+combinational assertions, which read the cycle they are checked in, so the
+induction step unrolls the rank select once less than with clocked checks.
+It is split into three tasks over the same harness, `select8` (latency,
+distinct, fields, idle, finite and tail), `order8` and `best8`, because the
+induction step of all properties together took about 3.5 minutes on the
+shared machine. smtbmc yices and boolector did not finish the whole step in
+6 minutes.
 
 The 32-to-16 sorter of the L = 16 build is proven by the same three parts.
 Its rank count reads the registered comparison matrix, and the harness
 states the rank lemmas and the pipeline lemmas on the register stage that
 feeds the rank count (`rank_ahead`, `rank_inf`, `rank_pm`, `rank_list` of
 `gw_path_sort`). The 32 metrics of one sort take at most 32 values, so the
-select part narrows the metric to the values 0 to 62 and `PM_MAX`. The
-order and best properties did not finish in 7 minutes each (smtbmc
-bitwuzla, depth 2). They are therefore split once more, and the parts close
-in about 2 to 3 minutes each.
+select part narrows the metric to the values 0 to 62 and `PM_MAX`.
 
-| Part           | Statement                                                              |
-|----------------|------------------------------------------------------------------------|
-| `order16_low`  | Slot r sorts strictly before slot r + 1, for r + 1 < L and r below 8   |
-| `order16_high` | Slot r sorts strictly before slot r + 1, for r + 1 < L and r from 8 up |
-| `best16_low`   | Every candidate 0 to 15 is selected or sorts after slot L - 1          |
-| `best16_high`  | Every candidate 16 to 31 is selected or sorts after slot L - 1         |
+At this size the select part is split by the harness parameters `FIRST` and
+`LAST` into tasks that each check a range of slots, or of candidates for
+best. Every check is computed per slot or per candidate, and each output of
+`gw_path_sort_spec` is the AND of its vector. Order is checked between
+neighbouring slots. A task of 8 neighbouring pairs took about 10 minutes
+with three proofs at once on the loaded machine, and a single pair still
+took one to two minutes, so the ranges are sized to keep every task near
+3 minutes there. The tasks are listed below.
 
-The key order is a strict total order, so order between neighbouring slots
-gives `sort_order`, and the two halves of best give `sort_best`. The whole
-three-stage pipeline is also proven directly at LMAX 4 (`prove4_l16`).
+| Tasks                        | Check of slot r or candidate c                                 | Ranges                                     |
+|------------------------------|----------------------------------------------------------------|--------------------------------------------|
+| `select16_1` to `select16_4` | Latency, and distinct, fields, idle, finite and tail of slot r | r in 0-1, 2-4, 5-9, 10-15                  |
+| `order16_1` to `order16_7`   | Slot r sorts strictly before slot r + 1, if r + 1 < L          | r in 0-1, 2-3, 4-5, 6-7, 8-9, 10-11, 12-15 |
+| `best16_1` to `best16_3`     | Candidate c is selected or sorts after slot L - 1              | c in 0-10, 11-21, 22-31                    |
+
+The ranges of each row cover every slot or candidate, and the key order is
+strict and total, so the tasks of a row together prove its properties
+(neighbour order gives `sort_order`) exactly as one task over every lane.
+The whole three-stage pipeline is also proven directly at LMAX 4
+(`prove4_l16`).
 
 The sorter properties are also checked in simulation by
 `formal_path_sort_random` and `formal_path_sort_random_l16`, together with
-the rank lemmas and the split order and best checks as concurrent
-assertions.
+the rank lemmas and the neighbour order check as concurrent assertions.
 
 ## 4. Path manager at L = 8
 
@@ -177,8 +186,8 @@ the sorter contract in place of the sorter and the full metric width. The
 fork history of the checker is one entry longer than at L = 8, because the
 survivor map comes one cycle later, and the lemmas of section 4 hold for
 every entry. The contract parts that `slots16` assumes (latency, distinct,
-fields, idle, finite and tail) are those of `select16`, and `metric16` adds
-order and best.
+fields, idle, finite and tail) are those of `select16_1` to `select16_4`, and
+`metric16` adds order and best.
 
 A bounded run of `gw_path` with the whole 32-to-16 sorter (abc bmc3, penalty
 bound 1) did not get past step 5 in 7 minutes, which is short of the first
@@ -220,52 +229,63 @@ Each gate enable is the OR of the data enables of its banks.
 instead. With a penalty bound of w, every penalty of `gw_path` is below 2^w.
 `gw_path` builds only with the LMAX of its configuration package, so the
 L = 8 proofs bound the list size of a job instead. The proofs are listed
-below, with the time of one run of the path proofs under
-`formal/run_formal.py` (three solver processes) on a shared machine.
+below, with the time of each in one run of `make formal` (three proofs at
+once) while three synthesis runs loaded the shared machine.
 
-| Proof                       | Size                                                             | Engine          | Kind                 | Time  |
-|-----------------------------|------------------------------------------------------------------|-----------------|----------------------|-------|
-| `gw_path_sort prove2`       | LMAX 2, full metric                                              | smtbmc yices    | k-induction, depth 5 | 1 s   |
-| `gw_path_sort prove4`       | LMAX 4, full metric                                              | smtbmc bitwuzla | k-induction, depth 2 | 6 s   |
-| `gw_path_sort cover4`       | LMAX 4, full metric                                              | smtbmc yices    | cover, depth 6       | 1 s   |
-| `gw_path_sort compare8`     | LMAX 8, full metric                                              | smtbmc yices    | k-induction, depth 2 | 6 s   |
-| `gw_path_sort count8`       | LMAX 8, `ahead` cut                                              | smtbmc yices    | k-induction, depth 2 | 3 s   |
-| `gw_path_sort select8`      | LMAX 8, `rank` cut, 32 metric values, no order or best           | smtbmc bitwuzla | k-induction, depth 2 | 8 s   |
-| `gw_path_sort order8`       | LMAX 8, `rank` cut, 32 metric values, order                      | smtbmc bitwuzla | k-induction, depth 2 | 25 s  |
-| `gw_path_sort best8`        | LMAX 8, `rank` cut, 32 metric values, best                       | smtbmc bitwuzla | k-induction, depth 2 | 18 s  |
-| `gw_path bmc2`              | L up to 2, full metric                                           | smtbmc yices    | bounded, depth 12    | 4 s   |
-| `gw_path prove2`            | L up to 2, full metric                                           | smtbmc yices    | k-induction, depth 6 | 2 s   |
-| `gw_path bmc4`              | L up to 4, penalty bound 2                                       | abc bmc3        | bounded, depth 9     | 7 s   |
-| `gw_path bmc8`              | L up to 8, penalty bound 1                                       | abc bmc3        | bounded, depth 8     | 24 s  |
-| `gw_path cover2`            | L up to 2, full metric                                           | smtbmc yices    | cover, depth 12      | 2 s   |
-| `gw_path slots8`            | L up to 8, sorter contract, slot properties                      | smtbmc yices    | k-induction, depth 6 | 2 s   |
-| `gw_path metric8`           | L up to 8, sorter contract, full metric                          | smtbmc bitwuzla | k-induction, depth 3 | 7 s   |
-| `gw_path cover8`            | L up to 8, sorter contract                                       | smtbmc yices    | cover, depth 12      | 3 s   |
-| `gw_path_sort prove4_l16`   | LMAX 4, fork cost 4, full metric                                 | smtbmc bitwuzla | k-induction, depth 3 | 7 s   |
-| `gw_path_sort compare16`    | LMAX 16, full metric                                             | smtbmc bitwuzla | k-induction, depth 2 | 32 s  |
-| `gw_path_sort count16`      | LMAX 16, `ahead` cut                                             | smtbmc bitwuzla | k-induction, depth 1 | 48 s  |
-| `gw_path_sort select16`     | LMAX 16, `rank` cut, 64 metric values, no order or best          | smtbmc bitwuzla | k-induction, depth 3 | 228 s |
-| `gw_path_sort order16_low`  | LMAX 16, `rank` cut, 64 metric values, order, slots below 8      | smtbmc bitwuzla | k-induction, depth 2 | 168 s |
-| `gw_path_sort order16_high` | LMAX 16, `rank` cut, 64 metric values, order, slots from 8       | smtbmc bitwuzla | k-induction, depth 2 | 182 s |
-| `gw_path_sort best16_low`   | LMAX 16, `rank` cut, 64 metric values, best, candidates below 16 | smtbmc bitwuzla | k-induction, depth 2 | 110 s |
-| `gw_path_sort best16_high`  | LMAX 16, `rank` cut, 64 metric values, best, candidates from 16  | smtbmc bitwuzla | k-induction, depth 2 | 111 s |
-| `gw_path slots16`           | L up to 16, sorter contract, slot properties                     | smtbmc bitwuzla | k-induction, depth 7 | 8 s   |
-| `gw_path metric16`          | L up to 16, sorter contract, full metric                         | smtbmc bitwuzla | k-induction, depth 4 | 37 s  |
-| `gw_path cover16`           | L up to 16, sorter contract                                      | smtbmc yices    | cover, depth 14      | 11 s  |
-| `gw_path gate2`             | LMAX 2 (layout), free inputs                                     | smtbmc yices    | k-induction, depth 1 | 1 s   |
-| `gw_path gate8`             | LMAX 8, free inputs                                              | smtbmc yices    | k-induction, depth 1 | 2 s   |
-| `gw_path gate16`            | LMAX 16, free inputs                                             | smtbmc yices    | k-induction, depth 1 | 4 s   |
-| `gw_select gate2`           | LMAX 2 (layout), free inputs                                     | smtbmc yices    | k-induction, depth 1 | 1 s   |
-| `gw_select gate8`           | LMAX 8, free inputs                                              | smtbmc yices    | k-induction, depth 1 | 1 s   |
-| `gw_select gate16`          | LMAX 16, free inputs                                             | smtbmc yices    | k-induction, depth 1 | 2 s   |
+| Proof                     | Size                                                                 | Engine          | Kind                 | Time  |
+|---------------------------|----------------------------------------------------------------------|-----------------|----------------------|-------|
+| `gw_path_sort prove2`     | LMAX 2, full metric                                                  | smtbmc yices    | k-induction, depth 5 | 4 s   |
+| `gw_path_sort prove4`     | LMAX 4, full metric                                                  | smtbmc bitwuzla | k-induction, depth 2 | 15 s  |
+| `gw_path_sort cover4`     | LMAX 4, full metric                                                  | smtbmc yices    | cover, depth 6       | 3 s   |
+| `gw_path_sort compare8`   | LMAX 8, full metric                                                  | smtbmc yices    | k-induction, depth 2 | 12 s  |
+| `gw_path_sort count8`     | LMAX 8, `ahead` cut                                                  | smtbmc yices    | k-induction, depth 2 | 7 s   |
+| `gw_path_sort select8`    | LMAX 8, `rank` cut, 32 metric values, no order or best               | smtbmc bitwuzla | k-induction, depth 1 | 18 s  |
+| `gw_path_sort order8`     | LMAX 8, `rank` cut, 32 metric values, order                          | smtbmc bitwuzla | k-induction, depth 1 | 52 s  |
+| `gw_path_sort best8`      | LMAX 8, `rank` cut, 32 metric values, best                           | smtbmc bitwuzla | k-induction, depth 1 | 21 s  |
+| `gw_path bmc2`            | L up to 2, full metric                                               | smtbmc yices    | bounded, depth 12    | 15 s  |
+| `gw_path prove2`          | L up to 2, full metric                                               | smtbmc yices    | k-induction, depth 6 | 9 s   |
+| `gw_path bmc4`            | L up to 4, penalty bound 2                                           | abc bmc3        | bounded, depth 9     | 27 s  |
+| `gw_path bmc8`            | L up to 8, penalty bound 1                                           | abc bmc3        | bounded, depth 8     | 84 s  |
+| `gw_path cover2`          | L up to 2, full metric                                               | smtbmc yices    | cover, depth 12      | 10 s  |
+| `gw_path slots8`          | L up to 8, sorter contract, slot properties                          | smtbmc yices    | k-induction, depth 6 | 9 s   |
+| `gw_path metric8`         | L up to 8, sorter contract, full metric                              | smtbmc bitwuzla | k-induction, depth 3 | 26 s  |
+| `gw_path cover8`          | L up to 8, sorter contract                                           | smtbmc yices    | cover, depth 12      | 11 s  |
+| `gw_path_sort prove4_l16` | LMAX 4, fork cost 4, full metric                                     | smtbmc bitwuzla | k-induction, depth 3 | 20 s  |
+| `gw_path_sort compare16`  | LMAX 16, full metric                                                 | smtbmc bitwuzla | k-induction, depth 2 | 48 s  |
+| `gw_path_sort count16`    | LMAX 16, `ahead` cut                                                 | smtbmc bitwuzla | k-induction, depth 1 | 194 s |
+| `gw_path_sort select16_1` | LMAX 16, `rank` cut, 64 metric values, no order or best, slots 0-1   | smtbmc bitwuzla | k-induction, depth 1 | 205 s |
+| `gw_path_sort select16_2` | LMAX 16, `rank` cut, 64 metric values, no order or best, slots 2-4   | smtbmc bitwuzla | k-induction, depth 1 | 103 s |
+| `gw_path_sort select16_3` | LMAX 16, `rank` cut, 64 metric values, no order or best, slots 5-9   | smtbmc bitwuzla | k-induction, depth 1 | 152 s |
+| `gw_path_sort select16_4` | LMAX 16, `rank` cut, 64 metric values, no order or best, slots 10-15 | smtbmc bitwuzla | k-induction, depth 1 | 96 s  |
+| `gw_path_sort order16_1`  | LMAX 16, `rank` cut, 64 metric values, neighbour order, slots 0-1    | smtbmc bitwuzla | k-induction, depth 1 | 131 s |
+| `gw_path_sort order16_2`  | LMAX 16, `rank` cut, 64 metric values, neighbour order, slots 2-3    | smtbmc bitwuzla | k-induction, depth 1 | 184 s |
+| `gw_path_sort order16_3`  | LMAX 16, `rank` cut, 64 metric values, neighbour order, slots 4-5    | smtbmc bitwuzla | k-induction, depth 1 | 178 s |
+| `gw_path_sort order16_4`  | LMAX 16, `rank` cut, 64 metric values, neighbour order, slots 6-7    | smtbmc bitwuzla | k-induction, depth 1 | 143 s |
+| `gw_path_sort order16_5`  | LMAX 16, `rank` cut, 64 metric values, neighbour order, slots 8-9    | smtbmc bitwuzla | k-induction, depth 1 | 135 s |
+| `gw_path_sort order16_6`  | LMAX 16, `rank` cut, 64 metric values, neighbour order, slots 10-11  | smtbmc bitwuzla | k-induction, depth 1 | 194 s |
+| `gw_path_sort order16_7`  | LMAX 16, `rank` cut, 64 metric values, neighbour order, slots 12-15  | smtbmc bitwuzla | k-induction, depth 1 | 183 s |
+| `gw_path_sort best16_1`   | LMAX 16, `rank` cut, 64 metric values, best, candidates 0-10         | smtbmc bitwuzla | k-induction, depth 1 | 79 s  |
+| `gw_path_sort best16_2`   | LMAX 16, `rank` cut, 64 metric values, best, candidates 11-21        | smtbmc bitwuzla | k-induction, depth 1 | 184 s |
+| `gw_path_sort best16_3`   | LMAX 16, `rank` cut, 64 metric values, best, candidates 22-31        | smtbmc bitwuzla | k-induction, depth 1 | 190 s |
+| `gw_path slots16`         | L up to 16, sorter contract, slot properties                         | smtbmc bitwuzla | k-induction, depth 7 | 43 s  |
+| `gw_path metric16`        | L up to 16, sorter contract, full metric                             | smtbmc bitwuzla | k-induction, depth 4 | 162 s |
+| `gw_path cover16`         | L up to 16, sorter contract                                          | smtbmc yices    | cover, depth 14      | 38 s  |
+| `gw_path gate2`           | LMAX 2 (layout), free inputs                                         | smtbmc yices    | k-induction, depth 1 | 1 s   |
+| `gw_path gate8`           | LMAX 8, free inputs                                                  | smtbmc yices    | k-induction, depth 1 | 2 s   |
+| `gw_path gate16`          | LMAX 16, free inputs                                                 | smtbmc yices    | k-induction, depth 1 | 6 s   |
+| `gw_select gate2`         | LMAX 2 (layout), free inputs                                         | smtbmc yices    | k-induction, depth 1 | 2 s   |
+| `gw_select gate8`         | LMAX 8, free inputs                                                  | smtbmc yices    | k-induction, depth 1 | 2 s   |
+| `gw_select gate16`        | LMAX 16, free inputs                                                 | smtbmc yices    | k-induction, depth 1 | 2 s   |
 
 `compare16`, `count16` and `slots16` use bitwuzla because smtbmc yices
 took about twice as long when both ran side by side (80 s against 35 s,
 119 s against 60 s and 30 s against 13 s). abc pdr did not get past frame 3
-of `select16`, `order16_high` and `count16` in 7 minutes. Boolector ran out
-of 7 minutes on `select16`, `order16_low` and `best16_low`, and yices on
-`select16` and `best16_low`, so the other 32-to-16 sorter parts stay with
-bitwuzla.
+of the whole select part or of `count16` in 7 minutes. On the select part
+of the 32-to-16 sorter, smtbmc yices and boolector did not prove the order
+of one neighbouring pair in 11 minutes, nor yices the best rule of one
+candidate, while bitwuzla took 3.5 to 4.5 minutes for either, so every
+select task uses bitwuzla. The smtbmc options `--nopresat`, `--nounroll`
+and `--stbv` gave bitwuzla no gain.
 
 In the bounded `gw_path` runs, depth 8 reaches the state after one fork that
 follows a job start, depth 9 the survivor map of a second fork and depth 12
@@ -278,7 +298,7 @@ run of depth 5 (abc bmc3) before.
 `make formal` runs every task of every `.sby` file under `formal/` through
 `formal/run_formal.py`, three proofs at once and the longest first. It prints one
 line per proof (name, mode and depth, engine, result, seconds) and fails on
-any result other than PASS, including a time-out (420 s per proof under
+any result other than PASS, including a time-out (650 s per proof under
 `make formal`, `FORMAL_LIMIT`) or a crashed tool. Logs and work folders are placed under
 `$GW_BUILD_DIR/formal/<unit>`.
 
