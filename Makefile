@@ -281,11 +281,11 @@ mutant-runs:
 # Formal: every SymbiYosys proof, three at once and the longest first
 # ----------------------------------------------------------------------------
 
-# The limit is wall-clock time per proof. The longest proof takes about
-# 170 s alone and passed 420 s once on a machine loaded by the tests, so the
-# limit leaves room for a loaded CI machine.
+# The limit is wall-clock time per proof. With three proofs at once on a
+# machine loaded by three synthesis runs, the longest proof took 205 s and
+# every other one under 200 s. The limit is over three times the longest.
 FORMAL_JOBS  ?= 3
-FORMAL_LIMIT ?= 900
+FORMAL_LIMIT ?= 650
 
 formal:
 	$(PYTHON) formal/run_formal.py -j $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)

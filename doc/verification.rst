@@ -1143,9 +1143,10 @@ formal/. The following table summarizes them.
      - The 16 best candidates under the tie rule, each once
      - Comparison matrix, rank count and select proven by k-induction
        with the signal between two parts cut, the select part at metrics
-       0 to 62 and the saturated value. Order of neighbouring slots and
-       the rule that every dropped candidate sorts after slot L - 1 are
-       each proven in two halves.
+       0 to 62 and the saturated value. The select part is proven in 14
+       tasks over ranges of slots, or of candidates for the rule that
+       every dropped candidate sorts after slot L - 1, with order checked
+       between neighbouring slots.
    * - Candidate sorter, LMAX = 4 at a fork period of 4
      - Every sorter property through the three-stage pipeline
      - k-induction at the full metric width
@@ -1687,10 +1688,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   is proven in three parts, not as one property set. At L = 16 a bounded
   run with the 32-to-16 sorter in place did not get past step 5 in 7
   minutes, so gw_path at L = 16 rests on the sorter's contract and the
-  sorter proofs alone. The order and best-candidate properties of the
-  32-to-16 sorter did not finish in 7 minutes as one property each and are
-  proven in halves. Neighbour order gives the full order because the key
-  is a strict total order.
+  sorter proofs alone. The select part of the 32-to-16 sorter is proven in
+  tasks over ranges of slots or candidates, because one task per property
+  took up to 10 minutes on a loaded machine. Neighbour order gives the full
+  order because the key is a strict total order.
 - The pool and start-queue checkers run in the scheduler unit tests only,
   not in the top-level tests, to avoid another tb_top build.
 - Mutants: two rows are waived as equivalent (29 and 34). Row 34 narrows
@@ -1821,10 +1822,10 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   minutes after the tests. Release 1.2 took 23 minutes 26 seconds. The
   proofs got faster with bitwuzla on three 32-to-16 sorter parts and one
   job per proof, longest first, and the tests with shared Verilator
-  runtime objects. Each proof may take 900 s of wall-clock time, since
-  the longest proof once passed the earlier limit of 420 s on a loaded
-  machine. A second clean run with nothing else on the machine passed in
-  11 minutes 49 seconds.
+  runtime objects. Each proof may take 650 s of wall-clock time, over
+  three times the longest proof with three proofs at once on a machine
+  loaded by three synthesis runs. A second clean run with nothing else on
+  the machine passed in 11 minutes 49 seconds.
 - In the generated core cases the L = 2 tie of design review DR-1 does not
   change the reported path, so only the L = 1 tie shows a difference
   between the walks in the RTL tests.

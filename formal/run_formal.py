@@ -16,25 +16,40 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
-# Seconds of the longest proofs on the shared machine. They only order the
-# first run in a build folder, later runs take the times it recorded.
+# Seconds of the longest proofs, three at once on the shared machine while
+# three synthesis runs held it. They only order the first run in a build
+# folder, later runs take the times it recorded.
 EXPECTED_SECONDS = {
-    "path/gw_path_sort:select16":     174,
-    "path/gw_path_sort:order16_low":  157,
-    "path/gw_path_sort:order16_high": 152,
-    "path/gw_path_sort:best16_high":   84,
-    "path/gw_path_sort:best16_low":    81,
-    "path/gw_path_sort:count16":       48,
-    "result/gw_result_age:prove11":    38,
-    "path/gw_path:metric16":           32,
-    "path/gw_path_sort:compare16":     32,
-    "scl/gw_scl:reads_l16":            30,
-    "scl/gw_scl:prove_l16":            27,
-    "path/gw_path_sort:order8":        24,
-    "sched/gw_sched_pool:counts16":    21,
-    "path/gw_path:bmc8":               19,
-    "scl/gw_scl:cover":                16,
-    "path/gw_path_sort:best8":         14,
+    "path/gw_path_sort:select16_1":  205,
+    "path/gw_path_sort:count16":     194,
+    "path/gw_path_sort:order16_6":   194,
+    "path/gw_path_sort:best16_3":    190,
+    "path/gw_path_sort:order16_2":   184,
+    "path/gw_path_sort:best16_2":    184,
+    "path/gw_path_sort:order16_7":   183,
+    "path/gw_path_sort:order16_3":   178,
+    "path/gw_path:metric16":         162,
+    "path/gw_path_sort:select16_3":  152,
+    "path/gw_path_sort:order16_4":   143,
+    "scl/gw_scl:prove_l16":          138,
+    "path/gw_path_sort:order16_5":   135,
+    "path/gw_path_sort:order16_1":   131,
+    "scl/gw_scl:reads_l16":          114,
+    "path/gw_path_sort:select16_2":  103,
+    "path/gw_path_sort:select16_4":   96,
+    "result/gw_result_age:prove11":   94,
+    "scl/gw_scl_gate:gates":          88,
+    "path/gw_path:bmc8":              84,
+    "path/gw_path_sort:best16_1":     79,
+    "sched/gw_sched_pool:counts16":   79,
+    "scl/gw_scl:cover":               68,
+    "core/gw_core_attempt:bmc_l16":   66,
+    "path/gw_path_sort:order8":       52,
+    "path/gw_path_sort:compare16":    48,
+    "path/gw_path:slots16":           43,
+    "path/gw_path:cover16":           38,
+    "sched/gw_sched_pool:prove8":     34,
+    "scl/gw_scl:prove_small":         34,
 }
 DEFAULT_SECONDS = 10
 
