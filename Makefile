@@ -281,11 +281,12 @@ mutant-runs:
 # Formal: every SymbiYosys proof, three at once and the longest first
 # ----------------------------------------------------------------------------
 
-# The limit is wall-clock time per proof. The 32-to-16 sorter parts took
-# 620 to 754 s in a CI run beside the tests and more than 900 s in
-# another, so the limit leaves three times the first figure.
+# The limit is wall-clock time per proof. With three proofs at once on a
+# machine loaded by three synthesis runs, the longest proof took 205 s. In
+# CI they run beside the tests, which once made a sorter proof take 1.4
+# times its time in a quieter run, so the limit is about six times 205 s.
 FORMAL_JOBS  ?= 3
-FORMAL_LIMIT ?= 2400
+FORMAL_LIMIT ?= 1200
 
 formal:
 	$(PYTHON) formal/run_formal.py -j $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)
