@@ -1461,22 +1461,15 @@ meets the goal with the existing tests.
 Each line gives an item that is missing, failing or unmet, and the reason.
 
 - ``make synth-top`` with the reset checks and slack gates of this tree
-  finished the own runs of gw_core, gw_enc and gw_sched in the handset and
-  small-cell builds, each with reset recovery +1,435.3 ps (WC) and
-  +1,429.8 ps (BC) and removal +37.3 ps (WC) and +18.1 ps (BC), and setup
-  slack of gw_core +807.5 ps and +525.2 ps, gw_enc +490.7 ps and
-  +375.1 ps, gw_sched +385.1 ps and +324.7 ps (README.md, section 4). Its
-  gw_top runs in those two builds, and the L=16 build, were stopped
+  passed in the handset build (+349.9 ps, TNS 0, reset recovery and
+  removal met at both corners, README.md, section 4). In the small-cell
+  build the own runs of gw_core, gw_enc and gw_sched passed (+525.2 ps,
+  +375.1 ps and +324.7 ps, the reset figures as in the handset build),
+  but its gw_top run and every run of the L=16 build were stopped
   unfinished after 3.5 hours on a machine shared with other runs, the
-  second attempt of this release. So the hierarchical gw_top figures of
-  release 1.6 are those of
-  the handset build on commit 9979a85 with the SDC that cut the reset
-  (+357.6 ps, TNS 0, worst path inside gw_recovery, gw_construct with the
-  known pass +728.7 ps inside the unit), the small-cell and L=16 builds of
-  release 1.6 have no gw_top figure, and the reset pins of gw_intake,
-  gw_recovery, gw_construct and gw_result have no recovery or removal
-  check. Those of gw_host have, by ``make synth SYN_TOP=gw_host``, with
-  the same figures.
+  second attempt of this release. So the small-cell and L=16 builds of
+  release 1.6 have no gw_top figure, and the reset pins of their gw_top
+  logic and of the L=16 units have no recovery or removal check.
 - ``make coverage`` (with cover points for each leaf kind in each node
   context, each mask position class, a nonzero mismatch count and known
   bits in adaptive attempts) has not finished on release 1.6. A run was

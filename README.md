@@ -171,7 +171,7 @@ this tree.
 | Deliberate test bugs | 87 rows killed, 2 waived with an equivalence proof (29, 34), 5 listed survivors (41, 89, 91, 93, 96) | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 80 SymbiYosys tasks pass (1,382 s at three jobs, the longest 205 s, beside three synthesis runs), among them the age order of the result writer at 11 and 9 sources (k-induction), the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in 16 parts, each a range of slots or candidates | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | release 1.5 (commit 584e8b9): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,436 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 199 of 199 plan points, the 28 of list sizes 9 to 16 among them; 381 tests, the two failing ones listed known issues; release 1.6 has not run | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=4` (84.3 minutes on a shared machine) |
-| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | release 1.6 (commit 9979a85, with the SDC that cut the reset, and RTL that differs from this tree in the release number, the bit count of the encoder's output chunks and the TAG_LEN range of an arm): handset +357.6 ps, TNS 0, worst path inside gw_recovery (2,046,784 cells), gw_construct with the known pass +728.7 ps inside the unit, gw_sched alone +466.0 ps; release 1.5: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
+| Worst setup slack of gw_top, hierarchical, ASAP7 slow corner, 2.604 ns, before placement | release 1.6 with the reset timed (this tree): handset +349.9 ps, TNS 0, worst path inside gw_recovery, gw_construct +717.1 ps inside the unit; reset recovery +2,139.8 ps (WC) and +2,176.2 ps (BC) and removal +41.8 ps (WC) and +18.1 ps (BC) over 25,776 reset pins outside the modelled units; the small-cell and L=16 builds did not finish (section 6); release 1.6 (commit 9979a85, with the SDC that cut the reset, and RTL that differs from this tree in the release number, the bit count of the encoder's output chunks and the TAG_LEN range of an arm): handset +357.6 ps, TNS 0, worst path inside gw_recovery (2,046,784 cells), gw_construct with the known pass +728.7 ps inside the unit, gw_sched alone +466.0 ps; release 1.5: handset +329.5 ps, TNS 0, worst path inside gw_recovery (1,992,028 cells); L=16 +420.7 ps, TNS 0, worst path inside gw_recovery (5,010,951 cells); small-cell with three cores +380.5 ps, TNS 0, worst path inside gw_recovery (2,881,571 cells); gw_result with its age order +1,164.2 ps (handset), +1,000.1 ps (small-cell) and +1,138.1 ps (L=16) inside the unit; gw_sched alone +251.0 ps (handset), +401.8 ps (small-cell) and +424.4 ps (L=16), each on an input port under the 30 % input delay | 0 ps or more | `make synth-top SYN_BUILD=handset`, `smallcell`, `l16` |
 | Worst setup slack of gw_core in its own run | release 1.6 with the reset timed (RTL and synthesis scripts of this tree): handset +807.5 ps, small-cell +525.2 ps, TNS 0; in the same runs gw_enc +490.7 ps and +375.1 ps, gw_sched +385.1 ps and +324.7 ps (an input port under the 30 % input delay); reset recovery +1,435.3 ps at WC and +1,429.8 ps at BC, removal +37.3 ps at WC and +18.1 ps at BC, in each of these six runs; release 1.5, with the clock gates: handset +790.1 ps (703,091 cells, 208 clock gates), small-cell +415.7 ps (765,736 cells), L=16 +548.9 ps (2,226,258 cells, 416 clock gates) | about 250 ps of margin | the unit runs of `make synth-top SYN_BUILD=handset` and `SYN_BUILD=smallcell` (`build/syn/gw_top_<build>/<unit>.rpt` and `<unit>_bc.rpt`) |
 | Peak memory of synthesizing one gw_core | release 1.5 (commit 1db4694): handset 2.80 GB in 20 minutes, small-cell 2.86 GB in 32 minutes, L=16 6.11 GB in 84 minutes, with two synthesis runs at a time on a loaded machine, so no split was needed | one run on a 24 GB machine | `make synth SYN_TOP=gw_core SYNTH_ARGS=-noabc` (the flow's yosys log) |
 | Layout of `gw_core`, reduced layout build (8 lanes, L up to 2, N up to 128) | Release 1.6 (commit 15e2069, whose gw_core sources equal this tree's), with the reset timed like every other port and a hold margin of 10 ps: routed with 0 router DRC violations and 0 unrouted nets (44,514 cells with 32 integrated clock gates and 1,158 asynchronous reset pins, 4 fakeram7_64x256, 2 fakeram7_256x256, 9 fakeregfile_32x46, 36 % utilization, 854 hold buffers); setup +779.8 ps and hold +33.6 ps at WC, setup +942.1 ps and hold +17.1 ps at BC, clock-gate enable checks +1,122.7 ps setup and +232.8 ps hold at WC, +1,459.2 ps and +110.3 ps at BC, reset recovery and removal +1,254.7 ps and +118.8 ps at WC, +1,537.2 ps and +66.0 ps at BC, so every criterion is met | no negative slack at either corner, no DRC violation, every net routed | `make pnr` (167 minutes, detailed routing 123 minutes at a peak of 23.4 GB with four threads, beside simulation builds for part of it) |
@@ -336,12 +336,11 @@ its buffer tree (syn/README.md). Hold across unit boundaries is checked
 only where a layout runs (design review SR-TIM-2). The open items are
 these.
 
-- `make synth-top` with the reset checks of this tree has timed the own
-  runs of gw_core, gw_enc and gw_sched in the handset and small-cell
-  builds (section 4), but its gw_top runs and every run of the L=16
-  build did not finish within the time of this release, so the
-  hierarchical gw_top figures are of release 1.5 RTL and of the SDC that
-  cut the reset (doc/verification.rst, section 6).
+- `make synth-top` with the reset checks of this tree passed in the
+  handset build. In the small-cell build only its unit runs finished, and
+  the L=16 build did not finish, so their gw_top figures are of release
+  1.5 RTL and of the SDC that cut the reset (doc/verification.rst,
+  section 6).
 - `make coverage` has not run on release 1.6, and the seed sweep has
   not run on all of its random tests (doc/verification.rst, section 6).
 - `core_l16_gate_pairs_seed101` stays a listed known issue, because the
