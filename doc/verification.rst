@@ -1470,6 +1470,13 @@ Each line gives an item that is missing, failing or unmet, and the reason.
   second attempt of this release. So the small-cell and L=16 builds of
   release 1.6 have no gw_top figure, and the reset pins of their gw_top
   logic and of the L=16 units have no recovery or removal check.
+- The seed sweep of the random tests of release 1.6 was started at two
+  jobs and stopped unfinished. It showed that the stimulus search of the
+  handset known-bit adaptive scenario (``known_search`` in
+  dv/top/gen_known.py) can fail at some seeds, because the DCI code at
+  E = 432 ends at attempt 3 of L_1 = 3 in about one of 2,000 frames of its
+  SNR window. That is a limit of the generator, not a design fault, and
+  it is not yet repaired.
 - ``make coverage`` (with cover points for each leaf kind in each node
   context, each mask position class, a nonzero mismatch count and known
   bits in adaptive attempts) has not finished on release 1.6. A run was

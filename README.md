@@ -341,8 +341,9 @@ these.
   the L=16 build did not finish, so their gw_top figures are of release
   1.5 RTL and of the SDC that cut the reset (doc/verification.rst,
   section 6).
-- `make coverage` has not run on release 1.6, and the seed sweep has
-  not run on all of its random tests (doc/verification.rst, section 6).
+- `make coverage` has not finished on release 1.6, and its seed sweep
+  was stopped unfinished after it showed a stimulus limit of one
+  known-bit generator (doc/verification.rst, section 6).
 - `core_l16_gate_pairs_seed101` stays a listed known issue, because the
   specification does not time the traceback that frees a job slot.
 - Mutant rows 41, 89, 91, 93 and 96 are listed survivors, and rows 32, 50,
