@@ -167,7 +167,7 @@ this tree.
 | Rate recovery throughput | 8.0 to 16.0 LLRs per cycle in every tested mode, 8.4 to 11.9 for repetition with the channel deinterleaver at N = 32 and 64; the sweep of every E up to 4 N still finds 7.4 to 7.85 at N = 32 for E = 34 (one start offset) and E = 37 to 39 | 8 LLRs per cycle | `make test TESTS=recovery_rate` |
 | Records taken ahead of a ready record under long write holds, against the bound of 2 NUM_CORES + 5 (11 with three cores, 9 with two) | small-cell unit test: decode 7, encode 7, reject 10; handset unit test: 5, 6 and 9; top level, three cores: decode 5, encode 7, reject 4 (rejects alone on a ring: 7, 7 and 7); top level, handset: 5, 3 and 1 | the bound | `make test TESTS=result_writer_hold`, `TESTS=writer_order` |
 | Completion entries of other records written ahead of a ready record, against 2 NUM_CORES + 5 + RES_SLOTS (19 and 13) | 19 and 13 reached by the worst-case unit tests; 10 and 11 at the top level with three cores, 7 with two | the bound | `make test TESTS=result_writer_res_bound`, `TESTS=writer_order` |
-| Seed sweep of the random tests, seeds 101 to 120 | release 1.5 (229 tests): 4,556 runs, 4,532 passed, seeds 101 to 108 on the tree before the sign-off changes; the seeds that still fail are listed in doc/verification.rst, section 6. The sweep of release 1.6 (268 tests marked random) has not run | 20 seeds per test | `make seeds` |
+| Seed sweep of the random tests, seeds 101 to 120 | release 1.5 (229 tests): 4,556 runs, 4,532 passed, seeds 101 to 108 on the tree before the sign-off changes; the seeds that still fail are listed in doc/verification.rst, section 6. The sweep of release 1.6 (268 tests marked random) was stopped unfinished (section 6) | 20 seeds per test | `make seeds` |
 | Deliberate test bugs | 87 rows killed, 2 waived with an equivalence proof (29, 34), 5 listed survivors (41, 89, 91, 93, 96) | every one killed or proved equivalent, at most two waived | `make mutants` |
 | Proofs | 80 SymbiYosys tasks pass (1,382 s at three jobs, the longest 205 s, beside three synthesis runs), among them the age order of the result writer at 11 and 9 sources (k-induction), the scheduler's job slots, halves, binding, record queue and core queue pushes at two and three cores (14 tasks, k-induction), the gate-enable rule of every gated bank of gw_scl (handset and layout parameters), gw_path (LMAX 2, 8 and 16) and gw_select by k-induction, the attempt unit's sequencing by k-induction at LMAX 8 and 16 and the core start queue at both start leads, every property of section 4 of doc/verification.rst by k-induction except the path manager with the sorter in place for L above 2 (bounded); at L = 16 the slot bookkeeping and metric properties are proven with the sorter's contract assumed, and the 32-to-16 sorter in 16 parts, each a range of slots or candidates | pass | `make formal` |
 | Line, branch and cover-point coverage of rtl/ | release 1.5 (commit 584e8b9): 99.5 % of lines (5,191 of 5,215) and 98.7 % of branches (3,436 of 3,480) over the merged builds, every unit at 90 % or more, the changed ones gw_sched 99.9 % and 99.8 %, gw_result 100 % and 100 %, gw_recovery 99.0 % and 98.8 %, gw_host 100 % and 99.6 %, gw_top 100 % and 100 %, and the gated files of gw_scl 98.1 % and 93.7 %, gw_path 99.5 % and 95.9 %, gw_select 99.1 % and 96.9 %; 199 of 199 plan points, the 28 of list sizes 9 to 16 among them; 381 tests, the two failing ones listed known issues; release 1.6 has not run | 90 % of lines and branches per unit, every plan point | `make coverage COV_JOBS=4` (84.3 minutes on a shared machine) |
