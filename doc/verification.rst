@@ -85,7 +85,7 @@ Every row is of release 1.5, the first two before its sign-off changes.
 The last row reruns the two placement tests whose generator now draws
 again (section 2). Each seed that failed in these runs has an entry of its
 own, and every such entry passes except ``core_l16_gate_pairs_seed101``
-(section 6). The sweep of release 1.6 was stopped unfinished (section 6).
+(section 6). The sweep of release 1.6 was stopped unfinished.
 
 2. Test plan
 ============
